@@ -1,0 +1,527 @@
+.. ===========================================================================
+.. interface.rst : ports, registers and memory formats of the codec
+.. ===========================================================================
+
+==========================
+Peniche-FEC interface
+==========================
+
+1 Operation
+===========
+
+Peniche-FEC rebuilds erased segments of coded blocks held in external memory.
+Software writes 64-byte job descriptors into a submission ring and advances
+the submission tail register. The engine fetches descriptors in ring order,
+runs each job and writes one 32-byte completion record per job into a
+completion ring, in posting order. A job either loads a code profile into one
+of four profile slots, decodes a block, encodes a block, or aborts an earlier
+job.
+
+A block of n segments sits at ``block_base + i * stride`` for segment i.
+Segments 0 to k − 1 are source segments and k to n − 1 are parity segments.
+A DECODE job reads an erasure bitmap naming the segments that were not
+received and writes every erased segment that the received ones determine. An
+ENCODE job is a DECODE job in which every parity segment is erased and no
+erasure bitmap is read. Both write an unrecovered bitmap and then the record.
+
+The block has one clock (``i_clk``, 80 MHz) and one synchronous active-low
+reset (``i_rst_n``) shared by the engine and both ports.
+
+2 Ports
+=======
+
+The top module is ``pen_top``. Its ports are listed in the table below. Every
+output is driven from a register except ``o_pready``, ``o_prdata`` and
+``o_pslverr``, which are decoded in the access phase.
+
+=============  ====  =====  ==========================================
+Port           Dir   Width  Function
+=============  ====  =====  ==========================================
+i_clk          in    1      clock
+i_rst_n        in    1      synchronous reset, active low
+i_psel         in    1      APB select
+i_penable      in    1      APB enable
+i_pwrite       in    1      APB write
+i_paddr        in    12     APB byte address
+i_pwdata       in    32     APB write data
+i_pstrb        in    4      APB write strobes
+i_pprot        in    3      APB protection (ignored)
+o_prdata       out   32     APB read data
+o_pready       out   1      APB ready
+o_pslverr      out   1      APB error
+o_awid         out   4      AXI write address ID
+o_awaddr       out   40     AXI write address
+o_awlen        out   8      AXI write burst length
+o_awsize       out   3      AXI write beat size, always 4 (16 bytes)
+o_awburst      out   2      AXI write burst type, always INCR
+o_awcache      out   4      AXI write cache attributes, always 0011
+o_awprot       out   3      AXI write protection, always 000
+o_awvalid      out   1      AXI write address valid
+i_awready      in    1      AXI write address ready
+o_wdata        out   128    AXI write data
+o_wstrb        out   16     AXI write strobes
+o_wlast        out   1      AXI last write beat
+o_wvalid       out   1      AXI write data valid
+i_wready       in    1      AXI write data ready
+i_bid          in    4      AXI write response ID
+i_bresp        in    2      AXI write response
+i_bvalid       in    1      AXI write response valid
+o_bready       out   1      AXI write response ready
+o_arid         out   4      AXI read address ID
+o_araddr       out   40     AXI read address
+o_arlen        out   8      AXI read burst length
+o_arsize       out   3      AXI read beat size, always 4 (16 bytes)
+o_arburst      out   2      AXI read burst type, always INCR
+o_arcache      out   4      AXI read cache attributes, always 0011
+o_arprot       out   3      AXI read protection, always 000
+o_arvalid      out   1      AXI read address valid
+i_arready      in    1      AXI read address ready
+i_rid          in    4      AXI read data ID
+i_rdata        in    128    AXI read data
+i_rresp        in    2      AXI read response
+i_rlast        in    1      AXI last read beat
+i_rvalid       in    1      AXI read data valid
+o_rready       out   1      AXI read data ready
+o_irq          out   1      level interrupt, active high
+=============  ====  =====  ==========================================
+
+2.1 APB slave
+-------------
+
+The slave follows APB4. Every access completes with zero wait states. A read
+or write of an address that is not in the register map completes with
+``o_pslverr`` high, reads zero and changes nothing. A write to a read-only
+register also completes with ``o_pslverr`` high and changes nothing. A write
+to a ring base or size register while ``CTRL.ENABLE`` is set or
+``STATUS.IDLE`` is clear completes with ``o_pslverr`` high and changes
+nothing. Byte strobes are honoured on every writable register. A write-one-to-
+clear register clears the bits that are one in the strobed bytes.
+
+2.2 AXI master
+--------------
+
+The master keeps at most 16 read and 8 write transactions outstanding. Every
+outstanding read has its own ID (0 to 15), so read data may return in any
+order and interleaved across IDs. Writes use IDs 0 to 7, and write responses
+may also return in any order. Bursts are INCR with 16-byte beats, at most 16
+beats for reads and 64 beats for writes, and never cross a 4 KiB boundary.
+Every address is 16-byte aligned. ``o_rready`` and ``o_bready`` are high
+whenever the block is out of reset, because buffer space is reserved before
+a read is issued. The write address of a burst is issued only once all its
+data is held on chip, and write data never precedes its address by more than
+the burst itself. A beat whose strobes are not all set is written only where
+the strobe is one.
+
+A response of SLVERR or DECERR is an error. EXOKAY is treated as OKAY. The
+effect of an error on each requester is given in section 8.
+
+2.3 Reset
+---------
+
+While ``i_rst_n`` is low, ``o_pready`` is low, every AXI valid output is low,
+``o_rready`` and ``o_bready`` are low and ``o_irq`` is low. No transfer is
+accepted on either port in a cycle in which ``i_rst_n`` is low. The first APB
+access may start in the first cycle after ``i_rst_n`` rises and completes as
+usual.
+
+Reset returns every register to the value in section 3, empties the job
+contexts, invalidates all four profile slots, clears the statistics and
+restarts sequence numbers at 0. RAM contents are not cleared, and nothing in
+the engine depends on them. The memory side must be reset together with the
+block, because transactions outstanding at reset are abandoned.
+
+3 Registers
+===========
+
+The registers are 32 bits wide at the byte offsets below. Reserved bits read
+zero and ignore writes. Access types are RO (read-only), RW (read and write),
+W1C (write one to clear) and WC (any write clears the register).
+
+=======  ===============  ======  ============  ===================================
+Offset   Name             Access  Reset         Content
+=======  ===============  ======  ============  ===================================
+0x000    ID               RO      0x50454E46    block identifier
+0x004    VERSION          RO      0x00010000    major version 1, minor 0
+0x008    CTRL             RW      0x00000000    [0] ENABLE
+0x00C    STATUS           RO      0x00000002    [0] BUSY, [1] IDLE, [2] RING_ERROR,
+                                                [7:4] PROFILE_VALID,
+                                                [11:8] CONTEXTS
+0x010    IRQ_STATUS       W1C     0x00000000    [0] DONE, [1] RING_ERROR,
+                                                [2] ECC_UNCORRECTED,
+                                                [3] ECC_CORRECTED
+0x014    IRQ_ENABLE       RW      0x00000000    same bits as IRQ_STATUS
+0x020    SQ_BASE_LO       RW      0x00000000    [31:4] submission ring base [31:4]
+0x024    SQ_BASE_HI       RW      0x00000000    [7:0] submission ring base [39:32]
+0x028    SQ_SIZE          RW      0x00000004    [3:0] log2 of entries, 4 to 12
+0x02C    SQ_TAIL          RW      0x00000000    [11:0] submission tail (doorbell)
+0x030    SQ_HEAD          RO      0x00000000    [11:0] next entry to fetch
+0x040    CQ_BASE_LO       RW      0x00000000    [31:4] completion ring base [31:4]
+0x044    CQ_BASE_HI       RW      0x00000000    [7:0] completion ring base [39:32]
+0x048    CQ_SIZE          RW      0x00000004    [3:0] log2 of entries, 4 to 12
+0x04C    CQ_HEAD          RO      0x00010000    [11:0] next entry to write,
+                                                [16] phase of that entry
+0x050    CQ_TAIL          RW      0x00000000    [11:0] first entry not released
+0x060    SCRUB_INTERVAL   RW      0x00000000    [23:0] cycles between scrub reads,
+                                                0 stops the scrubber
+0x080    STAT_JOBS        WC      0x00000000    records written
+0x084    STAT_FAILED      WC      0x00000000    records with an outcome other than
+                                                COMPLETE or PARTIAL
+0x088    STAT_RECOVERED   WC      0x00000000    recovered source plus restored
+                                                parity segments
+0x08C    STAT_UNRECOV     WC      0x00000000    unrecovered source segments
+0x090    STAT_CRC_FAIL    WC      0x00000000    segments that failed their CRC
+0x094    STAT_BUS_ERR     WC      0x00000000    AXI error responses
+0x098    STAT_ECC_CE      WC      0x00000000    corrected SRAM words
+0x09C    STAT_ECC_UE      WC      0x00000000    uncorrectable SRAM words
+=======  ===============  ======  ============  ===================================
+
+The statistics counters saturate at 0xFFFFFFFF. A write to SQ_SIZE or CQ_SIZE
+with a value outside 4 to 12 completes with ``o_pslverr`` high and changes
+nothing. Bits of a ring index register above the ring size are written as
+given and ignored by the engine, which uses the index modulo the ring size.
+
+3.1 Control and status
+----------------------
+
+Setting ``CTRL.ENABLE`` starts fetching. Clearing it stops the fetch of new
+descriptors. Jobs already fetched run to completion and their records are
+written as usual. ``STATUS.BUSY`` is set while any context holds a job or any
+transaction is outstanding. ``STATUS.IDLE`` is set when ``CTRL.ENABLE`` is
+clear and ``STATUS.BUSY`` is clear. ``STATUS.CONTEXTS`` counts the contexts
+in use (0 to 8). ``STATUS.PROFILE_VALID`` has one bit per profile slot.
+
+Writing SQ_BASE_LO, SQ_BASE_HI or SQ_SIZE resets SQ_HEAD and SQ_TAIL to 0.
+Writing CQ_BASE_LO, CQ_BASE_HI or CQ_SIZE resets CQ_HEAD to 0 with phase 1
+and CQ_TAIL to 0. These writes are accepted only while idle (section 2.1).
+
+3.2 Interrupt
+-------------
+
+``o_irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
+``IRQ_STATUS.DONE`` is set when a record whose descriptor has the IRQ flag
+becomes visible (section 4.3). ``RING_ERROR`` is set when the engine halts on
+a completion write error. ``ECC_UNCORRECTED`` and ``ECC_CORRECTED`` are set
+on any uncorrectable or corrected SRAM word. A bit that is set in the same
+cycle as a software clear stays set.
+
+4 Rings
+=======
+
+Both rings are arrays of power-of-two size (16 to 4,096 entries) at a 16-byte-
+aligned base. Submission entries are 64 bytes and completion entries 32
+bytes. Entry i is at ``base + i * entry_size``. A ring holds at most
+size − 1 entries, so head equal to tail means empty.
+
+4.1 Submission ring
+-------------------
+
+Software writes descriptors at SQ_TAIL and then writes the new tail to
+SQ_TAIL. The engine fetches the entries from SQ_HEAD up to SQ_TAIL while
+``CTRL.ENABLE`` is set, a context is free and the engine is not halted, and
+advances SQ_HEAD as each fetch is issued. A fetch reads the entries that the
+tail covered when the fetch was issued. A doorbell write during a fetch is
+seen by the next fetch. Software must not change an entry between SQ_HEAD and
+SQ_TAIL.
+
+Every fetched descriptor receives the next 16-bit sequence number, starting
+at 0 after reset and wrapping at 65,536. The sequence number is carried in the
+record.
+
+4.2 Completion ring
+-------------------
+
+The engine writes record j at CQ_HEAD and then advances CQ_HEAD. Software
+reads records and releases them by writing CQ_TAIL. The engine writes a record
+only while ``(CQ_HEAD + 1) mod size ≠ CQ_TAIL``. While the ring is full,
+completion stalls, and fetch stalls once every context holds a job. A CQ_TAIL
+write during a record write takes effect for the next record. The phase bit of
+the record written on the first pass through the ring is 1, and it flips each
+time CQ_HEAD wraps to entry 0.
+
+4.3 Record visibility
+---------------------
+
+A record is written as two single-beat writes. The first beat (bytes 0 to 15)
+is written first, and the second beat (bytes 16 to 31), which holds the phase
+bit, is issued only after the first beat's write response. CQ_HEAD advances
+and ``IRQ_STATUS.DONE`` is set only after the second beat's write response.
+Software that polls memory for the phase bit therefore never sees a record
+half written, even where the record crosses a 4 KiB boundary. The unrecovered
+bitmap of a job is written, and its write responses received, before the first
+beat of its record.
+
+5 Descriptor
+============
+
+A descriptor is 64 bytes, little-endian, with the fields below. Fields not
+used by an opcode are ignored. Reserved bits are ignored.
+
+======  ======  ======================  =====================================
+Offset  Bits    Field                   Use
+======  ======  ======================  =====================================
+0x00    7:0     opcode                  1 LOAD_PROFILE, 2 DECODE, 3 ENCODE,
+                                        4 ABORT
+0x00    9:8     profile                 slot 0 to 3
+0x00    31:16   tag                     software cookie, echoed in the record
+0x04    0       TRAILERS                segments carry a CRC trailer
+0x04    1       RESTORE_PARITY          DECODE also writes erased parity
+0x04    2       IRQ                     set IRQ_STATUS.DONE on completion
+0x04    11:8    retry limit             CRC re-decode attempts, 0 to 15
+0x08    16:0    segment size T          DECODE, ENCODE: payload bytes
+0x08    15:0    edge pool offset        LOAD_PROFILE
+0x0C    23:0    stride                  DECODE, ENCODE: bytes between segments
+0x0C    14:0    pointer pool offset     LOAD_PROFILE
+0x10    39:0    block base              DECODE, ENCODE (bytes 0x10 to 0x14)
+0x10    39:0    image address           LOAD_PROFILE (bytes 0x10 to 0x14)
+0x18    39:0    erasure bitmap address  DECODE (bytes 0x18 to 0x1C)
+0x20    39:0    unrecovered bitmap      DECODE, ENCODE (bytes 0x20 to 0x24)
+0x28    39:0    scratch base            DECODE, ENCODE (bytes 0x28 to 0x2C)
+0x30    15:0    scratch slots           DECODE, ENCODE
+0x34    15:0    target sequence         ABORT
+======  ======  ======================  =====================================
+
+A descriptor ends with outcome BAD_DESCRIPTOR, without running, when any of
+the following holds:
+
+* the opcode is not 1 to 4;
+* for DECODE or ENCODE, T is 0, above 65,536 or not a multiple of 16;
+* for DECODE or ENCODE, the stride is not a multiple of 16, or is less than T,
+  or less than T + 16 with TRAILERS;
+* for DECODE or ENCODE, the block base, unrecovered bitmap address or scratch
+  base is not 16-byte aligned, or for DECODE the erasure bitmap address is not;
+* for LOAD_PROFILE, the image address is not 16-byte aligned.
+
+The profile is checked when the job is dispatched. A DECODE or ENCODE on a
+slot that is not valid at that point ends with PROFILE_INVALID.
+
+6 Completion record
+===================
+
+A record is 32 bytes, little-endian, with the fields below. Reserved bits are
+written as zero.
+
+======  ======  ===================  =========================================
+Offset  Bits    Field                Content
+======  ======  ===================  =========================================
+0x00    15:0    sequence             sequence number of the job
+0x00    31:16   tag                  tag of the descriptor
+0x04    7:0     opcode               opcode of the descriptor
+0x04    15:8    outcome              section 6.1
+0x04    16      CAP_ERASURES         more than 4,096 erased variables
+0x04    17      CAP_INACT            a 129th inactivation was needed
+0x04    31:24   attempts             structure phases run
+0x08    15:0    recovered            source segments written
+0x08    31:16   restored             parity segments written
+0x0C    15:0    unrecovered          bits set in the unrecovered bitmap
+0x0C    31:16   CRC failures         segments that failed their CRC, summed
+                                     over the attempts
+0x10    7:0     inactivations        inactivations in the last attempt
+0x10    15:8    rank                 rank of the leftover rows
+0x14    31:0    cycles               cycles from dispatch to the record
+0x1C    31      phase                section 4.2
+======  ======  ===================  =========================================
+
+A record for a descriptor that could not be read (section 8) carries opcode
+0 and tag 0.
+
+6.1 Outcomes
+------------
+
+The outcome codes are listed in the table below. A job ends at its first
+failure, and its outcome is that failure.
+
+====  ==================  =====================================================
+Code  Name                Meaning
+====  ==================  =====================================================
+0x00  COMPLETE            every requested segment was written
+0x01  PARTIAL             some erased source segment, or erased parity segment
+                          requested by RESTORE_PARITY, was not determined
+0x02  CRC_ERROR           a received segment failed its CRC after the last
+                          permitted attempt
+0x03  BUS_ERROR           an AXI error response
+0x04  ECC_ERROR           an uncorrectable SRAM word
+0x05  ABORTED             stopped by an ABORT job
+0x06  BAD_DESCRIPTOR      section 5
+0x07  PROFILE_INVALID     slot not valid, or a profile image was rejected
+0x08  SCRATCH_TOO_SMALL   fewer scratch slots than the job needs
+0x09  POOL_CONFLICT       profile image overlaps a reserved pool range
+0x0A  NOT_FOUND           ABORT target already completed
+====  ==================  =====================================================
+
+An ENCODE is COMPLETE when every parity segment was written. A DECODE is
+COMPLETE when every erased source segment was written and, with
+RESTORE_PARITY, every erased parity segment. A capacity flag may be set on a
+COMPLETE or PARTIAL record. A LOAD_PROFILE is COMPLETE when the slot became
+valid. An ABORT is COMPLETE when it found its target.
+
+6.2 Counts
+----------
+
+``recovered`` counts the source segments written by the job, ``restored``
+the parity segments written, and ``unrecovered`` the bits set in the
+unrecovered bitmap. A segment counts as written only when the job completes
+with COMPLETE or PARTIAL. A job that fails or is aborted in or after its
+structure phase reports recovered and restored as 0. ``inactivations`` and
+``rank`` are 0 for RS profiles and for jobs that did not reach the end of a
+structure phase.
+
+7 Memory formats
+================
+
+7.1 Segments and trailers
+-------------------------
+
+Segment i occupies T payload bytes at ``block_base + i * stride``. With
+TRAILERS, the 16 bytes after the payload hold the trailer. Its first four
+bytes are a CRC-32 of the T payload bytes, stored most significant byte first,
+and the other twelve are zero when the engine writes them and ignored when it
+reads them. The CRC uses the Proximity-1 generator polynomial
+X^32 + X^23 + X^21 + X^11 + X^2 + 1 (0x00A00805), from the reference document
+*Reliability Options for Data Communications in Future Deep-Space Missions*,
+section III-A3. The register is preset to all ones, bits are taken most
+significant first within each byte and bytes in address order, and there is
+no final inversion. The CRC of the nine ASCII bytes "123456789" under these
+rules is 0x92393BE9.
+
+The engine writes only the payload and, with TRAILERS, the trailer beat of a
+segment. It never writes a received segment, and it never writes a segment
+that the received segments do not determine.
+
+7.2 Bitmaps
+-----------
+
+Bit i of a bitmap is bit i mod 8 of the byte at offset i / 8. A bitmap
+occupies ``ceil(bits / 128)`` 16-byte beats. The erasure bitmap has n bits,
+and its bits at n and above are ignored. The unrecovered bitmap has k bits,
+and the engine writes its bits at k and above as zero.
+
+The unrecovered bitmap is written for every DECODE or ENCODE that was
+dispatched to the coding datapath, before its record. Bit i is set when source
+segment i was erased and is not counted as written (section 6.2). When the
+erasure set is not known because the erasure bitmap could not be read, all k
+bits are set. No bitmap is written for BAD_DESCRIPTOR, PROFILE_INVALID or a
+job aborted before dispatch.
+
+7.3 Scratch area
+----------------
+
+The scratch area is a work area of ``scratch slots`` slots, slot j at
+``scratch_base + j * stride``. The engine reads and writes it freely during
+the job and leaves its contents undefined. A binary job needs e + r slots, and
+an RS job needs e slots with TRAILERS and none without, where e is the number
+of erased segments in the attempt and r the rank of the leftover rows. A job
+needing more slots than given ends with SCRATCH_TOO_SMALL before its data
+phase, having written nothing but its bitmap. The scratch area must not
+overlap the block or either bitmap.
+
+7.4 Profile image
+-----------------
+
+A profile image is read from the image address. It starts with a 32-byte
+header of 32-bit words.
+
+======  ======  ==========  ====================================================
+Offset  Bits    Field       Content
+======  ======  ==========  ====================================================
+0x00    7:0     kind        1 binary, 2 RS
+0x04    15:0    n           segments
+0x04    31:16   k           source segments
+0x08    15:0    m           checks (binary), n − k (RS)
+0x0C    16:0    E           edges (binary), ignored (RS)
+======  ======  ==========  ====================================================
+
+A binary body follows in four sections, each starting on a 16-byte boundary
+after the previous one: n + 1 column pointers (32-bit words, bits 16:0), E
+column entries (16-bit check indices, packed eight to a beat), m + 1 row
+pointers (32-bit words) and E row entries (16-bit variable indices). The
+column list of variable v is entries ``colptr[v]`` to ``colptr[v+1] − 1`` and
+the row list of check c is entries ``rowptr[c]`` to ``rowptr[c+1] − 1``. The
+order within a list is free.
+
+An RS body holds the (n − k) × n parity-check table H over GF(2^8) with field
+polynomial 0x11D, one row of n bytes per row of H, each row starting on a
+16-byte boundary. Byte j of row i is H[i][j]. The table must be that of an
+MDS code, such that H · c = 0 for every codeword c of the code, with symbol j
+of a codeword being byte b of segment j for every byte column b.
+
+A load into slot s with edge offset P and pointer offset Q occupies edge pool
+words P to P + E − 1 and pointer pool words Q to Q + n + m + 1 for a binary
+profile, and edge pool words P to P + (n − k) × ceil(n / 2) − 1 for an RS
+profile. The load ends with PROFILE_INVALID when any of these holds:
+
+* kind is not 1 or 2;
+* binary: n is outside 32 to 16,384, k is 0 or not below n, m is outside 1 to
+  16,384, E is 0 or above 65,536;
+* RS: n is above 255, n − k is outside 1 to 32, k is 0, or m differs from
+  n − k;
+* the occupied ranges leave the pools (65,536 edges, 32,768 pointers);
+* a pointer list does not start at 0, decreases, or does not end at E;
+* a column entry is not below m or a row entry is not below n;
+* the two orders do not hold the same edges, judged by two sums over the
+  (variable, check) pairs, ``S1 = Σ (v · 65,536 + c)`` and
+  ``S2 = Σ (v + 1) · (c + 1)``, each modulo 2^32.
+
+It ends with POOL_CONFLICT when an occupied range overlaps a range reserved
+by another slot. A slot's ranges are reserved while the slot is valid, and
+while any job on the slot that was posted before the load is queued or
+running. The ranges of the target slot itself are released when its load
+starts, because every earlier job on that slot has completed by then
+(section 9). The slot is invalid from the start of its load until the load
+completes with COMPLETE.
+
+8 Errors
+========
+
+The table below gives the effect of an AXI error response, and of an
+uncorrectable SRAM word, on each requester.
+
+=========================  =====================================================
+Event                      Effect
+=========================  =====================================================
+descriptor read error      the job completes with BUS_ERROR, opcode 0, tag 0
+profile image read error   the load completes with BUS_ERROR, slot invalid
+erasure bitmap read error  the job completes with BUS_ERROR, all bitmap bits set
+data read or write error   the job drains its transactions and completes with
+                           BUS_ERROR
+bitmap write error         the job completes with BUS_ERROR
+record write error         the engine halts with STATUS.RING_ERROR
+uncorrectable SRAM word    the job drains and completes with ECC_ERROR
+=========================  =====================================================
+
+A beat with an error response, or an uncorrectable word, is never written to
+memory. After a record write error the engine issues no new fetch, dispatch
+or record. Jobs in progress run to the end of their data phase and are then
+discarded without a record. Clearing ``CTRL.ENABLE`` and setting it again,
+once ``STATUS.IDLE`` is set, clears ``STATUS.RING_ERROR``. CQ_HEAD then still
+points at the record that failed, and fetch resumes at SQ_HEAD. Software
+recovers the discarded jobs from the sequence numbers.
+
+An uncorrectable word in a profile slot's RAM, found by a job or by the
+scrubber, invalidates the slot and fails every running job on it with
+ECC_ERROR.
+
+9 Ordering
+==========
+
+The rules below fix the outcome wherever requests meet on one resource.
+
+* Dispatch is in posting order. A coding job starts only after every earlier
+  job is dispatched, and only one coding job runs at a time.
+* A DECODE or ENCODE on slot s posted after a LOAD_PROFILE of s waits for that
+  load to complete and uses the new image, or ends with PROFILE_INVALID when
+  the load failed.
+* A LOAD_PROFILE of slot s waits until every earlier job on s has completed,
+  then runs beside any coding job on another slot.
+* Records are written strictly in sequence order, whatever order the executors
+  finish in.
+* An ABORT acts when it is fetched. A target that is queued completes with
+  ABORTED without running. A target that is running stops issuing requests,
+  drains its outstanding reads, lets its issued write bursts complete and
+  completes with ABORTED. An aborted load leaves its slot invalid. An ABORT
+  whose target has already completed, or was never fetched, ends with
+  NOT_FOUND. Because only eight contexts exist, an ABORT more than seven jobs
+  after its target is fetched only once the target has completed.
+* Clearing ``CTRL.ENABLE`` while jobs run lets them finish and write their
+  records.
+* A job's record is written only after all of its write responses, so the next
+  job never reads data that is still being written.

@@ -1,0 +1,354 @@
+// ============================================================================
+// pen_pkg.sv : shared parameters and types of the codec
+// ============================================================================
+
+package pen_pkg;
+
+  // ==========================================================================
+  // Capacities (full-size defaults, overridden for reduced builds)
+  // ==========================================================================
+
+  localparam int unsigned SEG_MAX        = 16384;
+  localparam int unsigned CHK_MAX        = 16384;
+  localparam int unsigned EDGE_MAX       = 65536;
+  localparam int unsigned PTR_MAX        = 32768;
+  localparam int unsigned RECORD_MAX     = 16384;
+  localparam int unsigned ERASED_MAX     = 4096;
+  localparam int unsigned INACT_MAX      = 128;
+  localparam int unsigned PROFILES       = 4;
+  localparam int unsigned CONTEXTS       = 8;
+  localparam int unsigned SLOTS          = 64;
+  localparam int unsigned LANES          = 4;
+  localparam int unsigned STRIPE_BEATS   = 16;
+  localparam int unsigned RS_N_MAX       = 255;
+  localparam int unsigned RS_R_MAX       = 32;
+  localparam int unsigned RD_OUTSTANDING = 16;
+  localparam int unsigned WR_OUTSTANDING = 8;
+  localparam int unsigned RD_BURST_MAX   = 16;
+  localparam int unsigned WR_BURST_MAX   = 64;
+  localparam int unsigned RETRY_MAX      = 15;
+
+  // ==========================================================================
+  // Widths
+  // ==========================================================================
+
+  localparam int unsigned ADDR_W   = 40;
+  localparam int unsigned DATA_W   = 128;
+  localparam int unsigned STRB_W   = DATA_W / 8;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned IDX_W    = 14;  // segment or check index
+  localparam int unsigned CNT_W    = 15;  // counts up to SEG_MAX
+  localparam int unsigned EDGE_W   = 16;  // edge pool address
+  localparam int unsigned EOFS_W   = 17;  // edge offset, 0 to EDGE_MAX
+  localparam int unsigned PTR_W    = 15;  // pointer pool address
+  localparam int unsigned ORD_W    = 14;  // erased ordinal, also past 4,096
+  localparam int unsigned REC_W    = 14;  // record index
+  localparam int unsigned INACT_W  = 8;   // inactivation count, 0 to 128
+  localparam int unsigned SLOT_W   = 6;
+  localparam int unsigned BEATS_W  = 13;  // read command length, up to 4,097 beats
+  localparam int unsigned WBEATS_W = 7;   // write command length, up to 64 beats
+  localparam int unsigned SEQ_W    = 16;
+  localparam int unsigned TAG_W    = 16;
+  localparam int unsigned RING_W   = 12;  // ring index, up to 4,096 entries
+  localparam int unsigned PROF_W   = 2;
+  localparam int unsigned SIZE_W   = 17;  // segment size T, up to 65,536
+  localparam int unsigned STRIDE_W = 24;
+  localparam int unsigned STRIPE_W = 8;   // stripe number, up to 256 a segment
+  localparam int unsigned GF_W     = 8;
+
+  // ==========================================================================
+  // Memory port numbering
+  // ==========================================================================
+
+  localparam int unsigned RD_PORTS = 4;
+  localparam int unsigned RDP_DESC = 0;
+  localparam int unsigned RDP_LOAD = 1;
+  localparam int unsigned RDP_ERAS = 2;
+  localparam int unsigned RDP_DATA = 3;
+
+  localparam int unsigned WR_PORTS = 2;
+  localparam int unsigned WRP_CPL  = 0;
+  localparam int unsigned WRP_DATA = 1;
+
+  // Units that report SEC-DED events to the register file
+  localparam int unsigned ECC_SRCS     = 4;
+  localparam int unsigned ECC_AXI      = 0;
+  localparam int unsigned ECC_CODEMEM  = 1;
+  localparam int unsigned ECC_PEEL     = 2;
+  localparam int unsigned ECC_XENG     = 3;
+  localparam int unsigned ECC_CNT_W    = 3;
+
+  // ==========================================================================
+  // Codes seen by software
+  // ==========================================================================
+
+  typedef enum logic [7:0] {
+    OPC_LOAD   = 8'h01,
+    OPC_DECODE = 8'h02,
+    OPC_ENCODE = 8'h03,
+    OPC_ABORT  = 8'h04
+  } opcode_e;
+
+  typedef enum logic [7:0] {
+    OUT_COMPLETE       = 8'h00,
+    OUT_PARTIAL        = 8'h01,
+    OUT_CRC_ERROR      = 8'h02,
+    OUT_BUS_ERROR      = 8'h03,
+    OUT_ECC_ERROR      = 8'h04,
+    OUT_ABORTED        = 8'h05,
+    OUT_BAD_DESC       = 8'h06,
+    OUT_PROFILE_INVAL  = 8'h07,
+    OUT_SCRATCH_SMALL  = 8'h08,
+    OUT_POOL_CONFLICT  = 8'h09,
+    OUT_NOT_FOUND      = 8'h0A
+  } outcome_e;
+
+  typedef enum logic [7:0] {
+    KIND_NONE   = 8'h00,
+    KIND_BINARY = 8'h01,
+    KIND_RS     = 8'h02
+  } prof_kind_e;
+
+  // ==========================================================================
+  // Register file to job queue
+  // ==========================================================================
+
+  typedef struct packed {
+    logic              enable;
+    logic [ADDR_W-1:0] sq_base;
+    logic [3:0]        sq_log2;
+    logic [RING_W-1:0] sq_tail;
+    logic              sq_reset;   // pulse: SQ base or size written
+    logic [ADDR_W-1:0] cq_base;
+    logic [3:0]        cq_log2;
+    logic [RING_W-1:0] cq_tail;
+    logic              cq_reset;   // pulse: CQ base or size written
+  } cfg_t;
+
+  typedef struct packed {
+    logic [RING_W-1:0] sq_head;
+    logic [RING_W-1:0] cq_head;
+    logic              cq_phase;
+    logic              busy;
+    logic              idle;
+    logic              ring_error;
+    logic [3:0]        contexts;
+  } jq_stat_t;
+
+  // One pulse a completion record, after its B response
+  typedef struct packed {
+    logic           done;
+    logic           irq;
+    outcome_e       outcome;
+    logic [15:0]    recovered;
+    logic [15:0]    restored;
+    logic [15:0]    unrecovered;
+    logic [15:0]    crc_failures;
+    logic           bus_error;
+    logic           ring_error;
+  } jq_evt_t;
+
+  // ==========================================================================
+  // Jobs
+  // ==========================================================================
+
+  typedef struct packed {
+    logic               trailers;
+    logic               restore_parity;
+    logic               irq;
+  } job_flags_t;
+
+  // A coding job as dispatched to the datapath, with its profile's shape
+  typedef struct packed {
+    logic [SEQ_W-1:0]    seq;
+    opcode_e             opcode;
+    logic [PROF_W-1:0]   profile;
+    job_flags_t          flags;
+    logic [3:0]          retry_limit;
+    logic [3:0]          attempt;      // 0 for the first structure phase
+    logic [SIZE_W-1:0]   seg_size;     // T in bytes
+    logic [STRIDE_W-1:0] stride;
+    logic [ADDR_W-1:0]   block_base;
+    logic [ADDR_W-1:0]   erasure_addr;
+    logic [ADDR_W-1:0]   unrec_addr;
+    logic [ADDR_W-1:0]   scratch_base;
+    logic [15:0]         scratch_slots;
+    prof_kind_e          kind;
+    logic [CNT_W-1:0]    n;
+    logic [CNT_W-1:0]    k;
+    logic [CNT_W-1:0]    m;
+  } job_t;
+
+  // ==========================================================================
+  // Profiles
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [PROF_W-1:0] slot;
+    logic [ADDR_W-1:0] image_addr;
+    logic [EDGE_W-1:0] edge_base;
+    logic [PTR_W-1:0]  ptr_base;
+  } load_cmd_t;
+
+  typedef struct packed {
+    logic              valid;
+    prof_kind_e        kind;
+    logic [CNT_W-1:0]  n;
+    logic [CNT_W-1:0]  k;
+    logic [CNT_W-1:0]  m;
+    logic [EOFS_W-1:0] edges;
+    logic [EDGE_W-1:0] edge_base;
+    logic [PTR_W-1:0]  ptr_base;
+  } prof_info_t;
+
+  // Column list of a variable or row list of a check
+  typedef struct packed {
+    logic [PROF_W-1:0] slot;
+    logic [IDX_W-1:0]  index;
+  } lk_req_t;
+
+  typedef struct packed {
+    logic [IDX_W-1:0] index;
+    logic             last;
+    logic             empty;      // list has no entry; index is not valid
+    logic             ecc_error;  // uncorrectable word in the list or its pointers
+  } lk_rsp_t;
+
+  // ==========================================================================
+  // Memory ports
+  // ==========================================================================
+
+  // Read of beats consecutive 16-byte beats from a 16-byte-aligned address
+  typedef struct packed {
+    logic [ADDR_W-1:0]  addr;
+    logic [BEATS_W-1:0] beats;
+  } rd_req_t;
+
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic              bus_error;  // SLVERR or DECERR on this beat
+    logic              ecc_error;  // uncorrectable in the reorder buffer
+    logic              last;       // last beat of the command
+  } rd_rsp_t;
+
+  // Write of up to 64 beats; its beats follow on the beat channel
+  typedef struct packed {
+    logic [ADDR_W-1:0]   addr;
+    logic [WBEATS_W-1:0] beats;
+  } wr_req_t;
+
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [STRB_W-1:0] strb;
+    logic              last;
+  } wr_beat_t;
+
+  typedef struct packed {
+    logic bus_error;
+  } wr_rsp_t;
+
+  // ==========================================================================
+  // Structure phase
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [IDX_W-1:0] var_index;
+    logic [IDX_W-1:0] chk_index;
+  } rec_t;
+
+  typedef struct packed {
+    logic             erased;
+    logic             resolved;
+    logic             inactive;
+    logic             zero_vec;
+    logic [ORD_W-1:0] ordinal;
+    logic [REC_W-1:0] rec_index;
+  } vstate_t;
+
+  typedef struct packed {
+    logic [CNT_W-1:0]   erased;
+    logic [CNT_W-1:0]   resolved;
+    logic [REC_W:0]     rec_len;
+    logic [INACT_W-1:0] inactivations;
+    logic [INACT_W-1:0] rank;
+    logic               cap_erasures;
+    logic               cap_inact;
+    logic               stalled;     // ripple emptied with erased variables left
+    logic               bus_error;
+    logic               ecc_error;
+  } peel_sum_t;
+
+  // ==========================================================================
+  // Data phase
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    PH_DATA   = 2'd0,
+    PH_COMMIT = 2'd1,
+    PH_BITMAP = 2'd2
+  } phase_e;
+
+  typedef enum logic [2:0] {
+    XOP_FETCH  = 3'd0,  // read a stripe from memory into target slots
+    XOP_SLOT   = 3'd1,  // read a slot into target slots
+    XOP_STORE  = 3'd2,  // write a slot to memory
+    XOP_COPY   = 3'd3,  // copy a whole segment, generating its trailer
+    XOP_BITMAP = 3'd4,  // write one immediate beat
+    XOP_END    = 3'd5   // end of the phase
+  } xop_kind_e;
+
+  typedef struct packed {
+    logic [LANES-1:0]             valid;
+    logic [LANES-1:0]             load;    // overwrite instead of accumulate
+    logic [LANES-1:0][SLOT_W-1:0] slot;
+    logic [LANES-1:0][GF_W-1:0]   coef;
+  } xgrp_t;
+
+  typedef struct packed {
+    xop_kind_e            kind;
+    logic [ADDR_W-1:0]    addr;       // source of FETCH and COPY, target of STORE and BITMAP
+    logic [ADDR_W-1:0]    dest;       // target of COPY
+    logic [BEATS_W-1:0]   beats;      // payload beats
+    logic [IDX_W-1:0]     seg;        // segment of a FETCH, for its CRC state
+    logic [STRIPE_W-1:0]  stripe;
+    logic                 crc;        // FETCH of a received segment with trailers
+    logic                 last_stripe;
+    logic                 chain;      // another group follows for the same source
+    logic [SLOT_W-1:0]    src_slot;   // source of XOP_SLOT, slot of XOP_STORE
+    xgrp_t                grp;
+    logic [DATA_W-1:0]    imm;        // data of XOP_BITMAP
+  } xop_t;
+
+  typedef struct packed {
+    logic             crc_error;
+    logic [CNT_W-1:0] crc_failures;
+    logic             bus_error;
+    logic             ecc_error;
+  } xres_t;
+
+  typedef struct packed {
+    logic             bus_error;
+    logic             ecc_error;
+    logic             crc_error;
+    logic [CNT_W-1:0] crc_failures;
+    logic [15:0]      recovered;
+    logic [15:0]      restored;
+    logic [15:0]      unrecovered;
+    logic             incomplete;   // a segment the job should write was not determined
+  } sched_res_t;
+
+  // ==========================================================================
+  // Functions
+  // ==========================================================================
+
+  // Check bits of an extended Hamming code over w data bits
+  function automatic int unsigned secded_bits(input int unsigned w);
+    int unsigned r;
+    r = 1;
+    while ((1 << r) < (w + r + 1)) begin
+      r++;
+    end
+    return r + 1;
+  endfunction
+
+endpackage

@@ -1,0 +1,453 @@
+// ============================================================================
+// pen_top.sv : Peniche-FEC erasure codec top level
+// ============================================================================
+
+module pen_top
+  import pen_pkg::*;
+#(
+  parameter int unsigned SEGS    = SEG_MAX,
+  parameter int unsigned CHKS    = CHK_MAX,
+  parameter int unsigned EDGES   = EDGE_MAX,
+  parameter int unsigned PTRS    = PTR_MAX,
+  parameter int unsigned RECORDS = RECORD_MAX
+) (
+  input  logic                i_clk,
+  input  logic                i_rst_n,
+
+  // APB4 slave
+  input  logic                i_psel,
+  input  logic                i_penable,
+  input  logic                i_pwrite,
+  input  logic [11:0]         i_paddr,
+  input  logic [31:0]         i_pwdata,
+  input  logic [3:0]          i_pstrb,
+  input  logic [2:0]          i_pprot,
+  output logic [31:0]         o_prdata,
+  output logic                o_pready,
+  output logic                o_pslverr,
+
+  // AXI4 master, write address
+  output logic [AXI_ID_W-1:0] o_awid,
+  output logic [ADDR_W-1:0]   o_awaddr,
+  output logic [7:0]          o_awlen,
+  output logic [2:0]          o_awsize,
+  output logic [1:0]          o_awburst,
+  output logic [3:0]          o_awcache,
+  output logic [2:0]          o_awprot,
+  output logic                o_awvalid,
+  input  logic                i_awready,
+
+  // AXI4 master, write data
+  output logic [DATA_W-1:0]   o_wdata,
+  output logic [STRB_W-1:0]   o_wstrb,
+  output logic                o_wlast,
+  output logic                o_wvalid,
+  input  logic                i_wready,
+
+  // AXI4 master, write response
+  input  logic [AXI_ID_W-1:0] i_bid,
+  input  logic [1:0]          i_bresp,
+  input  logic                i_bvalid,
+  output logic                o_bready,
+
+  // AXI4 master, read address
+  output logic [AXI_ID_W-1:0] o_arid,
+  output logic [ADDR_W-1:0]   o_araddr,
+  output logic [7:0]          o_arlen,
+  output logic [2:0]          o_arsize,
+  output logic [1:0]          o_arburst,
+  output logic [3:0]          o_arcache,
+  output logic [2:0]          o_arprot,
+  output logic                o_arvalid,
+  input  logic                i_arready,
+
+  // AXI4 master, read data
+  input  logic [AXI_ID_W-1:0] i_rid,
+  input  logic [DATA_W-1:0]   i_rdata,
+  input  logic [1:0]          i_rresp,
+  input  logic                i_rlast,
+  input  logic                i_rvalid,
+  output logic                o_rready,
+
+  output logic                o_irq
+);
+
+  // ==========================================================================
+  // Nets between units
+  // ==========================================================================
+
+  // register file and job queue
+  cfg_t                                   cfg;
+  jq_stat_t                               jq_stat;
+  jq_evt_t                                jq_evt;
+  logic [23:0]                            scrub_interval;
+
+  // memory ports
+  logic       [RD_PORTS-1:0]              rd_req_valid;
+  rd_req_t    [RD_PORTS-1:0]              rd_req;
+  logic       [RD_PORTS-1:0]              rd_req_ready;
+  logic       [RD_PORTS-1:0]              rd_rsp_valid;
+  rd_rsp_t                                rd_rsp;
+  logic       [RD_PORTS-1:0]              rd_rsp_ready;
+  logic       [WR_PORTS-1:0]              wr_req_valid;
+  wr_req_t    [WR_PORTS-1:0]              wr_req;
+  logic       [WR_PORTS-1:0]              wr_req_ready;
+  logic       [WR_PORTS-1:0]              wr_beat_valid;
+  wr_beat_t   [WR_PORTS-1:0]              wr_beat;
+  logic       [WR_PORTS-1:0]              wr_beat_ready;
+  logic       [WR_PORTS-1:0]              wr_rsp_valid;
+  wr_rsp_t                                wr_rsp;
+  logic                                   axi_idle;
+  logic       [1:0]                       bus_err_cnt;
+
+  // profile loader
+  logic                                   load_valid;
+  load_cmd_t                              load_cmd;
+  logic                                   load_ready;
+  logic                                   load_done;
+  outcome_e                               load_outcome;
+  logic       [PROFILES-1:0]              slot_busy;
+  prof_info_t [PROFILES-1:0]              prof;
+  logic       [PROFILES-1:0]              prof_valid;
+
+  // list lookups
+  logic                                   col_req_valid;
+  lk_req_t                                col_req;
+  logic                                   col_req_ready;
+  logic                                   col_rsp_valid;
+  lk_rsp_t                                col_rsp;
+  logic                                   col_rsp_ready;
+  logic                                   row_req_valid;
+  lk_req_t                                row_req;
+  logic                                   row_req_ready;
+  logic                                   row_rsp_valid;
+  lk_rsp_t                                row_rsp;
+  logic                                   row_rsp_ready;
+
+  // coding job control
+  job_t                                   job;
+  logic                                   peel_start;
+  logic                                   peel_done;
+  peel_sum_t                              peel_sum;
+  logic                                   sched_start;
+  phase_e                                 sched_phase;
+  logic                                   sched_failed;
+  logic                                   sched_unknown;
+  logic                                   sched_done;
+  sched_res_t                             sched_res;
+
+  // record and variable state reads of the data phase
+  logic                                   rec_req_valid;
+  logic       [REC_W-1:0]                 rec_req;
+  logic                                   rec_req_ready;
+  logic                                   rec_rsp_valid;
+  rec_t                                   rec_rsp;
+  logic                                   rec_rsp_ecc;
+  logic                                   var_req_valid;
+  logic       [IDX_W-1:0]                 var_req;
+  logic                                   var_req_ready;
+  logic                                   var_rsp_valid;
+  vstate_t                                var_rsp;
+  logic                                   var_rsp_ecc;
+
+  // symbol operations
+  logic                                   op_valid;
+  xop_t                                   op;
+  logic                                   op_ready;
+  logic                                   xeng_done;
+  xres_t                                  xeng_res;
+
+  // SEC-DED events
+  logic       [ECC_SRCS-1:0][ECC_CNT_W-1:0] ecc_ce;
+  logic       [ECC_SRCS-1:0][ECC_CNT_W-1:0] ecc_ue;
+
+  for (genvar slot = 0; slot < PROFILES; slot++) begin : g_prof_valid
+    assign prof_valid[slot] = prof[slot].valid;
+  end
+
+  // ==========================================================================
+  // Register file
+  // ==========================================================================
+
+  pen_regs u_regs (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_psel           (i_psel),
+    .i_penable        (i_penable),
+    .i_pwrite         (i_pwrite),
+    .i_paddr          (i_paddr),
+    .i_pwdata         (i_pwdata),
+    .i_pstrb          (i_pstrb),
+    .i_pprot          (i_pprot),
+    .o_prdata         (o_prdata),
+    .o_pready         (o_pready),
+    .o_pslverr        (o_pslverr),
+    .o_cfg            (cfg),
+    .i_jq_stat        (jq_stat),
+    .i_jq_evt         (jq_evt),
+    .i_prof_valid     (prof_valid),
+    .i_ecc_ce         (ecc_ce),
+    .i_ecc_ue         (ecc_ue),
+    .i_bus_err_cnt    (bus_err_cnt),
+    .o_scrub_interval (scrub_interval),
+    .o_irq            (o_irq)
+  );
+
+  // ==========================================================================
+  // Job queue
+  // ==========================================================================
+
+  pen_jobq u_jobq (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_cfg            (cfg),
+    .o_stat           (jq_stat),
+    .o_evt            (jq_evt),
+    .i_axi_idle       (axi_idle),
+    .o_rd_req_valid   (rd_req_valid[RDP_DESC]),
+    .o_rd_req         (rd_req[RDP_DESC]),
+    .i_rd_req_ready   (rd_req_ready[RDP_DESC]),
+    .i_rd_rsp_valid   (rd_rsp_valid[RDP_DESC]),
+    .i_rd_rsp         (rd_rsp),
+    .o_rd_rsp_ready   (rd_rsp_ready[RDP_DESC]),
+    .o_wr_req_valid   (wr_req_valid[WRP_CPL]),
+    .o_wr_req         (wr_req[WRP_CPL]),
+    .i_wr_req_ready   (wr_req_ready[WRP_CPL]),
+    .o_wr_beat_valid  (wr_beat_valid[WRP_CPL]),
+    .o_wr_beat        (wr_beat[WRP_CPL]),
+    .i_wr_beat_ready  (wr_beat_ready[WRP_CPL]),
+    .i_wr_rsp_valid   (wr_rsp_valid[WRP_CPL]),
+    .i_wr_rsp         (wr_rsp),
+    .o_load_valid     (load_valid),
+    .o_load           (load_cmd),
+    .i_load_ready     (load_ready),
+    .i_load_done      (load_done),
+    .i_load_outcome   (load_outcome),
+    .o_slot_busy      (slot_busy),
+    .i_prof           (prof),
+    .o_job            (job),
+    .o_peel_start     (peel_start),
+    .i_peel_done      (peel_done),
+    .i_peel_sum       (peel_sum),
+    .o_sched_start    (sched_start),
+    .o_sched_phase    (sched_phase),
+    .o_sched_failed   (sched_failed),
+    .o_sched_unknown  (sched_unknown),
+    .i_sched_done     (sched_done),
+    .i_sched_res      (sched_res)
+  );
+
+  // ==========================================================================
+  // AXI master
+  // ==========================================================================
+
+  pen_axi u_axi (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_rd_req_valid  (rd_req_valid),
+    .i_rd_req        (rd_req),
+    .o_rd_req_ready  (rd_req_ready),
+    .o_rd_rsp_valid  (rd_rsp_valid),
+    .o_rd_rsp        (rd_rsp),
+    .i_rd_rsp_ready  (rd_rsp_ready),
+    .i_wr_req_valid  (wr_req_valid),
+    .i_wr_req        (wr_req),
+    .o_wr_req_ready  (wr_req_ready),
+    .i_wr_beat_valid (wr_beat_valid),
+    .i_wr_beat       (wr_beat),
+    .o_wr_beat_ready (wr_beat_ready),
+    .o_wr_rsp_valid  (wr_rsp_valid),
+    .o_wr_rsp        (wr_rsp),
+    .o_awid          (o_awid),
+    .o_awaddr        (o_awaddr),
+    .o_awlen         (o_awlen),
+    .o_awsize        (o_awsize),
+    .o_awburst       (o_awburst),
+    .o_awcache       (o_awcache),
+    .o_awprot        (o_awprot),
+    .o_awvalid       (o_awvalid),
+    .i_awready       (i_awready),
+    .o_wdata         (o_wdata),
+    .o_wstrb         (o_wstrb),
+    .o_wlast         (o_wlast),
+    .o_wvalid        (o_wvalid),
+    .i_wready        (i_wready),
+    .i_bid           (i_bid),
+    .i_bresp         (i_bresp),
+    .i_bvalid        (i_bvalid),
+    .o_bready        (o_bready),
+    .o_arid          (o_arid),
+    .o_araddr        (o_araddr),
+    .o_arlen         (o_arlen),
+    .o_arsize        (o_arsize),
+    .o_arburst       (o_arburst),
+    .o_arcache       (o_arcache),
+    .o_arprot        (o_arprot),
+    .o_arvalid       (o_arvalid),
+    .i_arready       (i_arready),
+    .i_rid           (i_rid),
+    .i_rdata         (i_rdata),
+    .i_rresp         (i_rresp),
+    .i_rlast         (i_rlast),
+    .i_rvalid        (i_rvalid),
+    .o_rready        (o_rready),
+    .o_idle          (axi_idle),
+    .o_bus_err_cnt   (bus_err_cnt),
+    .o_ecc_ce        (ecc_ce[ECC_AXI]),
+    .o_ecc_ue        (ecc_ue[ECC_AXI])
+  );
+
+  // ==========================================================================
+  // Profile memory
+  // ==========================================================================
+
+  pen_codemem #(
+    .EDGES (EDGES),
+    .PTRS  (PTRS)
+  ) u_codemem (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_load_valid    (load_valid),
+    .i_load          (load_cmd),
+    .o_load_ready    (load_ready),
+    .o_load_done     (load_done),
+    .o_load_outcome  (load_outcome),
+    .i_slot_busy     (slot_busy),
+    .o_prof          (prof),
+    .o_rd_req_valid  (rd_req_valid[RDP_LOAD]),
+    .o_rd_req        (rd_req[RDP_LOAD]),
+    .i_rd_req_ready  (rd_req_ready[RDP_LOAD]),
+    .i_rd_rsp_valid  (rd_rsp_valid[RDP_LOAD]),
+    .i_rd_rsp        (rd_rsp),
+    .o_rd_rsp_ready  (rd_rsp_ready[RDP_LOAD]),
+    .i_col_req_valid (col_req_valid),
+    .i_col_req       (col_req),
+    .o_col_req_ready (col_req_ready),
+    .o_col_rsp_valid (col_rsp_valid),
+    .o_col_rsp       (col_rsp),
+    .i_col_rsp_ready (col_rsp_ready),
+    .i_row_req_valid (row_req_valid),
+    .i_row_req       (row_req),
+    .o_row_req_ready (row_req_ready),
+    .o_row_rsp_valid (row_rsp_valid),
+    .o_row_rsp       (row_rsp),
+    .i_row_rsp_ready (row_rsp_ready),
+    .o_ecc_ce        (ecc_ce[ECC_CODEMEM]),
+    .o_ecc_ue        (ecc_ue[ECC_CODEMEM])
+  );
+
+  // ==========================================================================
+  // Binary structure phase
+  // ==========================================================================
+
+  pen_peel #(
+    .SEGS    (SEGS),
+    .CHKS    (CHKS),
+    .RECORDS (RECORDS)
+  ) u_peel (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_job           (job),
+    .i_start         (peel_start),
+    .o_done          (peel_done),
+    .o_sum           (peel_sum),
+    .o_rd_req_valid  (rd_req_valid[RDP_ERAS]),
+    .o_rd_req        (rd_req[RDP_ERAS]),
+    .i_rd_req_ready  (rd_req_ready[RDP_ERAS]),
+    .i_rd_rsp_valid  (rd_rsp_valid[RDP_ERAS]),
+    .i_rd_rsp        (rd_rsp),
+    .o_rd_rsp_ready  (rd_rsp_ready[RDP_ERAS]),
+    .o_col_req_valid (col_req_valid),
+    .o_col_req       (col_req),
+    .i_col_req_ready (col_req_ready),
+    .i_col_rsp_valid (col_rsp_valid),
+    .i_col_rsp       (col_rsp),
+    .o_col_rsp_ready (col_rsp_ready),
+    .i_rec_req_valid (rec_req_valid),
+    .i_rec_req       (rec_req),
+    .o_rec_req_ready (rec_req_ready),
+    .o_rec_rsp_valid (rec_rsp_valid),
+    .o_rec_rsp       (rec_rsp),
+    .o_rec_rsp_ecc   (rec_rsp_ecc),
+    .i_var_req_valid (var_req_valid),
+    .i_var_req       (var_req),
+    .o_var_req_ready (var_req_ready),
+    .o_var_rsp_valid (var_rsp_valid),
+    .o_var_rsp       (var_rsp),
+    .o_var_rsp_ecc   (var_rsp_ecc),
+    .o_ecc_ce        (ecc_ce[ECC_PEEL]),
+    .o_ecc_ue        (ecc_ue[ECC_PEEL])
+  );
+
+  // ==========================================================================
+  // Data phase scheduler
+  // ==========================================================================
+
+  pen_sched u_sched (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_job           (job),
+    .i_start         (sched_start),
+    .i_phase         (sched_phase),
+    .i_failed        (sched_failed),
+    .i_unknown       (sched_unknown),
+    .o_done          (sched_done),
+    .o_res           (sched_res),
+    .i_peel_sum      (peel_sum),
+    .o_rec_req_valid (rec_req_valid),
+    .o_rec_req       (rec_req),
+    .i_rec_req_ready (rec_req_ready),
+    .i_rec_rsp_valid (rec_rsp_valid),
+    .i_rec_rsp       (rec_rsp),
+    .i_rec_rsp_ecc   (rec_rsp_ecc),
+    .o_var_req_valid (var_req_valid),
+    .o_var_req       (var_req),
+    .i_var_req_ready (var_req_ready),
+    .i_var_rsp_valid (var_rsp_valid),
+    .i_var_rsp       (var_rsp),
+    .i_var_rsp_ecc   (var_rsp_ecc),
+    .o_row_req_valid (row_req_valid),
+    .o_row_req       (row_req),
+    .i_row_req_ready (row_req_ready),
+    .i_row_rsp_valid (row_rsp_valid),
+    .i_row_rsp       (row_rsp),
+    .o_row_rsp_ready (row_rsp_ready),
+    .o_op_valid      (op_valid),
+    .o_op            (op),
+    .i_op_ready      (op_ready),
+    .i_xdone         (xeng_done),
+    .i_xres          (xeng_res)
+  );
+
+  // ==========================================================================
+  // Symbol engine
+  // ==========================================================================
+
+  pen_xeng u_xeng (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_job           (job),
+    .i_op_valid      (op_valid),
+    .i_op            (op),
+    .o_op_ready      (op_ready),
+    .o_done          (xeng_done),
+    .o_res           (xeng_res),
+    .o_rd_req_valid  (rd_req_valid[RDP_DATA]),
+    .o_rd_req        (rd_req[RDP_DATA]),
+    .i_rd_req_ready  (rd_req_ready[RDP_DATA]),
+    .i_rd_rsp_valid  (rd_rsp_valid[RDP_DATA]),
+    .i_rd_rsp        (rd_rsp),
+    .o_rd_rsp_ready  (rd_rsp_ready[RDP_DATA]),
+    .o_wr_req_valid  (wr_req_valid[WRP_DATA]),
+    .o_wr_req        (wr_req[WRP_DATA]),
+    .i_wr_req_ready  (wr_req_ready[WRP_DATA]),
+    .o_wr_beat_valid (wr_beat_valid[WRP_DATA]),
+    .o_wr_beat       (wr_beat[WRP_DATA]),
+    .i_wr_beat_ready (wr_beat_ready[WRP_DATA]),
+    .i_wr_rsp_valid  (wr_rsp_valid[WRP_DATA]),
+    .i_wr_rsp        (wr_rsp),
+    .o_ecc_ce        (ecc_ce[ECC_XENG]),
+    .o_ecc_ue        (ecc_ue[ECC_XENG])
+  );
+
+endmodule
