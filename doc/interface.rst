@@ -500,6 +500,12 @@ An uncorrectable word in a profile slot's RAM, found by a job or by the
 scrubber, invalidates the slot and fails every running job on it with
 ECC_ERROR.
 
+The scrubber reads one word every ``SCRUB_INTERVAL`` cycles and writes back
+a corrected word. It walks only the edge and pointer ranges of valid slots,
+and skips a slot while it is being loaded, so words that were never written
+are never scrubbed. A write-back is dropped if the word was written since it
+was read.
+
 9 Ordering
 ==========
 

@@ -96,6 +96,11 @@ tiling depth and width, and a smaller array to flops. The testbench holds
 hand-written simulation models of the macros used, which let it flip stored
 bits.
 
+The scrubber (``pen_scrub``) walks the profile RAMs through spare cycles of
+their ports. It visits only the ranges of valid slots that are not being
+loaded, because RAM contents are random after power-up and an unwritten word
+would read as uncorrectable.
+
 Each unit reports its SEC-DED events as ``o_ecc_ce`` and ``o_ecc_ue``, the
 number of its RAMs that returned a corrected or uncorrectable word in that
 cycle. A unit that reads an uncorrectable word also fails the running job
