@@ -1,0 +1,156 @@
+#!/usr/bin/env python3
+# ============================================================================
+# check_galois.py : GF(2) ranks and GF(2^8) solutions of the model
+# ============================================================================
+
+import sys
+
+try:
+    import galois
+    import numpy as np
+except ImportError as error:
+    print("FAIL galois is not installed: %s" % error)
+    print("0 passed, 1 failed")
+    sys.exit(1)
+
+GF2 = galois.GF(2)
+GF256 = galois.GF(2**8, irreducible_poly=0x11D)
+
+
+def read_cases(path):
+    cases = []
+    case = None
+    with open(path) as f:
+        for line in f:
+            words = line.split()
+            if not words:
+                continue
+            if words[0] == "case":
+                case = {"name": words[1], "shape": [int(x) for x in words[2:]], "lines": []}
+            elif words[0] == "end":
+                cases.append(case)
+                case = None
+            elif case is None:
+                raise ValueError("line outside a case: %s" % line.strip())
+            else:
+                case["lines"].append(words)
+    if case is not None:
+        raise ValueError("unterminated case in %s" % path)
+    return cases
+
+
+# ============================================================================
+# GF(2): rank and determined set of H on the erased columns
+# ============================================================================
+
+
+def check_gf2(case):
+    rows = [[int(x) for x in w[1:]] for w in case["lines"] if w[0] == "r"]
+    fields = {w[0]: [int(x) for x in w[1:]] for w in case["lines"] if w[0] != "r"}
+    erased = fields["erased"]
+    column = {v: j for j, v in enumerate(erased)}
+    matrix = np.zeros((len(rows), len(erased)), dtype=np.uint8)
+    for i, row in enumerate(rows):
+        for v in row:
+            matrix[i, column[v]] ^= 1
+    h = GF2(matrix)
+    rank = int(np.linalg.matrix_rank(h))
+    # A variable is determined exactly when every null-space vector is zero on it
+    null = h.null_space()
+    determined = [v for j, v in enumerate(erased) if null.shape[0] == 0 or not np.any(null[:, j])]
+    errors = []
+    if rank != fields["rank"][0]:
+        errors.append("rank %d, model %d" % (rank, fields["rank"][0]))
+    if determined != fields.get("determined", []):
+        errors.append("determined set differs (%d against model %d)" %
+                      (len(determined), len(fields.get("determined", []))))
+    return errors
+
+
+# ============================================================================
+# GF(2^8): erased symbols from the parity-check table
+# ============================================================================
+
+
+def load_table(cases_dir, name):
+    h = []
+    with open("%s/%s" % (cases_dir, name)) as f:
+        for line in f:
+            w = line.split()
+            if w and w[0] == "row":
+                h.append([int(x, 16) for x in w[2:]])
+    return GF256(np.array(h, dtype=np.uint8))
+
+
+def check_rs(case, tables, cases_dir):
+    n, k = case["shape"]
+    if case["name"] not in tables:
+        tables[case["name"]] = load_table(cases_dir, case["name"])
+    h = tables[case["name"]]
+    erased = []
+    status = None
+    columns = []
+    for w in case["lines"]:
+        if w[0] == "erased":
+            erased = [int(x) for x in w[1:]]
+        elif w[0] == "status":
+            status = w[1]
+        elif w[0] == "received":
+            columns.append([[int(x) for x in w[1:]], None])
+        elif w[0] == "model":
+            columns[-1][1] = [int(x) for x in w[1:]]
+    received = [j for j in range(n) if j not in erased]
+    errors = []
+    he = h[:, erased]
+    full = len(erased) <= n - k and int(np.linalg.matrix_rank(he)) == len(erased)
+    if full != (status == "complete"):
+        errors.append("model status %s, galois full rank %s" % (status, full))
+    if not full or not erased:
+        return errors
+    for got, model in columns:
+        x = GF256(np.array(got, dtype=np.uint8))
+        rhs = h[:, received] @ x[received]
+        # Solve over the whole table: least rows give a square system
+        aug = np.concatenate([he, rhs.reshape(-1, 1)], axis=1).row_reduce()
+        solution = aug[:len(erased), -1]
+        expect = [int(v) for v in got]
+        for j, v in enumerate(erased):
+            expect[v] = int(solution[j])
+        if expect != model:
+            errors.append("solution differs")
+            break
+    return errors
+
+
+def main():
+    if len(sys.argv) != 3:
+        print("usage: check_galois.py OUT_DIR CASES_DIR")
+        sys.exit(2)
+    out, cases_dir = sys.argv[1], sys.argv[2]
+    passed = failed = 0
+    gf2 = read_cases("%s/gf2_cases.txt" % out)
+    rs = read_cases("%s/rs_cases.txt" % out)
+    if not gf2 or not rs:
+        print("FAIL no cases dumped by the model self-test")
+        print("0 passed, 1 failed")
+        sys.exit(1)
+    for case in gf2:
+        errors = check_gf2(case)
+        passed += not errors
+        failed += bool(errors)
+        for e in errors:
+            print("FAIL gf2 %s: %s" % (case["name"], e))
+    tables = {}
+    for case in rs:
+        errors = check_rs(case, tables, cases_dir)
+        passed += not errors
+        failed += bool(errors)
+        for e in errors:
+            print("FAIL gf256 %s: %s" % (case["name"], e))
+    print("galois %s: %d GF(2) cases, %d GF(2^8) cases" % (galois.__version__, len(gf2), len(rs)))
+    print("%d passed, %d failed" % (passed, failed))
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,434 @@
+// ============================================================================
+// pen_model.h : transaction-level reference model of the codec
+// ============================================================================
+
+#ifndef PEN_MODEL_H
+#define PEN_MODEL_H
+
+#include <array>
+#include <cstddef>
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+namespace pen {
+
+// ============================================================================
+// Limits and codes
+// ============================================================================
+
+constexpr uint32_t SEG_MAX          = 16384;
+constexpr uint32_t CHK_MAX          = 16384;
+constexpr uint32_t EDGE_POOL        = 65536;
+constexpr uint32_t PTR_POOL         = 32768;
+constexpr uint32_t ERASED_MAX       = 4096;
+constexpr uint32_t INACT_MAX        = 128;
+constexpr uint32_t RS_N_MAX         = 255;
+constexpr uint32_t RS_PARITY_MAX    = 32;
+constexpr uint32_t SLOTS            = 4;
+constexpr uint32_t CONTEXTS         = 8;
+constexpr uint32_t DESC_BYTES       = 64;
+constexpr uint32_t RECORD_BYTES     = 32;
+constexpr uint32_t BEAT_BYTES       = 16;
+constexpr uint32_t STRIPE_BYTES     = 256;
+constexpr uint32_t IMAGE_HDR_BYTES  = 32;
+constexpr uint32_t CRC_POLY         = 0x00A00805u;
+constexpr uint32_t CRC_INIT         = 0xFFFFFFFFu;
+
+enum Opcode : uint8_t {
+  OP_NONE         = 0,
+  OP_LOAD_PROFILE = 1,
+  OP_DECODE       = 2,
+  OP_ENCODE       = 3,
+  OP_ABORT        = 4
+};
+
+enum Outcome : uint8_t {
+  OUT_COMPLETE          = 0x00,
+  OUT_PARTIAL           = 0x01,
+  OUT_CRC_ERROR         = 0x02,
+  OUT_BUS_ERROR         = 0x03,
+  OUT_ECC_ERROR         = 0x04,
+  OUT_ABORTED           = 0x05,
+  OUT_BAD_DESCRIPTOR    = 0x06,
+  OUT_PROFILE_INVALID   = 0x07,
+  OUT_SCRATCH_TOO_SMALL = 0x08,
+  OUT_POOL_CONFLICT     = 0x09,
+  OUT_NOT_FOUND         = 0x0A
+};
+
+enum ProfileKind : uint8_t {
+  KIND_NONE   = 0,
+  KIND_BINARY = 1,
+  KIND_RS     = 2
+};
+
+const char* outcome_name(uint8_t outcome);
+const char* opcode_name(uint8_t opcode);
+
+// ============================================================================
+// Address ranges
+// ============================================================================
+
+struct Range {
+  uint64_t base = 0;
+  uint64_t size = 0;
+
+  uint64_t end() const { return base + size; }
+  bool contains(uint64_t addr) const { return addr >= base && addr < base + size; }
+  bool overlaps(const Range& other) const {
+    return size != 0 && other.size != 0 && base < other.end() && other.base < end();
+  }
+};
+
+bool any_overlap(const std::vector<Range>& ranges, const Range& range);
+
+// ============================================================================
+// Descriptor and record
+// ============================================================================
+
+struct Descriptor {
+  uint8_t  opcode         = 0;
+  uint8_t  profile        = 0;      // slot 0 to 3
+  uint16_t tag            = 0;
+  bool     trailers       = false;
+  bool     restore_parity = false;
+  bool     irq            = false;
+  uint8_t  retry_limit    = 0;      // 0 to 15
+  uint32_t seg_size       = 0;      // T, 17 bits
+  uint32_t stride         = 0;      // 24 bits
+  uint64_t block_base     = 0;
+  uint64_t erasure_addr   = 0;
+  uint64_t unrec_addr     = 0;
+  uint64_t scratch_base   = 0;
+  uint16_t scratch_slots  = 0;
+  uint16_t edge_offset    = 0;      // LOAD_PROFILE
+  uint16_t ptr_offset     = 0;      // LOAD_PROFILE, 15 bits
+  uint64_t image_addr     = 0;      // LOAD_PROFILE
+  uint16_t target_seq     = 0;      // ABORT
+
+  // LOAD_PROFILE places edge_offset, ptr_offset and image_addr in the words
+  // that carry seg_size, stride and block_base for the other opcodes.
+  void to_bytes(uint8_t out[DESC_BYTES]) const;
+  static Descriptor from_bytes(const uint8_t in[DESC_BYTES]);
+};
+
+enum RecordField : uint32_t {
+  F_SEQUENCE      = 1u << 0,
+  F_TAG           = 1u << 1,
+  F_OPCODE        = 1u << 2,
+  F_OUTCOME       = 1u << 3,
+  F_CAP_ERASURES  = 1u << 4,
+  F_CAP_INACT     = 1u << 5,
+  F_ATTEMPTS      = 1u << 6,
+  F_RECOVERED     = 1u << 7,
+  F_RESTORED      = 1u << 8,
+  F_UNRECOVERED   = 1u << 9,
+  F_CRC_FAILURES  = 1u << 10,
+  F_INACTIVATIONS = 1u << 11,
+  F_RANK          = 1u << 12,
+  F_CYCLES        = 1u << 13,
+  F_PHASE         = 1u << 14
+};
+
+// Fields that depend on timing when a job is stopped from outside
+constexpr uint32_t F_TIMING =
+    F_ATTEMPTS | F_CRC_FAILURES | F_INACTIVATIONS | F_RANK | F_CAP_ERASURES | F_CAP_INACT;
+
+struct Record {
+  uint16_t sequence      = 0;
+  uint16_t tag           = 0;
+  uint8_t  opcode        = 0;
+  uint8_t  outcome       = 0;
+  bool     cap_erasures  = false;
+  bool     cap_inact     = false;
+  uint8_t  attempts      = 0;
+  uint16_t recovered     = 0;
+  uint16_t restored      = 0;
+  uint16_t unrecovered   = 0;
+  uint16_t crc_failures  = 0;
+  uint8_t  inactivations = 0;
+  uint8_t  rank          = 0;
+  uint32_t cycles        = 0;
+  bool     phase         = false;
+
+  void to_bytes(uint8_t out[RECORD_BYTES]) const;
+  static Record from_bytes(const uint8_t in[RECORD_BYTES]);
+
+  // Empty when equal outside the ignored fields, else the first difference
+  // as "field: expected X, got Y" with this record as the expected one.
+  std::string compare(const Record& actual, uint32_t ignore = F_CYCLES | F_PHASE) const;
+  std::string to_string() const;
+};
+
+// ============================================================================
+// CRC-32 of the segment trailer
+// ============================================================================
+
+uint32_t crc32(const uint8_t* data, size_t length, uint32_t state = CRC_INIT);
+
+// ============================================================================
+// GF(2^8) with polynomial 0x11D
+// ============================================================================
+
+uint8_t gf_mul(uint8_t a, uint8_t b);
+uint8_t gf_inv(uint8_t a);
+uint8_t gf_pow(uint8_t a, uint32_t e);
+
+// ============================================================================
+// Memory views
+// ============================================================================
+
+class MemView {
+ public:
+  virtual ~MemView() = default;
+  virtual uint8_t read(uint64_t addr) const = 0;
+  virtual void read_block(uint64_t addr, uint8_t* dst, size_t length) const;
+};
+
+class CallbackMemView : public MemView {
+ public:
+  explicit CallbackMemView(std::function<uint8_t(uint64_t)> fn) : fn_(std::move(fn)) {}
+  uint8_t read(uint64_t addr) const override { return fn_(addr); }
+
+ private:
+  std::function<uint8_t(uint64_t)> fn_;
+};
+
+// Sparse byte memory in 4 KiB pages. Bytes never written read as fill.
+class SparseMemory : public MemView {
+ public:
+  static constexpr uint64_t PAGE = 4096;
+
+  explicit SparseMemory(uint8_t fill = 0) : fill_(fill) {}
+  uint8_t read(uint64_t addr) const override;
+  void read_block(uint64_t addr, uint8_t* dst, size_t length) const override;
+  void write(uint64_t addr, uint8_t value);
+  void write_block(uint64_t addr, const uint8_t* src, size_t length);
+  void write_block(uint64_t addr, const std::vector<uint8_t>& src) {
+    write_block(addr, src.data(), src.size());
+  }
+  void clear() { pages_.clear(); }
+
+ private:
+  uint8_t fill_;
+  std::unordered_map<uint64_t, std::unique_ptr<std::array<uint8_t, PAGE>>> pages_;
+};
+
+// ============================================================================
+// Codes and profile images
+// ============================================================================
+
+struct Code {
+  uint8_t  kind = KIND_NONE;
+  uint32_t n    = 0;
+  uint32_t k    = 0;
+  uint32_t m    = 0;                         // checks, n - k for RS
+  std::vector<std::vector<uint16_t>> cols;   // binary: checks of each variable
+  std::vector<std::vector<uint16_t>> rows;   // binary: variables of each check
+  std::vector<std::vector<uint8_t>>  h;      // RS: (n - k) x n table
+
+  uint32_t edges() const;                    // E of the image header
+  uint32_t edge_words() const;               // edge pool words occupied
+  uint32_t ptr_words() const;                // pointer pool words occupied
+  void build_rows();                         // rows from cols, ascending
+  void build_cols();                         // cols from rows, ascending
+
+  // Exact image bytes, zero padded to 16-byte section boundaries
+  std::vector<uint8_t> image() const;
+
+  // Case file of dv/tests/cases; throws std::runtime_error on a bad file
+  static Code load(const std::string& path);
+};
+
+// Image parse of a LOAD_PROFILE with the checks of the profile loader.
+// Returns OUT_COMPLETE, OUT_PROFILE_INVALID or OUT_POOL_CONFLICT and, on
+// success, the code. reserved_edge and reserved_ptr hold the ranges of
+// other slots. why explains a rejection.
+struct ImageResult {
+  uint8_t     outcome = OUT_PROFILE_INVALID;
+  Code        code;
+  Range       edge_range;                    // in pool words
+  Range       ptr_range;                     // in pool words
+  Range       read_range;                    // bytes of the image read
+  std::string why;
+};
+
+ImageResult parse_image(const MemView& mem, uint64_t addr, uint32_t edge_offset,
+                        uint32_t ptr_offset, const std::vector<Range>& reserved_edge,
+                        const std::vector<Range>& reserved_ptr);
+
+// ============================================================================
+// Structure phase, independent of segment data
+// ============================================================================
+
+enum VarState : uint8_t {
+  VS_RECEIVED   = 0,
+  VS_DETERMINED = 1,   // erased and fixed by the received segments
+  VS_UNKNOWN    = 2    // erased and not determined (or cut back)
+};
+
+struct BinaryStructure {
+  uint32_t erased_count   = 0;
+  bool     cap_erasures   = false;
+  bool     cap_inact      = false;
+  uint32_t inactivations  = 0;   // performed, at most INACT_MAX
+  uint32_t rank           = 0;   // rank of the leftover rows
+  uint32_t peeled         = 0;   // record entries
+  uint32_t ml_rank        = 0;   // GF(2) rank of H on the erased columns
+  std::vector<uint8_t>  state;       // VarState per variable, as the job ends
+  std::vector<uint8_t>  ml_state;    // VarState by rank alone, no capacity
+  std::vector<uint8_t>  iter_state;  // VarState of plain peeling
+  std::vector<uint32_t> record_checks;  // checks of the record entries
+  std::vector<uint32_t> pivot_checks;   // leftover rows that became pivots
+  bool     consistent     = true;  // inactivation result equals the rank rule
+};
+
+// erased[v] != 0 marks an erased variable
+BinaryStructure binary_structure(const Code& code, const std::vector<uint8_t>& erased);
+
+struct RsStructure {
+  uint32_t erased_count = 0;
+  bool     determined   = false;              // every erased segment recovered
+  std::vector<uint32_t> erased;                // positions, ascending
+  std::vector<uint32_t> received;              // positions, ascending
+  std::vector<std::vector<uint8_t>> recovery;  // erased x received, M = V^-1 H_R,K
+};
+
+RsStructure rs_structure(const Code& code, const std::vector<uint8_t>& erased);
+
+// ============================================================================
+// Predictions
+// ============================================================================
+
+enum WriteKind : uint8_t {
+  W_PAYLOAD = 0,
+  W_TRAILER = 1,
+  W_BITMAP  = 2
+};
+
+struct WriteChunk {
+  uint64_t             addr    = 0;
+  uint8_t              kind    = W_PAYLOAD;
+  uint32_t             segment = 0;       // W_PAYLOAD and W_TRAILER
+  std::vector<uint8_t> bytes;
+};
+
+// Faults the test injects and tells the model about
+struct Faults {
+  std::vector<Range> read_errors;    // error response on any read overlapping
+  std::vector<Range> write_errors;   // error response on any write overlapping
+};
+
+struct Prediction {
+  uint16_t sequence   = 0;
+  uint8_t  opcode     = 0;
+  Record   record;                    // the job undisturbed (or with Faults)
+
+  // Every non-scratch byte the job may write, with its final value. When
+  // writes_required is set every chunk must be present after the record.
+  // Without it the chunks are permitted values only (for example after a
+  // bus error in the data phase).
+  std::vector<WriteChunk> writes;
+  bool     writes_required = false;
+
+  bool                 has_bitmap  = false;
+  uint64_t             bitmap_addr = 0;
+  std::vector<uint8_t> bitmap;        // ceil(k / 128) beats
+  Range                scratch;       // writes and reads here are free
+
+  std::vector<uint32_t> erased;       // final attempt, ascending
+  std::vector<uint32_t> determined;   // erased and determined, ascending
+  std::vector<uint32_t> written;      // segments written, ascending
+  std::vector<uint32_t> crc_failed;   // segments that failed their CRC
+  std::vector<Range>    data_reads;   // block bytes read in the data phases
+  std::vector<Range>    meta_reads;   // erasure bitmap or profile image
+
+  // Variants for a stop from outside (ABORT or an uncorrectable SRAM word)
+  // after dispatch: outcome set by the caller, recovered and restored 0,
+  // unrecovered and bitmap from the erased set. Compare with F_TIMING masked.
+  Record               record_stopped;
+  std::vector<uint8_t> bitmap_stopped;
+  // Abort before dispatch: no bitmap, attempts 0
+  Record               record_aborted_queued;
+
+  // ABORT only: found_possible is false when the target cannot be found
+  // (never fetched or more than seven jobs back). record holds COMPLETE
+  // then, and record_not_found the NOT_FOUND alternative.
+  bool     found_possible = false;
+  Record   record_not_found;
+
+  // Lookup of a predicted byte; false when the job never writes addr
+  bool expected(uint64_t addr, uint8_t& value) const;
+  bool in_scratch(uint64_t addr) const { return scratch.contains(addr); }
+  std::string summary() const;
+
+  // sorted index over writes, built by the model
+  std::vector<std::pair<uint64_t, uint32_t>> index;
+  void build_index();
+};
+
+// ============================================================================
+// Model of the engine
+// ============================================================================
+
+struct Slot {
+  bool     valid          = false;
+  bool     keep_reserved  = false;   // invalidated with jobs still on it
+  Code     code;
+  Range    edge_range;
+  Range    ptr_range;
+};
+
+class Model {
+ public:
+  Model();
+
+  // Block reset: every slot invalid, sequence numbers from 0
+  void reset();
+
+  // Called in posting order when the descriptor is posted. The memory view
+  // must show what the engine will read.
+  Prediction predict(const Descriptor& desc, uint16_t seq, const MemView& mem,
+                     const Faults& faults = {});
+
+  // A descriptor whose read failed: BUS_ERROR with opcode 0 and tag 0
+  Prediction predict_fetch_error(uint16_t seq);
+
+  // Harness hooks for events the model cannot time
+  void apply_abort(uint16_t target_seq);            // a found ABORT of a load
+  void invalidate_slot(uint32_t slot, bool keep_reserved);
+  void release_slot(uint32_t slot);
+  void install_profile(uint32_t slot, const Code& code, uint32_t edge_offset,
+                       uint32_t ptr_offset);
+
+  const Slot& slot(uint32_t index) const { return slots_[index]; }
+  uint16_t next_seq() const { return next_seq_; }
+
+ private:
+  std::array<Slot, SLOTS> slots_;
+  uint16_t next_seq_ = 0;
+  struct Posted {
+    uint16_t seq;
+    uint8_t  opcode;
+    uint8_t  profile;
+  };
+  std::vector<Posted> posted_;   // last CONTEXTS jobs
+
+  Prediction predict_load(const Descriptor& desc, const MemView& mem, const Faults& faults);
+  Prediction predict_coding(const Descriptor& desc, const MemView& mem, const Faults& faults);
+  Prediction predict_abort(const Descriptor& desc);
+};
+
+// Descriptor checks of section 5 of the interface: true when bad
+bool descriptor_bad(const Descriptor& desc);
+
+// Number of bitmap bytes written for k source segments
+inline uint32_t bitmap_bytes(uint32_t k) { return ((k + 127) / 128) * BEAT_BYTES; }
+
+}  // namespace pen
+
+#endif  // PEN_MODEL_H
