@@ -1,0 +1,59 @@
+# ============================================================================
+# unit.mk : pen_peel unit testbench and lint
+# ============================================================================
+
+PEEL_DIR   := dv/units/peel
+PEEL_BUILD := build/peel
+
+PEEL_RAM ?= \
+  rtl/pen_secded_enc.sv \
+  rtl/pen_secded_dec.sv \
+  rtl/pen_ram_array.sv \
+  rtl/pen_ram_sp.sv \
+  rtl/pen_ecc_sp.sv
+
+PEEL_RTL := \
+  rtl/pen_pkg.sv \
+  rtl/pen_peel_pkg.sv \
+  $(PEEL_RAM) \
+  rtl/pen_peel_fifo.sv \
+  rtl/pen_peel_chk.sv \
+  rtl/pen_peel_var.sv \
+  rtl/pen_peel.sv
+
+PEEL_CPP  := $(PEEL_DIR)/tb_peel.cpp dv/models/pen_ram_flip.cpp
+PEEL_DEPS := $(PEEL_RTL) $(PEEL_CPP) $(PEEL_DIR)/tb_peel.sv dv/models/pen_ram_flip.h \
+  dv/models/models.f $(wildcard dv/models/*.sv)
+
+# pen_pkg holds parameters of units that this test does not build
+PEEL_FLAGS := --cc --exe --build -j 4 --assert -Wall -Wno-UNUSEDPARAM \
+  --x-assign unique --x-initial unique --top-module tb_peel \
+  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/models)"
+
+PEEL_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11
+
+TEST_TARGETS += test-peel
+
+.PHONY: test-peel test-peel-verilator lint-peel
+
+$(PEEL_BUILD)/simv: $(PEEL_DEPS)
+	@mkdir -p $(PEEL_BUILD)
+	$(SIM_VERILATE) $(PEEL_FLAGS) -Mdir $(PEEL_BUILD)/obj $(PEEL_RTL) -F dv/models/models.f \
+	  $(PEEL_DIR)/tb_peel.sv $(PEEL_CPP) -o ../simv
+
+test-peel: $(PEEL_BUILD)/simv
+	$(PEEL_BUILD)/simv $(PEEL_RUN_ARGS)
+
+# Same testbench under Verilator, with line and branch coverage
+$(PEEL_BUILD)/vl/simv: $(PEEL_DEPS)
+	@mkdir -p $(PEEL_BUILD)/vl
+	$(VERILATOR) $(PEEL_FLAGS) --coverage-line --coverage-toggle -Mdir $(PEEL_BUILD)/vl/obj \
+	  $(PEEL_RTL) -F dv/models/models.f $(PEEL_DIR)/tb_peel.sv $(PEEL_CPP) -o ../simv
+
+test-peel-verilator: $(PEEL_BUILD)/vl/simv
+	cd $(PEEL_BUILD)/vl && ./simv $(PEEL_RUN_ARGS)
+
+lint-peel:
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM $(PEEL_RTL) -F dv/models/models.f \
+	  --top-module pen_peel
+	slang -q --top pen_peel $(PEEL_RTL) -F dv/models/models.f
