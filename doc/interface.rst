@@ -32,7 +32,9 @@ reset (``i_rst_n``) shared by the engine and both ports.
 
 The top module is ``pen_top``. Its ports are listed in the table below. Every
 output is driven from a register except ``o_pready``, ``o_prdata`` and
-``o_pslverr``, which are decoded in the access phase.
+``o_pslverr``, which are decoded in the access phase. The AXI valid and ready
+outputs are registers gated with ``i_rst_n``, so they are low in the first
+cycle of reset.
 
 =============  ====  =====  ==========================================
 Port           Dir   Width  Function
@@ -108,8 +110,8 @@ beats for reads and 64 beats for writes, and never cross a 4 KiB boundary.
 Every address is 16-byte aligned. ``o_rready`` and ``o_bready`` are high
 whenever the block is out of reset, because buffer space is reserved before
 a read is issued. The write address of a burst is issued only once all its
-data is held on chip, and write data never precedes its address by more than
-the burst itself. A beat whose strobes are not all set is written only where
+data is held on chip, and the first data beat of a burst follows its address
+handshake. A beat whose strobes are not all set is written only where
 the strobe is one.
 
 A response of SLVERR or DECERR is an error. EXOKAY is treated as OKAY. The

@@ -188,18 +188,23 @@ order. A requester presents a command only when all of its beats are held on
 chip and can be offered without a gap. ``pen_axi`` splits the command at
 4 KiB and answers with one ``o_wr_rsp_valid`` pulse on the port when every
 burst of the command has its response, with ``bus_error`` if any failed.
+Write responses on a port are returned in command order, at most one response
+a cycle across both ports.
 
 6.2 Transactions
 ----------------
 
 A read burst is issued only when an ID is free. The ID's 16-beat region of the
-reorder buffer (256 × 128, one read and one write a cycle) is reserved at
+reorder buffer (256 words of 128 data bits and the beat's error bit, one read
+and one write a cycle) is reserved at
 issue, so ``o_rready`` stays high. Free IDs are granted round-robin between
 requesters with a command pending. Each requester has an in-order list of its
 IDs, and beats are delivered from the head ID of each list, one beat a cycle
 in total. Writes use IDs 0 to 7, one per outstanding burst, with the address
-issued ahead of or with its first data beat. ``o_idle`` is high when nothing
-is outstanding or buffered. ``o_bus_err_cnt`` counts error responses seen in
+issued ahead of or with its first data beat. A requester that lowers ``rd_rsp_ready`` after its
+beat has been read from the buffer holds the shared response bus until it
+takes the beat, so requesters keep ``rd_rsp_ready`` high while they expect
+data. ``o_idle`` is high when nothing is outstanding or buffered. ``o_bus_err_cnt`` counts error responses seen in
 the cycle (a read burst counts once).
 
 7 Profile memory (pen_codemem)
@@ -418,5 +423,5 @@ pivot rows and transform   pen_dense     128 × 256           1
 recovery matrix            pen_gfinv     2,040 × 32          1 read, 1 write
 symbol buffer              pen_xeng      4 × 256 × 128       1 read, 1 write
 CRC state                  pen_xeng      16,384 × 40         1
-reorder buffer             pen_axi       256 × 128           1 read, 1 write
+reorder buffer             pen_axi       256 × 129           1 read, 1 write
 =========================  ============  ==================  ===============

@@ -1,0 +1,273 @@
+.. ===========================================================================
+.. verification.rst : top-level test plan of the codec
+.. ===========================================================================
+
+==========================
+Peniche-FEC verification
+==========================
+
+1 Top-level testbench
+=====================
+
+The top-level testbench is a C++ harness around one Verilated model of
+``pen_top`` at full size. The same sources build with the simulator
+(``$(SIM_VERILATE)``, the default) and with Verilator (``TOP_TOOL=verilator``).
+Every run starts from random initial state (``--x-assign unique
+--x-initial unique`` and ``+verilator+rand+reset+2``) with assertions on, and
+every run has a cycle watchdog, so a hang fails the test.
+
+Expected values come from the transaction-level model in ``dv/model`` and from
+the harness itself, never from the design. The model is called once per
+descriptor, when the descriptor is posted, with the memory image the engine
+will read. The harness adds its own codeword for every block it builds and
+checks written segments against it as well as against the model.
+
+The parts of the harness are listed in the table below.
+
+================  ==================  =======================================
+Part              File                Function
+================  ==================  =======================================
+environment       tb_env.cpp          clock, synchronous reset, APB master,
+                                      watchdog, reset-state checks
+memory model      tb_env.cpp          sparse AXI slave with latency, jitter,
+                                      reordering, interleaving, backpressure
+                                      and error injection
+processor model   tb_host.cpp         rings, descriptors, doorbell,
+                                      completion by phase bit and interrupt,
+                                      release through CQ_TAIL, write judge
+codes and blocks  tb_host.cpp         code construction, codewords, trailers,
+                                      erasure patterns
+tests             tb_tests_*.cpp      one named function a test
+runner            run_tests.sh        list runs, known failures, tally
+================  ==================  =======================================
+
+1.1 Memory model
+----------------
+
+The memory model holds a sparse byte memory. Read data is sampled when the
+read address is accepted and returned after 150 cycles by default, plus a
+random jitter. Bursts of different IDs return in any order and their beats are
+interleaved. Write responses have their own latency and jitter and return in
+any order. Every ready and valid the model drives can be held low at random.
+An error rule gives SLVERR or DECERR to reads or writes that overlap an
+address range, optionally after a number of matching bursts and for a limited
+count. A write with an error response is not applied.
+
+1.2 Processor model
+-------------------
+
+The processor model writes descriptors into the submission ring and rings the
+doorbell. It consumes records either by polling the phase bit of the next
+entry in memory, or on the interrupt by reading ``IRQ_STATUS`` and
+``CQ_HEAD``, or both. Records are released by writing ``CQ_TAIL`` as soon as
+they are read, or held back to fill the ring.
+
+2 Checks on every run
+=====================
+
+The checks below run in every test. A violation fails the test that saw it.
+
+==========================  ==================================================
+Check                       Rule
+==========================  ==================================================
+segment values              every byte written to a block equals the model's
+                            predicted final value and the harness codeword,
+                            trailer beats included
+permitted writes            every write lands in a predicted segment, the
+                            unrecovered bitmap, the scratch area of a running
+                            job or a released completion entry
+recovered set               after a COMPLETE or PARTIAL record every predicted
+                            segment holds its value, and the unrecovered
+                            bitmap equals the model's
+records                     every job completes exactly once, in sequence
+                            order, with the model's fields (cycles and phase
+                            aside), reserved bits zero, phase bit as expected
+record order                beat 1 of a record is issued after the response
+                            of beat 0, and beat 0 only after every write of
+                            the job has its response
+completion ring             no write to an entry that software holds, at most
+                            size − 1 entries in use
+AXI transfers               16-byte beats, INCR, cache 0011, prot 000,
+                            aligned, no 4 KiB crossing, at most 16 read and 64
+                            write beats, WLAST on the last beat only
+AXI concurrency             at most 16 reads and 8 writes outstanding, one ID
+                            per outstanding transaction, write IDs 0 to 7
+AXI ordering                no read or write overlaps an outstanding write,
+                            write data leads its address by one burst at most
+AXI handshakes              valid and payload hold until ready, RREADY and
+                            BREADY high out of reset
+APB                         every access completes with zero wait states
+reset                       from the second reset cycle on, no valid, ready,
+                            PREADY or interrupt is high
+==========================  ==================================================
+
+3 Tests
+=======
+
+Each test is a named function of the harness, run as
+``simv +test=NAME +seed=N``. The tests and what each checks beyond section 2
+are listed in the table below.
+
+=====================  =======================================================
+Test                   Checks
+=====================  =======================================================
+reg_reset              ID in the first cycle after reset, reset value of
+                       every register, ``sw/pen_regs.h`` offsets, fields and
+                       reset values against the interface specification
+reg_access             byte strobes, read-only and unmapped addresses, ring
+                       size limits, ring writes refused while enabled, index
+                       reset on ring writes, W1C and WC registers
+enable_idle            STATUS.IDLE and BUSY through enable and disable
+load_profile           LOAD_PROFILE of a small binary code, PROFILE_VALID
+decode_small           three peelable DECODEs of a (64, 32) code, no trailers
+decode_small_trailers  the same with trailers and backpressure
+encode_small           ENCODE of a (64, 32) IRA code with and without trailers
+no_erasures            DECODE with no erasures reads nothing of the block
+ring_wrap              40 jobs through rings of 16 entries, records by phase
+                       bit and interrupt
+cq_full                completion ring full: 15 records, CQ_HEAD stops,
+                       eight contexts held, recovery on release
+bad_descriptor         every rule of the descriptor check, STAT_FAILED
+profile_invalid        job on an empty slot, each image rule, pool conflicts
+multi_profile          four slots, a reload beside a running job on another
+                       slot, a reload in place followed by a DECODE
+segment_sizes          T of 16, 256, 1,024, 4,096 and 65,536 with strides
+                       whose stripes cross 4 KiB
+restore_parity         RESTORE_PARITY on and off, with and without trailers
+partial                erasure patterns that stop peeling, PARTIAL
+inactivation           patterns that need inactivation, full rank and rank
+                       deficient (a free inactive variable)
+back_to_back           six DECODEs on one profile
+back_to_back_inact     five DECODEs with inactivations after each other
+scratch_small          SCRATCH_TOO_SMALL with one slot short, COMPLETE with
+                       exactly enough
+team_code              ENCODE and DECODE of the (2,048, 1,024) IRA code
+cap_erasures           ENCODE beyond 4,096 parity segments that peels and one
+                       that does not, DECODE beyond 4,096 erasures
+desc_read_error        descriptor read error gives BUS_ERROR with opcode 0
+                       and tag 0, the next job runs
+record_write_error     ring error, interrupt, CQ_HEAD held, recovery by
+                       disable and enable
+data_read_error        SLVERR on a read that feeds a store
+slverr_stripe3         SLVERR in stripe 3 without trailers, T = 1,024
+crc_last_read          CRC failure on the trailer read last, with one retry
+                       and with none (CRC_ERROR)
+crc_retry_jitter       CRC retries with write-response jitter of 300 cycles
+commit_fence           one erased segment, T = 256, trailers, 600-cycle write
+                       responses, so the commit copy meets its own store
+cq_cross_4k            completion ring at 0x10, records crossing 4 KiB
+ecc_single_*           single-bit flips in profile, peel and symbol-engine
+                       RAMs: result unchanged, STAT_ECC_CE and its interrupt
+ecc_double_*           double-bit flips: ECC_ERROR, STAT_ECC_UE, profile slot
+                       invalidated for a profile RAM
+reset_mid_decode       reset with reads and writes outstanding, APB access in
+                       the first cycle after, fresh job completes
+abort_queued           ABORT of a queued job, its block is never read
+abort_done             ABORT of a completed and of an unknown job, NOT_FOUND
+abort_running          ABORT with 16 reads in flight
+accept_decode          IRA decode at ε = 0.40, T = 1,024, trailers
+accept_encode          IRA encode, T = 1,024, trailers
+accept_recovery        whole-block recovery at ε = 0.44, T = 16
+accept_rs              RS (255, 223) with 32 erased 1,024-byte segments
+=====================  =======================================================
+
+4 Cover points
+==============
+
+The cover points below are reached by the tests named beside them. They are
+checked by the tests' own assertions, not by a coverage database.
+
+====================================================  ========================
+Cover point                                           Test
+====================================================  ========================
+APB access in the first cycle after each reset        reg_reset,
+                                                      reset_mid_decode
+both ring wraps, phase bit flip                       ring_wrap, cq_cross_4k
+completion ring full and released                     cq_full
+record crossing 4 KiB                                 cq_cross_4k
+every descriptor rule, every image rule               bad_descriptor,
+                                                      profile_invalid
+load beside a running job, reload in place            multi_profile
+no erasures, no data reads                            no_erasures
+peeling stops, rank deficient, free inactive variable partial, inactivation
+129th inactivation and more than 4,096 erasures       accept_recovery,
+                                                      cap_erasures
+CRC failure on the last data-phase read               crc_last_read
+overlapping writes and reads held by the fence        commit_fence,
+                                                      crc_retry_jitter
+error response on each requester                      desc_read_error,
+                                                      record_write_error,
+                                                      data_read_error
+abort with 16 reads in flight                         abort_running
+SEC-DED correction and detection in three units       ecc_*
+====================================================  ========================
+
+5 Acceptance measurements
+=========================
+
+The targets are those of the requirements, on the 150-cycle memory model with
+150-cycle write responses. ``make top-cycles`` runs the measurements below and
+prints one ``MEASURE`` line each. The record's cycles field covers dispatch to
+record. The structure phase and the data phase are not visible separately at
+the ports, so they are not reported apart.
+
+===================  ==============================================  =========
+Measurement          Case                                            Target
+===================  ==============================================  =========
+ira_decode           (2,048, 1,024) IRA, ε = 0.40, T = 1,024,         800,000
+                     trailers                                        cycles
+ira_encode           the same code, ENCODE                           500,000
+                                                                     cycles
+ira_recovery         1,000 seeded patterns at ε = 0.44, T = 16        99 %
+rs_decode            RS (255, 223), 32 erased, T = 1,024              150,000
+                                                                     cycles
+===================  ==============================================  =========
+
+``make test-top`` runs the same measurements, with ``accept_recovery`` on a
+sample of 100 patterns. The sample checks the same 99 % rate but is not the
+acceptance figure.
+
+6 Running
+=========
+
+The make targets of the top-level testbench are listed below. All of them
+build the harness once, into ``build/top/obj_sim`` or
+``build/top/obj_verilator``.
+
+=====================================  =======================================
+Target                                 Action
+=====================================  =======================================
+``make test-top``                      every test of ``dv/top/tests.list``,
+                                       one line a test, then
+                                       ``N passed, M failed``
+``make top-run TEST=name SEED=n``      one test, extra plusargs in ``ARGS``
+``make top-cycles``                    the acceptance measurements
+=====================================  =======================================
+
+A test listed in ``dv/top/known_failures.list`` is run and reported as a
+known failure with its reason, and does not fail the target. The list is
+mirrored in ``doc/known_issues.rst``.
+
+7 Decisions of the testbench
+============================
+
+Where the specification leaves a choice, the testbench decides as follows.
+
+* The cycle in which ``i_rst_n`` falls is not checked for quiet outputs,
+  because a synchronous reset acts only at the next clock edge.
+* A descriptor read error is tested with one descriptor posted at a time, so
+  the failing burst holds exactly one descriptor.
+* ``attempts``, ``inactivations`` and ``rank`` are compared with the model
+  except after an ABORT or an uncorrectable SRAM word, where they depend on
+  timing.
+* Segments are written by the model's prediction only when it marks its
+  writes as required. After a failure the written segments are only checked
+  for their values.
+
+8 Status
+========
+
+The harness has been built with Verilator and with the simulator against a
+stand-in module that has the ports of ``pen_top``. The design did not yet
+compile as a whole (``rtl/pen_codemem.sv`` was absent), so no test has been
+run against the RTL and no acceptance figure has been measured.
