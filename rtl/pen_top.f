@@ -1,6 +1,9 @@
 pen_pkg.sv
+pen_peel_pkg.sv
+pen_sched_pkg.sv
 pen_secded_enc.sv
 pen_secded_dec.sv
+pen_ram_array.sv
 pen_ram_sp.sv
 pen_ram_tp.sv
 pen_ecc_sp.sv
@@ -9,7 +12,12 @@ pen_regs.sv
 pen_jobq.sv
 pen_axi.sv
 pen_codemem.sv
+pen_peel_fifo.sv
+pen_peel_chk.sv
+pen_peel_var.sv
 pen_peel.sv
+pen_sched_fifo.sv
+pen_sched_gen.sv
 pen_sched.sv
 pen_xeng.sv
 pen_top.sv

@@ -1,0 +1,543 @@
+// ============================================================================
+// pen_sched_gen.sv : symbol operation generator and address pipeline
+// ============================================================================
+
+module pen_sched_gen
+  import pen_pkg::*;
+  import pen_sched_pkg::*;
+(
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    // The generator reads the addresses, shape and flags of the job only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input job_t                  i_job,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                  i_start,
+    input phase_e                i_phase,
+    input logic                  i_failed,
+    input logic                  i_unknown,
+    input logic                  i_err,
+    input logic   [STRIPE_W-1:0] i_last_stripe,
+    input logic   [ BEATS_W-1:0] i_last_beats,
+    input logic   [ BEATS_W-1:0] i_seg_beats,
+
+    // Tokens and their variable states
+    input  logic       i_tok_valid,
+    input  token_t     i_tok,
+    output logic       o_tok_pop,
+    input  logic       i_var_valid,
+    input  var_entry_t i_var,
+    output logic       o_var_pop,
+
+    // Operations
+    output logic o_op_valid,
+    output xop_t o_op,
+    input  logic i_op_ready,
+
+    // Bitmap phase counts
+    output logic [15:0] o_recovered,
+    output logic [15:0] o_restored,
+    output logic [15:0] o_unrecovered,
+    output logic        o_incomplete
+);
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  // current record entry
+  logic      [   REC_W-1:0] ent_entry_r;
+  logic      [   REC_W-1:0] ent_entry_nxt;
+  logic      [STRIPE_W-1:0] ent_stripe_r;
+  logic      [STRIPE_W-1:0] ent_stripe_nxt;
+  logic      [   IDX_W-1:0] ent_var_r;
+  logic      [   IDX_W-1:0] ent_var_nxt;
+  base_sel_e                ent_home_base_r;
+  base_sel_e                ent_home_base_nxt;
+  logic      [   IDX_W-1:0] ent_home_index_r;
+  logic      [   IDX_W-1:0] ent_home_index_nxt;
+  logic                     ent_acc_r;
+  logic                     ent_acc_nxt;
+  logic                     store_pend_r;
+  logic                     store_pend_nxt;
+
+  // bitmap phase
+  logic      [  DATA_W-1:0] bm_word_r;
+  logic      [  DATA_W-1:0] bm_word_nxt;
+  logic      [        15:0] recovered_r;
+  logic      [        15:0] recovered_nxt;
+  logic      [        15:0] restored_r;
+  logic      [        15:0] restored_nxt;
+  logic      [        15:0] unrecovered_r;
+  logic      [        15:0] unrecovered_nxt;
+  logic                     incomplete_r;
+  logic                     incomplete_nxt;
+
+  // pipeline
+  logic                     req_valid_r;
+  logic                     req_valid_nxt;
+  op_req_t                  req_r;
+  op_req_t                  req_nxt;
+  logic                     mul_valid_r;
+  op_mul_t                  mul_r;
+  logic                     out_valid_r;
+  xop_t                     out_r;
+  logic      [  ADDR_W-1:0] base_addr;
+  logic      [  ADDR_W-1:0] dest_addr;
+  logic                     out_advance;
+  logic                     mul_advance;
+  logic                     req_free;
+
+  // token decode
+  logic                     tok_ready;
+  logic                     pop;
+  logic                     bad;
+  // zero_vec only matters to pass 2
+  /* verilator lint_off UNUSEDSIGNAL */
+  vstate_t                  state;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     encode;
+  logic                     parity_wanted;
+  logic                     tok_source;
+  logic                     tok_written;
+  base_sel_e                tok_home_base;
+  logic      [   IDX_W-1:0] tok_home_index;
+  logic      [     REC_W:0] distance;
+  logic                     resident;
+  logic      [  SLOT_W-1:0] target_slot;
+  logic      [  LANE_W-1:0] target_lane;
+  logic      [ BEATS_W-1:0] stripe_beats;
+  logic                     last_stripe;
+  logic      [OFFSET_W-1:0] stripe_offset;
+  op_req_t                  op_blank;
+  op_req_t                  op_acc;
+  op_req_t                  op_clear;
+  op_req_t                  op_store;
+  op_req_t                  op_copy;
+  op_req_t                  op_bitmap;
+  op_req_t                  op_end;
+  logic                     bm_bit;
+  logic                     bm_flush;
+  logic                     bm_last;
+  logic      [  DATA_W-1:0] bm_word_new;
+
+  // ==========================================================================
+  // Token decode
+  // ==========================================================================
+
+  assign encode        = (i_job.opcode == OPC_ENCODE);
+  assign parity_wanted = encode || i_job.flags.restore_parity;
+  assign state         = i_var.state;
+
+  assign tok_ready     = i_tok_valid && (!i_tok.read || i_var_valid);
+  assign req_free      = !req_valid_r || mul_advance;
+  assign pop           = req_free && !store_pend_r && tok_ready;
+  assign o_tok_pop     = pop;
+  assign o_var_pop     = pop && i_tok.read;
+  assign bad           = i_err || i_tok.ecc || (i_tok.read && i_var.ecc);
+
+  // A variable is written when it is erased, determined and requested
+  assign tok_source    = (CNT_W'(i_tok.index) < i_job.k);
+  assign tok_written   = state.erased && state.resolved && (tok_source || parity_wanted);
+
+  // Home of an erased variable
+  always_comb begin
+    if (i_job.flags.trailers || !tok_written) begin
+      tok_home_base  = BASE_SCRATCH;
+      tok_home_index = IDX_W'(state.ordinal);
+    end else begin
+      tok_home_base  = BASE_BLOCK;
+      tok_home_index = i_tok.index;
+    end
+  end
+
+  // Slot p mod 64 still holds entry p while fewer than 64 entries followed it
+  assign distance = {1'b0, ent_entry_r} - {1'b0, state.rec_index};
+  assign resident = state.erased && !state.inactive && !distance[REC_W]
+                    && (distance[REC_W-1:SLOT_W] == '0) && (distance[SLOT_W-1:0] != '0);
+
+  assign target_slot = ent_entry_r[SLOT_W-1:0];
+  assign target_lane = ent_entry_r[LANE_W-1:0];
+  assign last_stripe = (ent_stripe_r == i_last_stripe);
+  assign stripe_beats = last_stripe ? i_last_beats : BEATS_W'(STRIPE_BEATS);
+  assign stripe_offset = OFFSET_W'({ent_stripe_r, STRIPE_SHIFT'(0)});
+
+  // ==========================================================================
+  // Operation templates
+  // ==========================================================================
+
+  always_comb begin
+    op_blank           = '0;
+
+    // accumulate into the entry's slot
+    op_acc             = op_blank;
+    op_acc.beats       = stripe_beats;
+    op_acc.seg         = i_tok.index;
+    op_acc.stripe      = ent_stripe_r;
+    op_acc.last_stripe = last_stripe;
+    op_acc.offset      = stripe_offset;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (LANE_W'(lane) == target_lane) begin
+        op_acc.grp.valid[lane] = 1'b1;
+        op_acc.grp.load[lane]  = !ent_acc_r;
+        op_acc.grp.slot[lane]  = target_slot;
+        op_acc.grp.coef[lane]  = GF_W'(1);
+      end
+    end
+    if (!state.erased) begin
+      op_acc.kind  = XOP_FETCH;
+      op_acc.base  = BASE_BLOCK;
+      op_acc.index = i_tok.index;
+      op_acc.crc   = i_job.flags.trailers;
+    end else if (resident) begin
+      op_acc.kind     = XOP_SLOT;
+      op_acc.src_slot = state.rec_index[SLOT_W-1:0];
+    end else begin
+      op_acc.kind  = XOP_FETCH;
+      op_acc.base  = tok_home_base;
+      op_acc.index = tok_home_index;
+    end
+
+    // clear the entry's slot when its check has no other variable
+    op_clear          = op_blank;
+    op_clear.kind     = XOP_SLOT;
+    op_clear.beats    = stripe_beats;
+    op_clear.stripe   = ent_stripe_r;
+    op_clear.src_slot = target_slot;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (LANE_W'(lane) == target_lane) begin
+        op_clear.grp.valid[lane] = 1'b1;
+        op_clear.grp.load[lane]  = 1'b1;
+        op_clear.grp.slot[lane]  = target_slot;
+      end
+    end
+
+    // store the entry's slot to its home
+    op_store             = op_blank;
+    op_store.kind        = XOP_STORE;
+    op_store.base        = ent_home_base_r;
+    op_store.index       = ent_home_index_r;
+    op_store.offset      = stripe_offset;
+    op_store.beats       = stripe_beats;
+    op_store.seg         = ent_var_r;
+    op_store.stripe      = ent_stripe_r;
+    op_store.last_stripe = last_stripe;
+    op_store.src_slot    = target_slot;
+
+    // commit copy from scratch to the segment
+    op_copy              = op_blank;
+    op_copy.kind         = XOP_COPY;
+    op_copy.base         = BASE_SCRATCH;
+    op_copy.index        = IDX_W'(state.ordinal);
+    op_copy.dest_index   = i_tok.index;
+    op_copy.beats        = i_seg_beats;
+    op_copy.seg          = i_tok.index;
+
+    // unrecovered bitmap word
+    op_bitmap            = op_blank;
+    op_bitmap.kind       = XOP_BITMAP;
+    op_bitmap.base       = BASE_UNREC;
+    op_bitmap.offset     = OFFSET_W'({i_tok.index[IDX_W-1:WORD_BIT_W], BEAT_SHIFT'(0)});
+    op_bitmap.beats      = BEATS_W'(1);
+    op_bitmap.imm        = bm_word_new;
+
+    op_end               = op_blank;
+    op_end.kind          = XOP_END;
+  end
+
+  // ==========================================================================
+  // Bitmap bit of a variable
+  // ==========================================================================
+
+  always_comb begin
+    bm_bit = tok_source && (i_unknown || (state.erased && !(state.resolved && !i_failed)));
+    bm_last = (CNT_W'(i_tok.index) == i_job.k - 1'b1);
+    bm_flush = tok_source && ((&i_tok.index[WORD_BIT_W-1:0]) || bm_last);
+    bm_word_new = (i_tok.index[WORD_BIT_W-1:0] == '0) ? '0 : bm_word_r;
+    bm_word_new[i_tok.index[WORD_BIT_W-1:0]] = bm_bit;
+  end
+
+  // ==========================================================================
+  // Generator step
+  // ==========================================================================
+
+  always_comb begin
+    ent_entry_nxt      = ent_entry_r;
+    ent_stripe_nxt     = ent_stripe_r;
+    ent_var_nxt        = ent_var_r;
+    ent_home_base_nxt  = ent_home_base_r;
+    ent_home_index_nxt = ent_home_index_r;
+    ent_acc_nxt        = ent_acc_r;
+    store_pend_nxt     = store_pend_r;
+    bm_word_nxt        = bm_word_r;
+    recovered_nxt      = recovered_r;
+    restored_nxt       = restored_r;
+    unrecovered_nxt    = unrecovered_r;
+    incomplete_nxt     = incomplete_r;
+    req_valid_nxt      = 1'b0;
+    req_nxt            = op_blank;
+
+    if (req_free && store_pend_r) begin
+      store_pend_nxt = 1'b0;
+      req_valid_nxt  = !i_err;
+      req_nxt        = op_store;
+    end else if (pop) begin
+      if (i_tok.kind == TOK_END) begin
+        req_valid_nxt = 1'b1;
+        req_nxt       = op_end;
+      end else begin
+        unique case (i_phase)
+
+          // data phase walk
+          PH_DATA: begin
+            if (i_tok.kind == TOK_HEAD) begin
+              ent_entry_nxt      = i_tok.entry;
+              ent_stripe_nxt     = i_tok.stripe;
+              ent_var_nxt        = i_tok.index;
+              ent_home_base_nxt  = tok_home_base;
+              ent_home_index_nxt = tok_home_index;
+              ent_acc_nxt        = 1'b0;
+            end else begin
+              if (i_tok.kind == TOK_MEMBER && !(state.erased && state.inactive)) begin
+                req_valid_nxt = !bad;
+                req_nxt       = op_acc;
+                ent_acc_nxt   = 1'b1;
+                if (i_tok.last) begin
+                  store_pend_nxt = !bad;
+                end
+              end else if (i_tok.last) begin
+                if (ent_acc_r) begin
+                  req_valid_nxt = !bad;
+                  req_nxt       = op_store;
+                end else begin
+                  req_valid_nxt  = !bad;
+                  req_nxt        = op_clear;
+                  store_pend_nxt = !bad;
+                end
+              end
+            end
+          end
+
+          // commit copies
+          PH_COMMIT: begin
+            req_valid_nxt = !bad && tok_written;
+            req_nxt       = op_copy;
+          end
+
+          // unrecovered bitmap and counts
+          PH_BITMAP: begin
+            bm_word_nxt     = bm_word_new;
+            req_valid_nxt   = !bad && bm_flush;
+            req_nxt         = op_bitmap;
+            unrecovered_nxt = unrecovered_r + 16'(bm_bit);
+            if (i_unknown) begin
+              incomplete_nxt = 1'b1;
+            end else begin
+              if (!i_failed && tok_written) begin
+                if (tok_source) begin
+                  recovered_nxt = recovered_r + 16'd1;
+                end else begin
+                  restored_nxt = restored_r + 16'd1;
+                end
+              end
+              if (state.erased && !state.resolved && (tok_source || parity_wanted)) begin
+                incomplete_nxt = 1'b1;
+              end
+            end
+          end
+
+          default: begin
+          end
+        endcase
+      end
+    end
+
+    if (i_start) begin
+      store_pend_nxt  = 1'b0;
+      ent_acc_nxt     = 1'b0;
+      recovered_nxt   = '0;
+      restored_nxt    = '0;
+      unrecovered_nxt = '0;
+      incomplete_nxt  = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ent_entry_r      <= '0;
+      ent_stripe_r     <= '0;
+      ent_var_r        <= '0;
+      ent_home_base_r  <= BASE_NONE;
+      ent_home_index_r <= '0;
+      ent_acc_r        <= 1'b0;
+      store_pend_r     <= 1'b0;
+      bm_word_r        <= '0;
+      recovered_r      <= '0;
+      restored_r       <= '0;
+      unrecovered_r    <= '0;
+      incomplete_r     <= 1'b0;
+    end else begin
+      ent_entry_r      <= ent_entry_nxt;
+      ent_stripe_r     <= ent_stripe_nxt;
+      ent_var_r        <= ent_var_nxt;
+      ent_home_base_r  <= ent_home_base_nxt;
+      ent_home_index_r <= ent_home_index_nxt;
+      ent_acc_r        <= ent_acc_nxt;
+      store_pend_r     <= store_pend_nxt;
+      bm_word_r        <= bm_word_nxt;
+      recovered_r      <= recovered_nxt;
+      restored_r       <= restored_nxt;
+      unrecovered_r    <= unrecovered_nxt;
+      incomplete_r     <= incomplete_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Address pipeline
+  // ==========================================================================
+
+  assign out_advance = !out_valid_r || i_op_ready;
+  assign mul_advance = !mul_valid_r || out_advance;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= 1'b0;
+      mul_valid_r <= 1'b0;
+      out_valid_r <= 1'b0;
+    end else begin
+      if (req_free) begin
+        req_valid_r <= req_valid_nxt;
+      end
+      if (mul_advance) begin
+        mul_valid_r <= req_valid_r;
+      end
+      if (out_advance) begin
+        out_valid_r <= mul_valid_r;
+      end
+    end
+  end
+
+  // Products of the segment index and the stride
+  always_ff @(posedge i_clk) begin
+    if (req_free) begin
+      req_r <= req_nxt;
+    end
+    if (mul_advance) begin
+      mul_r.op        <= req_r;
+      mul_r.prod      <= PROD_W'(req_r.index) * PROD_W'(i_job.stride);
+      mul_r.dest_prod <= PROD_W'(req_r.dest_index) * PROD_W'(i_job.stride);
+    end
+  end
+
+  // Base, product and offset summed
+  always_comb begin
+    unique case (mul_r.op.base)
+      BASE_BLOCK:   base_addr = i_job.block_base;
+      BASE_SCRATCH: base_addr = i_job.scratch_base;
+      BASE_UNREC:   base_addr = i_job.unrec_addr;
+      default:      base_addr = '0;
+    endcase
+    dest_addr = '0;
+    if (mul_r.op.kind == XOP_COPY) begin
+      dest_addr = i_job.block_base + ADDR_W'(mul_r.dest_prod);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_advance) begin
+      out_r.kind        <= mul_r.op.kind;
+      out_r.addr        <= base_addr + ADDR_W'(mul_r.prod) + ADDR_W'(mul_r.op.offset);
+      out_r.dest        <= dest_addr;
+      out_r.beats       <= mul_r.op.beats;
+      out_r.seg         <= mul_r.op.seg;
+      out_r.stripe      <= mul_r.op.stripe;
+      out_r.crc         <= mul_r.op.crc;
+      out_r.last_stripe <= mul_r.op.last_stripe;
+      out_r.chain       <= mul_r.op.chain;
+      out_r.src_slot    <= mul_r.op.src_slot;
+      out_r.grp         <= mul_r.op.grp;
+      out_r.imm         <= mul_r.op.imm;
+    end
+  end
+
+  assign o_op_valid    = out_valid_r && i_rst_n;
+  assign o_op          = out_r;
+  assign o_recovered   = recovered_r;
+  assign o_restored    = restored_r;
+  assign o_unrecovered = unrecovered_r;
+  assign o_incomplete  = incomplete_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // Program-order checks at the output, on the accepted stream
+  logic              open_r;
+  logic [SLOT_W-1:0] open_slot_r;
+  logic              accept;
+  logic              op_hold;
+  logic              accumulate;
+  logic [SLOT_W-1:0] out_slot;
+  logic [LANE_W-1:0] out_lane;
+
+  assign accept     = o_op_valid && i_op_ready;
+  assign op_hold    = o_op_valid && !i_op_ready;
+  assign accumulate = accept && (o_op.kind == XOP_FETCH || o_op.kind == XOP_SLOT);
+
+  always_comb begin
+    out_slot = '0;
+    out_lane = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (o_op.grp.valid[lane]) begin
+        out_slot = o_op.grp.slot[lane];
+        out_lane = LANE_W'(lane);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      open_r      <= 1'b0;
+      open_slot_r <= '0;
+    end else if (accumulate) begin
+      open_r      <= 1'b1;
+      open_slot_r <= out_slot;
+    end else if (accept && o_op.kind == XOP_STORE) begin
+      open_r <= 1'b0;
+    end
+  end
+
+  a_op_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_hold |=> o_op_valid && $stable(o_op));
+
+  a_binary_one_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accumulate |-> $onehot(o_op.grp.valid));
+
+  a_lane_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accumulate |-> out_slot[LANE_W-1:0] == out_lane);
+
+  a_first_loads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accumulate && !open_r |-> (o_op.grp.load == o_op.grp.valid));
+
+  a_later_accumulates :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accumulate && open_r |-> (o_op.grp.load == '0) && (out_slot == open_slot_r));
+
+  a_store_closes_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept && o_op.kind == XOP_STORE |-> open_r && (o_op.src_slot == open_slot_r));
+
+  a_entry_closed_at_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept && o_op.kind == XOP_END && !i_err |-> !open_r);
+
+  a_no_nested_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept && (o_op.kind == XOP_COPY || o_op.kind == XOP_BITMAP) |-> !open_r);
+
+  a_store_pend_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) store_pend_r |-> i_phase == PH_DATA);
+
+endmodule

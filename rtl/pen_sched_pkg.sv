@@ -1,0 +1,123 @@
+// ============================================================================
+// pen_sched_pkg.sv : internal types of the data-phase scheduler
+// ============================================================================
+
+package pen_sched_pkg;
+
+  import pen_pkg::*;
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned PORT_CREDITS = 4;  // outstanding record or vstate reads
+  localparam int unsigned CREDIT_W = $clog2(PORT_CREDITS + 1);
+  localparam int unsigned ITEM_DEPTH = 4;
+  localparam int unsigned TOKEN_DEPTH = 8;
+  localparam int unsigned OFFSET_W = 16;  // stripe or bitmap word offset
+  localparam int unsigned PROD_W = IDX_W + STRIDE_W;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned WORD_BITS = DATA_W;
+  localparam int unsigned WORD_BIT_W = $clog2(WORD_BITS);
+  localparam int unsigned STRIPE_SHIFT = 8;  // 256 bytes a stripe
+  localparam int unsigned BEAT_SHIFT = 4;  // 16 bytes a beat
+  localparam int unsigned STRIPE_BEAT_W = $clog2(STRIPE_BEATS);
+
+  // ==========================================================================
+  // Phase control
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    SCHED_IDLE = 2'd0,
+    SCHED_RUN  = 2'd1,  // walking and issuing operations
+    SCHED_WAIT = 2'd2   // END accepted, waiting for the symbol engine
+  } sched_state_e;
+
+  // ==========================================================================
+  // Walk items, one a record entry or variable
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    ITEM_ENTRY = 2'd0,  // data phase: record entry with its row list
+    ITEM_VAR   = 2'd1,  // commit or bitmap phase: one variable
+    ITEM_END   = 2'd2
+  } item_kind_e;
+
+  typedef struct packed {
+    item_kind_e          kind;
+    logic [IDX_W-1:0]    var_index;
+    logic [REC_W-1:0]    entry;
+    logic [STRIPE_W-1:0] stripe;
+  } item_t;
+
+  // Record response as queued for the walk
+  typedef struct packed {
+    logic ecc;
+    rec_t rec;
+  } rec_entry_t;
+
+  // Variable state response as queued for the generator
+  typedef struct packed {
+    logic    ecc;
+    vstate_t state;
+  } var_entry_t;
+
+  // ==========================================================================
+  // Tokens, one a variable the generator looks at
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    TOK_HEAD   = 2'd0,  // the variable an entry resolves, or a commit or bitmap variable
+    TOK_MEMBER = 2'd1,  // another variable of the entry's check
+    TOK_SKIP   = 2'd2,  // list position without a variable to add
+    TOK_END    = 2'd3
+  } token_kind_e;
+
+  typedef struct packed {
+    token_kind_e         kind;
+    logic                read;    // a vstate response belongs to this token
+    logic                last;    // last token of its entry
+    logic                ecc;
+    logic [IDX_W-1:0]    index;
+    logic [REC_W-1:0]    entry;
+    logic [STRIPE_W-1:0] stripe;
+  } token_t;
+
+  // ==========================================================================
+  // Operation ahead of its address arithmetic
+  // ==========================================================================
+
+  // Base address of an operation, taken from the job at the last stage
+  typedef enum logic [1:0] {
+    BASE_NONE    = 2'd0,
+    BASE_BLOCK   = 2'd1,
+    BASE_SCRATCH = 2'd2,
+    BASE_UNREC   = 2'd3
+  } base_sel_e;
+
+  // addr = base + index * stride + offset, and a COPY's dest is
+  // block_base + dest_index * stride
+  typedef struct packed {
+    xop_kind_e           kind;
+    base_sel_e           base;
+    logic [IDX_W-1:0]    index;
+    logic [OFFSET_W-1:0] offset;
+    logic [IDX_W-1:0]    dest_index;
+    logic [BEATS_W-1:0]  beats;
+    logic [IDX_W-1:0]    seg;
+    logic [STRIPE_W-1:0] stripe;
+    logic                crc;
+    logic                last_stripe;
+    logic                chain;
+    logic [SLOT_W-1:0]   src_slot;
+    xgrp_t               grp;
+    logic [DATA_W-1:0]   imm;
+  } op_req_t;
+
+  typedef struct packed {
+    op_req_t           op;
+    logic [PROD_W-1:0] prod;
+    logic [PROD_W-1:0] dest_prod;
+  } op_mul_t;
+
+endpackage
