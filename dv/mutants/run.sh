@@ -1,0 +1,60 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : apply each mutant to a copy and run its test
+# ============================================================================
+# usage: run.sh [ID...]   (default: every row with a test)
+# These are deliberate test bugs. Each is applied to a copy of the sources
+# under build/mutants, never to the design itself.
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+
+table=dv/mutants/mutants.tsv
+work=$PWD/build/mutants
+jobs=${MUTANT_JOBS:-$(nproc)}
+mkdir -p "$work"
+
+ids=("$@")
+if [ ${#ids[@]} -eq 0 ]; then
+  mapfile -t ids < <(awk -F'\t' 'NR > 1 && $9 != "-" && $9 !~ /^waived/ { print $1 }' "$table")
+fi
+
+run_one() {
+  local id=$1
+  local unit class file line op old new test binary
+  IFS=$'\t' read -r _ unit class file line op old new test binary < <(awk -F'\t' -v i="$id" '$1 == i' "$table")
+  local copy=$work/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+  if ! python3 - "$copy/$file" "$line" "$old" "$new" << 'PY'
+import sys
+path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+text = lines[line - 1]
+if text.strip() != old:
+    sys.exit(1)
+lines[line - 1] = text[: len(text) - len(text.lstrip())] + new
+open(path, "w").write("\n".join(lines))
+PY
+  then
+    echo "mutant $id ($unit $class): line gone"
+    return
+  fi
+  if make -C "$copy" --no-print-directory "$test" > "$copy/run.log" 2>&1; then
+    echo "mutant $id ($unit $class, $test): SURVIVED"
+  elif [ ! -x "$copy/$binary" ]; then
+    echo "mutant $id ($unit $class, $test): not built"
+  else
+    echo "mutant $id ($unit $class, $test): killed"
+  fi
+}
+export -f run_one
+export table work
+
+printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}' | sort -n -k2 | tee "$work/summary.txt"
+killed=$(grep -c ': killed$' "$work/summary.txt")
+survived=$(grep -c ': SURVIVED$' "$work/summary.txt")
+other=$(grep -vc ': killed$\|: SURVIVED$' "$work/summary.txt")
+echo "mutants: $killed killed, $survived survived, $other not built or line gone"
+echo "$killed passed, $survived failed"
+[ "$survived" -eq 0 ]
