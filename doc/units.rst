@@ -219,7 +219,8 @@ writes both orders. Pointers are stored relative to the profile's edge base.
 A lookup port takes a request ``{slot, index}`` and returns the list of
 variable ``index`` (column port) or check ``index`` (row port) as a stream of
 ``lk_rsp_t`` with ``last`` on its final entry, or a single entry with
-``empty`` for an empty list. Lists are returned in request order. After the
+``empty`` for an empty list. A list with an uncorrectable word still ends
+with ``last`` (or ``empty``). Lists are returned in request order. After the
 pointer reads, a port gives one entry a cycle, and a new request may be taken
 while the previous list is being returned. Lookups have priority over loader
 writes. ``o_prof`` gives each slot's shape and validity.
@@ -335,8 +336,10 @@ failed. Stripes of a segment are first read in increasing order.
 ----------------------
 
 A stripe is 256 bytes, so a segment of T bytes has ``S = ceil(T / 256)``
-stripes, the last of ``T / 16 − 16 (S − 1)`` beats. The home of an erased
-variable v is scratch slot ``ordinal(v)`` with TRAILERS. Without TRAILERS it
+stripes, the last of ``T / 16 − 16 (S − 1)`` beats. A variable is written
+when it is erased, resolved, and either a source segment or a parity segment
+under ENCODE or RESTORE_PARITY. The home of an erased variable v is scratch
+slot ``ordinal(v)`` with TRAILERS. Without TRAILERS it
 is v's own segment when v is written (an erased source segment, or an erased
 parity segment under ENCODE or RESTORE_PARITY), and scratch slot
 ``ordinal(v)`` otherwise. For each stripe s, the program walks the record.
@@ -344,12 +347,14 @@ Entry i = (v, c) uses symbol slot ``i mod 64``. For every other variable u in
 the row list of c, in list order:
 
 * u received: FETCH stripe s of segment u;
-* u resolved at entry p with ``i − p < 64``: SLOT from slot ``p mod 64``,
+* u resolved at entry p with ``0 < i − p < 64``: SLOT from slot ``p mod 64``,
   which still holds it;
-* u resolved earlier otherwise: FETCH stripe s of u's home.
+* u resolved earlier otherwise: FETCH stripe s of u's home;
+* u inactive: nothing in this pass.
 
 The first operation loads the slot and later ones accumulate. A check with no
-other variable clears the slot. A STORE then writes the slot to stripe s of
+other variable clears the slot with a SLOT from the target itself with
+coefficient 0 and ``load``. A STORE then writes the slot to stripe s of
 v's home. An END closes the phase. Inactive variables and pass 2 join this
 walk with ``pen_inact``.
 
@@ -361,7 +366,9 @@ slot ``ordinal(v)`` to segment v with a trailer, then ends. The bitmap phase
 reads the variable state of all n variables in index order, writes
 ``ceil(k / 128)`` BITMAP beats and ends. It counts recovered, restored and
 unrecovered segments and sets ``incomplete`` when a segment the job should
-write was not determined.
+write was not determined. These counts in ``o_res`` are valid after the bitmap
+phase only. With ``i_unknown`` no variable state is read, all k bits are set
+and ``incomplete`` is set.
 
 11 Symbol engine (pen_xeng)
 ===========================
