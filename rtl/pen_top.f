@@ -1,6 +1,7 @@
 pen_pkg.sv
 pen_peel_pkg.sv
 pen_sched_pkg.sv
+pen_jobq_pkg.sv
 pen_secded_enc.sv
 pen_secded_dec.sv
 pen_ram_array.sv
@@ -9,8 +10,17 @@ pen_ram_tp.sv
 pen_ecc_sp.sv
 pen_ecc_tp.sv
 pen_regs.sv
+pen_jobq_fetch.sv
+pen_jobq_exec.sv
+pen_jobq_cpl.sv
 pen_jobq.sv
+pen_axi_arb.sv
+pen_axi_rd_issue.sv
+pen_axi_rob.sv
+pen_axi_wr.sv
 pen_axi.sv
+pen_codemem_load.sv
+pen_codemem_lookup.sv
 pen_codemem.sv
 pen_peel_fifo.sv
 pen_peel_chk.sv
@@ -19,5 +29,12 @@ pen_peel.sv
 pen_sched_fifo.sv
 pen_sched_gen.sv
 pen_sched.sv
+pen_xeng_fifo.sv
+pen_xeng_crc128.sv
+pen_xeng_crc.sv
+pen_xeng_lane.sv
+pen_xeng_fence.sv
+pen_xeng_gather.sv
+pen_xeng_exec.sv
 pen_xeng.sv
 pen_top.sv

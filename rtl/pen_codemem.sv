@@ -1,0 +1,383 @@
+// ============================================================================
+// pen_codemem.sv : profile memory with loader and list lookups
+// ============================================================================
+
+module pen_codemem
+  import pen_pkg::*;
+#(
+    parameter int unsigned EDGES = EDGE_MAX,
+    parameter int unsigned PTRS  = PTR_MAX
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // profile loads
+    input  logic                      i_load_valid,
+    input  load_cmd_t                 i_load,
+    output logic                      o_load_ready,
+    output logic                      o_load_done,
+    output outcome_e                  o_load_outcome,
+    input  logic       [PROFILES-1:0] i_slot_busy,
+    output prof_info_t [PROFILES-1:0] o_prof,
+
+    // image reads
+    output logic    o_rd_req_valid,
+    output rd_req_t o_rd_req,
+    input  logic    i_rd_req_ready,
+    input  logic    i_rd_rsp_valid,
+    input  rd_rsp_t i_rd_rsp,
+    output logic    o_rd_rsp_ready,
+
+    // column lists
+    input  logic    i_col_req_valid,
+    input  lk_req_t i_col_req,
+    output logic    o_col_req_ready,
+    output logic    o_col_rsp_valid,
+    output lk_rsp_t o_col_rsp,
+    input  logic    i_col_rsp_ready,
+
+    // row lists
+    input  logic    i_row_req_valid,
+    input  lk_req_t i_row_req,
+    output logic    o_row_req_ready,
+    output logic    o_row_rsp_valid,
+    output lk_rsp_t o_row_rsp,
+    input  logic    i_row_rsp_ready,
+
+    output logic [ECC_CNT_W-1:0] o_ecc_ce,
+    output logic [ECC_CNT_W-1:0] o_ecc_ue
+);
+
+  localparam int unsigned EDGE_ABITS = $clog2(EDGES);
+  localparam int unsigned PTR_ABITS = $clog2(PTRS);
+
+  typedef enum logic [1:0] {
+    OWN_NONE,
+    OWN_COL,
+    OWN_ROW,
+    OWN_LOAD
+  } owner_e;
+
+  // ==========================================================================
+  // Nets
+  // ==========================================================================
+
+  logic                        col_ptr_req;
+  logic       [     PTR_W-1:0] col_ptr_addr;
+  logic                        col_ptr_gnt;
+  logic                        col_edge_req;
+  logic       [    EDGE_W-1:0] col_edge_addr;
+  logic                        row_ptr_req;
+  logic       [     PTR_W-1:0] row_ptr_addr;
+  logic                        row_ptr_gnt;
+  logic                        row_edge_req;
+  logic       [    EDGE_W-1:0] row_edge_addr;
+  logic                        load_ptr_req;
+  logic                        load_ptr_we;
+  logic       [     PTR_W-1:0] load_ptr_addr;
+  logic       [    EOFS_W-1:0] load_ptr_wdata;
+  logic                        load_ptr_gnt;
+  logic                        load_col_req;
+  logic                        load_row_req;
+  logic       [    EDGE_W-1:0] load_edge_addr;
+  logic       [    EDGE_W-1:0] load_edge_wdata;
+  logic                        load_col_gnt;
+  logic                        load_row_gnt;
+
+  logic                        ptr_req;
+  logic                        ptr_we;
+  logic       [ PTR_ABITS-1:0] ptr_addr;
+  logic                        ptr_rvalid;
+  logic       [    EOFS_W-1:0] ptr_rdata;
+  logic                        ptr_ce;
+  logic                        ptr_ue;
+  owner_e                      ptr_owner;
+  owner_e     [           1:0] ptr_owner_r;
+
+  logic                        col_ram_req;
+  logic                        col_ram_we;
+  logic       [EDGE_ABITS-1:0] col_ram_addr;
+  logic                        col_rvalid;
+  logic       [    EDGE_W-1:0] col_rdata;
+  logic                        col_ce;
+  logic                        col_ue;
+  logic                        row_ram_req;
+  logic                        row_ram_we;
+  logic       [EDGE_ABITS-1:0] row_ram_addr;
+  logic                        row_rvalid;
+  logic       [    EDGE_W-1:0] row_rdata;
+  logic                        row_ce;
+  logic                        row_ue;
+
+  logic                        col_bad_valid;
+  logic       [    PROF_W-1:0] col_bad_slot;
+  logic                        row_bad_valid;
+  logic       [    PROF_W-1:0] row_bad_slot;
+  logic                        slot_start;
+  logic                        slot_shape;
+  logic                        slot_ready;
+  logic       [    PROF_W-1:0] slot;
+  // Validity follows the start and ready pulses, not the info valid bit
+  /* verilator lint_off UNUSEDSIGNAL */
+  prof_info_t                  slot_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Pointer RAM, lookups first
+  // ==========================================================================
+
+  assign col_ptr_gnt  = col_ptr_req;
+  assign row_ptr_gnt  = row_ptr_req && !col_ptr_req;
+  assign load_ptr_gnt = load_ptr_req && !col_ptr_req && !row_ptr_req;
+
+  always_comb begin
+    if (col_ptr_req) begin
+      ptr_owner = OWN_COL;
+    end else if (row_ptr_req) begin
+      ptr_owner = OWN_ROW;
+    end else if (load_ptr_req) begin
+      ptr_owner = OWN_LOAD;
+    end else begin
+      ptr_owner = OWN_NONE;
+    end
+  end
+
+  assign ptr_req = ptr_owner != OWN_NONE;
+  assign ptr_we = (ptr_owner == OWN_LOAD) && load_ptr_we;
+  assign ptr_addr = PTR_ABITS'((ptr_owner == OWN_COL) ? col_ptr_addr :
+                               (ptr_owner == OWN_ROW) ? row_ptr_addr : load_ptr_addr);
+
+  // Writes return nothing, so they are not recorded as owners of a read
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ptr_owner_r <= {OWN_NONE, OWN_NONE};
+    end else begin
+      ptr_owner_r <= {ptr_owner_r[0], ptr_we ? OWN_NONE : ptr_owner};
+    end
+  end
+
+  pen_ecc_sp #(
+      .DEPTH(PTRS),
+      .WIDTH(EOFS_W)
+  ) u_ptr_ram (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_req   (ptr_req),
+      .i_we    (ptr_we),
+      .i_addr  (ptr_addr),
+      .i_wdata (load_ptr_wdata),
+      .o_rvalid(ptr_rvalid),
+      .o_rdata (ptr_rdata),
+      .o_ce    (ptr_ce),
+      .o_ue    (ptr_ue)
+  );
+
+  // ==========================================================================
+  // Edge RAMs, lookups first
+  // ==========================================================================
+
+  assign load_col_gnt = load_col_req && !col_edge_req;
+  assign load_row_gnt = load_row_req && !row_edge_req;
+
+  assign col_ram_req  = col_edge_req || load_col_req;
+  assign col_ram_we   = !col_edge_req;
+  assign col_ram_addr = EDGE_ABITS'(col_edge_req ? col_edge_addr : load_edge_addr);
+  assign row_ram_req  = row_edge_req || load_row_req;
+  assign row_ram_we   = !row_edge_req;
+  assign row_ram_addr = EDGE_ABITS'(row_edge_req ? row_edge_addr : load_edge_addr);
+
+  pen_ecc_sp #(
+      .DEPTH(EDGES),
+      .WIDTH(EDGE_W)
+  ) u_col_ram (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_req   (col_ram_req),
+      .i_we    (col_ram_we),
+      .i_addr  (col_ram_addr),
+      .i_wdata (load_edge_wdata),
+      .o_rvalid(col_rvalid),
+      .o_rdata (col_rdata),
+      .o_ce    (col_ce),
+      .o_ue    (col_ue)
+  );
+
+  pen_ecc_sp #(
+      .DEPTH(EDGES),
+      .WIDTH(EDGE_W)
+  ) u_row_ram (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_req   (row_ram_req),
+      .i_we    (row_ram_we),
+      .i_addr  (row_ram_addr),
+      .i_wdata (load_edge_wdata),
+      .o_rvalid(row_rvalid),
+      .o_rdata (row_rdata),
+      .o_ce    (row_ce),
+      .o_ue    (row_ue)
+  );
+
+  // ==========================================================================
+  // Lookup ports
+  // ==========================================================================
+
+  pen_codemem_lookup #(
+      .ROW_ORDER(1'b0)
+  ) u_col_lookup (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_prof          (o_prof),
+      .i_req_valid     (i_col_req_valid),
+      .i_req           (i_col_req),
+      .o_req_ready     (o_col_req_ready),
+      .o_rsp_valid     (o_col_rsp_valid),
+      .o_rsp           (o_col_rsp),
+      .i_rsp_ready     (i_col_rsp_ready),
+      .o_ptr_req       (col_ptr_req),
+      .o_ptr_addr      (col_ptr_addr),
+      .i_ptr_gnt       (col_ptr_gnt),
+      .i_ptr_rvalid    (ptr_rvalid && (ptr_owner_r[1] == OWN_COL)),
+      .i_ptr_rdata     (ptr_rdata),
+      .i_ptr_ue        (ptr_ue),
+      .o_edge_req      (col_edge_req),
+      .o_edge_addr     (col_edge_addr),
+      .i_edge_rvalid   (col_rvalid),
+      .i_edge_rdata    (col_rdata),
+      .i_edge_ue       (col_ue),
+      .o_bad_slot_valid(col_bad_valid),
+      .o_bad_slot      (col_bad_slot)
+  );
+
+  pen_codemem_lookup #(
+      .ROW_ORDER(1'b1)
+  ) u_row_lookup (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_prof          (o_prof),
+      .i_req_valid     (i_row_req_valid),
+      .i_req           (i_row_req),
+      .o_req_ready     (o_row_req_ready),
+      .o_rsp_valid     (o_row_rsp_valid),
+      .o_rsp           (o_row_rsp),
+      .i_rsp_ready     (i_row_rsp_ready),
+      .o_ptr_req       (row_ptr_req),
+      .o_ptr_addr      (row_ptr_addr),
+      .i_ptr_gnt       (row_ptr_gnt),
+      .i_ptr_rvalid    (ptr_rvalid && (ptr_owner_r[1] == OWN_ROW)),
+      .i_ptr_rdata     (ptr_rdata),
+      .i_ptr_ue        (ptr_ue),
+      .o_edge_req      (row_edge_req),
+      .o_edge_addr     (row_edge_addr),
+      .i_edge_rvalid   (row_rvalid),
+      .i_edge_rdata    (row_rdata),
+      .i_edge_ue       (row_ue),
+      .o_bad_slot_valid(row_bad_valid),
+      .o_bad_slot      (row_bad_slot)
+  );
+
+  // ==========================================================================
+  // Loader
+  // ==========================================================================
+
+  pen_codemem_load #(
+      .EDGES(EDGES),
+      .PTRS (PTRS)
+  ) u_load (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_load_valid  (i_load_valid),
+      .i_load        (i_load),
+      .o_load_ready  (o_load_ready),
+      .o_load_done   (o_load_done),
+      .o_load_outcome(o_load_outcome),
+      .i_slot_busy   (i_slot_busy),
+      .i_prof        (o_prof),
+      .o_slot_start  (slot_start),
+      .o_slot_shape  (slot_shape),
+      .o_slot_ready  (slot_ready),
+      .o_slot        (slot),
+      .o_slot_info   (slot_info),
+      .o_rd_req_valid(o_rd_req_valid),
+      .o_rd_req      (o_rd_req),
+      .i_rd_req_ready(i_rd_req_ready),
+      .i_rd_rsp_valid(i_rd_rsp_valid),
+      .i_rd_rsp      (i_rd_rsp),
+      .o_rd_rsp_ready(o_rd_rsp_ready),
+      .o_ptr_req     (load_ptr_req),
+      .o_ptr_we      (load_ptr_we),
+      .o_ptr_addr    (load_ptr_addr),
+      .o_ptr_wdata   (load_ptr_wdata),
+      .i_ptr_gnt     (load_ptr_gnt),
+      .i_ptr_rvalid  (ptr_rvalid && (ptr_owner_r[1] == OWN_LOAD)),
+      .i_ptr_rdata   (ptr_rdata),
+      .i_ptr_ue      (ptr_ue),
+      .o_col_req     (load_col_req),
+      .o_row_req     (load_row_req),
+      .o_edge_addr   (load_edge_addr),
+      .o_edge_wdata  (load_edge_wdata),
+      .i_col_gnt     (load_col_gnt),
+      .i_row_gnt     (load_row_gnt)
+  );
+
+  // ==========================================================================
+  // Profile slots
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned s = 0; s < PROFILES; s++) begin
+        o_prof[s] <= '0;
+      end
+    end else begin
+      for (int unsigned s = 0; s < PROFILES; s++) begin
+        if ((slot_start || slot_shape) && (slot == PROF_W'(s))) begin
+          o_prof[s].valid <= 1'b0;
+        end else if (slot_ready && (slot == PROF_W'(s))) begin
+          o_prof[s].valid <= 1'b1;
+        end
+        if (slot_shape && (slot == PROF_W'(s))) begin
+          o_prof[s].kind      <= slot_info.kind;
+          o_prof[s].n         <= slot_info.n;
+          o_prof[s].k         <= slot_info.k;
+          o_prof[s].m         <= slot_info.m;
+          o_prof[s].edges     <= slot_info.edges;
+          o_prof[s].edge_base <= slot_info.edge_base;
+          o_prof[s].ptr_base  <= slot_info.ptr_base;
+        end
+        if ((col_bad_valid && (col_bad_slot == PROF_W'(s))) ||
+            (row_bad_valid && (row_bad_slot == PROF_W'(s)))) begin
+          o_prof[s].valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // SEC-DED events
+  // ==========================================================================
+
+  assign o_ecc_ce = ECC_CNT_W'(ptr_ce) + ECC_CNT_W'(col_ce) + ECC_CNT_W'(row_ce);
+  assign o_ecc_ue = ECC_CNT_W'(ptr_ue) + ECC_CNT_W'(col_ue) + ECC_CNT_W'(row_ue);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  a_ptr_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {col_ptr_gnt, row_ptr_gnt, load_ptr_gnt}
+  ));
+
+  a_col_ram_lookup_priority :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(col_edge_req && load_col_gnt));
+
+  a_row_ram_lookup_priority :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(row_edge_req && load_row_gnt));
+
+  a_load_done_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_done |-> !$isunknown(
+      o_load_outcome
+  ));
+
+endmodule
