@@ -1,0 +1,65 @@
+# ============================================================================
+# Makefile : lint, test and elaboration of Peniche-FEC
+# ============================================================================
+
+SHELL      := /bin/bash
+ROOT       := $(abspath .)
+BUILD      := $(ROOT)/build
+NPROC      ?= $(shell nproc)
+
+include tools/flow.mk
+
+TOP        := pen_top
+RTL_F      := $(ROOT)/rtl/pen_top.f
+WAIVERS    := $(ROOT)/lint/waivers.vlt
+
+# ============================================================================
+# Lint
+# ============================================================================
+
+# Shipped builds: full size, and the reduced size used for layout
+LINT_BUILDS := full reduced
+LINT_PARAMS_full    :=
+LINT_PARAMS_reduced := -GSEGS=1024 -GCHKS=1024 -GEDGES=8192 -GPTRS=4096 -GRECORDS=1024
+
+.PHONY: lint
+lint: $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
+
+lint-verilator-%:
+	$(VERILATOR) --lint-only -Wall $(WAIVERS) -F $(RTL_F) -F $(ROOT)/dv/models/models.f \
+	  --top-module $(TOP) $(LINT_PARAMS_$*)
+
+lint-slang-%:
+	slang -q --top $(TOP) -F $(RTL_F) -F $(ROOT)/dv/models/models.f $(subst -G,-G ,$(LINT_PARAMS_$*))
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+TEST_TARGETS :=
+-include $(wildcard dv/units/*/unit.mk)
+-include $(wildcard dv/model/model.mk)
+-include $(wildcard dv/top/top.mk)
+
+.PHONY: test
+test:
+	@mkdir -p $(BUILD)/logs
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix log-,$(TEST_TARGETS)); \
+	python3 dv/tally.py $(BUILD)/logs $(TEST_TARGETS)
+
+log-%:
+	@$(MAKE) --no-print-directory $* > $(BUILD)/logs/$*.log 2>&1; \
+	echo $$? > $(BUILD)/logs/$*.rc
+
+# ============================================================================
+# Elaboration checks
+# ============================================================================
+
+.PHONY: elab
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(call ELAB_LINT,$(TOP),$(RTL_F),$(BUILD)/elab)
+
+.PHONY: clean
+clean:
+	rm -rf $(BUILD)
