@@ -8,6 +8,8 @@ VERILATOR    ?= verilator
 
 # Elaboration checks: latches, loops, undriven and multiply driven nets
 # $(1) top module, $(2) file list, $(3) work folder
-ELAB_LINT = gatesyn lint --top $(1) --rules chip --no-latches \
-  --empty-blackboxes --lists $(3)/ -F $(2) $(ELAB_EXTRA)
-ELAB_EXTRA ?=
+SRAM_STUBS  := syn/pen_sram_blackbox.v
+SRAM_MACROS  = $(shell sed -n 's/^module \(RM_IHPSG13_[A-Za-z0-9_]*\).*/\1/p' $(SRAM_STUBS))
+ELAB_LINT    = gatesyn lint --top $(1) --rules chip --no-latches \
+  --empty-blackboxes --ours $(SRAM_STUBS) $(addprefix --blackbox ,$(SRAM_MACROS)) \
+  --lists $(3)/ -F $(2)
