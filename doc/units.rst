@@ -324,7 +324,8 @@ programs use coefficient 1, and coefficient 0 with ``load`` clears a slot. The
 slots of one group lie in different banks (slot mod 4). ``chain`` on a FETCH
 or SLOT says that the next operation is another group for the same source;
 ``pen_xeng`` then reads the source once and applies each beat to every group
-of the chain before the next beat.
+of the chain before the next beat. A chained group is a further operation of
+the same kind, whose source fields are those of the head of the chain.
 
 A FETCH with ``crc`` reads a received segment under TRAILERS. If it is the
 first read of segment ``seg`` in stripe ``stripe`` of the attempt, the beats
@@ -387,8 +388,10 @@ takes two cycles a beat.
 11.2 CRC
 --------
 
-The CRC state RAM holds, per segment, the CRC register and the next stripe to
-be read. A 128-bit parallel CRC step advances it one beat a cycle. A commit
+The CRC state RAM holds, per segment, the CRC register, the next stripe to be
+read and the epoch of the attempt that wrote it (49 bits). The epoch advances
+at every END, and a clear pass runs after reset and whenever the epoch wraps,
+so no state from an earlier attempt is ever used. A 128-bit parallel CRC step advances it one beat a cycle. A commit
 copy computes the CRC of its payload on the way through and writes the
 trailer beat after it.
 
@@ -429,6 +432,6 @@ coefficient vectors        pen_inact     4,096 × 128         1
 pivot rows and transform   pen_dense     128 × 256           1
 recovery matrix            pen_gfinv     2,040 × 32          1 read, 1 write
 symbol buffer              pen_xeng      4 × 256 × 128       1 read, 1 write
-CRC state                  pen_xeng      16,384 × 40         1
+CRC state                  pen_xeng      16,384 × 49         1
 reorder buffer             pen_axi       256 × 129           1 read, 1 write
 =========================  ============  ==================  ===============

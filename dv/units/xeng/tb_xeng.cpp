@@ -1,0 +1,1208 @@
+// ============================================================================
+// tb_xeng.cpp : unit testbench of the symbol engine
+// ============================================================================
+
+#include <verilated.h>
+
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_xeng.h"
+
+#include "pen_ram_flip.h"
+
+// ============================================================================
+// Constants
+// ============================================================================
+
+namespace {
+
+constexpr int BEAT = 16;
+constexpr int STRIPE_BEATS = 16;
+constexpr int SLOTS = 64;
+constexpr int LANES = 4;
+constexpr uint64_t MEM_BYTES = 1u << 20;
+constexpr int READ_LATENCY = 150;
+constexpr int LATENCY_JITTER = 40;
+constexpr uint64_t WATCHDOG = 400000;
+
+enum Kind { FETCH = 0, SLOT = 1, STORE = 2, COPY = 3, BITMAP = 4, END = 5 };
+
+using Beat = std::array<uint8_t, BEAT>;
+
+// ============================================================================
+// Reference arithmetic
+// ============================================================================
+
+uint8_t gf_mul(uint8_t a, uint8_t b) {
+  uint8_t p = 0;
+  for (int i = 0; i < 8; i++) {
+    if (b & 1) p ^= a;
+    bool carry = a & 0x80;
+    a = static_cast<uint8_t>(a << 1);
+    if (carry) a ^= 0x1D;
+    b >>= 1;
+  }
+  return p;
+}
+
+uint32_t crc32_bytes(uint32_t crc, const uint8_t* data, size_t len) {
+  for (size_t i = 0; i < len; i++) {
+    for (int bit = 7; bit >= 0; bit--) {
+      bool feedback = ((crc >> 31) & 1) ^ ((data[i] >> bit) & 1);
+      crc <<= 1;
+      if (feedback) crc ^= 0x00A00805u;
+    }
+  }
+  return crc;
+}
+
+// ============================================================================
+// Operations
+// ============================================================================
+
+struct Group {
+  int valid = 0;
+  int load = 0;
+  int slot[LANES] = {0, 0, 0, 0};
+  int coef[LANES] = {0, 0, 0, 0};
+};
+
+struct Op {
+  int kind = END;
+  uint64_t addr = 0;
+  uint64_t dest = 0;
+  int beats = 0;
+  int seg = 0;
+  int stripe = 0;
+  bool crc = false;
+  bool last_stripe = false;
+  bool chain = false;
+  int src_slot = 0;
+  Group grp;
+  Beat imm{};
+};
+
+// Program-order model of the operations over its own memory image
+struct RefModel {
+  std::vector<uint8_t> mem;
+  Beat slot[SLOTS][STRIPE_BEATS]{};
+  bool trailers = false;
+  struct CrcState {
+    int next = 0;
+    uint32_t crc = 0xFFFFFFFFu;
+  };
+  std::vector<CrcState> crc_state;
+  int crc_failures = 0;
+
+  explicit RefModel(const std::vector<uint8_t>& image) : mem(image), crc_state(64) {}
+
+  void apply(const Beat& src, const Group& g, int b) {
+    for (int l = 0; l < LANES; l++) {
+      if (!(g.valid >> l & 1)) continue;
+      Beat& word = slot[g.slot[l]][b];
+      for (int i = 0; i < BEAT; i++) {
+        uint8_t scaled = gf_mul(src[i], static_cast<uint8_t>(g.coef[l]));
+        word[i] = (g.load >> l & 1) ? scaled : static_cast<uint8_t>(word[i] ^ scaled);
+      }
+    }
+  }
+
+  Beat read(uint64_t addr) const {
+    Beat beat;
+    std::memcpy(beat.data(), &mem[addr], BEAT);
+    return beat;
+  }
+
+  // a chain is the FETCH or SLOT followed by its chained groups
+  void run_chain(const std::vector<Op>& chain) {
+    const Op& head = chain[0];
+    for (int b = 0; b < head.beats; b++) {
+      Beat src = head.kind == FETCH ? read(head.addr + uint64_t(b) * BEAT) : slot[head.src_slot][b];
+      for (const Op& op : chain) apply(src, op.grp, b);
+    }
+    if (head.kind == FETCH && head.crc) {
+      CrcState& st = crc_state[head.seg];
+      if (st.next == head.stripe) {
+        uint32_t crc = head.stripe == 0 ? 0xFFFFFFFFu : st.crc;
+        crc = crc32_bytes(crc, &mem[head.addr], size_t(head.beats) * BEAT);
+        st.crc = crc;
+        st.next = head.stripe + 1;
+        if (head.last_stripe) {
+          const uint8_t* t = &mem[head.addr + uint64_t(head.beats) * BEAT];
+          uint32_t stored = uint32_t(t[0]) << 24 | uint32_t(t[1]) << 16 | uint32_t(t[2]) << 8 | t[3];
+          if (stored != crc) crc_failures++;
+        }
+      }
+    }
+  }
+
+  void run(const Op& op) {
+    if (op.kind == STORE) {
+      for (int b = 0; b < op.beats; b++) {
+        std::memcpy(&mem[op.addr + uint64_t(b) * BEAT], slot[op.src_slot][b].data(), BEAT);
+      }
+    } else if (op.kind == COPY) {
+      uint32_t crc = crc32_bytes(0xFFFFFFFFu, &mem[op.addr], size_t(op.beats) * BEAT);
+      std::memmove(&mem[op.dest], &mem[op.addr], size_t(op.beats) * BEAT);
+      if (trailers) {
+        uint8_t* t = &mem[op.dest + uint64_t(op.beats) * BEAT];
+        std::memset(t, 0, BEAT);
+        t[0] = crc >> 24;
+        t[1] = crc >> 16;
+        t[2] = crc >> 8;
+        t[3] = crc;
+      }
+    } else if (op.kind == BITMAP) {
+      std::memcpy(&mem[op.addr], op.imm.data(), BEAT);
+    }
+  }
+
+  void run_program(const std::vector<Op>& program) {
+    size_t i = 0;
+    while (i < program.size()) {
+      const Op& op = program[i];
+      if (op.kind == FETCH || op.kind == SLOT) {
+        std::vector<Op> chain{op};
+        while (chain.back().chain) chain.push_back(program[++i]);
+        run_chain(chain);
+      } else {
+        run(op);
+      }
+      i++;
+    }
+  }
+};
+
+// ============================================================================
+// Harness: operation driver and models of the memory ports
+// ============================================================================
+
+struct Range {
+  uint64_t start;
+  uint64_t end;
+  bool overlaps(const Range& o) const { return start < o.end && o.start < end; }
+};
+
+struct Harness {
+  std::unique_ptr<VerilatedContext> ctx;
+  std::unique_ptr<Vtb_xeng> top;
+  std::mt19937_64 rng;
+  std::vector<uint8_t> mem;
+  uint64_t cycle = 0;
+
+  // knobs
+  int ready_pct = 85;
+  int op_gap_pct = 10;
+  int write_latency = READ_LATENCY;
+  bool wr_req_block = false;
+  uint64_t wr_slverr_addr = ~0ull;
+  std::function<bool(uint64_t)> slverr = [](uint64_t) { return false; };
+
+  // operation driver
+  std::deque<Op> ops;
+  bool op_driving = false;
+
+  // read port
+  struct ReadCmd {
+    uint64_t addr;
+    int beats;
+    int sent;
+    uint64_t due;
+  };
+  std::deque<ReadCmd> reads;
+  uint64_t rsp_beats = 0;
+  uint64_t first_rsp_cycle = 0;
+  uint64_t last_rsp_cycle = 0;
+
+  // write port
+  struct WriteCmd {
+    uint64_t addr;
+    int beats;
+    int got;
+    std::vector<Beat> data;
+    std::vector<uint16_t> strb;
+    uint64_t due;
+  };
+  std::deque<WriteCmd> write_cmds;
+  std::deque<WriteCmd> write_rsp;
+  std::vector<Range> writes_outstanding;
+
+  // results
+  int violations = 0;
+  std::vector<std::string> notes;
+  bool done = false;
+  int res_crc_failures = 0;
+  bool res_crc_error = false;
+  bool res_bus_error = false;
+  bool res_ecc_error = false;
+  uint64_t writes_presented = 0;
+  uint64_t ecc_ce = 0;
+  uint64_t ecc_ue = 0;
+
+  // One model serves every test, because the flip registry holds the RAMs of
+  // exactly one model
+  Harness(int argc, char** argv) : ctx(new VerilatedContext) {
+    ctx->commandArgs(argc, argv);
+    top.reset(new Vtb_xeng(ctx.get()));
+    mem.resize(MEM_BYTES);
+  }
+
+  // every test starts from reset with fresh memory and default knobs
+  void begin(uint64_t seed) {
+    rng.seed(seed);
+    for (auto& b : mem) b = static_cast<uint8_t>(rng());
+    ready_pct = 85;
+    op_gap_pct = 10;
+    write_latency = READ_LATENCY;
+    wr_req_block = false;
+    wr_slverr_addr = ~0ull;
+    slverr = [](uint64_t) { return false; };
+    rsp_beats = 0;
+    first_rsp_cycle = 0;
+    last_rsp_cycle = 0;
+    violations = 0;
+    notes.clear();
+    writes_presented = 0;
+    ecc_ce = 0;
+    ecc_ue = 0;
+    top->i_trailers = 0;
+    reset();
+  }
+
+  int rand_pct() { return int(rng() % 100); }
+
+  void violation(const std::string& what) {
+    if (violations < 8) notes.push_back(what);
+    violations++;
+  }
+
+  static void set_wide(VlWide<4>& w, const Beat& b) {
+    for (int i = 0; i < 4; i++) {
+      w[i] = uint32_t(b[4 * i]) | uint32_t(b[4 * i + 1]) << 8 | uint32_t(b[4 * i + 2]) << 16 |
+             uint32_t(b[4 * i + 3]) << 24;
+    }
+  }
+
+  static Beat get_wide(const VlWide<4>& w) {
+    Beat b;
+    for (int i = 0; i < 16; i++) b[i] = static_cast<uint8_t>(w[i / 4] >> (8 * (i % 4)));
+    return b;
+  }
+
+  void drive_op(const Op& op) {
+    top->i_op_kind = op.kind;
+    top->i_op_addr = op.addr;
+    top->i_op_dest = op.dest;
+    top->i_op_beats = op.beats;
+    top->i_op_seg = op.seg;
+    top->i_op_stripe = op.stripe;
+    top->i_op_crc = op.crc;
+    top->i_op_last_stripe = op.last_stripe;
+    top->i_op_chain = op.chain;
+    top->i_op_src_slot = op.src_slot;
+    top->i_op_grp_valid = op.grp.valid;
+    top->i_op_grp_load = op.grp.load;
+    uint32_t slots = 0, coefs = 0;
+    for (int l = 0; l < LANES; l++) {
+      slots |= uint32_t(op.grp.slot[l]) << (6 * l);
+      coefs |= uint32_t(op.grp.coef[l]) << (8 * l);
+    }
+    top->i_op_grp_slot = slots;
+    top->i_op_grp_coef = coefs;
+    set_wide(top->i_op_imm, op.imm);
+  }
+
+  void reset(int cycles = 8) {
+    top->i_rst_n = 0;
+    top->i_op_valid = 0;
+    top->i_rd_rsp_valid = 0;
+    top->i_wr_rsp_valid = 0;
+    for (int i = 0; i < cycles; i++) clock();
+    top->i_rst_n = 1;
+    reads.clear();
+    write_cmds.clear();
+    write_rsp.clear();
+    writes_outstanding.clear();
+    ops.clear();
+    op_driving = false;
+  }
+
+  void clock() {
+    top->i_clk = 0;
+    top->eval();
+    top->i_clk = 1;
+    ctx->timeInc(1);
+    top->eval();
+    cycle++;
+  }
+
+  // One cycle: drive inputs, sample handshakes, clock, update the models
+  void step() {
+    // operation stream, held stable until taken
+    if (!op_driving && !ops.empty() && rand_pct() >= op_gap_pct) {
+      drive_op(ops.front());
+      op_driving = true;
+    }
+    top->i_op_valid = op_driving;
+
+    // read responses in issue order
+    bool rsp_valid = false;
+    ReadCmd* rc = reads.empty() ? nullptr : &reads.front();
+    if (rc && rc->due <= cycle && rand_pct() < ready_pct + 10) {
+      uint64_t a = rc->addr + uint64_t(rc->sent) * BEAT;
+      Beat b;
+      std::memcpy(b.data(), &mem[a], BEAT);
+      set_wide(top->i_rd_rsp_data, b);
+      top->i_rd_rsp_bus_error = slverr(a);
+      top->i_rd_rsp_last = rc->sent + 1 == rc->beats;
+      rsp_valid = true;
+    }
+    top->i_rd_rsp_valid = rsp_valid;
+    top->i_rd_req_ready = rand_pct() < ready_pct;
+    top->i_wr_req_ready = !wr_req_block && rand_pct() < ready_pct;
+    top->i_wr_beat_ready = rand_pct() < ready_pct;
+
+    // write responses in command order
+    bool wr_rsp = !write_rsp.empty() && write_rsp.front().due <= cycle;
+    top->i_wr_rsp_valid = wr_rsp;
+    top->i_wr_rsp_bus_error = wr_rsp && write_rsp.front().addr == wr_slverr_addr;
+
+    top->i_clk = 0;
+    top->eval();
+    ctx->timeInc(1);
+
+    bool op_fire = top->i_op_valid && top->o_op_ready;
+    bool rd_req_fire = top->o_rd_req_valid && top->i_rd_req_ready;
+    bool rsp_fire = rsp_valid && top->o_rd_rsp_ready;
+    bool wr_req_fire = top->o_wr_req_valid && top->i_wr_req_ready;
+    bool wr_beat_fire = top->o_wr_beat_valid && top->i_wr_beat_ready;
+    uint64_t rd_addr = top->o_rd_req_addr;
+    int rd_beats = top->o_rd_req_beats;
+    uint64_t wr_addr = top->o_wr_req_addr;
+    int wr_beats = top->o_wr_req_beats;
+    Beat wdata = get_wide(top->o_wr_beat_data);
+    uint16_t wstrb = top->o_wr_beat_strb;
+    bool wlast = top->o_wr_beat_last;
+
+    top->i_clk = 1;
+    ctx->timeInc(1);
+    top->eval();
+    cycle++;
+
+    ecc_ce += top->o_ecc_ce;
+    ecc_ue += top->o_ecc_ue;
+    if (top->o_done) {
+      done = true;
+      res_crc_failures = top->o_res_crc_failures;
+      res_crc_error = top->o_res_crc_error;
+      res_bus_error = top->o_res_bus_error;
+      res_ecc_error = top->o_res_ecc_error;
+    }
+
+    if (op_fire) {
+      ops.pop_front();
+      op_driving = false;
+    }
+    if (rd_req_fire) {
+      Range r{rd_addr, rd_addr + uint64_t(rd_beats) * BEAT};
+      for (const Range& w : writes_outstanding) {
+        if (r.overlaps(w)) violation("read overlaps an outstanding write");
+      }
+      if (rd_beats < 1 || rd_beats > 16) violation("read command length");
+      uint64_t due = cycle + READ_LATENCY + rng() % LATENCY_JITTER;
+      reads.push_back({rd_addr, rd_beats, 0, due});
+    }
+    if (rsp_fire) {
+      if (rsp_beats == 0) first_rsp_cycle = cycle;
+      last_rsp_cycle = cycle;
+      rsp_beats++;
+      if (++reads.front().sent == reads.front().beats) reads.pop_front();
+    }
+    if (wr_req_fire) {
+      Range r{wr_addr, wr_addr + uint64_t(wr_beats) * BEAT};
+      for (const Range& w : writes_outstanding) {
+        if (r.overlaps(w)) violation("two overlapping writes outstanding");
+      }
+      writes_outstanding.push_back(r);
+      write_cmds.push_back({wr_addr, wr_beats, 0, {}, {}, 0});
+      writes_presented++;
+    }
+    if (wr_beat_fire) {
+      if (write_cmds.empty()) {
+        violation("write beat without a command");
+      } else {
+        WriteCmd& wc = write_cmds.front();
+        wc.data.push_back(wdata);
+        wc.strb.push_back(wstrb);
+        wc.got++;
+        if (wlast != (wc.got == wc.beats)) violation("write last flag");
+        if (wc.got == wc.beats) {
+          wc.due = cycle + write_latency + rng() % LATENCY_JITTER;
+          if (!write_rsp.empty() && wc.due < write_rsp.back().due) wc.due = write_rsp.back().due;
+          write_rsp.push_back(wc);
+          write_cmds.pop_front();
+        }
+      }
+    }
+    if (wr_rsp) {
+      // memory takes the data when it responds
+      WriteCmd& wc = write_rsp.front();
+      for (int b = 0; b < wc.beats; b++) {
+        for (int i = 0; i < BEAT; i++) {
+          if (wc.strb[b] >> i & 1) mem[wc.addr + uint64_t(b) * BEAT + i] = wc.data[b][i];
+        }
+      }
+      for (size_t i = 0; i < writes_outstanding.size(); i++) {
+        if (writes_outstanding[i].start == wc.addr) {
+          writes_outstanding.erase(writes_outstanding.begin() + long(i));
+          break;
+        }
+      }
+      write_rsp.pop_front();
+    }
+  }
+
+  // runs a phase: the program must end with END
+  bool run_phase(const std::vector<Op>& program) {
+    for (const Op& op : program) ops.push_back(op);
+    return wait_done();
+  }
+
+  bool wait_done() {
+    done = false;
+    uint64_t start = cycle;
+    while (!done) {
+      step();
+      if (cycle - start > WATCHDOG) {
+        violation("cycle watchdog expired");
+        return false;
+      }
+    }
+    return true;
+  }
+};
+
+// ============================================================================
+// Program builders
+// ============================================================================
+
+Op make_fetch(uint64_t addr, int beats, const Group& g, bool chain = false) {
+  Op op;
+  op.kind = FETCH;
+  op.addr = addr;
+  op.beats = beats;
+  op.grp = g;
+  op.chain = chain;
+  return op;
+}
+
+Op make_slot(int src, int beats, const Group& g, bool chain = false) {
+  Op op;
+  op.kind = SLOT;
+  op.src_slot = src;
+  op.beats = beats;
+  op.grp = g;
+  op.chain = chain;
+  return op;
+}
+
+// a further group of a chain repeats the source fields of its head
+Op make_group(const Op& head, const Group& g, bool chain) {
+  Op op = head;
+  op.grp = g;
+  op.chain = chain;
+  return op;
+}
+
+Op make_store(int slot, uint64_t addr, int beats) {
+  Op op;
+  op.kind = STORE;
+  op.src_slot = slot;
+  op.addr = addr;
+  op.beats = beats;
+  return op;
+}
+
+Op make_end() { return Op{}; }
+
+Group one_lane(int slot, bool load, int coef = 1) {
+  Group g;
+  g.valid = 1;
+  g.load = load ? 1 : 0;
+  g.slot[0] = slot;
+  g.coef[0] = coef;
+  return g;
+}
+
+// ============================================================================
+// Test cases
+// ============================================================================
+
+constexpr uint64_t SRC_BASE = 0x00000;   // 256 source stripes
+constexpr uint64_t OUT_BASE = 0x40000;   // stored results
+constexpr uint64_t SEG_BASE = 0x80000;   // segments with trailers
+constexpr uint64_t COPY_BASE = 0xC0000;  // copy targets
+
+struct Result {
+  std::string name;
+  bool pass;
+  std::string detail;
+};
+
+bool compare_memory(Harness& h, const RefModel& ref, std::string& detail) {
+  for (uint64_t a = 0; a < MEM_BYTES; a++) {
+    if (h.mem[a] != ref.mem[a]) {
+      char buf[96];
+      std::snprintf(buf, sizeof buf, "memory differs at 0x%llx", static_cast<unsigned long long>(a));
+      detail = buf;
+      return false;
+    }
+  }
+  return true;
+}
+
+bool finish(Harness& h, std::string& detail) {
+  if (h.violations) {
+    detail = h.notes.empty() ? "port violation" : h.notes[0];
+    return false;
+  }
+  return true;
+}
+
+// segments with trailers: write valid trailers, optionally corrupt one
+void write_segments(std::vector<uint8_t>& mem, int segs, int payload_beats, int corrupt) {
+  for (int s = 0; s < segs; s++) {
+    uint64_t base = SEG_BASE + uint64_t(s) * (uint64_t(payload_beats) + 1) * BEAT;
+    uint32_t crc = crc32_bytes(0xFFFFFFFFu, &mem[base], size_t(payload_beats) * BEAT);
+    if (s == corrupt) crc ^= 0x10;
+    uint8_t* t = &mem[base + uint64_t(payload_beats) * BEAT];
+    std::memset(t, 0, BEAT);
+    t[0] = crc >> 24;
+    t[1] = crc >> 16;
+    t[2] = crc >> 8;
+    t[3] = crc;
+  }
+}
+
+// random FETCH, SLOT and STORE programs with 1 to 4 lanes and chains
+Result test_random(Harness& h, uint64_t seed) {
+  h.begin(seed);
+  RefModel ref(h.mem);
+  std::vector<Op> prog;
+  std::vector<bool> written(SLOTS, false);
+  std::mt19937_64& r = h.rng;
+  for (int unit = 0; unit < 120; unit++) {
+    int beats = 1 + int(r() % STRIPE_BEATS);
+    if (r() % 2) beats = STRIPE_BEATS;
+    int kind = (r() % 3 == 0) ? SLOT : FETCH;
+    int src = int(r() % SLOTS);
+    if (kind == SLOT && !written[src]) kind = FETCH;
+    int groups = 1 + int(r() % 3);
+    std::vector<Op> chain;
+    for (int g = 0; g < groups; g++) {
+      Group grp;
+      int lanes = 1 + int(r() % LANES);
+      int used_banks = 0;
+      for (int l = 0; l < lanes; l++) {
+        int slot;
+        do {
+          slot = int(r() % SLOTS);
+        } while (used_banks >> (slot % 4) & 1);
+        used_banks |= 1 << (slot % 4);
+        grp.valid |= 1 << l;
+        grp.slot[l] = slot;
+        grp.coef[l] = int(r() % 256);
+        if (!written[slot] || r() % 4 == 0) grp.load |= 1 << l;
+      }
+      for (int l = 0; l < lanes; l++) written[grp.slot[l]] = true;
+      // a quarter of the fetches read back stored results through the fence
+      uint64_t from = r() % 4 == 0 ? OUT_BASE + (r() % 32) * 256 : SRC_BASE + (r() % 256) * 256;
+      Op op = g == 0 ? (kind == FETCH ? make_fetch(from, beats, grp) : make_slot(src, beats, grp))
+                     : make_group(chain[0], grp, false);
+      chain.push_back(op);
+    }
+    for (size_t i = 0; i + 1 < chain.size(); i++) chain[i].chain = true;
+    // a short unit leaves words 16 and up as they were, so it only accumulates
+    if (beats != STRIPE_BEATS) {
+      for (auto& op : chain) op.grp.load = 0;
+    }
+    for (auto& op : chain) prog.push_back(op);
+    if (r() % 3 == 0) {
+      int slot = chain[0].grp.slot[0];
+      prog.push_back(make_store(slot, OUT_BASE + (r() % 32) * 256, STRIPE_BEATS));
+    }
+  }
+  for (int s = 0; s < SLOTS; s++) {
+    if (written[s]) prog.push_back(make_store(s, OUT_BASE + 0x8000 + uint64_t(s) * 256, 16));
+  }
+  prog.push_back(make_end());
+
+  // every slot is loaded in full before the program so partial units are defined
+  std::vector<Op> init;
+  for (int s = 0; s < SLOTS; s++) {
+    init.push_back(make_fetch(SRC_BASE + uint64_t(s) * 256, STRIPE_BEATS, one_lane(s, true)));
+  }
+  init.push_back(make_end());
+  ref.run_program(init);
+  ref.run_program(prog);
+
+  std::string detail;
+  bool ok = h.run_phase(init) && h.run_phase(prog);
+  ok = ok && finish(h, detail) && compare_memory(h, ref, detail);
+  if (ok && (h.res_bus_error || h.res_ecc_error || h.res_crc_error)) {
+    ok = false;
+    detail = "unexpected error in the result";
+  }
+  return {"random programs seed " + std::to_string(seed), ok, detail};
+}
+
+// RS-like: one FETCH with 8 chained groups of 4 targets, then 32 STOREs
+Result test_rs(Harness& h, double& lane_util) {
+  h.begin(11);
+  h.ready_pct = 100;
+  h.op_gap_pct = 0;
+  RefModel ref(h.mem);
+  std::vector<Op> prog;
+  const int sources = 24;
+  for (int s = 0; s < sources; s++) {
+    for (int g = 0; g < 8; g++) {
+      Group grp;
+      grp.valid = 0xF;
+      grp.load = s == 0 ? 0xF : 0;
+      for (int l = 0; l < LANES; l++) {
+        grp.slot[l] = 4 * g + l;
+        grp.coef[l] = int(h.rng() % 256);
+      }
+      Op op = g == 0 ? make_fetch(SRC_BASE + uint64_t(s) * 256, STRIPE_BEATS, grp)
+                     : make_group(prog.back(), grp, false);
+      op.chain = g != 7;
+      prog.push_back(op);
+    }
+  }
+  for (int t = 0; t < 32; t++) prog.push_back(make_store(t, OUT_BASE + uint64_t(t) * 256, 16));
+  prog.push_back(make_end());
+  ref.run_program(prog);
+  std::string detail;
+  bool ok = h.run_phase(prog) && finish(h, detail) && compare_memory(h, ref, detail);
+  // every source beat takes 8 lane cycles, so the read stream shows the MAC rate
+  uint64_t span = h.last_rsp_cycle - h.first_rsp_cycle + 8;
+  lane_util = double(uint64_t(sources) * STRIPE_BEATS * 8) / double(span);
+  return {"RS-like chains (8 groups of 4 targets)", ok, detail};
+}
+
+// binary record walk: single-lane XOR groups, slot reuse and stores
+Result test_record_walk(Harness& h) {
+  h.begin(12);
+  RefModel ref(h.mem);
+  std::vector<Op> prog;
+  for (int stripe = 0; stripe < 2; stripe++) {
+    for (int entry = 0; entry < 40; entry++) {
+      int slot = entry % SLOTS;
+      int degree = 2 + entry % 5;
+      for (int d = 0; d < degree; d++) {
+        bool load = d == 0;
+        if (entry >= 4 && d == 1) {
+          int prev = (entry - 1 - int(h.rng() % 3)) % SLOTS;
+          prog.push_back(make_slot(prev, STRIPE_BEATS, one_lane(slot, load)));
+        } else {
+          uint64_t seg = h.rng() % 200;
+          prog.push_back(make_fetch(SRC_BASE + seg * 256, STRIPE_BEATS, one_lane(slot, load)));
+        }
+      }
+      prog.push_back(make_store(slot, OUT_BASE + uint64_t(entry) * 512 + uint64_t(stripe) * 256, 16));
+    }
+  }
+  prog.push_back(make_end());
+  ref.run_program(prog);
+  std::string detail;
+  bool ok = h.run_phase(prog) && finish(h, detail) && compare_memory(h, ref, detail);
+  return {"binary record walk", ok, detail};
+}
+
+// FETCH throughput: single-group fetches of full stripes, with or without
+// the CRC check of received segments
+Result test_fetch_rate(Harness& h, bool crc, double& rate) {
+  h.begin(13);
+  h.ready_pct = 100;
+  h.op_gap_pct = 0;
+  // segments of two stripes: stripe 0 read three times, then the last stripe
+  if (crc) write_segments(h.mem, 64, 32, -1);
+  RefModel ref(h.mem);
+  ref.trailers = crc;
+  h.top->i_trailers = crc;
+  std::vector<Op> prog;
+  for (int i = 0; i < 256; i++) {
+    int stripe = i < 192 ? 0 : 1;
+    uint64_t addr = crc ? SEG_BASE + uint64_t(i % 64) * 33 * BEAT + uint64_t(stripe) * 256
+                        : SRC_BASE + uint64_t(i) * 256;
+    Op op = make_fetch(addr, 16, one_lane(i % SLOTS, i < SLOTS));
+    op.crc = crc;
+    op.seg = i % 64;
+    op.stripe = stripe;
+    op.last_stripe = crc && stripe == 1;
+    prog.push_back(op);
+  }
+  for (int s = 0; s < SLOTS; s++) prog.push_back(make_store(s, OUT_BASE + uint64_t(s) * 256, 16));
+  prog.push_back(make_end());
+  ref.run_program(prog);
+  std::string detail;
+  bool ok = h.run_phase(prog) && finish(h, detail) && compare_memory(h, ref, detail);
+  rate = double(h.rsp_beats) / double(h.last_rsp_cycle - h.first_rsp_cycle + 1);
+  if (ok && ref.crc_failures != 0) {
+    ok = false;
+    detail = "the model found a CRC failure in clean segments";
+  }
+  if (ok && (h.res_crc_error || h.res_crc_failures != 0)) {
+    ok = false;
+    detail = "CRC failure reported on clean segments";
+  }
+  return {crc ? "FETCH rate stream with CRC check" : "FETCH rate stream", ok, detail};
+}
+
+Result test_crc_check(Harness& h) {
+  h.begin(14);
+  const int segs = 6;
+  const int payload = 40;  // three stripes of 16, 16 and 8 beats
+  write_segments(h.mem, segs, payload, 3);
+  RefModel ref(h.mem);
+  std::vector<Op> prog;
+  for (int stripe = 0; stripe < 3; stripe++) {
+    int beats = stripe == 2 ? 8 : 16;
+    for (int rep = 0; rep < 2; rep++) {
+      for (int s = 0; s < segs; s++) {
+        uint64_t base = SEG_BASE + uint64_t(s) * (payload + 1) * BEAT + uint64_t(stripe) * 256;
+        Op op = make_fetch(base, beats, one_lane((s * 4 + rep) % SLOTS, true));
+        op.crc = true;
+        op.seg = s;
+        op.stripe = stripe;
+        op.last_stripe = stripe == 2;
+        prog.push_back(op);
+      }
+    }
+  }
+  prog.push_back(make_end());
+  ref.trailers = true;
+  ref.run_program(prog);
+  h.top->i_trailers = 1;
+  std::string detail;
+  bool ok = h.run_phase(prog) && finish(h, detail);
+  if (ok && (h.res_crc_failures != ref.crc_failures || !h.res_crc_error)) {
+    ok = false;
+    detail = "crc_failures " + std::to_string(h.res_crc_failures) + ", expected " +
+             std::to_string(ref.crc_failures);
+  }
+  // a second attempt on the same segments counts again from a clean state
+  if (ok) {
+    bool ok2 = h.run_phase(prog) && finish(h, detail);
+    if (!ok2 || h.res_crc_failures != 1) {
+      ok = false;
+      detail = "second attempt: crc_failures " + std::to_string(h.res_crc_failures);
+    }
+  }
+  return {"CRC check with one corrupted trailer", ok, detail};
+}
+
+// stripes of one segment back to back, and the same stripe read twice in a
+// row, so the CRC state passes between jobs without the RAM
+Result test_crc_same_segment(Harness& h) {
+  h.begin(23);
+  const int payload = 48;
+  write_segments(h.mem, 4, payload, 2);
+  RefModel ref(h.mem);
+  ref.trailers = true;
+  h.top->i_trailers = 1;
+  std::vector<Op> prog;
+  for (int s = 0; s < 4; s++) {
+    for (int stripe = 0; stripe < 3; stripe++) {
+      for (int rep = 0; rep < 1 + (s & 1); rep++) {
+        Op op = make_fetch(SEG_BASE + uint64_t(s) * (payload + 1) * BEAT + uint64_t(stripe) * 256,
+                           16, one_lane(s, true));
+        op.crc = true;
+        op.seg = s;
+        op.stripe = stripe;
+        op.last_stripe = stripe == 2;
+        prog.push_back(op);
+      }
+    }
+  }
+  prog.push_back(make_end());
+  ref.run_program(prog);
+  std::string detail;
+  bool ok = h.run_phase(prog) && finish(h, detail);
+  if (ok && (h.res_crc_failures != ref.crc_failures || ref.crc_failures != 1)) {
+    ok = false;
+    detail = "crc_failures " + std::to_string(h.res_crc_failures) + ", expected " +
+             std::to_string(ref.crc_failures);
+  }
+  return {"CRC of consecutive reads of one segment", ok, detail};
+}
+
+Result test_copy(Harness& h) {
+  h.begin(15);
+  RefModel ref(h.mem);
+  ref.trailers = true;
+  std::vector<Op> prog;
+  const int lengths[] = {1, 16, 63, 64, 65, 130};
+  uint64_t dest = COPY_BASE;
+  for (int len : lengths) {
+    Op op;
+    op.kind = COPY;
+    op.addr = SRC_BASE + h.rng() % 64 * 256;
+    op.dest = dest;
+    op.beats = len;
+    prog.push_back(op);
+    dest += uint64_t(len + 1) * BEAT + 256;
+  }
+  Op bitmap;
+  bitmap.kind = BITMAP;
+  bitmap.addr = dest;
+  for (auto& b : bitmap.imm) b = static_cast<uint8_t>(h.rng());
+  prog.push_back(bitmap);
+  prog.push_back(make_end());
+  ref.run_program(prog);
+  h.top->i_trailers = 1;
+  std::string detail;
+  bool ok = h.run_phase(prog) && finish(h, detail) && compare_memory(h, ref, detail);
+  return {"COPY with trailer generation and BITMAP", ok, detail};
+}
+
+// SLVERR on the last beat read for a slot that is then stored
+Result test_slverr_store(Harness& h) {
+  h.begin(16);
+  uint64_t bad = SRC_BASE + 5 * 256 + 15 * BEAT;
+  h.slverr = [bad](uint64_t a) { return a == bad; };
+  std::vector<uint8_t> before = h.mem;
+  std::vector<Op> prog;
+  prog.push_back(make_fetch(SRC_BASE + 4 * 256, 16, one_lane(2, true)));
+  prog.push_back(make_fetch(SRC_BASE + 5 * 256, 16, one_lane(2, false)));
+  prog.push_back(make_store(2, OUT_BASE, 16));
+  prog.push_back(make_fetch(SRC_BASE + 6 * 256, 16, one_lane(3, true)));
+  prog.push_back(make_store(3, OUT_BASE + 256, 16));
+  prog.push_back(make_end());
+  std::string detail;
+  bool ok = h.run_phase(prog) && finish(h, detail);
+  if (ok && std::memcmp(&h.mem[OUT_BASE], &before[OUT_BASE], 512) != 0) {
+    ok = false;
+    detail = "a store after the error reached memory";
+  }
+  if (ok && (!h.res_bus_error || h.writes_presented != 0)) {
+    ok = false;
+    detail = "bus_error not reported or a write was presented";
+  }
+  // the next phase runs normally
+  if (ok) {
+    h.slverr = [](uint64_t) { return false; };
+    RefModel ref(h.mem);
+    std::vector<Op> next{make_fetch(SRC_BASE, 16, one_lane(7, true)), make_store(7, OUT_BASE, 16),
+                         make_end()};
+    ref.run_program(next);
+    ok = h.run_phase(next) && finish(h, detail) && compare_memory(h, ref, detail) &&
+         !h.res_bus_error;
+    if (!ok && detail.empty()) detail = "phase after the error failed";
+  }
+  return {"SLVERR on the last read feeding a STORE", ok, detail};
+}
+
+// SLVERR in the middle of a FETCH under CRC check: the phase still drains
+Result test_slverr_crc(Harness& h) {
+  h.begin(22);
+  write_segments(h.mem, 4, 16, -1);
+  uint64_t bad = SEG_BASE + 17 * BEAT + 6 * BEAT;
+  h.slverr = [bad](uint64_t a) { return a == bad; };
+  std::vector<uint8_t> before = h.mem;
+  std::vector<Op> prog;
+  for (int s = 0; s < 4; s++) {
+    Op op = make_fetch(SEG_BASE + uint64_t(s) * 17 * BEAT, 16, one_lane(s, true));
+    op.crc = true;
+    op.seg = s;
+    op.last_stripe = true;
+    prog.push_back(op);
+    prog.push_back(make_store(s, OUT_BASE + uint64_t(s) * 256, 16));
+  }
+  prog.push_back(make_end());
+  h.top->i_trailers = 1;
+  std::string detail;
+  bool ok = h.run_phase(prog) && finish(h, detail);
+  if (ok && !h.res_bus_error) {
+    ok = false;
+    detail = "bus_error not reported";
+  }
+  if (ok && std::memcmp(&h.mem[OUT_BASE + 256], &before[OUT_BASE + 256], 3 * 256) != 0) {
+    ok = false;
+    detail = "a store at or after the error reached memory";
+  }
+  return {"SLVERR inside a FETCH under CRC check", ok, detail};
+}
+
+int find_ram(const char* text);
+
+// SLVERR on a write response: reported, and nothing later is presented
+Result test_wr_slverr(Harness& h) {
+  h.begin(24);
+  h.wr_slverr_addr = OUT_BASE;
+  std::vector<Op> prog;
+  prog.push_back(make_fetch(SRC_BASE, 16, one_lane(0, true)));
+  prog.push_back(make_store(0, OUT_BASE, 16));
+  for (int i = 1; i < 40; i++) {
+    prog.push_back(make_fetch(SRC_BASE + uint64_t(i) * 256, 16, one_lane(i % SLOTS, true)));
+  }
+  prog.push_back(make_store(1, OUT_BASE + 0x4000, 16));
+  prog.push_back(make_end());
+  std::vector<uint8_t> before = h.mem;
+  std::string detail;
+  bool ok = h.run_phase(prog) && finish(h, detail);
+  if (ok && (!h.res_bus_error || h.writes_presented != 1)) {
+    ok = false;
+    detail = "bus_error not reported, or a write after the error was presented";
+  }
+  if (ok && std::memcmp(&h.mem[OUT_BASE + 0x4000], &before[OUT_BASE + 0x4000], 256) != 0) {
+    ok = false;
+    detail = "a store after the error reached memory";
+  }
+  return {"SLVERR on a write response", ok, detail};
+}
+
+// a single bit flip in the CRC state between two stripes is corrected
+Result test_flip_crc_state(Harness& h) {
+  h.begin(25);
+  write_segments(h.mem, 2, 32, -1);
+  h.top->i_trailers = 1;
+  auto fetch = [](int seg, int stripe) {
+    Op op = make_fetch(SEG_BASE + uint64_t(seg) * 33 * BEAT + uint64_t(stripe) * 256, 16,
+                       one_lane(seg, true));
+    op.crc = true;
+    op.seg = seg;
+    op.stripe = stripe;
+    op.last_stripe = stripe == 1;
+    return op;
+  };
+  h.ops.push_back(fetch(0, 0));
+  h.ops.push_back(fetch(1, 0));
+  for (int i = 0; i < 600; i++) h.step();
+  int state = find_ram("u_crc.u_state_ram");
+  pen_ram_flip(state, 0, 9);
+  for (const Op& op : {fetch(0, 1), fetch(1, 1), make_end()}) h.ops.push_back(op);
+  std::string detail;
+  bool ok = h.wait_done() && finish(h, detail);
+  if (ok && (h.res_crc_failures != 0 || h.res_ecc_error || h.ecc_ce == 0)) {
+    ok = false;
+    detail = "a corrected CRC state word changed the result or was not counted";
+  }
+  return {"single bit flip in the CRC state", ok, detail};
+}
+
+// a STORE with a slow write response, a FETCH of the same range, a second STORE
+Result test_fence(Harness& h) {
+  h.begin(17);
+  h.write_latency = 600;
+  RefModel ref(h.mem);
+  std::vector<Op> prog;
+  prog.push_back(make_fetch(SRC_BASE, 16, one_lane(0, true)));
+  prog.push_back(make_store(0, OUT_BASE, 16));
+  prog.push_back(make_fetch(OUT_BASE, 16, one_lane(1, true)));
+  prog.push_back(make_fetch(SRC_BASE + 256, 16, one_lane(1, false)));
+  prog.push_back(make_store(1, OUT_BASE, 16));
+  prog.push_back(make_fetch(OUT_BASE, 16, one_lane(2, true)));
+  prog.push_back(make_store(2, OUT_BASE + 256, 16));
+  prog.push_back(make_end());
+  ref.run_program(prog);
+  std::string detail;
+  bool ok = h.run_phase(prog) && finish(h, detail) && compare_memory(h, ref, detail);
+  return {"fence: delayed STORE, FETCH of its range, second STORE", ok, detail};
+}
+
+// one corrupted trailer checked in 300 phases, across the epoch wrap
+Result test_epoch_wrap(Harness& h) {
+  h.begin(18);
+  write_segments(h.mem, 2, 4, 1);
+  std::vector<Op> prog;
+  for (int s = 0; s < 2; s++) {
+    Op op = make_fetch(SEG_BASE + uint64_t(s) * 5 * BEAT, 4, one_lane(s, true));
+    op.crc = true;
+    op.seg = s;
+    op.last_stripe = true;
+    prog.push_back(op);
+  }
+  prog.push_back(make_end());
+  h.top->i_trailers = 1;
+  std::string detail;
+  bool ok = true;
+  for (int phase = 0; phase < 300 && ok; phase++) {
+    ok = h.run_phase(prog) && finish(h, detail);
+    if (ok && h.res_crc_failures != 1) {
+      ok = false;
+      detail = "phase " + std::to_string(phase) + ": crc_failures " +
+               std::to_string(h.res_crc_failures);
+    }
+  }
+  return {"CRC state across 300 phases and the epoch wrap", ok, detail};
+}
+
+// reset in mid-phase, then a clean phase
+Result test_reset_mid(Harness& h) {
+  h.begin(19);
+  std::vector<Op> prog;
+  for (int i = 0; i < 40; i++) {
+    prog.push_back(make_fetch(SRC_BASE + uint64_t(i) * 256, 16, one_lane(i % SLOTS, true)));
+    prog.push_back(make_store(i % SLOTS, OUT_BASE + uint64_t(i) * 256, 16));
+  }
+  prog.push_back(make_end());
+  for (const Op& op : prog) h.ops.push_back(op);
+  for (int i = 0; i < 700; i++) h.step();
+  h.reset(3);
+  RefModel ref(h.mem);
+  std::vector<Op> next;
+  for (int i = 0; i < 8; i++) {
+    next.push_back(make_fetch(SRC_BASE + uint64_t(i) * 256, 16, one_lane(i, true)));
+    next.push_back(make_slot(i, 16, one_lane(i + 8, true)));
+    next.push_back(make_store(i + 8, OUT_BASE + 0x8000 + uint64_t(i) * 256, 16));
+  }
+  next.push_back(make_end());
+  ref.run_program(next);
+  std::string detail;
+  bool ok = h.run_phase(next) && finish(h, detail) && compare_memory(h, ref, detail);
+  return {"reset in mid-phase, then a clean phase", ok, detail};
+}
+
+int find_ram(const char* text) {
+  int array = pen_ram_find(text);
+  if (array < 0) {
+    std::fprintf(stderr, "no RAM matches %s\n", text);
+    std::exit(2);
+  }
+  return array;
+}
+
+// Two flipped bits in a gathered COPY beat: the burst completes with zero
+// strobes from that beat on
+Result test_flip_copy(Harness& h) {
+  h.begin(20);
+  std::vector<uint8_t> before = h.mem;
+  Op copy;
+  copy.kind = COPY;
+  copy.addr = SRC_BASE;
+  copy.dest = COPY_BASE;
+  copy.beats = 64;
+  h.top->i_trailers = 1;
+  h.wr_req_block = true;
+  for (const Op& op : {copy, make_end()}) h.ops.push_back(op);
+  while (!h.top->o_wr_req_valid && h.cycle < WATCHDOG) h.step();
+  int gather = find_ram("u_gather.u_ram");
+  pen_ram_flip(gather, 5, 3);
+  pen_ram_flip(gather, 5, 77);
+  h.wr_req_block = false;
+  std::string detail;
+  bool ok = h.wait_done() && finish(h, detail);
+  const uint8_t* dest = &h.mem[COPY_BASE];
+  if (ok && std::memcmp(dest, &before[SRC_BASE], 5 * BEAT) != 0) {
+    ok = false;
+    detail = "beats before the flipped one were not written";
+  }
+  // The trailer burst may already be presented when the flip is found, and
+  // then completes, so only the damaged burst is checked.
+  if (ok && std::memcmp(dest + 5 * BEAT, &before[COPY_BASE + 5 * BEAT], 59 * BEAT) != 0) {
+    ok = false;
+    detail = "a beat from the flipped one on reached memory";
+  }
+  if (ok && (!h.res_ecc_error || h.ecc_ue == 0)) {
+    ok = false;
+    detail = "ecc_error or the uncorrectable count not reported";
+  }
+  return {"double bit flip in a gathered COPY beat", ok, detail};
+}
+
+// One flipped bit in a symbol buffer word is corrected on the STORE, two
+// poison the slot and the STORE is not written
+Result test_flip_slot(Harness& h, int bits) {
+  h.begin(21);
+  std::vector<Op> load{make_fetch(SRC_BASE + 256, 16, one_lane(5, true)), make_end()};
+  std::string detail;
+  bool ok = h.run_phase(load) && finish(h, detail);
+  int bank = find_ram("g_lane[1].u_lane");
+  pen_ram_flip(bank, 16 + 7, 40);
+  if (bits == 2) pen_ram_flip(bank, 16 + 7, 41);
+  std::vector<uint8_t> before = h.mem;
+  RefModel ref(h.mem);
+  ref.run_program(load);
+  std::vector<Op> store{make_slot(5, 16, one_lane(10, true)), make_store(10, OUT_BASE, 16),
+                        make_end()};
+  ref.run_program(store);
+  ok = ok && h.run_phase(store) && finish(h, detail);
+  if (bits == 1) {
+    ok = ok && compare_memory(h, ref, detail);
+    if (ok && (h.ecc_ce == 0 || h.res_ecc_error)) {
+      ok = false;
+      detail = "correction not counted, or an error reported";
+    }
+  } else {
+    if (ok && std::memcmp(&h.mem[OUT_BASE], &before[OUT_BASE], 256) != 0) {
+      ok = false;
+      detail = "a poisoned slot was stored";
+    }
+    if (ok && (!h.res_ecc_error || h.writes_presented != 0)) {
+      ok = false;
+      detail = "ecc_error not reported or a write was presented";
+    }
+  }
+  return {std::string(bits == 1 ? "single" : "double") + " bit flip in the symbol buffer",
+          ok, detail};
+}
+
+}  // namespace
+
+// ============================================================================
+// Main
+// ============================================================================
+
+int main(int argc, char** argv) {
+  Harness h(argc, argv);
+  std::vector<Result> results;
+  const uint8_t check[] = {'1', '2', '3', '4', '5', '6', '7', '8', '9'};
+  results.push_back({"model CRC-32 of \"123456789\" is 0x92393BE9",
+                     crc32_bytes(0xFFFFFFFFu, check, sizeof check) == 0x92393BE9u, ""});
+  for (uint64_t seed : {1, 2, 3, 4}) results.push_back(test_random(h, seed));
+  double lane_util = 0.0;
+  double fetch_rate = 0.0;
+  double fetch_crc_rate = 0.0;
+  results.push_back(test_rs(h, lane_util));
+  results.push_back(test_record_walk(h));
+  results.push_back(test_fetch_rate(h, false, fetch_rate));
+  results.push_back(test_fetch_rate(h, true, fetch_crc_rate));
+  results.push_back(test_crc_check(h));
+  results.push_back(test_crc_same_segment(h));
+  results.push_back(test_copy(h));
+  results.push_back(test_slverr_store(h));
+  results.push_back(test_slverr_crc(h));
+  results.push_back(test_wr_slverr(h));
+  results.push_back(test_fence(h));
+  results.push_back(test_epoch_wrap(h));
+  results.push_back(test_reset_mid(h));
+  results.push_back(test_flip_copy(h));
+  results.push_back(test_flip_slot(h, 1));
+  results.push_back(test_flip_slot(h, 2));
+  results.push_back(test_flip_crc_state(h));
+
+  int passed = 0;
+  int failed = 0;
+  for (const Result& r : results) {
+    std::printf("%-4s %s%s%s\n", r.pass ? "PASS" : "FAIL", r.name.c_str(),
+                r.detail.empty() ? "" : ": ", r.detail.c_str());
+    (r.pass ? passed : failed)++;
+  }
+  std::printf("lane utilization in the RS-like stretch: %.3f of 4 lanes every cycle\n", lane_util);
+  std::printf("FETCH beats a cycle: %.3f, with CRC check %.3f\n", fetch_rate, fetch_crc_rate);
+#if VM_COVERAGE
+  h.ctx->coveragep()->write("coverage.dat");
+#endif
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

@@ -1,0 +1,494 @@
+// ============================================================================
+// pen_xeng.sv : symbol engine of the data phase
+// ============================================================================
+
+module pen_xeng
+  import pen_pkg::*;
+#(
+    parameter int unsigned SEGS        = SEG_MAX,
+    parameter int unsigned QUEUE_DEPTH = 32,
+    parameter int unsigned FENCE_DEPTH = 16,
+    parameter int unsigned READ_JOBS   = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    // only the TRAILERS flag of the job is needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input job_t i_job,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // operations from pen_sched
+    input  logic  i_op_valid,
+    input  xop_t  i_op,
+    output logic  o_op_ready,
+    output logic  o_done,
+    output xres_t o_res,
+
+    // data read port
+    output logic    o_rd_req_valid,
+    output rd_req_t o_rd_req,
+    input  logic    i_rd_req_ready,
+    input  logic    i_rd_rsp_valid,
+    input  rd_rsp_t i_rd_rsp,
+    output logic    o_rd_rsp_ready,
+
+    // data write port
+    output logic     o_wr_req_valid,
+    output wr_req_t  o_wr_req,
+    input  logic     i_wr_req_ready,
+    output logic     o_wr_beat_valid,
+    output wr_beat_t o_wr_beat,
+    input  logic     i_wr_beat_ready,
+    input  logic     i_wr_rsp_valid,
+    input  wr_rsp_t  i_wr_rsp,
+
+    output logic [ECC_CNT_W-1:0] o_ecc_ce,
+    output logic [ECC_CNT_W-1:0] o_ecc_ue
+);
+
+  localparam int unsigned RANGE_W = ADDR_W + 1;
+  localparam int unsigned RJOB_W = ADDR_W + BEATS_W;
+  localparam int unsigned RCRED_W = $clog2(RD_OUTSTANDING + 1);
+  localparam int unsigned WOUT_W = 8;
+  localparam int unsigned BURST_W = $clog2(WR_BURST_MAX);
+
+  // ==========================================================================
+  // Intake register and address ranges
+  // ==========================================================================
+
+  logic               p0_valid_r;
+  xop_t               p0_op_r;
+  logic               p0_rd_check_r;
+  logic               p0_crc_r;
+  logic [RANGE_W-1:0] p0_rd_start_r;
+  logic [RANGE_W-1:0] p0_rd_end_r;
+  logic [BEATS_W-1:0] p0_rd_beats_r;
+  logic               p0_wr_check_r;
+  logic [RANGE_W-1:0] p0_wr_start_r;
+  logic [RANGE_W-1:0] p0_wr_end_r;
+  logic [ WBEATS_W:0] p0_wr_cmds_r;
+
+  logic               in_reads;
+  logic               in_writes;
+  logic [BEATS_W-1:0] in_rd_beats;
+  logic [BEATS_W-1:0] in_wr_beats;
+  logic [ ADDR_W-1:0] in_wr_addr;
+  logic               p0_accept;
+  logic               p0_take;
+  logic               end_seen_r;
+  logic               chained_r;
+  logic               error;
+
+  always_comb begin
+    in_reads    = i_op.kind == XOP_COPY || (i_op.kind == XOP_FETCH && !chained_r);
+    in_writes   = i_op.kind inside {XOP_STORE, XOP_COPY, XOP_BITMAP};
+    in_rd_beats = i_op.beats + BEATS_W'(i_op.kind == XOP_FETCH && i_op.crc && i_op.last_stripe);
+    in_wr_addr  = i_op.kind == XOP_COPY ? i_op.dest : i_op.addr;
+    unique case (i_op.kind)
+      XOP_COPY:   in_wr_beats = i_op.beats + BEATS_W'(i_job.flags.trailers);
+      XOP_BITMAP: in_wr_beats = BEATS_W'(1);
+      default:    in_wr_beats = i_op.beats;
+    endcase
+  end
+
+  assign o_op_ready = (!p0_valid_r || p0_take) && !end_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p0_valid_r <= 1'b0;
+    end else if (o_op_ready) begin
+      p0_valid_r <= i_op_valid;
+    end else if (p0_take) begin
+      p0_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_op_ready && i_op_valid) begin
+      p0_op_r       <= i_op;
+      p0_rd_check_r <= in_reads;
+      p0_crc_r      <= in_reads && i_op.kind == XOP_FETCH && i_op.crc;
+      p0_rd_start_r <= {1'b0, i_op.addr};
+      p0_rd_end_r   <= {1'b0, i_op.addr} + RANGE_W'({in_rd_beats, 4'b0000});
+      p0_rd_beats_r <= in_rd_beats;
+      p0_wr_check_r <= in_writes;
+      p0_wr_start_r <= {1'b0, in_wr_addr};
+      p0_wr_end_r   <= {1'b0, in_wr_addr} + RANGE_W'({in_wr_beats, 4'b0000});
+      p0_wr_cmds_r  <= (WBEATS_W + 1)'((in_wr_beats + BEATS_W'(WR_BURST_MAX - 1)) >> BURST_W);
+    end
+  end
+
+  // ==========================================================================
+  // Fence and acceptance
+  // ==========================================================================
+
+  logic fence_hit;
+  logic fence_full;
+  logic fence_empty;
+  logic fence_alloc;
+  logic queue_room;
+  logic crc_job_ready;
+  logic crc_job_push;
+  logic rjob_full;
+  logic rjob_empty;
+  logic phase_flush;
+
+  pen_xeng_fence #(
+      .DEPTH(FENCE_DEPTH)
+  ) u_fence (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (phase_flush),
+      .i_rd_check  (p0_valid_r && p0_rd_check_r),
+      .i_rd_start  (p0_rd_start_r),
+      .i_rd_end    (p0_rd_end_r),
+      .i_wr_check  (p0_valid_r && p0_wr_check_r),
+      .i_wr_start  (p0_wr_start_r),
+      .i_wr_end    (p0_wr_end_r),
+      .o_hit       (fence_hit),
+      .o_full      (fence_full),
+      .i_alloc     (fence_alloc),
+      .i_alloc_cmds(p0_wr_cmds_r),
+      .i_wr_rsp    (i_wr_rsp_valid),
+      .o_empty     (fence_empty)
+  );
+
+  // After an error the program is only drained, so operations other than END
+  // are dropped here without checks.
+  assign p0_accept = queue_room && !fence_hit && (!p0_rd_check_r || !rjob_full) &&
+      (!p0_wr_check_r || !fence_full) && (!p0_crc_r || crc_job_ready);
+  assign p0_take = p0_valid_r && (error ? (p0_op_r.kind != XOP_END || queue_room) : p0_accept);
+  assign fence_alloc = p0_take && !error && p0_wr_check_r;
+
+  // CRC jobs enter at acceptance so that the state lookup runs ahead of the beats
+  assign crc_job_push = p0_take && !error && p0_crc_r;
+
+  // a group that continues a chain shares the read of the chain head
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || phase_flush) begin
+      end_seen_r <= 1'b0;
+      chained_r  <= 1'b0;
+    end else if (o_op_ready && i_op_valid) begin
+      end_seen_r <= i_op.kind == XOP_END;
+      chained_r  <= i_op.chain && i_op.kind inside {XOP_FETCH, XOP_SLOT};
+    end
+  end
+
+  // ==========================================================================
+  // Read issue
+  // ==========================================================================
+
+  logic    [ ADDR_W-1:0] rjob_addr;
+  logic    [BEATS_W-1:0] rjob_beats;
+  logic                  rjob_pop;
+  logic                  rd_valid_r;
+  rd_req_t               rd_req_r;
+  logic                  rd_active_r;
+  logic    [ ADDR_W-1:0] rd_addr_r;
+  logic    [BEATS_W-1:0] rd_left_r;
+  logic    [RCRED_W-1:0] rd_out_r;
+  logic                  rd_load;
+  logic                  rd_done_beat;
+  logic    [BEATS_W-1:0] rd_chunk;
+
+  pen_xeng_fifo #(
+      .WIDTH(RJOB_W),
+      .DEPTH(READ_JOBS)
+  ) u_read_jobs (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(phase_flush || error),
+      .i_push (p0_take && !error && p0_rd_check_r),
+      .i_data ({p0_op_r.addr, p0_rd_beats_r}),
+      .i_pop  (rjob_pop),
+      .o_data ({rjob_addr, rjob_beats}),
+      .o_empty(rjob_empty),
+      .o_full (rjob_full)
+  );
+
+  assign rjob_pop = !rd_active_r && !rjob_empty && !error;
+  assign rd_chunk = rd_left_r > BEATS_W'(RD_BURST_MAX) ? BEATS_W'(RD_BURST_MAX) : rd_left_r;
+  assign rd_load  = rd_active_r && !error && (!rd_valid_r || i_rd_req_ready) &&
+      rd_out_r < RCRED_W'(RD_OUTSTANDING);
+  assign rd_done_beat = i_rd_rsp_valid && o_rd_rsp_ready && i_rd_rsp.last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || phase_flush) begin
+      rd_active_r <= 1'b0;
+      rd_valid_r  <= 1'b0;
+    end else begin
+      if (rjob_pop) begin
+        rd_active_r <= 1'b1;
+      end else if (rd_load && rd_left_r == rd_chunk) begin
+        rd_active_r <= 1'b0;
+      end else if (error) begin
+        rd_active_r <= 1'b0;
+      end
+      if (rd_load) begin
+        rd_valid_r <= 1'b1;
+      end else if (i_rd_req_ready) begin
+        rd_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rjob_pop) begin
+      rd_addr_r <= rjob_addr;
+      rd_left_r <= rjob_beats;
+    end else if (rd_load) begin
+      rd_addr_r <= rd_addr_r + ADDR_W'({rd_chunk, 4'b0000});
+      rd_left_r <= rd_left_r - rd_chunk;
+    end
+    if (rd_load) begin
+      rd_req_r <= '{addr: rd_addr_r, beats: rd_chunk};
+    end
+  end
+
+  // commands in flight, counted from presentation to their last beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_out_r <= '0;
+    end else begin
+      rd_out_r <= rd_out_r + RCRED_W'(rd_load) - RCRED_W'(rd_done_beat);
+    end
+  end
+
+  assign o_rd_req_valid = rd_valid_r;
+  assign o_rd_req       = rd_req_r;
+
+  // ==========================================================================
+  // Execution
+  // ==========================================================================
+
+  logic                 crc_beat_valid;
+  logic                 crc_beat_ready;
+  logic                 gather_beat_room;
+  logic                 gather_cmd_room;
+  logic                 gather_reserve_beat;
+  logic                 gather_reserve_cmd;
+  logic                 gather_valid;
+  logic    [DATA_W-1:0] gather_data;
+  logic                 gather_bad;
+  logic                 gather_first;
+  logic                 gather_last;
+  wr_req_t              gather_cmd;
+  logic                 at_end;
+  logic    [       2:0] exec_ce;
+  logic    [       2:0] exec_ue;
+
+  pen_xeng_exec #(
+      .DEPTH(QUEUE_DEPTH)
+  ) u_exec (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_flush              (phase_flush),
+      .i_error              (error),
+      .i_trailers           (i_job.flags.trailers),
+      .i_push               (p0_take && (!error || p0_op_r.kind == XOP_END)),
+      .i_push_op            (p0_op_r),
+      .o_room               (queue_room),
+      .i_rd_rsp_valid       (i_rd_rsp_valid),
+      .i_rd_rsp             (i_rd_rsp),
+      .o_rd_rsp_ready       (o_rd_rsp_ready),
+      .o_crc_beat_valid     (crc_beat_valid),
+      .i_crc_beat_ready     (crc_beat_ready),
+      .i_gather_beat_room   (gather_beat_room),
+      .i_gather_cmd_room    (gather_cmd_room),
+      .o_gather_reserve_beat(gather_reserve_beat),
+      .o_gather_reserve_cmd (gather_reserve_cmd),
+      .o_gather_valid       (gather_valid),
+      .o_gather_data        (gather_data),
+      .o_gather_bad         (gather_bad),
+      .o_gather_first       (gather_first),
+      .o_gather_last        (gather_last),
+      .o_gather_cmd         (gather_cmd),
+      .o_at_end             (at_end),
+      .o_ecc_ce             (exec_ce),
+      .o_ecc_ue             (exec_ue)
+  );
+
+  // ==========================================================================
+  // CRC check
+  // ==========================================================================
+
+  logic crc_idle;
+  logic crc_fail;
+  logic crc_ce;
+  logic crc_ue;
+
+  pen_xeng_crc #(
+      .SEGS(SEGS),
+      .JOBS(QUEUE_DEPTH)
+  ) u_crc (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_job_valid (crc_job_push),
+      .i_job_seg   (p0_op_r.seg),
+      .i_job_stripe(p0_op_r.stripe),
+      .i_job_beats (p0_op_r.beats),
+      .i_job_last  (p0_op_r.last_stripe),
+      .o_job_ready (crc_job_ready),
+      .i_beat_valid(crc_beat_valid),
+      .i_beat_data (i_rd_rsp.data),
+      .o_beat_ready(crc_beat_ready),
+      .i_phase_end (phase_flush),
+      .i_abort     (error),
+      .o_idle      (crc_idle),
+      .o_fail      (crc_fail),
+      .o_ecc_ce    (crc_ce),
+      .o_ecc_ue    (crc_ue)
+  );
+
+  // ==========================================================================
+  // Write gather
+  // ==========================================================================
+
+  logic gather_idle;
+  logic gather_send_idle;
+  logic gather_ce;
+  logic gather_ue;
+
+  pen_xeng_gather u_gather (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flush        (phase_flush),
+      .i_stop         (error),
+      .o_beat_room    (gather_beat_room),
+      .o_cmd_room     (gather_cmd_room),
+      .i_reserve_beat (gather_reserve_beat),
+      .i_reserve_cmd  (gather_reserve_cmd),
+      .i_wr_valid     (gather_valid),
+      .i_wr_data      (gather_data),
+      .i_wr_bad       (gather_bad),
+      .i_wr_first     (gather_first),
+      .i_wr_last      (gather_last),
+      .i_wr_cmd       (gather_cmd),
+      .o_wr_req_valid (o_wr_req_valid),
+      .o_wr_req       (o_wr_req),
+      .i_wr_req_ready (i_wr_req_ready),
+      .o_wr_beat_valid(o_wr_beat_valid),
+      .o_wr_beat      (o_wr_beat),
+      .i_wr_beat_ready(i_wr_beat_ready),
+      .o_idle         (gather_idle),
+      .o_send_idle    (gather_send_idle),
+      .o_ecc_ce       (gather_ce),
+      .o_ecc_ue       (gather_ue)
+  );
+
+  // ==========================================================================
+  // Errors, completion and results
+  // ==========================================================================
+
+  logic  [WOUT_W-1:0] wr_out_r;
+  logic               bus_error_r;
+  logic               ecc_error_r;
+  logic  [ CNT_W-1:0] crc_failures_r;
+  logic               done_r;
+  xres_t              res_r;
+  logic               drained;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_out_r <= '0;
+    end else begin
+      wr_out_r <= wr_out_r + WOUT_W'(o_wr_req_valid && i_wr_req_ready) - WOUT_W'(i_wr_rsp_valid);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || phase_flush) begin
+      bus_error_r    <= 1'b0;
+      ecc_error_r    <= 1'b0;
+      crc_failures_r <= '0;
+    end else begin
+      if ((i_rd_rsp_valid && o_rd_rsp_ready && i_rd_rsp.bus_error) ||
+          (i_wr_rsp_valid && i_wr_rsp.bus_error)) begin
+        bus_error_r <= 1'b1;
+      end
+      if ((i_rd_rsp_valid && o_rd_rsp_ready && i_rd_rsp.ecc_error) || exec_ue != 0 || crc_ue ||
+          gather_ue) begin
+        ecc_error_r <= 1'b1;
+      end
+      if (crc_fail) begin
+        crc_failures_r <= crc_failures_r + 1'b1;
+      end
+    end
+  end
+
+  assign error = bus_error_r || ecc_error_r;
+
+  assign drained = at_end && rd_out_r == 0 && !rd_valid_r && wr_out_r == 0 && crc_idle &&
+      gather_send_idle && !o_wr_req_valid && (error || gather_idle) && !done_r;
+  assign phase_flush = drained;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_r <= 1'b0;
+      res_r  <= '0;
+    end else begin
+      done_r <= drained;
+      if (drained) begin
+        res_r <= '{
+            crc_error: crc_failures_r != 0 || crc_fail,
+            crc_failures: crc_failures_r + CNT_W'(crc_fail),
+            bus_error: bus_error_r,
+            ecc_error: ecc_error_r && !bus_error_r
+        };
+      end
+    end
+  end
+
+  assign o_done = done_r;
+  assign o_res = res_r;
+
+  // ==========================================================================
+  // SEC-DED events
+  // ==========================================================================
+
+  assign o_ecc_ce = ECC_CNT_W'(exec_ce) + ECC_CNT_W'(crc_ce) + ECC_CNT_W'(gather_ce);
+  assign o_ecc_ue = ECC_CNT_W'(exec_ue) + ECC_CNT_W'(crc_ue) + ECC_CNT_W'(gather_ue);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  a_quiet_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_rd_req_valid && !o_wr_req_valid &&
+                   !o_wr_beat_valid && !o_done);
+
+  a_rd_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
+      o_rd_req
+  ));
+
+  a_rd_req_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req_valid |-> o_rd_req.beats != 0 && o_rd_req.beats <= BEATS_W'(RD_BURST_MAX));
+
+  a_rd_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_out_r <= RCRED_W'(RD_OUTSTANDING));
+
+  a_rd_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rd_rsp_valid && o_rd_rsp_ready |-> rd_out_r != 0);
+
+  a_wr_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_rsp_valid |-> wr_out_r != 0);
+
+  a_wr_rsp_fenced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_rsp_valid |-> !fence_empty);
+
+  a_wr_req_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_req_valid |-> o_wr_req.beats != 0 && o_wr_req.beats <= WBEATS_W'(WR_BURST_MAX));
+
+  a_read_not_fenced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p0_take && !error && p0_rd_check_r |-> !fence_hit);
+
+  a_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+
+endmodule
