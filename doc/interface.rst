@@ -177,7 +177,9 @@ Offset   Name             Access  Reset         Content
 0x09C    STAT_ECC_UE      WC      0x00000000    uncorrectable SRAM words
 =======  ===============  ======  ============  ===================================
 
-The statistics counters saturate at 0xFFFFFFFF. A write to SQ_SIZE or CQ_SIZE
+The statistics counters saturate at 0xFFFFFFFF. Any write to a WC register
+clears the whole register whatever its strobes, and an event in the same
+cycle as the write is still counted. A write to SQ_SIZE or CQ_SIZE
 with a value outside 4 to 12 completes with ``o_pslverr`` high and changes
 nothing. Bits of a ring index register above the ring size are written as
 given and ignored by the engine, which uses the index modulo the ring size.
@@ -219,9 +221,10 @@ size − 1 entries, so head equal to tail means empty.
 
 Software writes descriptors at SQ_TAIL and then writes the new tail to
 SQ_TAIL. The engine fetches the entries from SQ_HEAD up to SQ_TAIL while
-``CTRL.ENABLE`` is set, a context is free and the engine is not halted, and
-advances SQ_HEAD as each fetch is issued. A fetch reads the entries that the
-tail covered when the fetch was issued. A doorbell write during a fetch is
+``CTRL.ENABLE`` is set, a context is free and the engine is not halted. SQ_HEAD
+advances past an entry once its descriptor has been read, so software may
+reuse every entry behind SQ_HEAD. A fetch reads the entries that the tail
+covered when the fetch was issued. A doorbell write during a fetch is
 seen by the next fetch. Software must not change an entry between SQ_HEAD and
 SQ_TAIL.
 
@@ -482,6 +485,7 @@ uncorrectable SRAM word, on each requester.
 Event                      Effect
 =========================  =====================================================
 descriptor read error      the job completes with BUS_ERROR, opcode 0, tag 0
+descriptor ECC error       the job completes with ECC_ERROR, opcode 0, tag 0
 profile image read error   the load completes with BUS_ERROR, slot invalid
 erasure bitmap read error  the job completes with BUS_ERROR, all bitmap bits set
 data read or write error   the job drains its transactions and completes with
@@ -491,8 +495,9 @@ record write error         the engine halts with STATUS.RING_ERROR
 uncorrectable SRAM word    the job drains and completes with ECC_ERROR
 =========================  =====================================================
 
-A beat with an error response, or an uncorrectable word, is never written to
-memory. After a record write error the engine issues no new fetch, dispatch
+The record of a descriptor that could not be read always sets
+``IRQ_STATUS.DONE``, because its IRQ flag is unknown. A beat with an error
+response, or an uncorrectable word, is never written to memory. After a record write error the engine issues no new fetch, dispatch
 or record. Jobs in progress run to the end of their data phase and are then
 discarded without a record. Clearing ``CTRL.ENABLE`` and setting it again,
 once ``STATUS.IDLE`` is set, clears ``STATUS.RING_ERROR``. CQ_HEAD then still
@@ -526,7 +531,8 @@ The rules below fix the outcome wherever requests meet on one resource.
 * An ABORT acts when it is fetched. A target that is queued completes with
   ABORTED without running. A target that is running stops issuing requests,
   drains its outstanding reads, lets its issued write bursts complete and
-  completes with ABORTED. An aborted load leaves its slot invalid. An ABORT
+  completes with ABORTED. An aborted load that had started leaves its slot invalid, and one that had not
+started leaves the slot unchanged. An ABORT
   whose target has already completed, or was never fetched, ends with
   NOT_FOUND. Because only eight contexts exist, an ABORT more than seven jobs
   after its target is fetched only once the target has completed.

@@ -1,0 +1,628 @@
+// ============================================================================
+// pen_jobq.sv : job contexts, dispatch, abort and completion order
+// ============================================================================
+
+module pen_jobq
+  import pen_pkg::*;
+  import pen_jobq_pkg::*;
+(
+  input  logic                      i_clk,
+  input  logic                      i_rst_n,
+  input  cfg_t                      i_cfg,
+  output jq_stat_t                  o_stat,
+  output jq_evt_t                   o_evt,
+  input  logic                      i_axi_idle,
+  output logic                      o_rd_req_valid,
+  output rd_req_t                   o_rd_req,
+  input  logic                      i_rd_req_ready,
+  input  logic                      i_rd_rsp_valid,
+  input  rd_rsp_t                   i_rd_rsp,
+  output logic                      o_rd_rsp_ready,
+  output logic                      o_wr_req_valid,
+  output wr_req_t                   o_wr_req,
+  input  logic                      i_wr_req_ready,
+  output logic                      o_wr_beat_valid,
+  output wr_beat_t                  o_wr_beat,
+  input  logic                      i_wr_beat_ready,
+  input  logic                      i_wr_rsp_valid,
+  input  wr_rsp_t                   i_wr_rsp,
+  output logic                      o_load_valid,
+  output load_cmd_t                 o_load,
+  input  logic                      i_load_ready,
+  input  logic                      i_load_done,
+  input  outcome_e                  i_load_outcome,
+  output logic       [PROFILES-1:0] o_slot_busy,
+  input  prof_info_t [PROFILES-1:0] i_prof,
+  output job_t                      o_job,
+  output logic                      o_peel_start,
+  input  logic                      i_peel_done,
+  input  peel_sum_t                 i_peel_sum,
+  output logic                      o_sched_start,
+  output phase_e                    o_sched_phase,
+  output logic                      o_sched_failed,
+  output logic                      o_sched_unknown,
+  input  logic                      i_sched_done,
+  input  sched_res_t                i_sched_res
+);
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  // Contexts are used in sequence order, so context j holds the job whose
+  // sequence number ends in j. The pointers are the sequence numbers of the
+  // next job to reserve, to receive its descriptor, to dispatch and to record.
+  logic        [    SEQ_W-1:0]              alloc_r;
+  logic        [    SEQ_W-1:0]              alloc_nxt;
+  logic        [    SEQ_W-1:0]              fill_r;
+  logic        [    SEQ_W-1:0]              fill_nxt;
+  logic        [    SEQ_W-1:0]              disp_r;
+  logic        [    SEQ_W-1:0]              disp_nxt;
+  logic        [    SEQ_W-1:0]              cpl_r;
+  logic        [    SEQ_W-1:0]              cpl_nxt;
+
+  ctx_state_e  [ CONTEXTS-1:0]              ctx_state_r;
+  ctx_state_e  [ CONTEXTS-1:0]              ctx_state_nxt;
+  desc_t       [ CONTEXTS-1:0]              ctx_desc_r;
+  desc_t       [ CONTEXTS-1:0]              ctx_desc_nxt;
+  outcome_e    [ CONTEXTS-1:0]              ctx_outcome_r;
+  outcome_e    [ CONTEXTS-1:0]              ctx_outcome_nxt;
+  logic        [ CONTEXTS-1:0]              ctx_coded_r;
+  logic        [ CONTEXTS-1:0]              ctx_coded_nxt;
+  logic        [ CONTEXTS-1:0][CYCLE_W-1:0] ctx_stamp_r;
+  logic        [ CONTEXTS-1:0][CYCLE_W-1:0] ctx_stamp_nxt;
+
+  logic                                     abort_pend_r;
+  logic                                     abort_pend_nxt;
+  logic        [    SEQ_W-1:0]              abort_seq_r;
+  logic        [    SEQ_W-1:0]              abort_seq_nxt;
+  logic        [    SEQ_W-1:0]              abort_target_r;
+  logic        [    SEQ_W-1:0]              abort_target_nxt;
+
+  load_state_e                              ld_state_r;
+  load_state_e                              ld_state_nxt;
+  load_cmd_t                                load_cmd_r;
+  load_cmd_t                                load_cmd_nxt;
+  logic        [    CTX_W-1:0]              load_ctx_r;
+  logic        [    CTX_W-1:0]              load_ctx_nxt;
+
+  logic                                     coding_hold_r;
+  logic                                     coding_hold_nxt;
+  logic        [    CTX_W-1:0]              coding_ctx_r;
+  logic        [    CTX_W-1:0]              coding_ctx_nxt;
+
+  logic                                     halted_r;
+  logic                                     halted_nxt;
+  logic                                     clear_armed_r;
+  logic                                     clear_armed_nxt;
+  logic        [  CYCLE_W-1:0]              now_r;
+
+  // ==========================================================================
+  // Submodule nets
+  // ==========================================================================
+
+  logic                                     reserve;
+  logic        [CTX_CNT_W-1:0]              reserve_count;
+  logic        [   RING_W-1:0]              sq_head;
+  logic                                     fill_valid;
+  desc_t                                    fill_desc;
+  logic                                     fill_done;
+  outcome_e                                 fill_outcome;
+
+  logic                                     exec_start;
+  logic                                     exec_busy;
+  logic                                     exec_done;
+  outcome_e                                 exec_outcome;
+  cres_t                                    exec_res;
+
+  logic                                     rec_valid;
+  cpl_rec_t                                 rec;
+  logic                                     rec_done;
+  logic        [    SEQ_W-1:0]              rec_seq;
+  logic                                     ring_error;
+  logic                                     cpl_busy;
+  logic        [   RING_W-1:0]              cq_head;
+  logic                                     cq_phase;
+
+  // ==========================================================================
+  // Occupancy
+  // ==========================================================================
+
+  logic        [CTX_CNT_W-1:0]              used;
+  logic        [CTX_CNT_W-1:0]              free;
+  logic        [    CTX_W-1:0]              fill_idx;
+  logic        [    CTX_W-1:0]              disp_idx;
+  logic        [    CTX_W-1:0]              cpl_idx;
+
+  assign used     = CTX_CNT_W'(alloc_r - cpl_r);
+  assign free     = CTX_CNT_W'(CONTEXTS) - used;
+  assign fill_idx = fill_r[CTX_W-1:0];
+  assign disp_idx = disp_r[CTX_W-1:0];
+  assign cpl_idx  = cpl_r[CTX_W-1:0];
+
+  // ==========================================================================
+  // Fetch
+  // ==========================================================================
+
+  pen_jobq_fetch u_fetch (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_cfg          (i_cfg),
+    .i_halt         (halted_r),
+    .i_free         (free),
+    .o_reserve      (reserve),
+    .o_reserve_count(reserve_count),
+    .o_sq_head      (sq_head),
+    .o_rd_req_valid (o_rd_req_valid),
+    .o_rd_req       (o_rd_req),
+    .i_rd_req_ready (i_rd_req_ready),
+    .i_rd_rsp_valid (i_rd_rsp_valid),
+    .i_rd_rsp       (i_rd_rsp),
+    .o_rd_rsp_ready (o_rd_rsp_ready),
+    .o_fill_valid   (fill_valid),
+    .o_fill_desc    (fill_desc),
+    .o_fill_done    (fill_done),
+    .o_fill_outcome (fill_outcome)
+  );
+
+  // ==========================================================================
+  // Abort
+  // ==========================================================================
+
+  // An ABORT is evaluated in the cycle after its descriptor arrives, with
+  // dispatch held for that cycle so that its target cannot start meanwhile.
+  logic [SEQ_W-1:0] abort_target_dist;
+  logic [SEQ_W-1:0] abort_self_dist;
+  logic [CTX_W-1:0] abort_target_idx;
+  logic [CTX_W-1:0] abort_self_idx;
+  logic             abort_hit;
+  logic             fill_abort;
+
+  assign abort_target_dist = abort_target_r - cpl_r;
+  assign abort_self_dist = abort_seq_r - cpl_r;
+  assign abort_target_idx = abort_target_r[CTX_W-1:0];
+  assign abort_self_idx = abort_seq_r[CTX_W-1:0];
+  assign abort_hit = abort_pend_r && (abort_target_dist < abort_self_dist) &&
+      (ctx_state_r[abort_target_idx] == CTX_QUEUED);
+  assign fill_abort = fill_valid && !fill_done && (fill_desc.opcode == OPC_ABORT);
+
+  always_comb begin
+    abort_pend_nxt   = fill_abort;
+    abort_seq_nxt    = abort_seq_r;
+    abort_target_nxt = abort_target_r;
+    if (fill_abort) begin
+      abort_seq_nxt    = fill_r;
+      abort_target_nxt = fill_desc.target;
+    end
+  end
+
+  // ==========================================================================
+  // Dispatch
+  // ==========================================================================
+
+  desc_t                   disp_desc;
+  ctx_state_e              disp_state;
+  logic       [PROF_W-1:0] disp_slot;
+  logic                    disp_ready;
+  logic                    disp_coding;
+  logic                    disp_skip;
+  logic                    load_go;
+  logic                    coding_ok;
+  logic                    coding_go;
+  logic                    coding_invalid;
+  logic                    dispatch;
+  logic                    load_active;
+
+  assign disp_desc = ctx_desc_r[disp_idx];
+  assign disp_state = ctx_state_r[disp_idx];
+  assign disp_slot = disp_desc.profile;
+  assign disp_ready = (disp_r != fill_r) && !halted_r && !abort_pend_r;
+  assign disp_coding = (disp_desc.opcode == OPC_DECODE) || (disp_desc.opcode == OPC_ENCODE);
+  assign load_active = (ld_state_r != LD_IDLE);
+
+  assign disp_skip = disp_ready && (disp_state == CTX_DONE);
+
+  assign load_go = disp_ready && (disp_state == CTX_QUEUED) && (disp_desc.opcode == OPC_LOAD) &&
+      !load_active && !(exec_busy && (o_job.profile == disp_slot));
+
+  assign coding_ok = disp_ready && (disp_state == CTX_QUEUED) && disp_coding && !coding_hold_r &&
+      !(load_active && (load_cmd_r.slot == disp_slot));
+  assign coding_go = coding_ok && i_prof[disp_slot].valid;
+  assign coding_invalid = coding_ok && !i_prof[disp_slot].valid;
+
+  assign dispatch = disp_skip || load_go || coding_go || coding_invalid;
+  assign exec_start = coding_go;
+
+  // ==========================================================================
+  // Profile loader
+  // ==========================================================================
+
+  logic load_finish;
+
+  assign load_finish = (ld_state_r == LD_WAIT) && i_load_done;
+
+  always_comb begin
+    ld_state_nxt = ld_state_r;
+    load_cmd_nxt = load_cmd_r;
+    load_ctx_nxt = load_ctx_r;
+    unique case (ld_state_r)
+      LD_IDLE: begin
+        if (load_go) begin
+          load_cmd_nxt.slot       = disp_slot;
+          load_cmd_nxt.image_addr = disp_desc.block_base;
+          load_cmd_nxt.edge_base  = disp_desc.edge_base;
+          load_cmd_nxt.ptr_base   = disp_desc.ptr_base;
+          load_ctx_nxt            = disp_idx;
+          ld_state_nxt            = LD_REQ;
+        end
+      end
+      LD_REQ: begin
+        if (i_load_ready) begin
+          ld_state_nxt = LD_WAIT;
+        end
+      end
+      LD_WAIT: begin
+        if (i_load_done) begin
+          ld_state_nxt = LD_IDLE;
+        end
+      end
+      default: ld_state_nxt = LD_IDLE;
+    endcase
+  end
+
+  assign o_load_valid = (ld_state_r == LD_REQ) && i_rst_n;
+  assign o_load       = load_cmd_r;
+
+  // ==========================================================================
+  // Coding job
+  // ==========================================================================
+
+  pen_jobq_exec u_exec (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_start        (exec_start),
+    .i_desc         (disp_desc),
+    .i_seq          (disp_r),
+    .i_prof         (i_prof[disp_slot]),
+    .i_halt         (halted_r),
+    .o_busy         (exec_busy),
+    .o_done         (exec_done),
+    .o_outcome      (exec_outcome),
+    .o_res          (exec_res),
+    .o_job          (o_job),
+    .o_peel_start   (o_peel_start),
+    .i_peel_done    (i_peel_done),
+    .i_peel_sum     (i_peel_sum),
+    .o_sched_start  (o_sched_start),
+    .o_sched_phase  (o_sched_phase),
+    .o_sched_failed (o_sched_failed),
+    .o_sched_unknown(o_sched_unknown),
+    .i_sched_done   (i_sched_done),
+    .i_sched_res    (i_sched_res)
+  );
+
+  // ==========================================================================
+  // Halt after a record write error
+  // ==========================================================================
+
+  logic busy;
+  logic idle;
+  logic discard;
+
+  assign busy = (alloc_r != cpl_r) || abort_pend_r || load_active || exec_busy || cpl_busy ||
+      !i_axi_idle;
+  assign idle = !i_cfg.enable && !busy;
+
+  // Jobs left when every executor has stopped are dropped without a record
+  assign discard = halted_r && (alloc_r != cpl_r) && (fill_r == alloc_r) && !abort_pend_r &&
+      !load_active && !exec_busy && !cpl_busy;
+
+  always_comb begin
+    halted_nxt      = halted_r;
+    clear_armed_nxt = clear_armed_r;
+    if (ring_error) begin
+      halted_nxt      = 1'b1;
+      clear_armed_nxt = 1'b0;
+    end else if (halted_r && clear_armed_r && i_cfg.enable) begin
+      halted_nxt      = 1'b0;
+      clear_armed_nxt = 1'b0;
+    end else if (halted_r && idle) begin
+      clear_armed_nxt = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Context table
+  // ==========================================================================
+
+  always_comb begin
+    ctx_state_nxt   = ctx_state_r;
+    ctx_desc_nxt    = ctx_desc_r;
+    ctx_outcome_nxt = ctx_outcome_r;
+    ctx_coded_nxt   = ctx_coded_r;
+    ctx_stamp_nxt   = ctx_stamp_r;
+
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      logic [CTX_W-1:0] reserve_offset;
+      reserve_offset = CTX_W'(ctx) - alloc_r[CTX_W-1:0];
+
+      if (reserve && (CTX_CNT_W'(reserve_offset) < reserve_count)) begin
+        ctx_state_nxt[ctx] = CTX_FETCH;
+      end
+
+      if (fill_valid && (fill_idx == CTX_W'(ctx))) begin
+        ctx_desc_nxt[ctx]    = fill_desc;
+        ctx_state_nxt[ctx]   = fill_done ? CTX_DONE : CTX_QUEUED;
+        ctx_outcome_nxt[ctx] = fill_outcome;
+        ctx_coded_nxt[ctx]   = 1'b0;
+      end
+
+      if (abort_hit && (abort_target_idx == CTX_W'(ctx))) begin
+        ctx_state_nxt[ctx]   = CTX_DONE;
+        ctx_outcome_nxt[ctx] = OUT_ABORTED;
+      end
+
+      if (abort_pend_r && (abort_self_idx == CTX_W'(ctx))) begin
+        ctx_state_nxt[ctx]   = CTX_DONE;
+        ctx_outcome_nxt[ctx] = abort_hit ? OUT_COMPLETE : OUT_NOT_FOUND;
+      end
+
+      if (dispatch && (disp_idx == CTX_W'(ctx))) begin
+        ctx_stamp_nxt[ctx] = now_r;
+        if (load_go || coding_go) begin
+          ctx_state_nxt[ctx] = CTX_RUN;
+        end
+        if (coding_go) begin
+          ctx_coded_nxt[ctx] = 1'b1;
+        end
+        if (coding_invalid) begin
+          ctx_state_nxt[ctx]   = CTX_DONE;
+          ctx_outcome_nxt[ctx] = OUT_PROFILE_INVAL;
+        end
+      end
+
+      if (load_finish && (load_ctx_r == CTX_W'(ctx))) begin
+        ctx_state_nxt[ctx]   = CTX_DONE;
+        ctx_outcome_nxt[ctx] = i_load_outcome;
+      end
+
+      if (exec_done && (coding_ctx_r == CTX_W'(ctx))) begin
+        ctx_state_nxt[ctx]   = CTX_DONE;
+        ctx_outcome_nxt[ctx] = exec_outcome;
+      end
+
+      if ((rec_done && (cpl_idx == CTX_W'(ctx))) || discard) begin
+        ctx_state_nxt[ctx] = CTX_FREE;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Pointers
+  // ==========================================================================
+
+  always_comb begin
+    alloc_nxt       = alloc_r + (reserve ? SEQ_W'(reserve_count) : '0);
+    fill_nxt        = fill_r + SEQ_W'(fill_valid);
+    disp_nxt        = disp_r + SEQ_W'(dispatch);
+    cpl_nxt         = cpl_r + SEQ_W'(rec_done);
+    coding_hold_nxt = coding_hold_r;
+    coding_ctx_nxt  = coding_ctx_r;
+
+    // o_job stays with the coding job until its record is written
+    if (coding_go) begin
+      coding_hold_nxt = 1'b1;
+      coding_ctx_nxt  = disp_idx;
+    end else if (rec_done && ctx_coded_r[cpl_idx]) begin
+      coding_hold_nxt = 1'b0;
+    end
+
+    if (discard) begin
+      fill_nxt        = alloc_r;
+      disp_nxt        = alloc_r;
+      cpl_nxt         = alloc_r;
+      coding_hold_nxt = 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Completion records
+  // ==========================================================================
+
+  always_comb begin
+    rec         = '0;
+    rec.seq     = cpl_r;
+    rec.tag     = ctx_desc_r[cpl_idx].tag;
+    rec.opcode  = ctx_desc_r[cpl_idx].opcode;
+    rec.outcome = ctx_outcome_r[cpl_idx];
+    rec.irq     = ctx_desc_r[cpl_idx].flags.irq;
+    rec.cycles  = now_r - ctx_stamp_r[cpl_idx];
+    if (ctx_coded_r[cpl_idx]) begin
+      rec.res = exec_res;
+    end
+  end
+
+  // A context that dispatch has not yet passed has no start time
+  assign rec_valid = (ctx_state_r[cpl_idx] == CTX_DONE) && (cpl_r != disp_r);
+
+  pen_jobq_cpl u_cpl (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_cfg          (i_cfg),
+    .i_halt         (halted_r),
+    .i_rec_valid    (rec_valid),
+    .i_rec          (rec),
+    .o_rec_done     (rec_done),
+    .o_rec_seq      (rec_seq),
+    .o_ring_error   (ring_error),
+    .o_busy         (cpl_busy),
+    .o_cq_head      (cq_head),
+    .o_cq_phase     (cq_phase),
+    .o_evt          (o_evt),
+    .o_wr_req_valid (o_wr_req_valid),
+    .o_wr_req       (o_wr_req),
+    .i_wr_req_ready (i_wr_req_ready),
+    .o_wr_beat_valid(o_wr_beat_valid),
+    .o_wr_beat      (o_wr_beat),
+    .i_wr_beat_ready(i_wr_beat_ready),
+    .i_wr_rsp_valid (i_wr_rsp_valid),
+    .i_wr_rsp       (i_wr_rsp)
+  );
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+
+  always_comb begin
+    o_stat            = '0;
+    o_stat.sq_head    = sq_head;
+    o_stat.cq_head    = cq_head;
+    o_stat.cq_phase   = cq_phase;
+    o_stat.busy       = busy;
+    o_stat.idle       = idle;
+    o_stat.ring_error = halted_r;
+    o_stat.contexts   = 4'(used);
+  end
+
+  always_comb begin
+    o_slot_busy = '0;
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      if (((ctx_state_r[ctx] == CTX_QUEUED) || (ctx_state_r[ctx] == CTX_RUN)) &&
+          ((ctx_desc_r[ctx].opcode == OPC_LOAD) || (ctx_desc_r[ctx].opcode == OPC_DECODE) ||
+           (ctx_desc_r[ctx].opcode == OPC_ENCODE))) begin
+        o_slot_busy[ctx_desc_r[ctx].profile] = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Flops
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_r        <= '0;
+      fill_r         <= '0;
+      disp_r         <= '0;
+      cpl_r          <= '0;
+      ctx_state_r    <= {CONTEXTS{CTX_FREE}};
+      ctx_coded_r    <= '0;
+      abort_pend_r   <= 1'b0;
+      abort_seq_r    <= '0;
+      abort_target_r <= '0;
+      ld_state_r     <= LD_IDLE;
+      load_ctx_r     <= '0;
+      coding_hold_r  <= 1'b0;
+      coding_ctx_r   <= '0;
+      halted_r       <= 1'b0;
+      clear_armed_r  <= 1'b0;
+      now_r          <= '0;
+    end else begin
+      alloc_r        <= alloc_nxt;
+      fill_r         <= fill_nxt;
+      disp_r         <= disp_nxt;
+      cpl_r          <= cpl_nxt;
+      ctx_state_r    <= ctx_state_nxt;
+      ctx_coded_r    <= ctx_coded_nxt;
+      abort_pend_r   <= abort_pend_nxt;
+      abort_seq_r    <= abort_seq_nxt;
+      abort_target_r <= abort_target_nxt;
+      ld_state_r     <= ld_state_nxt;
+      load_ctx_r     <= load_ctx_nxt;
+      coding_hold_r  <= coding_hold_nxt;
+      coding_ctx_r   <= coding_ctx_nxt;
+      halted_r       <= halted_nxt;
+      clear_armed_r  <= clear_armed_nxt;
+      now_r          <= now_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ctx_desc_r    <= ctx_desc_nxt;
+    ctx_outcome_r <= ctx_outcome_nxt;
+    ctx_stamp_r   <= ctx_stamp_nxt;
+    load_cmd_r    <= load_cmd_nxt;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic [CTX_CNT_W-1:0] running;
+  logic [CTX_CNT_W-1:0] fill_dist;
+  logic [CTX_CNT_W-1:0] disp_dist;
+
+  assign fill_dist = CTX_CNT_W'(fill_r - cpl_r);
+  assign disp_dist = CTX_CNT_W'(disp_r - cpl_r);
+
+  always_comb begin
+    running = '0;
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      running = running + CTX_CNT_W'(ctx_state_r[ctx] == CTX_RUN);
+    end
+  end
+
+  a_pointer_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (16'(alloc_r - cpl_r) <= 16'(CONTEXTS)) && (disp_dist <= fill_dist) && (fill_dist <= used));
+
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_ctx_assert
+    logic [CTX_W-1:0] offset;
+    assign offset = CTX_W'(ctx) - cpl_idx;
+
+    // a context is free exactly when it lies outside the window of jobs
+    a_ctx_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ctx_state_r[ctx] == CTX_FREE) == ((CTX_CNT_W'(offset) >= used)));
+
+    a_ctx_fetch_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ctx_state_r[ctx] == CTX_FETCH) == ((CTX_CNT_W'(offset) >= fill_dist) &&
+        (CTX_CNT_W'(offset) < used)));
+  end
+
+  a_fill_into_fetch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_valid |-> (ctx_state_r[fill_idx] == CTX_FETCH) && (fill_r != alloc_r));
+
+  a_reserve_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    reserve |-> (reserve_count <= free) && (ctx_state_r[alloc_r[CTX_W-1:0]] == CTX_FREE));
+
+  a_two_executors :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) running <= CTX_CNT_W'(2));
+
+  a_coding_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    exec_busy |-> coding_hold_r && (ctx_state_r[coding_ctx_r] == CTX_RUN));
+
+  a_load_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_active |-> (ctx_state_r[load_ctx_r] == CTX_RUN));
+
+  a_record_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_done |-> (rec_seq == cpl_r) && (ctx_state_r[cpl_idx] == CTX_DONE));
+
+  a_load_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_load_valid && !i_load_ready |=> o_load_valid && $stable(
+      o_load
+  ));
+
+  a_load_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load_done |-> ld_state_r == LD_WAIT);
+
+  a_exec_done_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    exec_done |-> ctx_state_r[coding_ctx_r] == CTX_RUN);
+
+  a_no_dispatch_halted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) halted_r |-> !dispatch && !reserve);
+
+  a_abort_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_pend_r |-> !fill_valid);
+`endif
+
+endmodule

@@ -1,0 +1,354 @@
+// ============================================================================
+// pen_jobq_exec.sv : phase sequencer of the running coding job
+// ============================================================================
+
+module pen_jobq_exec
+  import pen_pkg::*;
+  import pen_jobq_pkg::*;
+(
+  input  logic                   i_clk,
+  input  logic                   i_rst_n,
+  input  logic                   i_start,
+  input  desc_t                  i_desc,
+  input  logic       [SEQ_W-1:0] i_seq,
+  input  prof_info_t             i_prof,
+  input  logic                   i_halt,
+  output logic                   o_busy,
+  output logic                   o_done,
+  output outcome_e               o_outcome,
+  output cres_t                  o_res,
+  output job_t                   o_job,
+  output logic                   o_peel_start,
+  input  logic                   i_peel_done,
+  input  peel_sum_t              i_peel_sum,
+  output logic                   o_sched_start,
+  output phase_e                 o_sched_phase,
+  output logic                   o_sched_failed,
+  output logic                   o_sched_unknown,
+  input  logic                   i_sched_done,
+  input  sched_res_t             i_sched_res
+);
+
+  // verilog_format: off
+  localparam int unsigned        COUNT_W   = 16;
+  localparam int unsigned        SUM_W     = COUNT_W + 1;
+  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
+  // verilog_format: on
+
+  exec_state_e             state_r;
+  exec_state_e             state_nxt;
+  job_t                    job_r;
+  job_t                    job_nxt;
+  outcome_e                outcome_r;
+  outcome_e                outcome_nxt;
+  cres_t                   res_r;
+  cres_t                   res_nxt;
+  logic                    failed_r;
+  logic                    failed_nxt;
+  logic                    unknown_r;
+  logic                    unknown_nxt;
+  logic        [CNT_W-1:0] erased_r;
+  logic        [CNT_W-1:0] erased_nxt;
+  logic                    peel_start_r;
+  logic                    peel_start_nxt;
+  logic                    sched_start_r;
+  logic                    sched_start_nxt;
+  phase_e                  sched_phase_r;
+  phase_e                  sched_phase_nxt;
+  logic                    done_r;
+  logic                    done_nxt;
+
+  // ==========================================================================
+  // Phase sequence
+  // ==========================================================================
+
+  logic                    binary;
+  logic        [SUM_W-1:0] scratch_need;
+  logic        [SUM_W-1:0] crc_sum;
+
+  assign binary = (job_r.kind != KIND_RS);
+
+  // RS needs one slot an erased segment with trailers and none without
+  always_comb begin
+    if (binary) begin
+      scratch_need = SUM_W'(erased_r) + SUM_W'(res_r.rank);
+    end else if (job_r.flags.trailers) begin
+      scratch_need = SUM_W'(erased_r);
+    end else begin
+      scratch_need = '0;
+    end
+  end
+
+  assign crc_sum = SUM_W'(res_r.crc_failures) + SUM_W'(i_sched_res.crc_failures);
+
+  always_comb begin
+    state_nxt       = state_r;
+    job_nxt         = job_r;
+    outcome_nxt     = outcome_r;
+    res_nxt         = res_r;
+    failed_nxt      = failed_r;
+    unknown_nxt     = unknown_r;
+    erased_nxt      = erased_r;
+    peel_start_nxt  = 1'b0;
+    sched_start_nxt = 1'b0;
+    sched_phase_nxt = sched_phase_r;
+    done_nxt        = 1'b0;
+
+    unique case (state_r)
+      EX_IDLE: begin
+        if (i_start) begin
+          job_nxt.seq           = i_seq;
+          job_nxt.opcode        = opcode_e'(i_desc.opcode);
+          job_nxt.profile       = i_desc.profile;
+          job_nxt.flags         = i_desc.flags;
+          job_nxt.retry_limit   = i_desc.retry_limit;
+          job_nxt.attempt       = '0;
+          job_nxt.seg_size      = i_desc.seg_size;
+          job_nxt.stride        = i_desc.stride;
+          job_nxt.block_base    = i_desc.block_base;
+          job_nxt.erasure_addr  = i_desc.erasure_addr;
+          job_nxt.unrec_addr    = i_desc.unrec_addr;
+          job_nxt.scratch_base  = i_desc.scratch_base;
+          job_nxt.scratch_slots = i_desc.scratch_slots;
+          job_nxt.kind          = i_prof.kind;
+          job_nxt.n             = i_prof.n;
+          job_nxt.k             = i_prof.k;
+          job_nxt.m             = i_prof.m;
+          outcome_nxt           = OUT_COMPLETE;
+          res_nxt               = '0;
+          res_nxt.attempts      = 8'd1;
+          failed_nxt            = 1'b0;
+          unknown_nxt           = 1'b0;
+          peel_start_nxt        = 1'b1;
+          state_nxt             = EX_PEEL;
+        end
+      end
+
+      // structure phase
+      EX_PEEL: begin
+        if (i_peel_done) begin
+          erased_nxt            = i_peel_sum.erased;
+          res_nxt.cap_erasures  = i_peel_sum.cap_erasures;
+          res_nxt.cap_inact     = i_peel_sum.cap_inact;
+          res_nxt.inactivations = binary ? i_peel_sum.inactivations : '0;
+          res_nxt.rank          = binary ? i_peel_sum.rank : '0;
+          if (i_halt) begin
+            done_nxt  = 1'b1;
+            state_nxt = EX_IDLE;
+          end else if (i_peel_sum.bus_error || i_peel_sum.ecc_error) begin
+            outcome_nxt           = i_peel_sum.bus_error ? OUT_BUS_ERROR : OUT_ECC_ERROR;
+            res_nxt.inactivations = '0;
+            res_nxt.rank          = '0;
+            failed_nxt            = 1'b1;
+            unknown_nxt           = i_peel_sum.bus_error;
+            sched_start_nxt       = 1'b1;
+            sched_phase_nxt       = PH_BITMAP;
+            state_nxt             = EX_BITMAP;
+          end else if (i_peel_sum.erased == '0) begin
+            sched_start_nxt = 1'b1;
+            sched_phase_nxt = PH_BITMAP;
+            state_nxt       = EX_BITMAP;
+          end else begin
+            state_nxt = EX_CHECK;
+          end
+        end
+      end
+
+      // scratch check
+      EX_CHECK: begin
+        if (i_halt) begin
+          done_nxt  = 1'b1;
+          state_nxt = EX_IDLE;
+        end else if (scratch_need > SUM_W'(job_r.scratch_slots)) begin
+          outcome_nxt     = OUT_SCRATCH_SMALL;
+          failed_nxt      = 1'b1;
+          sched_start_nxt = 1'b1;
+          sched_phase_nxt = PH_BITMAP;
+          state_nxt       = EX_BITMAP;
+        end else begin
+          sched_start_nxt = 1'b1;
+          sched_phase_nxt = PH_DATA;
+          state_nxt       = EX_DATA;
+        end
+      end
+
+      EX_DATA: begin
+        if (i_sched_done) begin
+          res_nxt.crc_failures = crc_sum[COUNT_W] ? COUNT_MAX : crc_sum[COUNT_W-1:0];
+          sched_start_nxt      = 1'b1;
+          if (i_halt) begin
+            sched_start_nxt = 1'b0;
+            done_nxt        = 1'b1;
+            state_nxt       = EX_IDLE;
+          end else if (i_sched_res.bus_error || i_sched_res.ecc_error) begin
+            outcome_nxt     = i_sched_res.bus_error ? OUT_BUS_ERROR : OUT_ECC_ERROR;
+            failed_nxt      = 1'b1;
+            sched_phase_nxt = PH_BITMAP;
+            state_nxt       = EX_BITMAP;
+          end else if (i_sched_res.crc_error && (job_r.attempt == job_r.retry_limit)) begin
+            outcome_nxt     = OUT_CRC_ERROR;
+            failed_nxt      = 1'b1;
+            sched_phase_nxt = PH_BITMAP;
+            state_nxt       = EX_BITMAP;
+          end else if (i_sched_res.crc_error) begin
+            // Re-decode from the structure phase with the failed segments erased
+            job_nxt.attempt  = job_r.attempt + 1'b1;
+            res_nxt.attempts = res_r.attempts + 1'b1;
+            sched_start_nxt  = 1'b0;
+            peel_start_nxt   = 1'b1;
+            state_nxt        = EX_PEEL;
+          end else if (job_r.flags.trailers) begin
+            sched_phase_nxt = PH_COMMIT;
+            state_nxt       = EX_COMMIT;
+          end else begin
+            sched_phase_nxt = PH_BITMAP;
+            state_nxt       = EX_BITMAP;
+          end
+        end
+      end
+
+      EX_COMMIT: begin
+        if (i_sched_done) begin
+          sched_start_nxt = 1'b1;
+          sched_phase_nxt = PH_BITMAP;
+          state_nxt       = EX_BITMAP;
+          if (i_halt) begin
+            sched_start_nxt = 1'b0;
+            done_nxt        = 1'b1;
+            state_nxt       = EX_IDLE;
+          end else if (i_sched_res.bus_error || i_sched_res.ecc_error) begin
+            outcome_nxt = i_sched_res.bus_error ? OUT_BUS_ERROR : OUT_ECC_ERROR;
+            failed_nxt  = 1'b1;
+          end
+        end
+      end
+
+      // bitmap phase and outcome
+      EX_BITMAP: begin
+        if (i_sched_done) begin
+          res_nxt.unrecovered = i_sched_res.unrecovered;
+          res_nxt.recovered   = i_sched_res.recovered;
+          res_nxt.restored    = i_sched_res.restored;
+          if (!failed_r) begin
+            if (i_sched_res.bus_error) begin
+              outcome_nxt = OUT_BUS_ERROR;
+            end else if (i_sched_res.ecc_error) begin
+              outcome_nxt = OUT_ECC_ERROR;
+            end else if (i_sched_res.incomplete) begin
+              outcome_nxt = OUT_PARTIAL;
+            end else begin
+              outcome_nxt = OUT_COMPLETE;
+            end
+          end
+          if (failed_r || i_sched_res.bus_error || i_sched_res.ecc_error) begin
+            res_nxt.recovered = '0;
+            res_nxt.restored  = '0;
+          end
+          done_nxt  = 1'b1;
+          state_nxt = EX_IDLE;
+        end
+      end
+
+      default: state_nxt = EX_IDLE;
+    endcase
+  end
+
+  // ==========================================================================
+  // Flops
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r       <= EX_IDLE;
+      job_r         <= '0;
+      outcome_r     <= OUT_COMPLETE;
+      res_r         <= '0;
+      failed_r      <= 1'b0;
+      unknown_r     <= 1'b0;
+      erased_r      <= '0;
+      peel_start_r  <= 1'b0;
+      sched_start_r <= 1'b0;
+      sched_phase_r <= PH_DATA;
+      done_r        <= 1'b0;
+    end else begin
+      state_r       <= state_nxt;
+      job_r         <= job_nxt;
+      outcome_r     <= outcome_nxt;
+      res_r         <= res_nxt;
+      failed_r      <= failed_nxt;
+      unknown_r     <= unknown_nxt;
+      erased_r      <= erased_nxt;
+      peel_start_r  <= peel_start_nxt;
+      sched_start_r <= sched_start_nxt;
+      sched_phase_r <= sched_phase_nxt;
+      done_r        <= done_nxt;
+    end
+  end
+
+  // Fields of other job kinds and counts that the record does not carry
+  logic unused;
+  assign unused = ^{i_desc.tag, i_desc.edge_base, i_desc.ptr_base, i_desc.target, i_prof.valid,
+                    i_prof.edges, i_prof.edge_base, i_prof.ptr_base, i_peel_sum.resolved,
+                    i_peel_sum.rec_len, i_peel_sum.stalled};
+
+  assign o_busy = (state_r != EX_IDLE);
+  assign o_done = done_r;
+  assign o_outcome = outcome_r;
+  assign o_res = res_r;
+  assign o_job = job_r;
+  assign o_peel_start = peel_start_r;
+  assign o_sched_start = sched_start_r;
+  assign o_sched_phase = sched_phase_r;
+  assign o_sched_failed = failed_r;
+  assign o_sched_unknown = unknown_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == EX_IDLE);
+
+  a_peel_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_peel_done |-> (state_r == EX_PEEL) && !peel_start_r);
+
+  a_sched_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sched_done |-> ((state_r == EX_DATA) || (state_r == EX_COMMIT) || (state_r == EX_BITMAP)) &&
+      !sched_start_r);
+
+  a_sched_phase_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sched_start_r |-> ((state_r == EX_DATA) && (sched_phase_r == PH_DATA)) ||
+      ((state_r == EX_COMMIT) && (sched_phase_r == PH_COMMIT)) ||
+      ((state_r == EX_BITMAP) && (sched_phase_r == PH_BITMAP)));
+
+  a_commit_trailers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == EX_COMMIT |-> job_r.flags.trailers);
+
+  a_attempt_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r != EX_IDLE |-> job_r.attempt <= job_r.retry_limit);
+
+  a_peel_start_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) peel_start_r |=> !peel_start_r);
+
+  a_sched_start_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sched_start_r |=> !sched_start_r);
+
+  a_job_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r != EX_IDLE) && (state_nxt != EX_IDLE) |=>
+      $stable(
+      job_r.seq
+  ) && $stable(
+      job_r.block_base
+  ) && $stable(
+      job_r.kind
+  ));
+`endif
+
+endmodule
