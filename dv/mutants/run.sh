@@ -2,7 +2,7 @@
 # ============================================================================
 # run.sh : apply each mutant to a copy and run its test
 # ============================================================================
-# usage: run.sh [ID...]   (default: every row with a test)
+# usage: run.sh [ID...]   (default: every row with a test that is not waived)
 # These are deliberate test bugs. Each is applied to a copy of the sources
 # under build/mutants, never to the design itself.
 set -uo pipefail
@@ -11,34 +11,18 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 work=$PWD/build/mutants
 jobs=${MUTANT_JOBS:-$(nproc)}
-mkdir -p "$work"
 
-ids=("$@")
-if [ ${#ids[@]} -eq 0 ]; then
-  mapfile -t ids < <(awk -F'\t' 'NR > 1 && $9 != "-" && $9 !~ /^waived/ { print $1 }' "$table")
-fi
-
-run_one() {
-  local id=$1
-  local unit class file line op old new test binary
+# One mutant
+if [ "${1:-}" = "--one" ]; then
+  id=$2
   IFS=$'\t' read -r _ unit class file line op old new test binary < <(awk -F'\t' -v i="$id" '$1 == i' "$table")
-  local copy=$work/$id
+  copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
   tar --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
-  if ! python3 - "$copy/$file" "$line" "$old" "$new" << 'PY'
-import sys
-path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-text = lines[line - 1]
-if text.strip() != old:
-    sys.exit(1)
-lines[line - 1] = text[: len(text) - len(text.lstrip())] + new
-open(path, "w").write("\n".join(lines))
-PY
-  then
+  if ! python3 dv/mutants/apply.py "$copy/$file" "$line" "$old" "$new"; then
     echo "mutant $id ($unit $class): line gone"
-    return
+    exit 0
   fi
   if make -C "$copy" --no-print-directory "$test" > "$copy/run.log" 2>&1; then
     echo "mutant $id ($unit $class, $test): SURVIVED"
@@ -47,11 +31,16 @@ PY
   else
     echo "mutant $id ($unit $class, $test): killed"
   fi
-}
-export -f run_one
-export table work
+  exit 0
+fi
 
-printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}' | sort -n -k2 | tee "$work/summary.txt"
+mkdir -p "$work"
+ids=("$@")
+if [ ${#ids[@]} -eq 0 ]; then
+  mapfile -t ids < <(awk -F'\t' 'NR > 1 && $9 != "-" && $9 !~ /^waived/ { print $1 }' "$table")
+fi
+
+printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} "$0" --one {} | sort -n -k2 | tee "$work/summary.txt"
 killed=$(grep -c ': killed$' "$work/summary.txt")
 survived=$(grep -c ': SURVIVED$' "$work/summary.txt")
 other=$(grep -vc ': killed$\|: SURVIVED$' "$work/summary.txt")
