@@ -173,6 +173,7 @@ module pen_xeng_exec
   logic  [ LANES-1:0][  GF_W-1:0] bank_coef;
   logic  [ LANES-1:0][WORD_W-1:0] bank_word;
   logic  [ LANES-1:0]             group_banks;
+  logic                           group_clear;
   logic  [BANK_W-1:0]             head_src_bank;
   logic                           end_of_beat;
   logic                           end_of_unit;
@@ -184,9 +185,13 @@ module pen_xeng_exec
 
   always_comb begin
     group_banks = '0;
+    group_clear = !group_op.chain;
     for (int lane = 0; lane < LANES; lane++) begin
       if (group_op.grp.valid[lane]) begin
         group_banks[group_op.grp.slot[lane][BANK_W-1:0]] = 1'b1;
+        if (!group_op.grp.load[lane] || group_op.grp.coef[lane] != '0) begin
+          group_clear = 1'b0;
+        end
       end
     end
   end
@@ -272,7 +277,14 @@ module pen_xeng_exec
             step.target_slot   = group_op.grp.slot;
             step.src_slot_used = 1'b1;
             step_fire          = 1'b1;
-            if (group_r == 0 && !src_done_r) begin
+            if (group_clear) begin
+              // A clear never reads its source, which may hold a word that was
+              // never written in this job and would read as uncorrectable.
+              step.src           = SRC_BEAT;
+              step.data          = '0;
+              step.bad           = 1'b0;
+              step.src_slot_used = 1'b0;
+            end else if (group_r == 0 && !src_done_r) begin
               step.src     = SRC_BANK;
               src_done_nxt = 1'b1;
               if (group_banks[head_src_bank]) begin
