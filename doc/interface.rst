@@ -404,8 +404,8 @@ The unrecovered bitmap is written for every DECODE or ENCODE that was
 dispatched to the coding datapath, before its record. Bit i is set when source
 segment i was erased, or failed its CRC in any attempt, and is not counted as
 written (section 6.2). When the
-erasure set is not known because the erasure bitmap could not be read, all k
-bits are set. No bitmap is written for BAD_DESCRIPTOR, PROFILE_INVALID or a
+erasure set is not known, because the erasure bitmap could not be read or the
+structure phase failed, all k bits are set. No bitmap is written for BAD_DESCRIPTOR, PROFILE_INVALID or a
 job aborted before dispatch.
 
 7.3 Scratch area

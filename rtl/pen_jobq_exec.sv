@@ -6,27 +6,27 @@ module pen_jobq_exec
   import pen_pkg::*;
   import pen_jobq_pkg::*;
 (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
-  input  logic                   i_start,
-  input  desc_t                  i_desc,
-  input  logic       [SEQ_W-1:0] i_seq,
-  input  prof_info_t             i_prof,
-  input  logic                   i_halt,
-  output logic                   o_busy,
-  output logic                   o_done,
-  output outcome_e               o_outcome,
-  output cres_t                  o_res,
-  output job_t                   o_job,
-  output logic                   o_peel_start,
-  input  logic                   i_peel_done,
-  input  peel_sum_t              i_peel_sum,
-  output logic                   o_sched_start,
-  output phase_e                 o_sched_phase,
-  output logic                   o_sched_failed,
-  output logic                   o_sched_unknown,
-  input  logic                   i_sched_done,
-  input  sched_res_t             i_sched_res
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_start,
+    input  desc_t                  i_desc,
+    input  logic       [SEQ_W-1:0] i_seq,
+    input  prof_info_t             i_prof,
+    input  logic                   i_halt,
+    output logic                   o_busy,
+    output logic                   o_done,
+    output outcome_e               o_outcome,
+    output cres_t                  o_res,
+    output job_t                   o_job,
+    output logic                   o_peel_start,
+    input  logic                   i_peel_done,
+    input  peel_sum_t              i_peel_sum,
+    output logic                   o_sched_start,
+    output phase_e                 o_sched_phase,
+    output logic                   o_sched_failed,
+    output logic                   o_sched_unknown,
+    input  logic                   i_sched_done,
+    input  sched_res_t             i_sched_res
 );
 
   // verilog_format: off
@@ -140,7 +140,7 @@ module pen_jobq_exec
             res_nxt.inactivations = '0;
             res_nxt.rank          = '0;
             failed_nxt            = 1'b1;
-            unknown_nxt           = i_peel_sum.bus_error;
+            unknown_nxt           = i_peel_sum.bus_error || i_peel_sum.ecc_error;
             sched_start_nxt       = 1'b1;
             sched_phase_nxt       = PH_BITMAP;
             state_nxt             = EX_BITMAP;
