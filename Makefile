@@ -60,6 +60,12 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	$(call ELAB_LINT,$(TOP),$(RTL_F),$(BUILD)/elab)
 
+# ============================================================================
+# Synthesis (outside the per-landing checks)
+# ============================================================================
+
+include tools/synth.mk
+
 .PHONY: clean
 clean:
 	rm -rf $(BUILD)
