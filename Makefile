@@ -40,6 +40,7 @@ TEST_TARGETS :=
 -include $(wildcard dv/units/*/unit.mk)
 -include $(wildcard dv/model/model.mk)
 -include $(wildcard dv/top/top.mk)
+-include dv/coverage/coverage.mk
 
 .PHONY: test
 test:

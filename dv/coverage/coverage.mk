@@ -1,0 +1,116 @@
+# ============================================================================
+# coverage.mk : line and branch coverage of the RTL
+# ============================================================================
+
+COV_ROOT    := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+COV_MAKE    := $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
+COV_DIR     := $(COV_ROOT)/dv/coverage
+COV_BUILD   := $(COV_ROOT)/build/coverage
+COV_DATA    := $(COV_BUILD)/data
+COV_STATUS  := $(COV_BUILD)/status
+COV_LOGS    := $(COV_BUILD)/logs
+COV_MIN     ?= 90
+COV_JOBS    ?= 8
+COV_TIMEOUT ?= 480
+COV_TOOL    ?= verilator_coverage
+
+# Every testbench that builds with Verilator
+COV_SOURCES := axi peel xeng edac top
+
+COV_FLAGS   := --coverage-line --coverage-user
+COV_DUMP    := $(COV_DIR)/pen_cov_dump.sv $(COV_DIR)/pen_cov_dump.cpp
+
+.PHONY: coverage $(addprefix cov-,$(COV_SOURCES))
+
+# ============================================================================
+# Merge and report
+# ============================================================================
+
+# Sources run in parallel. A source that fails to build or run leaves its
+# exit code in status/ and is reported as failed, so the target fails.
+coverage:
+	@rm -rf $(COV_DATA) $(COV_STATUS) $(COV_LOGS)
+	@mkdir -p $(COV_DATA) $(COV_STATUS) $(COV_LOGS)
+	@$(COV_MAKE) -k -j$(words $(COV_SOURCES)) \
+	  $(addprefix cov-status-,$(COV_SOURCES)); true
+	@python3 $(COV_DIR)/coverage.py --root $(COV_ROOT) --build $(COV_BUILD) \
+	  --exclusions $(COV_DIR)/exclusions.txt --min $(COV_MIN) --tool $(COV_TOOL) \
+	  $(COV_SOURCES)
+
+cov-status-%:
+	@echo "coverage: $* started"
+	@$(COV_MAKE) cov-$* > $(COV_LOGS)/$*.log 2>&1; \
+	echo $$? > $(COV_STATUS)/$*; \
+	echo "coverage: $* finished, exit $$(cat $(COV_STATUS)/$*)"
+
+# ============================================================================
+# Unit testbenches
+# ============================================================================
+
+# Each build reuses the unit's own sources, flags and run arguments. Units
+# whose harness does not write coverage get the final-block writer bound in.
+
+$(COV_BUILD)/axi/simv: $(AXI_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(AXI_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
+	  $(AXI_RTL) -F dv/models/models.f $(AXI_CPP) -o ../simv
+
+$(COV_BUILD)/peel/simv: $(PEEL_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(PEEL_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
+	  $(PEEL_RTL) -F dv/models/models.f $(PEEL_DIR)/tb_peel.sv $(PEEL_CPP) -o ../simv
+
+$(COV_BUILD)/xeng/simv: $(XENG_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(XENG_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
+	  $(XENG_RTL) -F dv/models/models.f $(XENG_DIR)/tb_xeng.sv $(XENG_CPP) -o ../simv
+
+$(COV_BUILD)/edac/simv: $(EDAC_RTL) $(EDAC_CPP) $(EDAC_DIR)/pen_edac_tb.sv $(COV_DUMP) \
+    dv/models/pen_ram_flip.h dv/models/models.f $(wildcard dv/models/*.sv)
+	@mkdir -p $(@D)
+	@echo 'bind pen_edac_tb pen_cov_dump u_cov_dump ();' > $(@D)/bind.sv
+	$(VERILATOR) $(EDAC_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
+	  $(EDAC_RTL) -F dv/models/models.f $(EDAC_DIR)/pen_edac_tb.sv $(COV_DUMP) $(@D)/bind.sv \
+	  $(EDAC_CPP) -o ../simv
+
+# Runs start in an empty folder, and only a passing run hands over its data
+define COV_UNIT_RUN
+	@rm -rf $(COV_BUILD)/$(1)/run
+	@mkdir -p $(COV_BUILD)/$(1)/run
+	cd $(COV_BUILD)/$(1)/run && ../simv $(2)
+	@ls $(COV_BUILD)/$(1)/run/*.dat > /dev/null 2>&1 || \
+	  { echo "coverage: $(1) wrote no coverage data"; exit 1; }
+	@mkdir -p $(COV_DATA)
+	@for f in $(COV_BUILD)/$(1)/run/*.dat; do cp $$f $(COV_DATA)/$(1)_$$(basename $$f); done
+endef
+
+cov-axi: $(COV_BUILD)/axi/simv
+	$(call COV_UNIT_RUN,axi,$(AXI_RUN_ARGS))
+
+cov-peel: $(COV_BUILD)/peel/simv
+	$(call COV_UNIT_RUN,peel,$(PEEL_RUN_ARGS))
+
+cov-xeng: $(COV_BUILD)/xeng/simv
+	$(call COV_UNIT_RUN,xeng,$(XENG_RUN_ARGS))
+
+cov-edac: $(COV_BUILD)/edac/simv
+	$(call COV_UNIT_RUN,edac,+verilator+rand+reset+2 +verilator+seed+$(EDAC_SEED) \
+	  +seed=$(EDAC_SEED) +verilator+coverage+file+coverage.dat)
+
+# ============================================================================
+# Top-level testbench
+# ============================================================================
+
+COV_TOP_BIN := $(COV_BUILD)/top/obj_verilator/simv
+
+cov-top:
+	@mkdir -p $(COV_BUILD)/top
+	@echo 'bind pen_top pen_cov_dump u_cov_dump ();' > $(COV_BUILD)/top/bind.sv
+	$(MAKE) --no-print-directory -f $(COV_ROOT)/dv/top/top.mk top-build TOP_TOOL=verilator \
+	  TOP_BUILD=$(COV_BUILD)/top TOP_VERILATE_EXTRA="$(COV_FLAGS)" \
+	  TOP_RTL="-F $(COV_ROOT)/rtl/pen_top.f -F $(COV_ROOT)/dv/models/models.f \
+	  $(COV_DIR)/pen_cov_dump.sv $(COV_BUILD)/top/bind.sv" \
+	  TOP_EXTRA_CPP=$(COV_DIR)/pen_cov_dump.cpp
+	$(COV_DIR)/run_top.sh $(COV_TOP_BIN) $(COV_ROOT)/dv/top/tests.list \
+	  $(COV_ROOT)/dv/top/known_failures.list $(COV_BUILD)/top/run \
+	  $(COV_DATA) $(COV_JOBS) $(COV_TIMEOUT) $(COV_ROOT)/dv/tests/cases
