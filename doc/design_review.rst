@@ -1,0 +1,166 @@
+.. ===========================================================================
+.. design_review.rst : review findings and the tests that cover them
+.. ===========================================================================
+
+=============
+Design review
+=============
+
+1 Findings
+==========
+
+The plan was reviewed before design work by reviewers who had no part in it,
+working concrete cases through it. A second reading of the plan added the
+cases R1 to R6. Each finding is listed in the table below with its failing
+case, severity, the fix taken and the test or run that covers it. Test names
+refer to ``make test`` (unit targets ``test-axi``, ``test-peel``,
+``test-xeng``, ``test-model`` and the top-level list of ``test-top``).
+Where a finding is not covered yet, the table says so, and the gap is listed
+in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - DR1
+     - RS (255, 223) with 32 erasures needs 456,704 slot updates. A single
+       array with one access a cycle takes about 913,000 cycles.
+     - high
+     - Symbol buffer in four banks, one per lane, each read and written every
+       cycle. Slot s is in bank s mod 4, and the targets of one operation lie
+       in different banks.
+     - ``test-xeng`` (RS-like chains, which counts four busy lanes every
+       cycle). The RS
+       acceptance run waits for RS mode and is not covered yet.
+   * - DR2
+     - A single-ported reorder buffer caps reads at half a beat a cycle, and
+       IRA encode grows to about 590,000 cycles.
+     - high
+     - Two-port reorder buffer, one beat in and one out every cycle.
+     - ``test-axi`` (rd_throughput, at least 0.95 beat a cycle) and the
+       encode acceptance run of ``test-top``.
+   * - DR3
+     - A recovery matrix stored one coefficient a word feeds one lane a cycle,
+       and forming it on [V | H_K] costs about 250,000 multiply-accumulates.
+     - high
+     - Invert only V, build each column of M with 32 multipliers ahead of its
+       use, four coefficients a word.
+     - Not covered yet: pen_gfinv is not built. The interface is fixed in the
+       unit specification.
+   * - DR4
+     - SLVERR on a read, or an uncorrectable buffer word, after a store burst
+       was issued writes the bad beat, and commit gives it a valid trailer.
+     - high
+     - A bad beat poisons the slots it enters, no further operation is issued,
+       and a write address goes out only when all its beats are on chip and
+       checked.
+     - ``test-xeng`` (SLVERR on the last read feeding a STORE, double bit
+       flip in a gathered COPY beat), ``test-top``
+       (data_read_error, ecc_double_xeng).
+   * - DR5
+     - With inactive w0 and w1 and one leftover row e0 + e1, w1 is free. A
+       determined variable whose vector is e0 + e1 is computed from an
+       unformed value.
+     - high
+     - Free inactive variables are taken as zero in the data phase.
+     - ``test-model`` (rank-deficient cases). The RTL case waits for
+       inactivation (``test-top`` inactivation, a known failure).
+   * - DR6
+     - Two stores to one scratch slot on different IDs, in two attempts or in
+       two passes, land in either order.
+     - high
+     - The fence also holds a write that overlaps an outstanding write.
+     - ``test-xeng`` (fence: delayed STORE, FETCH of its range, second
+       STORE), ``test-top`` (crc_retry_jitter).
+   * - DR7
+     - The systematic (255, 223) table with erasures 0 and 230 makes its
+       first two rows singular on those columns.
+     - medium
+     - pen_gfinv pivots over all n − k rows.
+     - ``test-model`` (root and systematic tables). The RTL waits for RS mode.
+   * - DR8
+     - The scrubber invalidates slot 0 during a data phase, and a load into
+       slot 1 at the same offsets rewrites rows still being read.
+     - medium
+     - Ranges stay reserved while the slot is valid or any job on it is queued
+       or running. An uncorrectable profile word fails the running jobs.
+     - ``test-top`` (ecc_double_profile, multi_profile). The scrubber part
+       waits for the scrubber.
+   * - DR9
+     - A stale coefficient vector from an earlier job is read after a later
+       job's first inactivation.
+     - medium
+     - A zero-vector bit in the variable state.
+     - ``test-peel`` (back-to-back jobs from random RAM state) and ``test-top``
+       (back_to_back). The inactivation part is a known failure until
+       pen_inact is built.
+   * - DR10
+     - Eight 16-beat writes outstanding against a 150-cycle response give 0.77
+       beat a cycle for commit.
+     - medium
+     - Commit copies use bursts of up to 64 beats.
+     - ``test-top`` encode acceptance run with 150-cycle write responses.
+   * - DR11
+     - Check state and pivot rows need two cycles per read-modify-write on
+       single-port RAM.
+     - medium
+     - The rate is stated as one edge every two cycles, with forwarding.
+     - ``test-peel`` reports cycles per edge (2.14 for the team code at 0.40).
+   * - DR12
+     - An ENCODE of a code with more than 4,096 parity segments whose parity
+       part does not peel encodes nothing.
+     - medium
+     - None. The capacity rule governs, the specification states the limit and
+       the record reports it.
+     - ``test-peel`` (capacity cases), ``test-top`` (cap_erasures).
+   * - R1
+     - A commit copy reads a scratch slot whose store is still gathering its
+       beats, so no write is outstanding and old bytes are copied.
+     - high
+     - The fence holds a read against every earlier store from the moment the
+       store operation is accepted.
+     - ``test-xeng`` (fence: delayed STORE, FETCH of its range, second
+       STORE), ``test-top`` (commit_fence).
+   * - R2
+     - A reload of slot 0 at its own offsets, with a DECODE posted after it,
+       ends with POOL_CONFLICT or succeeds depending on fetch timing.
+     - medium
+     - Only jobs posted before the load hold the old ranges, and the target
+       slot's own ranges are released when its load starts.
+     - ``test-top`` (multi_profile).
+   * - R3
+     - A record crossing 4 KiB is written as two beats on different IDs, and
+       the beat with the phase bit can land first.
+     - medium
+     - Beat 0 is written first, and beat 1, which holds the phase bit, only
+       after beat 0's write response.
+     - ``test-top`` (cq_cross_4k).
+   * - R4
+     - A failed or aborted job has no defined unrecovered bitmap and may leave
+       segments part-written.
+     - medium
+     - The bitmap is always written for a dispatched job, listing every erased
+       source segment not counted as written, or all bits when the erasures
+       are unknown. Only complete jobs count segments as written.
+     - ``test-top`` (slverr_stripe3, desc_read_error).
+   * - R5
+     - The scrubber reads never-written profile words after power-up and fails
+       a good load.
+     - medium
+     - The scrubber walks only the ranges of valid slots that are not being
+       loaded.
+     - Not covered yet: the scrubber is not built. The rule is in the
+       specification and the test plan.
+   * - R6
+     - A 64-beat write meets an uncorrectable beat after its address has been
+       issued.
+     - medium
+     - Each beat is checked again when read for the write channel, and the
+       rest of the burst is sent with zero strobes before the job fails with
+       ECC_ERROR.
+     - ``test-xeng`` (double bit flip in a gathered COPY beat).
