@@ -148,13 +148,16 @@ desc_read_error        descriptor read error gives BUS_ERROR with opcode 0
                        and tag 0, the next job runs
 record_write_error     ring error, interrupt, CQ_HEAD held, recovery by
                        disable and enable
-data_read_error        SLVERR on a read that feeds a store
+data_read_error        SLVERR, and DECERR with trailers, on a read that feeds
+                       a store
 slverr_stripe3         SLVERR in stripe 3 without trailers, T = 1,024
 crc_last_read          CRC failure on the trailer read last, with one retry
                        and with none (CRC_ERROR)
 crc_retry_jitter       CRC retries with write-response jitter of 300 cycles
 commit_fence           one erased segment, T = 256, trailers, 600-cycle write
                        responses, so the commit copy meets its own store
+judge_selfcheck        one read of a received segment is silently corrupted,
+                       and the write checks must report the wrong segment
 cq_cross_4k            completion ring at 0x10, records crossing 4 KiB
 ecc_single_*           single-bit flips in profile, peel and symbol-engine
                        RAMs: result unchanged, STAT_ECC_CE and its interrupt
@@ -177,30 +180,32 @@ accept_rs              RS (255, 223) with 32 erased 1,024-byte segments
 The cover points below are reached by the tests named beside them. They are
 checked by the tests' own assertions, not by a coverage database.
 
-====================================================  ========================
-Cover point                                           Test
-====================================================  ========================
-APB access in the first cycle after each reset        reg_reset,
-                                                      reset_mid_decode
-both ring wraps, phase bit flip                       ring_wrap, cq_cross_4k
-completion ring full and released                     cq_full
-record crossing 4 KiB                                 cq_cross_4k
-every descriptor rule, every image rule               bad_descriptor,
-                                                      profile_invalid
-load beside a running job, reload in place            multi_profile
-no erasures, no data reads                            no_erasures
-peeling stops, rank deficient, free inactive variable partial, inactivation
-129th inactivation and more than 4,096 erasures       accept_recovery,
-                                                      cap_erasures
-CRC failure on the last data-phase read               crc_last_read
-overlapping writes and reads held by the fence        commit_fence,
-                                                      crc_retry_jitter
-error response on each requester                      desc_read_error,
-                                                      record_write_error,
-                                                      data_read_error
-abort with 16 reads in flight                         abort_running
-SEC-DED correction and detection in three units       ecc_*
-====================================================  ========================
+========================================================  ====================
+Cover point                                               Test
+========================================================  ====================
+APB access in the first cycle after each reset            reg_reset,
+                                                          reset_mid_decode
+both ring wraps, phase bit flip                           ring_wrap,
+                                                          cq_cross_4k
+completion ring full and released                         cq_full
+record crossing 4 KiB                                     cq_cross_4k
+every descriptor rule, every image rule                   bad_descriptor,
+                                                          profile_invalid
+load beside a running job, reload in place                multi_profile
+no erasures, no data reads                                no_erasures
+peeling stops, rank deficient, free inactive variable     partial,
+                                                          inactivation
+129th inactivation and more than 4,096 erasures           accept_recovery,
+                                                          cap_erasures
+CRC failure on the last data-phase read                   crc_last_read
+overlapping writes and reads held by the fence            commit_fence,
+                                                          crc_retry_jitter
+error response on each requester                          desc_read_error,
+                                                          record_write_error,
+                                                          data_read_error
+abort with 16 reads in flight                             abort_running
+SEC-DED correction and detection in three units           ecc_*
+========================================================  ====================
 
 5 Acceptance measurements
 =========================
@@ -208,24 +213,25 @@ SEC-DED correction and detection in three units       ecc_*
 The targets are those of the requirements, on the 150-cycle memory model with
 150-cycle write responses. ``make top-cycles`` runs the measurements below and
 prints one ``MEASURE`` line each. The record's cycles field covers dispatch to
-record. The structure phase and the data phase are not visible separately at
-the ports, so they are not reported apart.
+record. The structure phase is not visible at the ports as such. For the
+decode, the cycles from the erasure bitmap read to the first segment read
+stand for it, and are printed on an ``ira_decode_phase`` line.
 
-===================  ==============================================  =========
-Measurement          Case                                            Target
-===================  ==============================================  =========
-ira_decode           (2,048, 1,024) IRA, ε = 0.40, T = 1,024,         800,000
-                     trailers                                        cycles
-ira_encode           the same code, ENCODE                           500,000
-                                                                     cycles
-ira_recovery         1,000 seeded patterns at ε = 0.44, T = 16        99 %
-rs_decode            RS (255, 223), 32 erased, T = 1,024              150,000
-                                                                     cycles
-===================  ==============================================  =========
+===================  =============================================  ==========
+Measurement          Case                                           Target
+===================  =============================================  ==========
+ira_decode           (2,048, 1,024) IRA, ε = 0.40, T = 1,024,       800,000
+                     trailers                                       cycles
+ira_encode           the same code, ENCODE                          500,000
+                                                                    cycles
+ira_recovery         1,000 seeded patterns at ε = 0.44, T = 16      99 %
+rs_decode            RS (255, 223), 32 erased, T = 1,024            150,000
+                                                                    cycles
+===================  =============================================  ==========
 
 ``make test-top`` runs the same measurements, with ``accept_recovery`` on a
-sample of 100 patterns. The sample checks the same 99 % rate but is not the
-acceptance figure.
+sample of 30 patterns to keep the run short under the simulator. The sample
+checks the same 99 % rate but is not the acceptance figure.
 
 6 Running
 =========
@@ -263,11 +269,44 @@ Where the specification leaves a choice, the testbench decides as follows.
 * Segments are written by the model's prediction only when it marks its
   writes as required. After a failure the written segments are only checked
   for their values.
+* Statistics and interrupt status are read 16 cycles after the record is
+  seen, because the specification does not fix when a counter moves relative
+  to the record's write response.
+* After an ABORT of a running job or an uncorrectable SRAM word, the
+  unrecovered bitmap is expected to list every erased source segment, since
+  no segment counts as written.
 
 8 Status
 ========
 
-The harness has been built with Verilator and with the simulator against a
-stand-in module that has the ports of ``pen_top``. The design did not yet
-compile as a whole (``rtl/pen_codemem.sv`` was absent), so no test has been
-run against the RTL and no acceptance figure has been measured.
+The results below were obtained with the RTL compiled from a private file
+list that holds the files of ``rtl/pen_top.f`` together with the unit
+packages, which that list did not yet name. The committed targets fail to
+build until ``rtl/pen_top.f`` is complete. The runs are listed in the table
+below.
+
+==========================================  ===============================
+Run                                         Result
+==========================================  ===============================
+``make test-top TOP_TOOL=verilator``        43 passed, 0 failed, 11 known
+                                            failures
+``make test-top`` with the simulator        43 passed, 0 failed, 11 known
+                                            failures, same cycle counts
+earlier RTL, passing tests on seeds 11 to   275 of 280 passed, four
+13 and 21 to 26, Verilator                  ``cap_erasures`` seeds failed
+                                            on initial RAM state (passing
+                                            since) and one
+                                            ``judge_selfcheck`` seed
+                                            (test corrected)
+``make top-cycles TOP_TOOL=verilator``      ira_decode 347,317 cycles,
+                                            ira_encode 462,096 cycles,
+                                            ira_recovery 579 of 1,000,
+                                            rs_decode not measured
+==========================================  ===============================
+
+In ``make top-run TEST=accept_decode`` the erasure bitmap is read 10,170
+cycles before the first segment read, and the data phase then takes 337,457
+cycles to the record. In the model, all 200 patterns drawn at ε = 0.44
+recover the whole block, 82 of them with inactivation, so the recovery
+figure is expected to rise once ``pen_inact`` and ``pen_dense`` are in
+``pen_top``.

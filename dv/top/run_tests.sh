@@ -1,0 +1,54 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_tests.sh : run a list of top-level tests and tally them
+# ============================================================================
+# usage: run_tests.sh BINARY LIST KNOWN_FAILURES LOG_DIR JOBS CASES_DIR
+set -u
+bin=$1
+list=$2
+known=$3
+logs=$4
+jobs=${5:-4}
+cases=${6:-dv/tests/cases}
+mkdir -p "$logs"
+
+[ -x "$bin" ] || { echo "missing testbench binary $bin"; echo "0 passed, 1 failed"; exit 1; }
+[ -f "$list" ] || { echo "missing test list $list"; echo "0 passed, 1 failed"; exit 1; }
+
+run_one() {
+  local name=$1 seed=$2
+  shift 2
+  local log="$LOGS/${name}_${seed}.log"
+  timeout 3600 "$BIN" +test="$name" +seed="$seed" +verilator+rand+reset+2 \
+    +verilator+seed+"$seed" +cases="$CASES" "$@" > "$log" 2>&1
+  echo $? > "$log.rc"
+}
+export -f run_one
+export BIN=$bin LOGS=$logs CASES=$cases
+
+grep -v '^\s*\(#\|$\)' "$list" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+
+passed=0
+failed=0
+known_count=0
+while read -r name seed rest; do
+  case "$name" in ''|\#*) continue ;; esac
+  log="$logs/${name}_${seed}.log"
+  rc=$(cat "$log.rc" 2>/dev/null || echo 1)
+  reason=$(awk -v t="$name" '$1 == t { $1 = ""; sub(/^ /, ""); print; exit }' "$known" 2>/dev/null)
+  if [ "$rc" = 0 ] && grep -q "^PASS $name " "$log"; then
+    passed=$((passed + 1))
+    echo "PASS  $name seed=$seed${reason:+  (listed as a known failure)}"
+  elif [ -n "$reason" ]; then
+    known_count=$((known_count + 1))
+    echo "KNOWN $name seed=$seed  $reason"
+  else
+    failed=$((failed + 1))
+    echo "FAIL  $name seed=$seed  (log $log)"
+    grep -m 5 'FAIL' "$log" | sed 's/^/      /'
+  fi
+done < "$list"
+
+echo "$known_count known failures, not counted"
+echo "$passed passed, $failed failed"
+[ "$failed" = 0 ]

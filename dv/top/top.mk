@@ -1,0 +1,67 @@
+# ============================================================================
+# top.mk : top-level testbench build and runs
+# ============================================================================
+
+TOP_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+include $(TOP_ROOT)/tools/flow.mk
+
+# ============================================================================
+# Build settings
+# ============================================================================
+
+# sim builds with the team simulator, verilator with Verilator
+TOP_TOOL      ?= sim
+TOP_BUILD     ?= $(TOP_ROOT)/build/top
+TOP_OBJ       := $(TOP_BUILD)/obj_$(TOP_TOOL)
+TOP_BIN       := $(TOP_OBJ)/simv
+TOP_RTL       ?= -F $(TOP_ROOT)/rtl/pen_top.f -F $(TOP_ROOT)/dv/models/models.f
+TOP_RTL_DEPS  ?= $(wildcard $(TOP_ROOT)/rtl/*.sv $(TOP_ROOT)/rtl/*.f $(TOP_ROOT)/dv/models/*.sv)
+TOP_MODEL_CPP ?= $(addprefix $(TOP_ROOT)/dv/model/,pen_model.cpp pen_model_base.cpp \
+                 pen_model_struct.cpp)
+TOP_CPP       := $(wildcard $(TOP_ROOT)/dv/top/*.cpp) \
+                 $(TOP_MODEL_CPP) \
+                 $(TOP_ROOT)/dv/models/pen_ram_flip.cpp
+TOP_HDR       := $(wildcard $(TOP_ROOT)/dv/top/*.h $(TOP_ROOT)/dv/model/*.h \
+                 $(TOP_ROOT)/dv/models/*.h $(TOP_ROOT)/sw/*.h)
+TOP_INC       := -I$(TOP_ROOT)/dv/top -I$(TOP_ROOT)/dv/model -I$(TOP_ROOT)/dv/models -I$(TOP_ROOT)/sw
+TOP_LIST      ?= $(TOP_ROOT)/dv/top/tests.list
+TOP_KNOWN     ?= $(TOP_ROOT)/dv/top/known_failures.list
+TOP_JOBS      ?= 4
+
+ifeq ($(TOP_TOOL),verilator)
+TOP_VERILATE  := $(VERILATOR)
+else
+TOP_VERILATE  := $(SIM_VERILATE)
+endif
+
+TOP_FLAGS     := --cc --exe --build -j 8 --assert --top-module pen_top \
+                 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+                 -CFLAGS "-O2 -std=c++17 $(TOP_INC)" $(TOP_VERILATE_EXTRA)
+
+# ============================================================================
+# Targets
+# ============================================================================
+
+.PHONY: test-top top-build top-run top-cycles
+
+TEST_TARGETS += test-top
+
+top-build: $(TOP_BIN)
+
+$(TOP_BIN): $(TOP_CPP) $(TOP_HDR) $(TOP_RTL_DEPS) $(TOP_ROOT)/dv/top/top.mk
+	@mkdir -p $(TOP_OBJ)
+	$(TOP_VERILATE) $(TOP_FLAGS) -Mdir $(TOP_OBJ) $(TOP_RTL) $(TOP_CPP) $(TOP_EXTRA_CPP) -o simv \
+	  > $(TOP_OBJ)/build.log 2>&1 || (tail -40 $(TOP_OBJ)/build.log; exit 1)
+
+test-top: $(TOP_BIN)
+	$(TOP_ROOT)/dv/top/run_tests.sh $(TOP_BIN) $(TOP_LIST) $(TOP_KNOWN) $(TOP_BUILD)/logs $(TOP_JOBS) \
+	  $(TOP_ROOT)/dv/tests/cases
+
+top-run: $(TOP_BIN)
+	$(TOP_BIN) +test=$(TEST) +seed=$(or $(SEED),1) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1) \
+	  +cases=$(TOP_ROOT)/dv/tests/cases $(ARGS)
+
+top-cycles: $(TOP_BIN)
+	$(TOP_ROOT)/dv/top/run_tests.sh $(TOP_BIN) $(TOP_ROOT)/dv/top/cycles.list $(TOP_KNOWN) \
+	  $(TOP_BUILD)/cycles $(TOP_JOBS) $(TOP_ROOT)/dv/tests/cases
+	@grep -h '^MEASURE' $(TOP_BUILD)/cycles/*.log || (echo "no measurement lines"; exit 1)
