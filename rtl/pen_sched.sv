@@ -404,12 +404,10 @@ module pen_sched
           end
         end
 
-        // every variable in index order
+        // every variable in index order, also after an uncorrectable word,
+        // so that the whole bitmap is written
         PH_BITMAP: begin
-          if (err_r) begin
-            en_active_nxt = 1'b0;
-            en_end_nxt    = 1'b1;
-          end else if (!item_full) begin
+          if (!item_full) begin
             item_push         = 1'b1;
             item_in.kind      = ITEM_VAR;
             item_in.var_index = en_var_r;

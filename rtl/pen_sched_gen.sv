@@ -250,7 +250,9 @@ module pen_sched_gen
   // ==========================================================================
 
   always_comb begin
-    bm_bit = tok_source && (i_unknown || (state.erased && !(state.resolved && !i_failed)));
+    // A state word that cannot be read lists its segment as unrecovered
+    bm_bit = tok_source && (i_unknown || (i_tok.read && i_var.ecc)
+                            || (state.erased && !(state.resolved && !i_failed)));
     bm_last = (CNT_W'(i_tok.index) == i_job.k - 1'b1);
     bm_flush = tok_source && ((&i_tok.index[WORD_BIT_W-1:0]) || bm_last);
     bm_word_new = (i_tok.index[WORD_BIT_W-1:0] == '0) ? '0 : bm_word_r;
@@ -327,7 +329,7 @@ module pen_sched_gen
           // unrecovered bitmap and counts
           PH_BITMAP: begin
             bm_word_nxt     = bm_word_new;
-            req_valid_nxt   = !bad && bm_flush;
+            req_valid_nxt   = bm_flush;
             req_nxt         = op_bitmap;
             unrecovered_nxt = unrecovered_r + 16'(bm_bit);
             if (i_unknown) begin

@@ -449,6 +449,12 @@ void ecc_case(Env& env, Host& host, const std::string& unit, int bits) {
   Job& job = decode(host, 0, block);
   if (unit == "codemem" && bits == 2) host.model.invalidate_slot(0, false);
   if (bits == 2) stop_expected(job, pen::OUT_ECC_ERROR);
+  if (bits == 2 && unit != "xeng") {
+    // The structure phase fails, so the erased set is unknown and every bit is set
+    std::fill(job.pred.bitmap.begin(), job.pred.bitmap.end(), 0);
+    for (uint32_t v = 0; v < code.k; v++) job.pred.bitmap[v / 8] |= static_cast<uint8_t>(1u << (v % 8));
+    job.expect.unrecovered = static_cast<uint16_t>(code.k);
+  }
   if (unit != "codemem") flip_during_data(env, host, block, unit, bits);
   host.wait_all();
   env.run(16);
