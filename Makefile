@@ -41,6 +41,7 @@ TEST_TARGETS :=
 -include $(wildcard dv/model/model.mk)
 -include $(wildcard dv/top/top.mk)
 -include dv/coverage/coverage.mk
+-include formal/formal.mk
 
 .PHONY: test
 test:

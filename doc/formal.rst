@@ -1,0 +1,188 @@
+.. ===========================================================================
+.. formal.rst : formal proofs of the codec at small sizes
+.. ===========================================================================
+
+==========================
+Peniche-FEC formal proofs
+==========================
+
+1 Method
+========
+
+Each proof is a SymbiYosys task in ``formal/pen_<unit>.sby``. A harness
+module (``formal/pen_*_fv.sv``) instantiates the unit, drives its inputs
+from free variables constrained by assumptions, and keeps a small reference
+model of what must come out. The properties are concurrent assertions of one
+expression each, because the proof tools take no implication or sequence.
+
+The unit's RTL is read with its own assertions left out, since those use
+implications. The harness states each property again. The harness's
+``cover`` statements are run as separate tasks to show that the states the
+properties talk about are reached.
+
+A full proof holds for every reachable state and is found by property
+directed reachability (``abc pdr``). A bounded proof holds for every input
+sequence of the stated number of cycles from reset and is found by bounded
+model checking (``abc bmc3``). A cover task passes when every cover statement
+is reached within its depth. Every task has a time limit of 480 seconds, and
+a task that ends without a verdict counts as a failure.
+
+The full proof of ``pen_axi_rd_issue`` runs as three tasks (ID ownership,
+command split, AR channel), each keeping one group of properties, because
+the whole set did not always finish within the time limit. The full proof of
+``pen_axi_wr`` keeps the address-channel group, and its bounded task keeps
+every property.
+
+Ordering through a FIFO is checked by the two-symbol method. Two distinct
+data values A and B are chosen freely and held constant. The input stream
+may carry A once and then B once, with any other values around them. The
+tracker counts the entries ahead of each symbol and requires that the
+symbol is at the head exactly when that count is zero, and that it leaves
+only from there. Loss, duplication and reordering of any entry break one of
+these rules for some choice of A and B. Data is 2 bits wide, which gives the
+two symbols and two other values.
+
+2 Proofs
+========
+
+The proofs run by ``make formal`` are listed in the table below, with the
+result of that target. Sizes are the parameters of the unit in the proof.
+
+================  ====================================  ===============  ======  ======
+Unit              Property                              Kind             Engine  Result
+================  ====================================  ===============  ======  ======
+pen_secded_dec    encoder and decoder together. Clean   full, WIDTH      pdr     pass
+                  word: data out, no flag. Single       16, 17, 22,
+                  error at any code bit: data out,      28, 29, 32,
+                  ``o_ce`` only. Double error:          40, 128, 129
+                  ``o_ue`` only
+pen_peel_fifo     no entry lost, duplicated or          full, DEPTH      pdr     pass
+                  reordered across flush, ``o_valid``   3, 4, 8
+                  and ``o_free`` match the count
+pen_sched_fifo    the same, ``o_empty`` and ``o_full``  full, DEPTH      pdr     pass
+                  match the count                       2, 4
+pen_xeng_fifo     the same, with flush                  full, DEPTH      pdr     pass
+                                                        2, 4
+pen_axi_rd_issue  an ID is granted only when free and   full             pdr     pass
+                  goes out on AR only once while
+                  outstanding. Each command is split
+                  into bursts of 1 to 16 beats that
+                  cover its beats once, in address
+                  order, with ``last`` on the final
+                  burst. AR valid and payload hold
+                  under backpressure, no burst
+                  crosses 4 KiB
+pen_axi           read path: every beat of every        bounded, 11      bmc3    pass
+                  command is delivered to its           cycles
+                  requester once, in address order,
+                  with its own error flag and
+                  ``last`` on the final beat, while
+                  memory returns IDs in any order and
+                  interleaved. No AR reuses a live
+                  ID, RREADY is high, idle only when
+                  nothing is outstanding
+pen_axi_wr        AW IDs 0 to 7, never one with a       full             pdr     pass
+                  response pending. AW and W valid and
+                  payload hold under backpressure,
+                  bursts of at most 64 beats within
+                  4 KiB, one response pulse at a time
+pen_axi_wr        W beats follow their AW, every beat   bounded, 10      bmc3    pass
+                  once and in order with its strobes,   cycles
+                  WLAST on the last beat only. One
+                  response per command, never ahead of
+                  it
+pen_xeng_fence    a read or a write overlapping an      full, DEPTH 2    pdr     pass
+                  outstanding write is held until that
+                  write's last response. Empty exactly
+                  when no response is due
+pen_xeng_fence    the same                              bounded, 12      bmc3    pass
+                                                        cycles, DEPTH 4
+================  ====================================  ===============  ======  ======
+
+The cover tasks listed below are run by the same target and reach every
+statement.
+
+===================  ======================================================
+Task                 States reached
+===================  ======================================================
+peel_fifo.d4_cover   full FIFO after symbol B has left
+sched_fifo.d4_cover  the same
+xeng_fifo.d4_cover   the same
+axi_rd_issue.cover   a burst cut short by 4 KiB, all 16 read IDs issued
+axi_rd.cover         a command completed on one port while another port
+                     has two commands in flight
+axi_wr.cover         all 8 write IDs outstanding, an error response
+xeng_fence.d4_cover  a range held and later released while writes remain
+===================  ======================================================
+
+3 Environment
+=============
+
+The assumptions of each harness are the rules of the unit's neighbours, as
+given in the unit specification, plus the limits below.
+
+* Requesters keep valid and payload until ready, and send commands of 1 to
+  4,097 read beats or 1 to 64 write beats at 16-byte aligned addresses.
+* The read harness of ``pen_axi`` allows two commands in flight a port. The
+  write harness gives a port a new command only when the beats of the
+  previous one have been taken.
+* Memory returns read beats only for IDs whose burst has been issued and not
+  completed, with RLAST on the burst's final beat, and a write response only
+  for an ID whose data is complete. A read beat carries its own address as
+  data, and odd addresses can carry an error response.
+* The fence harness allocates only when the fence is neither full nor hit,
+  with 1 to 3 write commands an entry, flushes only when no response is due,
+  and draws ranges from a 32-byte window.
+* ``pen_axi`` is proved with its reorder buffer on the simulation models of
+  the SRAM macros (``dv/models``), with no bit errors injected.
+
+4 Limits
+========
+
+The following are not proved, or are proved only in part.
+
+* The read path of ``pen_axi`` and the beat order of ``pen_axi_wr`` are
+  bounded at 11 and 10 cycles, which covers the first bursts after reset but
+  not the reuse of every ID. Deeper bounds, and a full proof of the write
+  beat order, did not finish within the time limit.
+* ``pen_xeng_fence`` is proved in full at DEPTH 2 only.
+* ``pen_sched_fifo`` is instantiated at DEPTH 8 and ``pen_xeng_fifo`` at 8
+  and 16. Those sizes are not proved. ``pen_peel_fifo`` is proved at its
+  instantiated sizes, 4 and 8.
+* The limit of 16 reads and 8 writes outstanding follows from the ID ranges
+  and exclusive ownership above, and has no property of its own.
+* ``pen_jobq`` (record order, completion once a context, progress) has no
+  proof.
+* The harness assertions are not run in simulation.
+
+The properties below are stated only in the harnesses. The RTL carries no
+concurrent assertion with the same meaning.
+
+=================  ==========================================================
+Unit               Properties
+=================  ==========================================================
+pen_secded_dec     correction of every single error, detection of every
+                   double error, no flag on a clean word
+pen_peel_fifo      order, loss and duplication, ``o_free`` against the count
+pen_sched_fifo     order, loss and duplication, ``o_full`` and ``o_empty``
+pen_xeng_fifo      order, loss and duplication, ``o_full`` and ``o_empty``
+pen_axi_rd_issue   AR ID not already issued, burst length and ``last``
+                   against the remaining beats, AR payload against the grant
+pen_axi            per-requester order, data and error of delivered beats,
+                   idle only when nothing is outstanding
+pen_axi_wr         W beat order and data against its AW burst, W after AW,
+                   response per command, AW ID not outstanding at the bus
+pen_xeng_fence     every overlap with an outstanding write gives ``o_hit``,
+                   ``o_empty`` against the responses due
+=================  ==========================================================
+
+5 Running
+=========
+
+``make formal`` runs every task in parallel into ``build/formal``, prints one
+line a task with its status, and ends with ``N passed, M failed``. It fails
+when any task ends with a status other than PASS. On the 8-core build
+machine, shared with other jobs, ``make formal`` passed all 31 tasks in
+6 min 25 s, the longest being ``peel_fifo.d8`` at about 6 minutes. A single
+task runs as ``sby -f pen_<unit>.sby <task>`` in ``formal/``, with
+``TMPDIR`` set to a short path.

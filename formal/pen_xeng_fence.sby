@@ -1,0 +1,33 @@
+# ============================================================================
+# pen_xeng_fence.sby : reads and writes held by outstanding writes
+# ============================================================================
+
+[tasks]
+d2 prove size2
+d4_bmc bmc size4
+d4_cover cover size4
+
+[options]
+timeout 480
+prove: mode prove
+bmc: mode bmc
+bmc: depth 12
+cover: mode cover
+cover: depth 16
+
+[engines]
+prove: abc pdr
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+size2: read_slang --ignore-assertions pen_pkg.sv pen_xeng_fence.sv --top pen_xeng_fence -G DEPTH=2
+size4: read_slang --ignore-assertions pen_pkg.sv pen_xeng_fence.sv --top pen_xeng_fence -G DEPTH=4
+size2: read_slang -Wno-undefined-param-override pen_pkg.sv pen_xeng_fence_fv.sv --top pen_xeng_fence_fv -G DEPTH=2
+size4: read_slang -Wno-undefined-param-override pen_pkg.sv pen_xeng_fence_fv.sv --top pen_xeng_fence_fv -G DEPTH=4
+prep -top pen_xeng_fence_fv
+
+[files]
+../rtl/pen_pkg.sv
+../rtl/pen_xeng_fence.sv
+pen_xeng_fence_fv.sv
