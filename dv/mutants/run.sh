@@ -24,7 +24,7 @@ if [ "${1:-}" = "--one" ]; then
     echo "mutant $id ($unit $class): line gone"
     exit 0
   fi
-  if make -C "$copy" --no-print-directory "$test" > "$copy/run.log" 2>&1; then
+  if make -C "$copy" --no-print-directory $test > "$copy/run.log" 2>&1; then
     echo "mutant $id ($unit $class, $test): SURVIVED"
   elif [ ! -x "$copy/$binary" ]; then
     echo "mutant $id ($unit $class, $test): not built"
