@@ -228,6 +228,9 @@ module pen_peel_var
   a_no_write_over_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_en_r |-> !i_init_valid && !i_ext_valid);
 
+  a_new_from_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) new_valid_r |-> $past(s2_valid_r));
+
   a_resolve_erased :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r && !ram_ue |-> cur_state.erased);
 

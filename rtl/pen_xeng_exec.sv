@@ -607,6 +607,11 @@ module pen_xeng_exec
     step.valid && head_op.kind inside {XOP_SLOT, XOP_STORE} |->
         head_op.beats <= BEATS_W'(STRIPE_BEATS));
 
+  a_step_from_operation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) e1_r.valid |-> $past(
+      count_r != 0 && !i_error
+  ));
+
   a_discard_only_on_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) discard |-> i_error);
 

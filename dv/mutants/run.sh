@@ -16,6 +16,14 @@ jobs=${MUTANT_JOBS:-$(nproc)}
 if [ "${1:-}" = "--one" ]; then
   id=$2
   IFS=$'\t' read -r _ unit class file line op old new test binary < <(awk -F'\t' -v i="$id" '$1 == i' "$table")
+  if [ "$test" = "equivalent" ]; then
+    if EQUIV_WORK=$work/equiv dv/mutants/equiv/run.sh "$id" > /dev/null 2>&1; then
+      echo "mutant $id ($unit $class, equivalence proof): proved"
+    else
+      echo "mutant $id ($unit $class, equivalence proof): SURVIVED"
+    fi
+    exit 0
+  fi
   copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -41,9 +49,9 @@ if [ ${#ids[@]} -eq 0 ]; then
 fi
 
 printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} "$0" --one {} | sort -n -k2 | tee "$work/summary.txt"
-killed=$(grep -c ': killed$' "$work/summary.txt")
+killed=$(grep -c ': killed$\|: proved$' "$work/summary.txt")
 survived=$(grep -c ': SURVIVED$' "$work/summary.txt")
-other=$(grep -vc ': killed$\|: SURVIVED$' "$work/summary.txt")
-echo "mutants: $killed killed, $survived survived, $other not built or line gone"
+other=$(grep -vc ': killed$\|: proved$\|: SURVIVED$' "$work/summary.txt")
+echo "mutants: $killed killed or proved equivalent, $survived survived, $other not built or line gone"
 echo "$killed passed, $survived failed"
 [ "$survived" -eq 0 ]
