@@ -9,84 +9,96 @@ Peniche-FEC known issues
 1 Features not yet built
 ========================
 
-The top-level tests below fail because the feature they check is not yet in
-``pen_top``. They stay in ``dv/top/tests.list`` and are listed in
-``dv/top/known_failures.list``, so ``make test-top`` runs and reports them
-without failing.
+The features below are specified in the interface and unit specifications
+but are not yet in ``pen_top``. Their top-level tests stay in
+``dv/top/tests.list`` and are listed in ``dv/top/known_failures.list``, so
+``make test-top`` runs and reports them without failing.
 
-==================  ==========================================================
-Test                Reason
-==================  ==========================================================
-inactivation        ``pen_inact`` and ``pen_dense`` are not yet in
-                    ``pen_top``, so peeling stops where inactivation would
-                    continue
-back_to_back_inact  the same
-partial             the record's inactivations and rank fields need
-                    ``pen_inact`` and ``pen_dense``
-accept_recovery     patterns at ε = 0.44 that need inactivation end PARTIAL,
-                    so the rate is below target (section 3)
-accept_rs           RS mode (``pen_gfinv`` and the RS program of
-                    ``pen_sched``) is not yet built
-==================  ==========================================================
+==========================  ===================================================
+Feature                     Effect and failing tests
+==========================  ===================================================
+inactivation and dense      Peeling ends where inactivation would continue, so
+elimination (pen_inact,     the job writes the iterative result and ends
+pen_dense)                  PARTIAL where maximum-likelihood decoding would
+                            recover more. Record fields ``inactivations`` and
+                            ``rank`` are always 0. Tests ``inactivation``,
+                            ``back_to_back_inact``, ``partial`` and
+                            ``accept_recovery`` fail.
+RS decoding (pen_gfinv and  RS profiles load, but a DECODE or ENCODE on one
+the RS program of           ends PARTIAL, writes nothing and lists every
+pen_sched)                  source segment as unrecovered. Test ``accept_rs``
+                            fails.
+CRC re-decode               A segment that fails its CRC is not fed back as an
+                            erasure, so a retry fails again and the job ends
+                            CRC_ERROR after its last attempt. The received
+                            source segments that failed their CRC are not set
+                            in the unrecovered bitmap. Tests ``crc_last_read``
+                            and ``crc_retry_jitter`` fail.
+ABORT of a running job      The datapath has no abort input. An ABORT whose
+                            target is running ends NOT_FOUND after the target
+                            completes. Test ``abort_running`` fails.
+scrubber (pen_scrub)        ``SCRUB_INTERVAL`` is stored but has no effect.
+                            Design review case R5 is not covered.
+==========================  ===================================================
 
-2 Failing tests
-===============
-
-The tests below fail against the current RTL although the feature is built.
-Each is listed with the behaviour that was observed.
-
-==================  ==========================================================
-Test                Observed
-==================  ==========================================================
-crc_last_read       A segment that failed its CRC is counted as failed again
-                    in the retry attempt (CRC failures 2), and the job ends
-                    CRC_ERROR where one retry gives COMPLETE.
-crc_retry_jitter    the same, with a retry limit of 3
-ecc_double_profile  After an uncorrectable profile word the job ends
-                    ECC_ERROR, but its unrecovered bitmap is not the set of
-                    erased source segments. Some are missing under
-                    Verilator, and all k bits are set under the simulator.
-ecc_double_peel     After uncorrectable variable-state words the unrecovered
-                    bitmap omits erased source segments. The specification
-                    does not say where the erased set is kept once the
-                    variable state is lost.
-abort_running       An ABORT posted with 16 reads in flight is read from the
-                    ring about 13,000 cycles later, while its target still
-                    runs, and ends NOT_FOUND after the target completes.
-==================  ==========================================================
-
-3 Targets
+2 Targets
 =========
 
-The acceptance figures below were measured with ``make top-cycles`` on the
-Verilator build. The requirements' targets are unchanged.
+The acceptance figures below were measured with ``make top-cycles``. The
+requirements' targets are unchanged.
 
 ===================  ===========================  ============  ==============
 Measurement          Result                       Target        Status
 ===================  ===========================  ============  ==============
 ira_decode           347,317 cycles               800,000       met
 ira_encode           462,096 cycles               500,000       met
-ira_recovery         579 of 1,000 (57.9 %)        99 %          missed
-rs_decode            no result, RS not built      150,000       not measured
+ira_recovery         579 of 1,000 (57.9%)         99%           missed, needs
+                                                                inactivation
+rs_decode            no result                    150,000       not measured,
+                                                                RS not built
 ===================  ===========================  ============  ==============
 
-4 Testbench
-===========
+The codeword error-rate table is printed by the reference model
+(``make model-cer``) and is not measured on the RTL.
 
-The items below are missing from the top-level testbench or were not run.
+3 Implementation
+================
 
-* ``rtl/pen_top.f`` did not list the package files of the units when the
-  tests were run, so the RTL was compiled from a private file list holding
-  the same files. ``make test-top`` with the committed list fails to build
-  until the list is complete.
-* The codeword error-rate table (iterative and ML beside the Singleton bound)
-  is printed by the model (``make model-cer``), not measured on the RTL.
-* The structure phase is reported only as the cycles from the erasure bitmap
-  read to the first segment read, for the decode measurement.
-* Cover points are checked by the tests that reach them, without a coverage
-  database.
-* The SRAM flip tests flip one or two bits in every word of a unit's RAMs at
-  one moment, not in one chosen word, so they show correction and detection
-  but not the handling of an isolated error.
-* Under the simulator, ``make test-top`` takes several minutes, most of it in
-  the acceptance tests.
+The items below were measured or found by reasoning and are not yet fixed.
+
+* ``make synth`` meets 12.5 ns by the synthesis tool's layout estimate
+  (worst slack +0.016 ns at ``pen_top``), but the netlist as written, without
+  layout buffering, misses by up to 4.7 ns. The deepest paths are the
+  segment address multiply of ``pen_sched_gen``, the fence compare into
+  ``pen_xeng``'s operation ready, the ring arithmetic of ``pen_jobq_fetch``,
+  the RS table size of ``pen_codemem_load`` and the 4 KiB split of
+  ``pen_axi``. Place and route, hold timing, equivalence of the netlist and
+  gate-level simulation have not been run.
+* The 8192 × 32 SRAM macro read takes about 9.4 ns at the slow corner, which
+  leaves about 2 ns for the wrapper's row select and setup.
+* ``pen_axi`` issues at most one read burst and one write burst every two
+  cycles. This costs nothing for 16-beat bursts, but single-beat commands top
+  out at half a beat a cycle.
+* A requester of ``pen_axi`` that lowers its response ready after a beat left
+  the reorder buffer holds the shared response bus until it takes the beat.
+* ``pen_xeng`` reads the trailer beat on every CRC fetch of a last stripe, not
+  only on the first, so last stripes run at about 0.7 beat a cycle.
+* ``pen_peel`` resolves an IRA staircase at about 14.5 cycles an edge, because
+  each link waits for the previous one. The structure phase of the team
+  code's encode takes 20,972 cycles.
+* ``pen_jobq`` dispatches a coding job only after the previous coding job's
+  record is written.
+
+4 Verification
+==============
+
+* The formal proofs of the ``pen_axi`` read path and write order are bounded
+  (11 and 10 cycles), ``pen_jobq`` has no proof, and the harness assertions of
+  the proofs are not run in the simulator. ``doc/formal.rst`` lists the
+  properties that have no concurrent twin in the RTL.
+* The SRAM flip tests flip every word of a unit's RAMs at one moment, not one
+  chosen word.
+* ``pen_codemem`` and ``pen_sched`` have no testbench of their own and are
+  tested at the top level only.
+* Mutants 4 and 15 of ``dv/mutants/mutants.tsv`` are proved equivalent with
+  eqy (``dv/mutants/equiv``) rather than killed by a test.

@@ -119,8 +119,17 @@ module pen_jobq_exec
           res_nxt.attempts      = 8'd1;
           failed_nxt            = 1'b0;
           unknown_nxt           = 1'b0;
-          peel_start_nxt        = 1'b1;
-          state_nxt             = EX_PEEL;
+          if (i_prof.kind == KIND_BINARY) begin
+            peel_start_nxt = 1'b1;
+            state_nxt      = EX_PEEL;
+          end else begin
+            // No RS structure phase yet: nothing is determined and every
+            // source segment is listed, so the job ends PARTIAL.
+            unknown_nxt     = 1'b1;
+            sched_start_nxt = 1'b1;
+            sched_phase_nxt = PH_BITMAP;
+            state_nxt       = EX_BITMAP;
+          end
         end
       end
 
