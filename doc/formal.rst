@@ -155,25 +155,59 @@ The following are not proved, or are proved only in part.
   proof.
 * The harness assertions are not run in simulation.
 
-The properties below are stated only in the harnesses. The RTL carries no
-concurrent assertion with the same meaning.
+The RTL carries concurrent assertions that state part of each proved
+property again, so that the simulations check them too. They are listed in
+the table below.
 
 =================  ==========================================================
-Unit               Properties
+Unit               Assertions in the RTL
 =================  ==========================================================
-pen_secded_dec     correction of every single error, detection of every
-                   double error, no flag on a clean word
-pen_peel_fifo      order, loss and duplication, ``o_free`` against the count
-pen_sched_fifo     order, loss and duplication, ``o_full`` and ``o_empty``
-pen_xeng_fifo      order, loss and duplication, ``o_full`` and ``o_empty``
-pen_axi_rd_issue   AR ID not already issued, burst length and ``last``
-                   against the remaining beats, AR payload against the grant
+pen_secded_dec     ``o_ce`` and ``o_ue`` never together, no flag and data
+                   unchanged on a clean word (deferred immediate assertions,
+                   because the decoder has no clock)
+pen_peel_fifo      count within DEPTH, pointers against the count,
+                   ``o_valid`` against ``o_free``
+pen_sched_fifo     count within DEPTH, pointers against the count,
+                   ``o_full`` and ``o_empty`` never together
+pen_xeng_fifo      the same as ``pen_sched_fifo``
+pen_axi_rd_issue   the ID on AR is held as outstanding and is not released
+                   while AR waits, each burst of 1 beat or more within its
+                   command's remaining beats, ``last`` exactly when the
+                   burst ends the command, AR ID and length equal to the
+                   grant
+pen_axi            idle only with no AR, AW or W valid and no response to a
+                   requester, no read beat or write response while idle
+pen_axi_wr         the ID on AW is held as outstanding, no W beat without a
+                   burst that has passed AW, a command response only from a
+                   queued burst
+pen_xeng_fence     an overlap of either range with any valid entry gives
+                   ``o_hit``, ``o_empty`` exactly when no entry is valid, a
+                   valid head entry with commands left while not empty
+=================  ==========================================================
+
+The properties below have no concurrent twin in the RTL and are stated only
+in the harnesses. Each needs a reference model or a tracker of values over
+time that the unit does not keep.
+
+=================  ==========================================================
+Unit               Properties and reason
+=================  ==========================================================
+pen_secded_dec     correction of every single error and detection of every
+                   double error, which need an encoder to inject errors
+                   into a valid code word
+pen_peel_fifo      order, loss and duplication, which need the two-symbol
+                   tracker
+pen_sched_fifo     the same
+pen_xeng_fifo      the same
+pen_axi_rd_issue   an ID goes out on AR only once while outstanding, and the
+                   bursts of a command cover its beats once and in address
+                   order, which need a record of the issued bursts
 pen_axi            per-requester order, data and error of delivered beats,
-                   idle only when nothing is outstanding
-pen_axi_wr         W beat order and data against its AW burst, W after AW,
-                   response per command, AW ID not outstanding at the bus
-pen_xeng_fence     every overlap with an outstanding write gives ``o_hit``,
-                   ``o_empty`` against the responses due
+                   which need a model of memory. Idle is checked against the
+                   bus, not against a count of outstanding transfers
+pen_axi_wr         W beat order and data against its AW burst, and exactly
+                   one response per command, which need a count of accepted
+                   commands a port
 =================  ==========================================================
 
 5 Running

@@ -531,8 +531,8 @@ The rules below fix the outcome wherever requests meet on one resource.
 * An ABORT acts when it is fetched. A target that is queued completes with
   ABORTED without running. A target that is running stops issuing requests,
   drains its outstanding reads, lets its issued write bursts complete and
-  completes with ABORTED. An aborted load that had started leaves its slot invalid, and one that had not
-started leaves the slot unchanged. An ABORT
+  completes with ABORTED. An aborted load that had started leaves its slot
+  invalid, and one that had not started leaves the slot unchanged. An ABORT
   whose target has already completed, or was never fetched, ends with
   NOT_FOUND. Because only eight contexts exist, an ABORT more than seven jobs
   after its target is fetched only once the target has completed.

@@ -205,6 +205,8 @@ error response on each requester                          desc_read_error,
                                                           data_read_error
 abort with 16 reads in flight                             abort_running
 SEC-DED correction and detection in three units           ecc_*
+scrubber skips unwritten words and slots being loaded     not built (planned
+                                                          scrub_unwritten)
 ========================================================  ====================
 
 5 Acceptance measurements
@@ -274,30 +276,23 @@ Where the specification leaves a choice, the testbench decides as follows.
   to the record's write response.
 * After an ABORT of a running job or an uncorrectable SRAM word, the
   unrecovered bitmap is expected to list every erased source segment, since
-  no segment counts as written.
+  no segment counts as written. When the uncorrectable word stops the
+  structure phase, the erasure set counts as unknown and all k bits are
+  expected.
 
 8 Status
 ========
 
-The results below were obtained with the RTL compiled from a private file
-list that holds the files of ``rtl/pen_top.f`` together with the unit
-packages, which that list did not yet name. The committed targets fail to
-build until ``rtl/pen_top.f`` is complete. The runs are listed in the table
-below.
+The runs below were made on the committed RTL. Known failures are the tests
+of ``dv/top/known_failures.list``, which run in every ``make test`` and are
+reported without failing it.
 
 ==========================================  ===============================
 Run                                         Result
 ==========================================  ===============================
-``make test-top TOP_TOOL=verilator``        43 passed, 0 failed, 11 known
-                                            failures
-``make test-top`` with the simulator        43 passed, 0 failed, 11 known
-                                            failures, same cycle counts
-earlier RTL, passing tests on seeds 11 to   275 of 280 passed, four
-13 and 21 to 26, Verilator                  ``cap_erasures`` seeds failed
-                                            on initial RAM state (passing
-                                            since) and one
-                                            ``judge_selfcheck`` seed
-                                            (test corrected)
+``make test`` (all targets)                 1,543 passed, 0 failed, of
+                                            which ``test-top`` 45 passed
+                                            with 9 known failures
 ``make top-cycles TOP_TOOL=verilator``      ira_decode 347,317 cycles,
                                             ira_encode 462,096 cycles,
                                             ira_recovery 579 of 1,000,
