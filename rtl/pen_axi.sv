@@ -225,4 +225,16 @@ module pen_axi
   a_ready_out_of_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rready && o_bready);
 
+  a_idle_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_idle || !(o_arvalid || o_awvalid || o_wvalid || (|o_rd_rsp_valid) || (|o_wr_rsp_valid)));
+
+  // Memory answers only what was issued, so a beat or response seen while
+  // idle shows a transfer that o_idle did not count.
+  a_idle_no_read_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rvalid || !o_idle);
+
+  a_idle_no_write_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_bvalid || !o_idle);
+
 endmodule

@@ -230,4 +230,27 @@ module pen_axi_rd_issue
   a_release_busy_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free_valid |-> !id_free_r[i_free_id]);
 
+  a_ar_id_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_arvalid || !id_free_r[o_arid]);
+
+  a_free_after_ar :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_free_valid && o_arvalid && i_free_id == o_arid));
+
+  a_burst_within_cmd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !take || (o_alloc_beats != '0 && BEATS_W'(o_alloc_beats) <= cmd_left_r[grant_port]));
+
+  a_last_on_final_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !take || (o_alloc_last == (BEATS_W'(o_alloc_beats) == cmd_left_r[grant_port])));
+
+  a_ar_id_of_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |=> o_arid == $past(id_pick));
+
+  a_ar_len_of_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |=> $past(
+      o_alloc_beats
+  ) == LEN_W'(o_arlen + 1'b1));
+
 endmodule

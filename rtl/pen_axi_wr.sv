@@ -486,4 +486,14 @@ module pen_axi_wr
   a_rsp_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_wr_rsp_valid));
 
+  a_aw_id_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_awvalid || !id_free_r[o_awid[ID_W-1:0]]);
+
+  a_w_after_aw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !beat_take || wq_count_r != '0);
+
+  a_rsp_has_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rsp_take || rq_count_r[rsp_port] != '0);
+
 endmodule

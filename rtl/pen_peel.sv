@@ -40,10 +40,7 @@ module pen_peel
 
     // record and variable state reads of the data phase
     input  logic                i_rec_req_valid,
-    // verilator lint_off UNUSEDSIGNAL
-    // Reduced builds address fewer words than an index can name.
     input  logic    [REC_W-1:0] i_rec_req,
-    // verilator lint_on UNUSEDSIGNAL
     output logic                o_rec_req_ready,
     output logic                o_rec_rsp_valid,
     output rec_t                o_rec_rsp,
@@ -59,150 +56,112 @@ module pen_peel
     output logic [ECC_CNT_W-1:0] o_ecc_ue
 );
 
-  localparam int unsigned Q_ADDR_W = $clog2(RECORDS);
-  localparam int unsigned Q_CNT_W = REC_W + 1;
-  localparam int unsigned FIFO_DEPTH = 8;
-  localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned TAG_DEPTH = 4;
   localparam int unsigned TAG_CNT_W = $clog2(TAG_DEPTH + 1);
   localparam int unsigned BEAT_W = $clog2(DATA_W);
-  localparam int unsigned REC_BITS = $bits(rec_t);
   localparam int unsigned TAG_BITS = $bits(lk_tag_t);
-
-  // Room for the results of every op in flight in a pipeline and one more
-  localparam logic [FIFO_CNT_W-1:0] ROOM = FIFO_CNT_W'(4);
 
   // ==========================================================================
   // Declarations
   // ==========================================================================
 
   // sequencing
-  peel_state_e                  state_r;
-  peel_state_e                  state_nxt;
-  logic                         flush;
-  logic                         decode;
-  logic                         err;
-  logic                         bus_err_r;
-  logic                         bus_err_nxt;
-  logic                         ecc_err_r;
-  logic                         ecc_err_nxt;
-  logic                         done_r;
-  logic                         done_nxt;
-  logic                         stalled_r;
-  logic                         stalled_nxt;
-  logic                         intake_idle;
-  logic                         peel_idle;
-  logic                         drain_idle;
+  peel_state_e                 state_r;
+  peel_state_e                 state_nxt;
+  logic                        flush;
+  logic                        decode;
+  logic                        err;
+  logic                        bus_err_r;
+  logic                        bus_err_nxt;
+  logic                        ecc_err_r;
+  logic                        ecc_err_nxt;
+  logic                        done_r;
+  logic                        done_nxt;
+  logic                        stalled_r;
+  logic                        stalled_nxt;
+  logic                        intake_idle;
+  logic                        peel_idle;
+  logic                        drain_idle;
 
   // check clear
-  logic                         clr_busy_r;
-  logic                         clr_busy_nxt;
-  logic        [     CNT_W-1:0] clr_index_r;
-  logic        [     CNT_W-1:0] clr_index_nxt;
+  logic                        clr_busy_r;
+  logic                        clr_busy_nxt;
+  logic        [    CNT_W-1:0] clr_index_r;
+  logic        [    CNT_W-1:0] clr_index_nxt;
 
   // erasure bitmap read and intake
-  logic                         rd_req_valid_r;
-  logic                         rd_req_valid_nxt;
-  logic                         rd_pending_r;
-  logic                         rd_pending_nxt;
-  logic                         rd_beat_take;
-  logic        [       CNT_W:0] bitmap_beats;
-  logic                         beat_valid_r;
-  logic                         beat_valid_nxt;
-  logic        [    DATA_W-1:0] beat_r;
-  logic        [     CNT_W-1:0] var_index_r;
-  logic        [     CNT_W-1:0] var_index_nxt;
-  logic        [     CNT_W-1:0] erased_r;
-  logic        [     CNT_W-1:0] erased_nxt;
-  logic                         var_erased;
-  logic                         intake_go;
-  logic                         intake_last_bit;
-  vstate_t                      init_state;
+  logic                        rd_req_valid_r;
+  logic                        rd_req_valid_nxt;
+  logic                        rd_pending_r;
+  logic                        rd_pending_nxt;
+  logic                        rd_beat_take;
+  logic        [      CNT_W:0] bitmap_beats;
+  logic                        beat_valid_r;
+  logic                        beat_valid_nxt;
+  logic        [   DATA_W-1:0] beat_r;
+  logic        [    CNT_W-1:0] var_index_r;
+  logic        [    CNT_W-1:0] var_index_nxt;
+  logic        [    CNT_W-1:0] erased_r;
+  logic        [    CNT_W-1:0] erased_nxt;
+  logic                        var_erased;
+  logic                        intake_go;
+  logic                        intake_last_bit;
+  vstate_t                     init_state;
 
   // column lookups
-  logic                         col_req_valid_r;
-  logic                         col_req_valid_nxt;
-  lk_req_t                      col_req_r;
-  lk_req_t                      col_req_nxt;
-  logic                         col_load_ok;
-  logic                         col_load;
-  lk_tag_t                      tag_in;
-  logic                         tag_valid;
-  lk_tag_t                      tag_head;
-  logic        [ TAG_CNT_W-1:0] tag_free;
-  logic                         tag_pop;
-  logic                         col_skip;
-  logic                         col_take;
+  logic                        col_req_valid_r;
+  logic                        col_req_valid_nxt;
+  lk_req_t                     col_req_r;
+  lk_req_t                     col_req_nxt;
+  logic                        col_load_ok;
+  logic                        col_load;
+  lk_tag_t                     tag_in;
+  logic                        tag_valid;
+  lk_tag_t                     tag_head;
+  logic        [TAG_CNT_W-1:0] tag_free;
+  logic                        tag_pop;
+  logic                        col_skip;
+  logic                        col_take;
 
   // check pipeline
-  logic                         chk_clr_valid;
-  logic                         chk_scan_valid;
-  logic                         chk_scan_ready;
-  logic        [     CNT_W-1:0] scan_index_r;
-  logic        [     CNT_W-1:0] scan_index_nxt;
-  logic                         chk_edge_valid;
-  chk_edge_t                    chk_edge;
-  logic                         chk_edge_ready;
-  logic                         chk_push_valid;
-  rec_t                         chk_push;
-  logic                         chk_busy;
-  logic                         chk_ce;
-  logic                         chk_ue;
+  logic                        chk_clr_valid;
+  logic                        chk_scan_valid;
+  logic                        chk_scan_ready;
+  logic        [    CNT_W-1:0] scan_index_r;
+  logic        [    CNT_W-1:0] scan_index_nxt;
+  logic                        chk_edge_valid;
+  chk_edge_t                   chk_edge;
+  logic                        chk_edge_ready;
+  logic                        chk_push_valid;
+  rec_t                        chk_push;
+  logic                        chk_busy;
+  logic                        chk_ce;
+  logic                        chk_ue;
 
   // variable pipeline
-  logic                         var_init_valid;
-  logic                         var_res_ready;
-  logic                         var_new_valid;
-  rec_t                         var_new;
-  logic        [       REC_W:0] rec_len;
-  logic                         var_busy;
-  logic                         var_ce;
-  logic                         var_ue;
-  logic                         var_err;
+  logic                        var_init_valid;
+  logic                        var_res_ready;
+  logic                        var_new_valid;
+  rec_t                        var_new;
+  logic        [      REC_W:0] rec_len;
+  logic                        var_busy;
+  logic                        var_ce;
+  logic                        var_ue;
+  logic                        var_err;
 
-  // ripple and record FIFOs
-  logic                         push_valid;
-  rec_t                         push_head;
-  logic        [FIFO_CNT_W-1:0] push_free;
-  logic                         push_pop;
-  logic                         bypass;
-  logic                         pop_push;
-  rec_t                         pop_in;
-  logic                         pop_valid;
-  rec_t                         pop_head;
-  logic        [FIFO_CNT_W-1:0] pop_free;
-  logic                         lk_valid;
-  rec_t                         lk_head;
-  logic        [FIFO_CNT_W-1:0] lk_free;
-  logic                         lk_pop;
-  logic                         rec_valid;
-  rec_t                         rec_head;
-  logic        [FIFO_CNT_W-1:0] rec_free;
-  logic                         rec_pop;
-
-  // queue and record RAM
-  logic        [   Q_CNT_W-1:0] q_head_r;
-  logic        [   Q_CNT_W-1:0] q_head_nxt;
-  logic        [   Q_CNT_W-1:0] q_tail_r;
-  logic        [   Q_CNT_W-1:0] q_tail_nxt;
-  logic        [   Q_CNT_W-1:0] rec_wr_r;
-  logic        [   Q_CNT_W-1:0] rec_wr_nxt;
-  logic                         q_pop_issue;
-  logic                         q_pop_s1_r;
-  logic                         q_pop_s2_r;
-  logic                         q_ext_issue;
-  logic                         q_ext_s1_r;
-  logic                         q_ext_s2_r;
-  logic                         q_req;
-  logic                         q_we;
-  logic        [  Q_ADDR_W-1:0] q_addr;
-  rec_t                         q_wdata;
-  logic                         q_rvalid;
-  logic        [  REC_BITS-1:0] q_rdata;
-  rec_t                         q_word;
-  logic                         q_ce;
-  logic                         q_ue;
-  logic                         q_peel;
+  // ripple queue
+  logic                        push_room;
+  logic                        pop_valid;
+  rec_t                        pop_head;
+  logic                        new_room;
+  logic                        lk_valid;
+  rec_t                        lk_head;
+  logic                        lk_pop;
+  logic                        queue_empty;
+  logic                        queue_read_idle;
+  logic                        queue_ce;
+  logic                        queue_ue;
+  logic                        queue_err;
 
   // ==========================================================================
   // Sequencing
@@ -216,12 +175,10 @@ module pen_peel
                        && !tag_valid && !chk_busy && !rd_req_valid_r && !rd_pending_r
                        && !beat_valid_r;
 
-  assign peel_idle = (q_head_r == q_tail_r) && !q_pop_s1_r && !q_pop_s2_r && !pop_valid
-                     && !chk_busy && !var_busy && !lk_valid && !rec_valid
-                     && !push_valid && !col_req_valid_r && !tag_valid;
+  assign peel_idle = queue_empty && !chk_busy && !var_busy && !col_req_valid_r && !tag_valid;
 
   assign drain_idle = !rd_req_valid_r && !rd_pending_r && !col_req_valid_r && !tag_valid
-                      && !chk_busy && !var_busy && !q_pop_s1_r && !q_pop_s2_r;
+                      && !chk_busy && !var_busy && queue_read_idle;
 
   always_comb begin
     state_nxt   = state_r;
@@ -283,7 +240,7 @@ module pen_peel
       end
       if ((rd_beat_take && i_rd_rsp.ecc_error)
           || (i_col_rsp_valid && o_col_rsp_ready && i_col_rsp.ecc_error)
-          || chk_ue || var_err || (q_rvalid && q_ue && q_peel)) begin
+          || chk_ue || var_err || queue_err) begin
         ecc_err_nxt = 1'b1;
       end
     end
@@ -546,7 +503,7 @@ module pen_peel
       .i_edge_valid(chk_edge_valid),
       .i_edge      (chk_edge),
       .o_edge_ready(chk_edge_ready),
-      .i_push_room (push_free >= ROOM),
+      .i_push_room (push_room),
       .o_push_valid(chk_push_valid),
       .o_push      (chk_push),
       .o_busy      (chk_busy),
@@ -570,7 +527,7 @@ module pen_peel
       .i_res_valid    (pop_valid && !err),
       .i_res          (pop_head),
       .o_res_ready    (var_res_ready),
-      .i_room         ((lk_free >= ROOM) && (rec_free >= ROOM)),
+      .i_room         (new_room),
       .o_new_valid    (var_new_valid),
       .o_new          (var_new),
       .o_rec_len      (rec_len),
@@ -588,188 +545,47 @@ module pen_peel
   assign o_var_req_ready = (state_r == ST_IDLE) && i_rst_n;
 
   // ==========================================================================
-  // Ripple and record FIFOs
+  // Ripple queue and record RAM
   // ==========================================================================
 
-  // A push that finds the queue empty goes straight to the pop FIFO. This
-  // takes the queue RAM out of the loop when the ripple is a single chain.
-  assign bypass = chk_push_valid && (state_r == ST_PEEL) && !push_valid
-                  && (q_head_r == q_tail_r) && !q_pop_s1_r && !q_pop_s2_r
-                  && (pop_free != '0);
-
-  pen_peel_fifo #(
-      .WIDTH(REC_BITS),
-      .DEPTH(FIFO_DEPTH)
-  ) u_push_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(flush),
-      .i_push (chk_push_valid && !bypass),
-      .i_data (chk_push),
-      .i_pop  (push_pop),
-      .o_valid(push_valid),
-      .o_data (push_head),
-      .o_free (push_free)
+  pen_peel_queue #(
+      .RECORDS(RECORDS)
+  ) u_queue (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_state        (state_r),
+      .i_flush        (flush),
+      .i_err          (err),
+      .o_empty        (queue_empty),
+      .o_read_idle    (queue_read_idle),
+      .i_push_valid   (chk_push_valid),
+      .i_push         (chk_push),
+      .o_push_room    (push_room),
+      .o_pop_valid    (pop_valid),
+      .o_pop          (pop_head),
+      .i_pop_ready    (var_res_ready),
+      .i_new_valid    (var_new_valid),
+      .i_new          (var_new),
+      .o_new_room     (new_room),
+      .o_lk_valid     (lk_valid),
+      .o_lk           (lk_head),
+      .i_lk_pop       (lk_pop),
+      .i_rec_req_valid(i_rec_req_valid),
+      .i_rec_req      (i_rec_req),
+      .o_rec_req_ready(o_rec_req_ready),
+      .o_rec_rsp_valid(o_rec_rsp_valid),
+      .o_rec_rsp      (o_rec_rsp),
+      .o_rec_rsp_ecc  (o_rec_rsp_ecc),
+      .o_ce           (queue_ce),
+      .o_ue           (queue_ue),
+      .o_err          (queue_err)
   );
-
-  assign pop_push = q_pop_s2_r || bypass;
-  assign pop_in   = bypass ? chk_push : q_word;
-
-  pen_peel_fifo #(
-      .WIDTH(REC_BITS),
-      .DEPTH(FIFO_DEPTH)
-  ) u_pop_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(flush),
-      .i_push (pop_push),
-      .i_data (pop_in),
-      .i_pop  (pop_valid && !err && var_res_ready),
-      .o_valid(pop_valid),
-      .o_data (pop_head),
-      .o_free (pop_free)
-  );
-
-  pen_peel_fifo #(
-      .WIDTH(REC_BITS),
-      .DEPTH(FIFO_DEPTH)
-  ) u_lk_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(flush),
-      .i_push (var_new_valid),
-      .i_data (var_new),
-      .i_pop  (lk_pop),
-      .o_valid(lk_valid),
-      .o_data (lk_head),
-      .o_free (lk_free)
-  );
-
-  pen_peel_fifo #(
-      .WIDTH(REC_BITS),
-      .DEPTH(FIFO_DEPTH)
-  ) u_rec_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(flush),
-      .i_push (var_new_valid),
-      .i_data (var_new),
-      .i_pop  (rec_pop),
-      .o_valid(rec_valid),
-      .o_data (rec_head),
-      .o_free (rec_free)
-  );
-
-  // ==========================================================================
-  // Queue and record RAM
-  // ==========================================================================
-
-  // Every check is queued at most once, so the queue never wraps, and the
-  // record entry of a pop is written below that pop's slot. Both share one
-  // RAM without overlap. A queue entry holds the check and the variable left
-  // in it when it reached a count of one. The check is stale exactly when that
-  // variable has been resolved since, which the variable pipeline detects, so
-  // a popped entry needs no second read of the check state.
-  assign q_peel = (state_r == ST_SCAN) || (state_r == ST_PEEL);
-  assign rec_pop = q_peel && rec_valid;
-  assign push_pop = q_peel && !rec_valid && push_valid;
-  assign q_pop_issue = (state_r == ST_PEEL) && !err && !rec_valid && !push_valid
-                       && (q_head_r != q_tail_r)
-                       && (pop_free > FIFO_CNT_W'(q_pop_s1_r) + FIFO_CNT_W'(q_pop_s2_r));
-  assign q_ext_issue = i_rec_req_valid && o_rec_req_ready;
-
-  always_comb begin
-    q_req   = 1'b0;
-    q_we    = 1'b0;
-    q_addr  = '0;
-    q_wdata = '0;
-    if (rec_pop) begin
-      q_req   = 1'b1;
-      q_we    = 1'b1;
-      q_addr  = Q_ADDR_W'(rec_wr_r);
-      q_wdata = rec_head;
-    end else if (push_pop) begin
-      q_req   = 1'b1;
-      q_we    = 1'b1;
-      q_addr  = Q_ADDR_W'(q_tail_r);
-      q_wdata = push_head;
-    end else if (q_pop_issue) begin
-      q_req  = 1'b1;
-      q_addr = Q_ADDR_W'(q_head_r);
-    end else if (q_ext_issue) begin
-      q_req  = 1'b1;
-      q_addr = Q_ADDR_W'(i_rec_req);
-    end
-  end
-
-  pen_ecc_sp #(
-      .WIDTH(REC_BITS),
-      .DEPTH(RECORDS)
-  ) u_queue_ram (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_req   (q_req),
-      .i_we    (q_we),
-      .i_addr  (q_addr),
-      .i_wdata (q_wdata),
-      .o_rvalid(q_rvalid),
-      .o_rdata (q_rdata),
-      .o_ce    (q_ce),
-      .o_ue    (q_ue)
-  );
-
-  always_comb begin
-    q_head_nxt = q_head_r;
-    q_tail_nxt = q_tail_r;
-    rec_wr_nxt = rec_wr_r;
-    if (flush) begin
-      q_head_nxt = '0;
-      q_tail_nxt = '0;
-      rec_wr_nxt = '0;
-    end else begin
-      if (q_pop_issue || bypass) begin
-        q_head_nxt = q_head_r + 1'b1;
-      end
-      if (push_pop || bypass) begin
-        q_tail_nxt = q_tail_r + 1'b1;
-      end
-      if (rec_pop) begin
-        rec_wr_nxt = rec_wr_r + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      q_head_r   <= '0;
-      q_tail_r   <= '0;
-      rec_wr_r   <= '0;
-      q_pop_s1_r <= 1'b0;
-      q_pop_s2_r <= 1'b0;
-      q_ext_s1_r <= 1'b0;
-      q_ext_s2_r <= 1'b0;
-    end else begin
-      q_head_r   <= q_head_nxt;
-      q_tail_r   <= q_tail_nxt;
-      rec_wr_r   <= rec_wr_nxt;
-      q_pop_s1_r <= q_pop_issue;
-      q_pop_s2_r <= q_pop_s1_r;
-      q_ext_s1_r <= q_ext_issue && !q_pop_issue && !rec_pop && !push_pop;
-      q_ext_s2_r <= q_ext_s1_r;
-    end
-  end
-
-  assign o_rec_req_ready = (state_r == ST_IDLE) && i_rst_n;
-  assign q_word          = rec_t'(q_rdata);
-  assign o_rec_rsp_valid = q_ext_s2_r && i_rst_n;
-  assign o_rec_rsp       = q_word;
-  assign o_rec_rsp_ecc   = q_ext_s2_r && q_ue;
 
   // ==========================================================================
   // Result and SEC-DED events
   // ==========================================================================
 
-  assign o_done          = done_r && i_rst_n;
+  assign o_done = done_r && i_rst_n;
 
   always_comb begin
     o_sum              = '0;
@@ -782,8 +598,8 @@ module pen_peel
     o_sum.ecc_error    = ecc_err_r;
   end
 
-  assign o_ecc_ce = ECC_CNT_W'(chk_ce) + ECC_CNT_W'(var_ce) + ECC_CNT_W'(q_rvalid && q_ce);
-  assign o_ecc_ue = ECC_CNT_W'(chk_ue) + ECC_CNT_W'(var_ue) + ECC_CNT_W'(q_rvalid && q_ue);
+  assign o_ecc_ce = ECC_CNT_W'(chk_ce) + ECC_CNT_W'(var_ce) + ECC_CNT_W'(queue_ce);
+  assign o_ecc_ue = ECC_CNT_W'(chk_ue) + ECC_CNT_W'(var_ue) + ECC_CNT_W'(queue_ue);
 
   // ==========================================================================
   // Assertions
@@ -814,22 +630,10 @@ module pen_peel
   a_col_rsp_tagged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_col_rsp_valid |-> tag_valid);
 
-  a_queue_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    push_pop || bypass |-> q_tail_r < Q_CNT_W'(RECORDS));
 
-  a_bypass_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bypass |-> !push_pop && !q_pop_issue);
 
-  a_record_below_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_pop |-> rec_wr_r < q_head_r);
 
-  a_pop_returns :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_pop_s2_r || q_ext_s2_r |-> q_rvalid);
 
-  a_data_ports_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_rec_req_valid && o_rec_req_ready) |-> !q_pop_issue && !rec_pop && !push_pop);
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);

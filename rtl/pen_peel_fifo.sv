@@ -94,4 +94,14 @@ module pen_peel_fifo #(
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
 
+  // The pointers wrap at DEPTH, which need not be a power of two
+  a_pointers_match_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (count_r == CNT_W'(DEPTH)) ? (wr_ptr_r == rd_ptr_r)
+    : (wr_ptr_r >= rd_ptr_r) ? (CNT_W'(wr_ptr_r - rd_ptr_r) == count_r)
+    : (CNT_W'(DEPTH) - CNT_W'(rd_ptr_r - wr_ptr_r) == count_r));
+
+  a_valid_matches_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (o_free != CNT_W'(DEPTH)));
+
 endmodule

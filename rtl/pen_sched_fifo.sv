@@ -92,4 +92,10 @@ module pen_sched_fifo #(
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
 
+  a_pointers_match_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_ptr_r - rd_ptr_r == PTR_W'(count_r));
+
+  a_full_not_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_full && o_empty));
+
 endmodule

@@ -78,4 +78,15 @@ module pen_secded_dec #(
   assign o_ce = parity_error && syndrome_in_range;
   assign o_ue = (!parity_error && !syndrome_zero) || (parity_error && !syndrome_in_range);
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // The decoder has no clock, so its checks are deferred immediate assertions
+  always_comb begin
+    a_flags_exclusive : assert final (!(o_ce && o_ue));
+    a_clean_word :
+    assert final (!syndrome_zero || parity_error || (!o_ce && !o_ue && o_data == i_data));
+  end
+
 endmodule

@@ -25,6 +25,7 @@ pen_codemem.sv
 pen_peel_fifo.sv
 pen_peel_chk.sv
 pen_peel_var.sv
+pen_peel_queue.sv
 pen_peel.sv
 pen_sched_fifo.sv
 pen_sched_gen.sv

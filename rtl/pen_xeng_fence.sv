@@ -111,4 +111,23 @@ module pen_xeng_fence
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= (ENTRY_W + 1)'(DEPTH));
 
+  a_empty_no_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_empty == (valid_r == '0));
+
+  a_head_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_empty || (valid_r[head_r] && cmds_r[head_r] != '0));
+
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry_checks
+    a_rd_hit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(valid_r[entry] && i_rd_check && i_rd_start < end_r[entry] && start_r[entry] < i_rd_end)
+      || o_hit);
+
+    a_wr_hit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(valid_r[entry] && i_wr_check && i_wr_start < end_r[entry] && start_r[entry] < i_wr_end)
+      || o_hit);
+  end
+
 endmodule

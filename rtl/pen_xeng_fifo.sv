@@ -61,4 +61,13 @@ module pen_xeng_fifo #(
   a_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_pop |-> !o_empty);
 
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= (PTR_W + 1)'(DEPTH));
+
+  a_pointers_match_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_r - head_r == PTR_W'(count_r));
+
+  a_full_not_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_full && o_empty));
+
 endmodule

@@ -19,6 +19,7 @@ PEEL_RTL := \
   rtl/pen_peel_fifo.sv \
   rtl/pen_peel_chk.sv \
   rtl/pen_peel_var.sv \
+  rtl/pen_peel_queue.sv \
   rtl/pen_peel.sv
 
 PEEL_CPP  := $(PEEL_DIR)/tb_peel.cpp dv/models/pen_ram_flip.cpp
