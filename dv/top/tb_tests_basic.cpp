@@ -739,4 +739,45 @@ TB_TEST(cap_erasures) {
   host.wait_all(40000000);
 }
 
+
+// ============================================================================
+// Interrupt status and enable
+// ============================================================================
+
+TB_TEST(irq_clear) {
+  (void)args;
+  Checker& c = checker();
+  bring_up(host);
+  env.apb_write(R_IRQ_ENABLE, IRQ_DONE);
+  Blocks blocks;
+  host.load_profile(1, small_ira(), 100, 200);
+  Block& block = blocks.add(host, small_ira(), 64, 64, false, parity_erased(small_ira()));
+  expect_outcome(encode(host, 1, block), pen::OUT_COMPLETE);
+  host.wait_all();
+  env.run(16);
+  c.check(env.apb_read(R_IRQ_STATUS) & IRQ_DONE, "IRQ_STATUS.DONE not set by a record with the IRQ flag");
+  c.check(env.dut->o_irq == 1, "interrupt low with DONE set and enabled");
+
+  // writes elsewhere, or of zero, leave the bit set
+  env.apb_write(R_CTRL, 1);
+  env.apb_write(R_IRQ_ENABLE, IRQ_DONE);
+  env.apb_write(R_IRQ_STATUS, 0);
+  env.run(2);
+  c.check(env.apb_read(R_IRQ_STATUS) & IRQ_DONE, "IRQ_STATUS.DONE cleared by a write that holds no one for it");
+
+  // the enable masks the line
+  env.apb_write(R_IRQ_ENABLE, 0);
+  env.run(2);
+  c.check(env.dut->o_irq == 0, "interrupt high with DONE masked");
+  env.apb_write(R_IRQ_ENABLE, IRQ_DONE);
+  env.run(2);
+  c.check(env.dut->o_irq == 1, "interrupt low after DONE was enabled again");
+
+  // write one to clear
+  env.apb_write(R_IRQ_STATUS, IRQ_DONE);
+  env.run(2);
+  c.check((env.apb_read(R_IRQ_STATUS) & IRQ_DONE) == 0, "IRQ_STATUS.DONE not cleared by writing one");
+  c.check(env.dut->o_irq == 0, "interrupt high after DONE was cleared");
+}
+
 }  // namespace tb
