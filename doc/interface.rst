@@ -314,7 +314,7 @@ Offset  Bits    Field                Content
 0x04    15:8    outcome              section 6.1
 0x04    16      CAP_ERASURES         more than 4,096 erased variables
 0x04    17      CAP_INACT            a 129th inactivation was needed
-0x04    31:24   attempts             structure phases run
+0x04    31:24   attempts             decoding attempts run
 0x08    15:0    recovered            source segments written
 0x08    31:16   restored             parity segments written
 0x0C    15:0    unrecovered          bits set in the unrecovered bitmap

@@ -28,12 +28,6 @@ RS decoding (pen_gfinv and  RS profiles load, but a DECODE or ENCODE on one
 the RS program of           ends PARTIAL, writes nothing and lists every
 pen_sched)                  source segment as unrecovered. Test ``accept_rs``
                             fails.
-CRC re-decode               A segment that fails its CRC is not fed back as an
-                            erasure, so a retry fails again and the job ends
-                            CRC_ERROR after its last attempt. The received
-                            source segments that failed their CRC are not set
-                            in the unrecovered bitmap. Tests ``crc_last_read``
-                            and ``crc_retry_jitter`` fail.
 ABORT of a running job      The datapath has no abort input. An ABORT whose
                             target is running ends NOT_FOUND after the target
                             completes. Test ``abort_running`` fails.

@@ -153,9 +153,14 @@ bitmap phase.
    error in ``i_peel_sum`` fails the job. No erased variable skips to step 5.
 #. Scratch check: a job with ``erased + rank`` above its scratch slots ends
    with SCRATCH_TOO_SMALL and goes to step 5 with ``failed``.
-#. Data phase (PH_DATA). An error fails the job. A CRC error ends the job with
-   CRC_ERROR when the attempt number equals the retry limit, and otherwise
-   starts the next attempt at step 1 with ``o_job.attempt`` incremented.
+#. Data phase (PH_DATA). An error fails the job. A CRC error starts the next
+   attempt at step 1 with ``o_job.attempt`` incremented and
+   ``o_job.crc_erase`` set. When the attempt number equals the retry limit,
+   the job ends with CRC_ERROR instead. One more structure phase is then run
+   with ``o_job.crc_erase`` set, so that the segments that failed are marked
+   erased, and step 5 follows with ``failed``. This last structure phase is not
+   counted in ``attempts``, and a bus or ECC error in it fails the job with
+   ``unknown``.
 #. Commit phase (PH_COMMIT), only with TRAILERS.
 #. Bitmap phase (PH_BITMAP), then the record. A failed job runs it with
    ``failed`` set, or ``unknown`` when the erasure bitmap could not be read.
@@ -231,10 +236,10 @@ writes. ``o_prof`` gives each slot's shape and validity.
 8.1 State
 ---------
 
-``pen_peel`` owns three RAMs: variable state (``vstate_t``, one word a
+``pen_peel`` owns four RAMs: variable state (``vstate_t``, one word a
 segment), check state (count of unresolved erased variables and XOR of their
-indices, one word a check) and the ripple queue and record (one word an
-entry). The record holds ``rec_t`` entries ``(v, c)`` in the order variables
+indices, one word a check), the ripple queue and record (one word an
+entry) and the failed-segment store (one bit a segment). The record holds ``rec_t`` entries ``(v, c)`` in the order variables
 were resolved. A variable's state holds its erased, resolved, inactive and
 zero-vector bits, its erased ordinal and its record index.
 
@@ -245,7 +250,8 @@ On ``i_start`` the phase runs the steps below.
 
 #. Intake. Every variable's state is written, erased from the erasure bitmap
    (read port 2, DECODE) or from ``v ≥ k`` (ENCODE), with ordinals in index
-   order.
+   order. With ``i_job.crc_erase`` a segment that failed its CRC in an
+   earlier attempt is erased too.
 #. Check build. Check states are cleared, and for every erased variable its
    column list adds one to the count and XORs the index into each of its
    checks.
@@ -271,6 +277,18 @@ During the data phase ``pen_sched`` reads the record and the variable state
 through ``i_rec_req`` and ``i_var_req``. Responses come in request order with
 no backpressure, and a requester keeps at most four requests outstanding.
 ``o_rec_rsp_ecc`` and ``o_var_rsp_ecc`` mark an uncorrectable word.
+
+8.4 Failed segments
+-------------------
+
+``i_crc_fail_valid`` sets the bit of segment ``i_crc_fail_seg`` in the
+failed-segment store. It comes from ``pen_xeng`` during the data phase, while
+``pen_peel`` is idle, at most once a cycle and without backpressure. An intake
+with ``i_job.crc_erase`` clear writes zero to the bit of every segment of the
+job, so no bit of an earlier job is ever read. An intake with
+``i_job.crc_erase`` set reads the bits in index order, up to four ahead of the
+variable walk. The bits of all earlier attempts of the job are therefore
+seen, and an uncorrectable word fails the phase with ECC_ERROR.
 
 9 Inactivation, dense elimination and RS inversion
 ==================================================
@@ -391,7 +409,10 @@ takes two cycles a beat.
 The CRC state RAM holds, per segment, the CRC register, the next stripe to be
 read and the epoch of the attempt that wrote it (49 bits). The epoch advances
 at every END, and a clear pass runs after reset and whenever the epoch wraps,
-so no state from an earlier attempt is ever used. A 128-bit parallel CRC step advances it one beat a cycle. A commit
+so no state from an earlier attempt is ever used. A 128-bit parallel CRC step
+advances it one beat a cycle. A mismatch pulses ``o_crc_fail_valid`` for one
+cycle with the segment in ``o_crc_fail_seg``, and ``pen_peel`` records it for
+the next structure phase. A commit
 copy computes the CRC of its payload on the way through and writes the
 trailer beat after it.
 
@@ -428,6 +449,7 @@ pointer pool               pen_codemem   32,768 × 17         1
 variable state             pen_peel      16,384 × 32         1
 check state                pen_peel      16,384 × 29         1
 ripple queue and record    pen_peel      16,384 × 28         1
+failed segments            pen_peel      16,384 × 1          1
 coefficient vectors        pen_inact     4,096 × 128         1
 pivot rows and transform   pen_dense     128 × 256           1
 recovery matrix            pen_gfinv     2,040 × 32          1 read, 1 write

@@ -103,6 +103,7 @@ module pen_jobq_exec
           job_nxt.flags         = i_desc.flags;
           job_nxt.retry_limit   = i_desc.retry_limit;
           job_nxt.attempt       = '0;
+          job_nxt.crc_erase     = 1'b0;
           job_nxt.seg_size      = i_desc.seg_size;
           job_nxt.stride        = i_desc.stride;
           job_nxt.block_base    = i_desc.block_base;
@@ -195,23 +196,45 @@ module pen_jobq_exec
             sched_phase_nxt = PH_BITMAP;
             state_nxt       = EX_BITMAP;
           end else if (i_sched_res.crc_error && (job_r.attempt == job_r.retry_limit)) begin
-            outcome_nxt     = OUT_CRC_ERROR;
-            failed_nxt      = 1'b1;
-            sched_phase_nxt = PH_BITMAP;
-            state_nxt       = EX_BITMAP;
+            // One more structure phase marks the failed segments erased, so
+            // that the bitmap phase lists them. It is not an attempt.
+            outcome_nxt       = OUT_CRC_ERROR;
+            failed_nxt        = 1'b1;
+            job_nxt.crc_erase = 1'b1;
+            sched_start_nxt   = 1'b0;
+            peel_start_nxt    = 1'b1;
+            state_nxt         = EX_MARK;
           end else if (i_sched_res.crc_error) begin
             // Re-decode from the structure phase with the failed segments erased
-            job_nxt.attempt  = job_r.attempt + 1'b1;
-            res_nxt.attempts = res_r.attempts + 1'b1;
-            sched_start_nxt  = 1'b0;
-            peel_start_nxt   = 1'b1;
-            state_nxt        = EX_PEEL;
+            job_nxt.attempt   = job_r.attempt + 1'b1;
+            job_nxt.crc_erase = 1'b1;
+            res_nxt.attempts  = res_r.attempts + 1'b1;
+            sched_start_nxt   = 1'b0;
+            peel_start_nxt    = 1'b1;
+            state_nxt         = EX_PEEL;
           end else if (job_r.flags.trailers) begin
             sched_phase_nxt = PH_COMMIT;
             state_nxt       = EX_COMMIT;
           end else begin
             sched_phase_nxt = PH_BITMAP;
             state_nxt       = EX_BITMAP;
+          end
+        end
+      end
+
+      // failed segments marked for the bitmap
+      EX_MARK: begin
+        if (i_peel_done) begin
+          sched_start_nxt = 1'b1;
+          sched_phase_nxt = PH_BITMAP;
+          state_nxt       = EX_BITMAP;
+          if (i_halt) begin
+            sched_start_nxt = 1'b0;
+            done_nxt        = 1'b1;
+            state_nxt       = EX_IDLE;
+          end else if (i_peel_sum.bus_error || i_peel_sum.ecc_error) begin
+            outcome_nxt = i_peel_sum.bus_error ? OUT_BUS_ERROR : OUT_ECC_ERROR;
+            unknown_nxt = 1'b1;
           end
         end
       end
@@ -321,7 +344,7 @@ module pen_jobq_exec
 
   a_peel_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_peel_done |-> (state_r == EX_PEEL) && !peel_start_r);
+    i_peel_done |-> ((state_r == EX_PEEL) || (state_r == EX_MARK)) && !peel_start_r);
 
   a_sched_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -337,6 +360,10 @@ module pen_jobq_exec
   a_commit_trailers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == EX_COMMIT |-> job_r.flags.trailers);
+
+  a_mark_after_crc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == EX_MARK |-> job_r.crc_erase && failed_r && (outcome_r == OUT_CRC_ERROR));
 
   a_attempt_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

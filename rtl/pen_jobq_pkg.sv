@@ -86,7 +86,8 @@ package pen_jobq_pkg;
     EX_CHECK  = 3'd2,
     EX_DATA   = 3'd3,
     EX_COMMIT = 3'd4,
-    EX_BITMAP = 3'd5
+    EX_BITMAP = 3'd5,
+    EX_MARK   = 3'd6
   } exec_state_e;
 
   typedef enum logic [2:0] {

@@ -30,6 +30,10 @@ module pen_peel
     input  rd_rsp_t i_rd_rsp,
     output logic    o_rd_rsp_ready,
 
+    // segments that failed their CRC in the data phase
+    input logic             i_crc_fail_valid,
+    input logic [IDX_W-1:0] i_crc_fail_seg,
+
     // column list lookups
     output logic    o_col_req_valid,
     output lk_req_t o_col_req,
@@ -60,6 +64,8 @@ module pen_peel
   localparam int unsigned TAG_CNT_W = $clog2(TAG_DEPTH + 1);
   localparam int unsigned BEAT_W = $clog2(DATA_W);
   localparam int unsigned TAG_BITS = $bits(lk_tag_t);
+  localparam int unsigned FAIL_DEPTH = 4;
+  localparam int unsigned SEG_W = (SEGS > 1) ? $clog2(SEGS) : 1;
 
   // ==========================================================================
   // Declarations
@@ -107,6 +113,27 @@ module pen_peel
   logic                        intake_go;
   logic                        intake_last_bit;
   vstate_t                     init_state;
+
+  // failed-segment store
+  logic                        fail_read;
+  logic                        fail_issue;
+  logic        [    CNT_W-1:0] fail_index_r;
+  logic        [    CNT_W-1:0] fail_index_nxt;
+  logic        [TAG_CNT_W-1:0] fail_pend_r;
+  logic        [TAG_CNT_W-1:0] fail_pend_nxt;
+  logic                        fail_ram_req;
+  logic                        fail_ram_we;
+  logic        [    SEG_W-1:0] fail_ram_addr;
+  logic                        fail_ram_wdata;
+  logic                        fail_ram_rvalid;
+  logic                        fail_ram_rdata;
+  logic                        fail_ram_ce;
+  logic                        fail_ram_ue;
+  logic                        fail_valid;
+  logic                        fail_head;
+  logic        [TAG_CNT_W-1:0] fail_free;
+  logic                        fail_ce;
+  logic                        fail_ue;
 
   // column lookups
   logic                        col_req_valid_r;
@@ -178,7 +205,7 @@ module pen_peel
   assign peel_idle = queue_empty && !chk_busy && !var_busy && !col_req_valid_r && !tag_valid;
 
   assign drain_idle = !rd_req_valid_r && !rd_pending_r && !col_req_valid_r && !tag_valid
-                      && !chk_busy && !var_busy && queue_read_idle;
+                      && !chk_busy && !var_busy && queue_read_idle && (fail_pend_r == '0);
 
   always_comb begin
     state_nxt   = state_r;
@@ -240,7 +267,7 @@ module pen_peel
       end
       if ((rd_beat_take && i_rd_rsp.ecc_error)
           || (i_col_rsp_valid && o_col_rsp_ready && i_col_rsp.ecc_error)
-          || chk_ue || var_err || queue_err) begin
+          || chk_ue || var_err || queue_err || fail_ue) begin
         ecc_err_nxt = 1'b1;
       end
     end
@@ -334,12 +361,14 @@ module pen_peel
   // Intake
   // ==========================================================================
 
-  assign var_erased = decode ? beat_r[var_index_r[BEAT_W-1:0]] : (var_index_r >= i_job.k);
+  assign var_erased = (decode ? beat_r[var_index_r[BEAT_W-1:0]] : (var_index_r >= i_job.k))
+                      || (fail_read && fail_head);
 
   assign intake_last_bit = (var_index_r[BEAT_W-1:0] == '1) || (var_index_r == i_job.n - 1'b1);
 
   assign intake_go = (state_r == ST_INTAKE) && !err && (var_index_r != i_job.n)
-                     && (!decode || beat_valid_r) && (!var_erased || col_load_ok);
+                     && (!decode || beat_valid_r) && (!fail_read || fail_valid)
+                     && (!var_erased || col_load_ok);
 
   always_comb begin
     init_state         = '0;
@@ -393,6 +422,91 @@ module pen_peel
       beat_r <= i_rd_rsp.data;
     end
   end
+
+  // ==========================================================================
+  // Failed-segment store
+  // ==========================================================================
+
+  // One bit a segment, set by the data phase. The intake of the first attempt
+  // clears every bit of the job, and later intakes read them ahead of the
+  // variable walk through a short FIFO.
+  assign fail_read = i_job.crc_erase;
+
+  assign fail_issue = (state_r == ST_INTAKE) && fail_read && !err && !i_crc_fail_valid
+                      && (fail_index_r != i_job.n) && (fail_free > fail_pend_r);
+
+  always_comb begin
+    fail_index_nxt = fail_index_r;
+    fail_pend_nxt  = fail_pend_r + TAG_CNT_W'(fail_issue) - TAG_CNT_W'(fail_ram_rvalid);
+    if (flush) begin
+      fail_index_nxt = '0;
+    end else if (fail_issue) begin
+      fail_index_nxt = fail_index_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fail_index_r <= '0;
+      fail_pend_r  <= '0;
+    end else begin
+      fail_index_r <= fail_index_nxt;
+      fail_pend_r  <= fail_pend_nxt;
+    end
+  end
+
+  always_comb begin
+    fail_ram_req   = 1'b0;
+    fail_ram_we    = 1'b0;
+    fail_ram_addr  = SEG_W'(fail_index_r);
+    fail_ram_wdata = 1'b0;
+    if (i_crc_fail_valid) begin
+      fail_ram_req   = 1'b1;
+      fail_ram_we    = 1'b1;
+      fail_ram_addr  = SEG_W'(i_crc_fail_seg);
+      fail_ram_wdata = 1'b1;
+    end else if (intake_go && !fail_read) begin
+      fail_ram_req  = 1'b1;
+      fail_ram_we   = 1'b1;
+      fail_ram_addr = SEG_W'(var_index_r);
+    end else if (fail_issue) begin
+      fail_ram_req = 1'b1;
+    end
+  end
+
+  pen_ecc_sp #(
+      .DEPTH(SEGS),
+      .WIDTH(1)
+  ) u_fail_ram (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_req   (fail_ram_req),
+      .i_we    (fail_ram_we),
+      .i_addr  (fail_ram_addr),
+      .i_wdata (fail_ram_wdata),
+      .o_rvalid(fail_ram_rvalid),
+      .o_rdata (fail_ram_rdata),
+      .o_ce    (fail_ram_ce),
+      .o_ue    (fail_ram_ue)
+  );
+
+  assign fail_ce = fail_ram_rvalid && fail_ram_ce;
+  assign fail_ue = fail_ram_rvalid && fail_ram_ue;
+
+  pen_peel_fifo #(
+      .WIDTH(1),
+      .DEPTH(FAIL_DEPTH)
+  ) u_fail_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(flush),
+      .i_push (fail_ram_rvalid),
+      .i_data (fail_ram_rdata),
+      .i_pop  (intake_go && fail_read),
+      .o_valid(fail_valid),
+      .o_data (fail_head),
+      .o_free (fail_free)
+  );
 
   // ==========================================================================
   // Column lookups
@@ -598,8 +712,10 @@ module pen_peel
     o_sum.ecc_error    = ecc_err_r;
   end
 
-  assign o_ecc_ce = ECC_CNT_W'(chk_ce) + ECC_CNT_W'(var_ce) + ECC_CNT_W'(queue_ce);
-  assign o_ecc_ue = ECC_CNT_W'(chk_ue) + ECC_CNT_W'(var_ue) + ECC_CNT_W'(queue_ue);
+  assign o_ecc_ce = ECC_CNT_W'(chk_ce) + ECC_CNT_W'(var_ce) + ECC_CNT_W'(queue_ce)
+                    + ECC_CNT_W'(fail_ce);
+  assign o_ecc_ue = ECC_CNT_W'(chk_ue) + ECC_CNT_W'(var_ue) + ECC_CNT_W'(queue_ue)
+                    + ECC_CNT_W'(fail_ue);
 
   // ==========================================================================
   // Assertions
@@ -634,6 +750,16 @@ module pen_peel
 
 
 
+
+  a_crc_fail_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_crc_fail_valid |-> state_r == ST_IDLE);
+
+  a_crc_fail_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_crc_fail_valid |-> CNT_W'(i_crc_fail_seg) < i_job.n);
+
+  a_fail_fifo_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fail_ram_rvalid |-> fail_free != '0);
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);

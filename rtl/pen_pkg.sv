@@ -166,6 +166,7 @@ package pen_pkg;
     job_flags_t          flags;
     logic [3:0]          retry_limit;
     logic [3:0]          attempt;      // 0 for the first structure phase
+    logic                crc_erase;    // segments that failed their CRC are erased
     logic [SIZE_W-1:0]   seg_size;     // T in bytes
     logic [STRIDE_W-1:0] stride;
     logic [ADDR_W-1:0]   block_base;

@@ -156,6 +156,8 @@ module pen_top
   logic                                   op_ready;
   logic                                   xeng_done;
   xres_t                                  xeng_res;
+  logic                                   crc_fail_valid;
+  logic       [IDX_W-1:0]                 crc_fail_seg;
 
   // SEC-DED events
   logic       [ECC_SRCS-1:0][ECC_CNT_W-1:0] ecc_ce;
@@ -357,6 +359,8 @@ module pen_top
     .i_rd_rsp_valid  (rd_rsp_valid[RDP_ERAS]),
     .i_rd_rsp        (rd_rsp),
     .o_rd_rsp_ready  (rd_rsp_ready[RDP_ERAS]),
+    .i_crc_fail_valid(crc_fail_valid),
+    .i_crc_fail_seg  (crc_fail_seg),
     .o_col_req_valid (col_req_valid),
     .o_col_req       (col_req),
     .i_col_req_ready (col_req_ready),
@@ -432,6 +436,8 @@ module pen_top
     .o_op_ready      (op_ready),
     .o_done          (xeng_done),
     .o_res           (xeng_res),
+    .o_crc_fail_valid(crc_fail_valid),
+    .o_crc_fail_seg  (crc_fail_seg),
     .o_rd_req_valid  (rd_req_valid[RDP_DATA]),
     .o_rd_req        (rd_req[RDP_DATA]),
     .i_rd_req_ready  (rd_req_ready[RDP_DATA]),

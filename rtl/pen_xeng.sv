@@ -24,6 +24,10 @@ module pen_xeng
     output logic  o_done,
     output xres_t o_res,
 
+    // segments that failed their CRC
+    output logic             o_crc_fail_valid,
+    output logic [IDX_W-1:0] o_crc_fail_seg,
+
     // data read port
     output logic    o_rd_req_valid,
     output rd_req_t o_rd_req,
@@ -312,10 +316,11 @@ module pen_xeng
   // CRC check
   // ==========================================================================
 
-  logic crc_idle;
-  logic crc_fail;
-  logic crc_ce;
-  logic crc_ue;
+  logic             crc_idle;
+  logic             crc_fail;
+  logic [IDX_W-1:0] crc_fail_seg;
+  logic             crc_ce;
+  logic             crc_ue;
 
   pen_xeng_crc #(
       .SEGS(SEGS),
@@ -336,6 +341,7 @@ module pen_xeng
       .i_abort     (error),
       .o_idle      (crc_idle),
       .o_fail      (crc_fail),
+      .o_fail_seg  (crc_fail_seg),
       .o_ecc_ce    (crc_ce),
       .o_ecc_ue    (crc_ue)
   );
@@ -441,6 +447,8 @@ module pen_xeng
 
   assign o_done = done_r;
   assign o_res = res_r;
+  assign o_crc_fail_valid = crc_fail;
+  assign o_crc_fail_seg = crc_fail_seg;
 
   // ==========================================================================
   // SEC-DED events

@@ -23,12 +23,13 @@ module pen_xeng_crc
     output logic                o_beat_ready,
 
     // phase control and results
-    input  logic i_phase_end,
-    input  logic i_abort,
-    output logic o_idle,
-    output logic o_fail,
-    output logic o_ecc_ce,
-    output logic o_ecc_ue
+    input  logic             i_phase_end,
+    input  logic             i_abort,
+    output logic             o_idle,
+    output logic             o_fail,
+    output logic [IDX_W-1:0] o_fail_seg,
+    output logic             o_ecc_ce,
+    output logic             o_ecc_ue
 );
 
   localparam int unsigned SEG_W = $clog2(SEGS);
@@ -393,6 +394,7 @@ module pen_xeng_crc
   assign o_idle   = job_empty && beat_empty && !active_r && !wb_valid_r && !clearing_r &&
       lookup_r != LK_WAIT;
   assign o_fail = fail_r;
+  assign o_fail_seg = IDX_W'(wb_addr_r);
   assign o_ecc_ce = ram_rvalid && ram_ce;
   assign o_ecc_ue = ram_rvalid && ram_ue;
 
@@ -408,6 +410,9 @@ module pen_xeng_crc
 
   a_job_has_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_valid |-> i_job_beats != 0);
+
+  a_fail_written_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fail_r |-> wb_valid_r);
 
   a_phase_end_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_phase_end |-> o_idle);

@@ -152,6 +152,8 @@ struct Job {
   int var_flips = 0;     // the same in every variable word
   bool readback_flips = false;  // flips in the record and variable RAMs after done
   bool measure = false;
+  bool crc_erase = false;        // a retry: segments that failed their CRC are erased
+  std::vector<int> crc_failed;   // failures reported by the data phase before the start
   Knobs knobs;
 };
 
@@ -229,6 +231,7 @@ class Bench {
   int col_pos_ = 0;
   int col_entries_ = 0;
   std::vector<int> col_log_;
+  std::vector<uint8_t> fail_store_;
   size_t peel_req_index_ = 0;
   uint64_t first_peel_cycle_ = 0;
 
@@ -257,6 +260,7 @@ class Bench {
 
   void idle_inputs() {
     top_->i_start = 0;
+    top_->i_crc_fail_valid = 0;
     top_->i_rd_req_ready = 0;
     top_->i_rd_rsp_valid = 0;
     top_->i_col_req_ready = 0;
@@ -428,7 +432,23 @@ bool Bench::run(const Job &job) {
     bool bit = b < code.n ? job.erased[b] : pct(50);
     if (bit) bitmap_[b / BEAT_BITS][(b % BEAT_BITS) / 32] |= 1u << (b % 32);
   }
-  Expect ex = peel_model(code, job.erased);
+
+  // failed-segment store: reported failures, cleared by every first attempt
+  top_->i_crc_fail_valid = 0;
+  fail_store_.resize(std::max(fail_store_.size(), static_cast<size_t>(code.n)), 0);
+  for (int v : job.crc_failed) {
+    top_->i_crc_fail_valid = 1;
+    top_->i_crc_fail_seg = v;
+    tick(job);
+    fail_store_[v] = 1;
+  }
+  top_->i_crc_fail_valid = 0;
+  std::vector<uint8_t> erased_set = job.erased;
+  for (int v = 0; v < code.n; ++v) {
+    if (job.crc_erase && fail_store_[v]) erased_set[v] = 1;
+    if (!job.crc_erase) fail_store_[v] = 0;
+  }
+  Expect ex = peel_model(code, erased_set);
 
   clear_models();
   rd_cmds_ = 0;
@@ -451,6 +471,7 @@ bool Bench::run(const Job &job) {
   top_->i_m = code.m;
   top_->i_erasure_addr = job.erasure_addr;
   top_->i_seq = static_cast<uint16_t>(rng_());
+  top_->i_crc_erase = job.crc_erase;
   top_->i_start = 1;
   tick(job);
   top_->i_start = 0;
@@ -527,7 +548,7 @@ bool Bench::run(const Job &job) {
     // lookup order: erased variables in index order, then the record order
     std::vector<int> build;
     for (int v = 0; v < code.n; ++v)
-      if (job.erased[v]) build.push_back(v);
+      if (erased_set[v]) build.push_back(v);
     if (col_log_.size() != build.size() + static_cast<size_t>(rec_len)) {
       fail("lookup count " + std::to_string(col_log_.size()));
     } else if (!std::equal(build.begin(), build.end(), col_log_.begin())) {
@@ -561,8 +582,8 @@ bool Bench::run(const Job &job) {
       if (var_ecc[v] != (v == bad_var)) fail("uncorrectable flag on variable " + std::to_string(v));
     if (bad_var >= 0) {
       if (ecc_ce_ < 2 || ecc_ue_ != 2) fail("readback SEC-DED counts " + std::to_string(ecc_ce_) + " " + std::to_string(ecc_ue_));
-      vars[bad_var] = (job.erased[bad_var] << 31) | (ex.resolved[bad_var] << 30) | (ex.resolved[bad_var] << 28) |
-                      (job.erased[bad_var] ? ex.ordinal[bad_var] << 14 : 0);
+      vars[bad_var] = (erased_set[bad_var] << 31) | (ex.resolved[bad_var] << 30) | (ex.resolved[bad_var] << 28) |
+                      (erased_set[bad_var] ? ex.ordinal[bad_var] << 14 : 0);
     }
 
     if (!timeout) {
@@ -581,7 +602,7 @@ bool Bench::run(const Job &job) {
           recs[bad_rec] = {v, -1};
         }
         std::string tag = "var " + std::to_string(v) + ": ";
-        if (e != static_cast<bool>(job.erased[v])) { fail(tag + "erased bit"); continue; }
+        if (e != static_cast<bool>(erased_set[v])) { fail(tag + "erased bit"); continue; }
         if (in) fail(tag + "inactive set");
         if (r != static_cast<bool>(ex.resolved[v])) fail(tag + "resolved " + std::to_string(r));
         if (e && ord != ex.ordinal[v]) fail(tag + "ordinal " + std::to_string(ord));
@@ -838,6 +859,44 @@ int main(int argc, char **argv) {
     enc.knobs = Knobs();
     enc.measure = true;
     tally(bench.run(enc));
+  }
+
+  // CRC retries: failed segments are erased at the intake of later attempts
+  // and accumulate over the attempts of a job
+  {
+    codes.push_back(make_ira(rng, 300, 150));
+    const Code &code = codes.back();
+    Job first = base_job("crc_attempt_0", code, false, 0.15);
+    tally(bench.run(first));
+    std::vector<int> received;
+    for (int v = 0; v < code.n; ++v)
+      if (!first.erased[v]) received.push_back(v);
+    std::shuffle(received.begin(), received.end(), rng);
+    Job retry = first;
+    retry.name = "crc_attempt_1";
+    retry.crc_erase = true;
+    retry.crc_failed = {received[0], received[1]};
+    tally(bench.run(retry));
+    Job again = first;
+    again.name = "crc_attempt_2";
+    again.crc_erase = true;
+    again.crc_failed = {received[2]};
+    tally(bench.run(again));
+    Job fresh = first;
+    fresh.name = "crc_next_job_clears";
+    fresh.crc_failed = {received[3]};
+    tally(bench.run(fresh));
+    Job stale = first;
+    stale.name = "crc_retry_after_clear";
+    stale.crc_erase = true;
+    tally(bench.run(stale));
+    Job enc = base_job("crc_encode_retry", code, true, 0.0);
+    tally(bench.run(enc));
+    Job enc_retry = enc;
+    enc_retry.name = "crc_encode_retry_1";
+    enc_retry.crc_erase = true;
+    enc_retry.crc_failed = {r(0, code.k - 1)};
+    tally(bench.run(enc_retry));
   }
 
   bench.write_coverage();

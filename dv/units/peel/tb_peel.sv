@@ -20,6 +20,7 @@ module tb_peel
     input  logic [ CNT_W-1:0] i_m,
     input  logic [ADDR_W-1:0] i_erasure_addr,
     input  logic [ SEQ_W-1:0] i_seq,
+    input  logic              i_crc_erase,
     input  logic              i_start,
     output logic              o_done,
 
@@ -46,6 +47,10 @@ module tb_peel
     input  logic               i_rd_ecc_error,
     input  logic               i_rd_last,
     output logic               o_rd_rsp_ready,
+
+    // segments that failed their CRC
+    input logic             i_crc_fail_valid,
+    input logic [IDX_W-1:0] i_crc_fail_seg,
 
     // column lookups
     output logic              o_col_req_valid,
@@ -105,6 +110,7 @@ module tb_peel
     job.n            = i_n;
     job.k            = i_k;
     job.m            = i_m;
+    job.crc_erase    = i_crc_erase;
   end
 
   assign rd_rsp = '{
@@ -125,38 +131,40 @@ module tb_peel
       .CHKS   (CHKS),
       .RECORDS(RECORDS)
   ) u_dut (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_job          (job),
-      .i_start        (i_start),
-      .o_done         (o_done),
-      .o_sum          (sum),
-      .o_rd_req_valid (o_rd_req_valid),
-      .o_rd_req       (rd_req),
-      .i_rd_req_ready (i_rd_req_ready),
-      .i_rd_rsp_valid (i_rd_rsp_valid),
-      .i_rd_rsp       (rd_rsp),
-      .o_rd_rsp_ready (o_rd_rsp_ready),
-      .o_col_req_valid(o_col_req_valid),
-      .o_col_req      (col_req),
-      .i_col_req_ready(i_col_req_ready),
-      .i_col_rsp_valid(i_col_rsp_valid),
-      .i_col_rsp      (col_rsp),
-      .o_col_rsp_ready(o_col_rsp_ready),
-      .i_rec_req_valid(i_rec_req_valid),
-      .i_rec_req      (i_rec_req),
-      .o_rec_req_ready(o_rec_req_ready),
-      .o_rec_rsp_valid(o_rec_rsp_valid),
-      .o_rec_rsp      (rec_rsp),
-      .o_rec_rsp_ecc  (o_rec_rsp_ecc),
-      .i_var_req_valid(i_var_req_valid),
-      .i_var_req      (i_var_req),
-      .o_var_req_ready(o_var_req_ready),
-      .o_var_rsp_valid(o_var_rsp_valid),
-      .o_var_rsp      (var_rsp),
-      .o_var_rsp_ecc  (o_var_rsp_ecc),
-      .o_ecc_ce       (o_ecc_ce),
-      .o_ecc_ue       (o_ecc_ue)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_job           (job),
+      .i_start         (i_start),
+      .o_done          (o_done),
+      .o_sum           (sum),
+      .o_rd_req_valid  (o_rd_req_valid),
+      .o_rd_req        (rd_req),
+      .i_rd_req_ready  (i_rd_req_ready),
+      .i_rd_rsp_valid  (i_rd_rsp_valid),
+      .i_rd_rsp        (rd_rsp),
+      .o_rd_rsp_ready  (o_rd_rsp_ready),
+      .i_crc_fail_valid(i_crc_fail_valid),
+      .i_crc_fail_seg  (i_crc_fail_seg),
+      .o_col_req_valid (o_col_req_valid),
+      .o_col_req       (col_req),
+      .i_col_req_ready (i_col_req_ready),
+      .i_col_rsp_valid (i_col_rsp_valid),
+      .i_col_rsp       (col_rsp),
+      .o_col_rsp_ready (o_col_rsp_ready),
+      .i_rec_req_valid (i_rec_req_valid),
+      .i_rec_req       (i_rec_req),
+      .o_rec_req_ready (o_rec_req_ready),
+      .o_rec_rsp_valid (o_rec_rsp_valid),
+      .o_rec_rsp       (rec_rsp),
+      .o_rec_rsp_ecc   (o_rec_rsp_ecc),
+      .i_var_req_valid (i_var_req_valid),
+      .i_var_req       (i_var_req),
+      .o_var_req_ready (o_var_req_ready),
+      .o_var_rsp_valid (o_var_rsp_valid),
+      .o_var_rsp       (var_rsp),
+      .o_var_rsp_ecc   (o_var_rsp_ecc),
+      .o_ecc_ce        (o_ecc_ce),
+      .o_ecc_ue        (o_ecc_ue)
   );
 
   assign o_erased        = sum.erased;

@@ -244,6 +244,7 @@ struct Harness {
   bool res_crc_error = false;
   bool res_bus_error = false;
   bool res_ecc_error = false;
+  std::vector<int> crc_fail_segs;
   uint64_t writes_presented = 0;
   uint64_t ecc_ce = 0;
   uint64_t ecc_ue = 0;
@@ -270,6 +271,7 @@ struct Harness {
     first_rsp_cycle = 0;
     last_rsp_cycle = 0;
     violations = 0;
+    crc_fail_segs.clear();
     notes.clear();
     writes_presented = 0;
     ecc_ce = 0;
@@ -400,6 +402,7 @@ struct Harness {
 
     ecc_ce += top->o_ecc_ce;
     ecc_ue += top->o_ecc_ue;
+    if (top->o_crc_fail_valid) crc_fail_segs.push_back(static_cast<int>(top->o_crc_fail_seg));
     if (top->o_done) {
       done = true;
       res_crc_failures = top->o_res_crc_failures;
@@ -800,12 +803,20 @@ Result test_crc_check(Harness& h) {
     detail = "crc_failures " + std::to_string(h.res_crc_failures) + ", expected " +
              std::to_string(ref.crc_failures);
   }
+  // the failed segment is reported once, by index
+  if (ok && (h.crc_fail_segs.size() != 1 || h.crc_fail_segs[0] != 3)) {
+    ok = false;
+    detail = "failed segments reported: " + std::to_string(h.crc_fail_segs.size()) +
+             (h.crc_fail_segs.empty() ? "" : ", first " + std::to_string(h.crc_fail_segs[0]));
+  }
   // a second attempt on the same segments counts again from a clean state
   if (ok) {
+    h.crc_fail_segs.clear();
     bool ok2 = h.run_phase(prog) && finish(h, detail);
-    if (!ok2 || h.res_crc_failures != 1) {
+    if (!ok2 || h.res_crc_failures != 1 || h.crc_fail_segs != std::vector<int>{3}) {
       ok = false;
-      detail = "second attempt: crc_failures " + std::to_string(h.res_crc_failures);
+      detail = "second attempt: crc_failures " + std::to_string(h.res_crc_failures) +
+               ", failed segments reported " + std::to_string(h.crc_fail_segs.size());
     }
   }
   return {"CRC check with one corrupted trailer", ok, detail};

@@ -57,6 +57,8 @@ Built and tested at the top level:
 * Binary DECODE and ENCODE by peeling, with segments of 16 bytes to 64 KiB,
   optional CRC-32 trailers (Proximity-1 polynomial), commit copies, restore
   parity and the unrecovered bitmap, including more than 4,096 erasures.
+* CRC re-decode: a segment that fails its CRC becomes an erasure and the
+  block is decoded again, up to the retry limit.
 * AXI4 master with 16 reads and 8 writes outstanding, reordering by ID,
   4 KiB splitting, error responses and draining.
 * SEC-DED on every RAM with corrected and uncorrectable counts, SRAM macro
@@ -64,8 +66,7 @@ Built and tested at the top level:
 * ABORT of a queued job and of a completed one.
 
 Not yet built: inactivation with dense elimination (so decoding is
-iterative only), RS decoding, CRC re-decode, ABORT of a running job and the
-scrubber. [doc/known_issues.rst](doc/known_issues.rst) lists these with the
+iterative only), RS decoding, ABORT of a running job and the scrubber. [doc/known_issues.rst](doc/known_issues.rst) lists these with the
 tests that fail until they are built.
 
 ## Build and test
