@@ -94,5 +94,6 @@ The items below were measured or found by reasoning and are not yet fixed.
   chosen word.
 * ``pen_codemem`` and ``pen_sched`` have no testbench of their own and are
   tested at the top level only.
-* Mutants 4 and 15 of ``dv/mutants/mutants.tsv`` are proved equivalent with
-  eqy (``dv/mutants/equiv``) rather than killed by a test.
+* Mutant 15 of ``dv/mutants/mutants.tsv`` is proved equivalent with eqy
+  (``dv/mutants/equiv``) rather than killed by a test. Mutants 3, 4 and 16
+  are killed by assertions that restate a pipeline rule of their module.

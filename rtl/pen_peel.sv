@@ -767,4 +767,7 @@ module pen_peel
   a_resolved_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_len[CNT_W-1:0] <= erased_r);
 
+  a_no_beat_after_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(err) |-> !beat_valid_r);
+
 endmodule
