@@ -238,10 +238,12 @@ writes. ``o_prof`` gives each slot's shape and validity.
 
 ``pen_peel`` owns four RAMs: variable state (``vstate_t``, one word a
 segment), check state (count of unresolved erased variables and XOR of their
-indices, one word a check), the ripple queue and record (one word an
-entry) and the failed-segment store (one bit a segment). The record holds ``rec_t`` entries ``(v, c)`` in the order variables
-were resolved. A variable's state holds its erased, resolved, inactive and
-zero-vector bits, its erased ordinal and its record index.
+indices, one word a check), the ripple queue and record (one word an entry)
+and the failed-segment store (one bit a segment). The record holds ``rec_t``
+entries ``(v, c)`` in the order variables were resolved. A variable's state
+holds its erased, resolved, inactive and zero-vector bits, its erased ordinal
+and its record index. The queue and record sit in ``pen_peel_queue``, the
+check state in ``pen_peel_chk`` and the variable state in ``pen_peel_var``.
 
 8.2 Phase
 ---------
@@ -412,9 +414,8 @@ at every END, and a clear pass runs after reset and whenever the epoch wraps,
 so no state from an earlier attempt is ever used. A 128-bit parallel CRC step
 advances it one beat a cycle. A mismatch pulses ``o_crc_fail_valid`` for one
 cycle with the segment in ``o_crc_fail_seg``, and ``pen_peel`` records it for
-the next structure phase. A commit
-copy computes the CRC of its payload on the way through and writes the
-trailer beat after it.
+the next structure phase. A commit copy computes the CRC of its payload on the
+way through and writes the trailer beat after it.
 
 11.3 Writes and fence
 ---------------------
