@@ -84,10 +84,10 @@ because these arms can be reached from an illegal encoding.
 3 Results
 =========
 
-The figures below were measured by ``make coverage`` on 8 cores in about
-nine minutes, most of it the build of the top-level testbench. Of the 54
-top-level runs, 41 passed and handed over their data. The 13 runs of tests
-listed in ``dv/top/known_failures.list`` failed as listed and added nothing.
+The figures below were measured by ``make coverage`` on 8 cores, most of
+the time going to the build of the top-level testbench. Of the 55 top-level
+runs, 49 passed and handed over their data. The 6 runs of tests listed in
+``dv/top/known_failures.list`` failed as listed and added nothing.
 
 =============================  ====================  ====================
 File                           Lines                 Branches
@@ -96,35 +96,38 @@ File                           Lines                 Branches
 ``pen_axi_rd_issue.sv``        64/64 (100.0 %)       18/18 (100.0 %)
 ``pen_axi_rob.sv``             125/125 (100.0 %)     28/28 (100.0 %)
 ``pen_axi_wr.sv``              156/156 (100.0 %)     38/38 (100.0 %)
-``pen_codemem.sv``             36/39 (92.3 %)        17/18 (94.4 %)
+``pen_codemem.sv``             39/39 (100.0 %)       18/18 (100.0 %)
 ``pen_codemem_load.sv``        234/254 (92.1 %)      113/121 (93.4 %)
 ``pen_codemem_lookup.sv``      88/88 (100.0 %)       30/30 (100.0 %)
 ``pen_ecc_sp.sv``              10/10 (100.0 %)       4/4 (100.0 %)
 ``pen_ecc_tp.sv``              10/10 (100.0 %)       4/4 (100.0 %)
 ``pen_jobq.sv``                159/159 (100.0 %)     49/50 (98.0 %)
 ``pen_jobq_cpl.sv``            91/95 (95.8 %)        26/28 (92.9 %)
-``pen_jobq_exec.sv``           121/172 (70.3 %)      28/37 (75.7 %)
+``pen_jobq_exec.sv``           152/194 (78.4 %)      34/46 (73.9 %)
 ``pen_jobq_fetch.sv``          97/97 (100.0 %)       26/26 (100.0 %)
-``pen_peel.sv``                222/224 (99.1 %)      82/82 (100.0 %)
+``pen_peel.sv``                197/199 (99.0 %)      72/72 (100.0 %)
 ``pen_peel_chk.sv``            72/73 (98.6 %)        17/18 (94.4 %)
 ``pen_peel_fifo.sv``           28/28 (100.0 %)       12/12 (100.0 %)
+``pen_peel_queue.sv``          54/54 (100.0 %)       14/14 (100.0 %)
 ``pen_peel_var.sv``            64/64 (100.0 %)       12/12 (100.0 %)
 ``pen_ram_array.sv``           3/3 (100.0 %)         2/2 (100.0 %)
 ``pen_ram_sp.sv``              7/7 (100.0 %)         4/4 (100.0 %)
 ``pen_ram_tp.sv``              21/21 (100.0 %)       12/12 (100.0 %)
 ``pen_regs.sv``                154/155 (99.4 %)      53/54 (98.1 %)
-``pen_sched.sv``               261/279 (93.5 %)      77/81 (95.1 %)
+``pen_sched.sv``               275/276 (99.6 %)      80/81 (98.8 %)
 ``pen_sched_fifo.sv``          24/24 (100.0 %)       10/10 (100.0 %)
-``pen_sched_gen.sv``           225/234 (96.2 %)      58/62 (93.5 %)
+``pen_sched_gen.sv``           233/234 (99.6 %)      61/62 (98.4 %)
+``pen_secded_dec.sv``          4/4 (100.0 %)         0/0 (100.0 %)
+``pen_secded_enc.sv``          0/0 (100.0 %)         0/0 (100.0 %)
 ``pen_xeng.sv``                96/96 (100.0 %)       39/39 (100.0 %)
 ``pen_xeng_crc.sv``            131/132 (99.2 %)      51/52 (98.1 %)
-``pen_xeng_crc128.sv``         9/9 (100.0 %)         no branches
-``pen_xeng_exec.sv``           255/262 (97.3 %)      76/81 (93.8 %)
+``pen_xeng_crc128.sv``         9/9 (100.0 %)         0/0 (100.0 %)
+``pen_xeng_exec.sv``           260/262 (99.2 %)      76/81 (93.8 %)
 ``pen_xeng_fence.sv``          29/29 (100.0 %)       16/16 (100.0 %)
 ``pen_xeng_fifo.sv``           14/14 (100.0 %)       8/8 (100.0 %)
 ``pen_xeng_gather.sv``         52/52 (100.0 %)       24/24 (100.0 %)
 ``pen_xeng_lane.sv``           63/63 (100.0 %)       10/10 (100.0 %)
-total                          2939/3056 (96.2 %)    952/989 (96.3 %)
+total                          3033/3108 (97.6 %)    969/1002 (96.7 %)
 =============================  ====================  ====================
 
 ``pen_top.sv``, ``pen_axi.sv`` and the packages hold only instances,
@@ -139,15 +142,14 @@ The largest uncovered areas are listed in the table below.
 ============================  ================================================
 Lines                         Code
 ============================  ================================================
-``pen_jobq_exec.sv`` 133-199  structure-phase results in RS mode, bus and ECC
-                              errors reported by the structure phase, CRC
-                              retry from the data phase
-``pen_jobq_exec.sv`` 215-238  halt and errors during commit, bus and ECC
-                              errors reported by the bitmap phase
+``pen_jobq_exec.sv`` 123-149  RS jobs, which skip the structure phase, and bus
+                              and ECC errors reported by the structure phase
+``pen_jobq_exec.sv`` 187-252  errors in the marking pass after the last CRC
+                              attempt, halt during commit, errors reported by
+                              the bitmap phase
 ``pen_codemem_load.sv``       RS profiles: table size, header check and the
 205-228, 462-474              RS section of the image
-``pen_sched.sv`` 204-206,     record walk ended by an uncorrectable word, and
-377-381, 545-550              the bitmap of a job whose erased set is unknown
+``pen_jobq_cpl.sv`` 132-151   halt while a record waits, state default
 ============================  ================================================
 
 4 Running

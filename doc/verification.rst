@@ -290,9 +290,9 @@ reported without failing it.
 ==========================================  ===============================
 Run                                         Result
 ==========================================  ===============================
-``make test`` (all targets)                 1,543 passed, 0 failed, of
-                                            which ``test-top`` 45 passed
-                                            with 9 known failures
+``make test`` (all targets)                 1,554 passed, 0 failed, of
+                                            which ``test-top`` 49 passed
+                                            with 6 known failures
 ``make top-cycles TOP_TOOL=verilator``      ira_decode 347,317 cycles,
                                             ira_encode 462,096 cycles,
                                             ira_recovery 579 of 1,000,

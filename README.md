@@ -107,7 +107,7 @@ on the team's (2,048, 1,024) IRA code.
 | RS (255, 223), 32 erasures | not built | under 150,000 | `make top-cycles` |
 | sustained read rate, 16 reads, 150-cycle latency | 1.000 beat a cycle | at least 0.95 | `make test-axi` |
 | peeling rate, IRA decode at ε = 0.40 | 2.14 cycles an edge | one edge every two cycles | `make test-peel` |
-| line and branch coverage | 96.2% and 96.3% | 90% | `make coverage` |
+| line and branch coverage | 97.6% and 96.7% | 90% | `make coverage` |
 | worst estimated setup slack at 12.5 ns | +0.016 ns | no negative slack | `make synth` |
 | area of `pen_top` | 39.46 mm² (36.72 mm² SRAM) | none | `make synth` |
 
