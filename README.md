@@ -92,8 +92,8 @@ The other checks are listed below.
 
 `.ci/run` installs the Python packages of the checks (galois and reedsolo, in
 a virtual environment under `build/`) and runs every target above but
-`make synth`. On 8 cores it takes about 30 minutes, of which lint, test and
-elab take about 10.
+`make synth`. On 8 cores it took 30 minutes, of which lint, test and elab
+took under ten.
 
 ## Measured results
 
@@ -109,7 +109,7 @@ on the team's (2,048, 1,024) IRA code.
 | sustained read rate, 16 reads, 150-cycle latency | 1.000 beat a cycle | at least 0.95 | `make test-axi` |
 | peeling rate, IRA decode at ε = 0.40 | 2.14 cycles an edge | one edge every two cycles | `make test-peel` |
 | line and branch coverage | 97.6% and 96.7% | 90% | `make coverage` |
-| formal proofs at small sizes | 31 passed (2 bounded) | every proof passes | `make formal` |
+| formal proofs at small sizes | 31 tasks passed, three of them bounded | every proof passes | `make formal` |
 | deliberate one-line RTL faults | 30 of 30 killed, 1 of them by an equivalence proof | none survives | `make mutants` |
 | worst estimated setup slack at 12.5 ns | +0.016 ns | no negative slack | `make synth` |
 | area of `pen_top` | 39.46 mm² (36.72 mm² SRAM) | none | `make synth` |
