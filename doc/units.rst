@@ -60,6 +60,26 @@ assert ``valid`` or accept a transfer in a cycle in which ``i_rst_n`` is low,
 and it never reads a RAM word it has not written in the current job, except
 through a rule that makes the value irrelevant.
 
+2.4 FIFOs
+---------
+
+Every small queue is a ``pen_fifo`` (parameters ``WIDTH`` and ``DEPTH``, any
+depth from 1). It has ``i_flush``, ``i_push``, ``i_data`` and ``i_pop`` in,
+and ``o_valid``, ``o_data``, ``o_empty``, ``o_full`` and ``o_free`` (free
+entries) out. ``o_data`` is the head entry and is valid while ``o_valid`` is
+high. A push into a full FIFO is allowed only with a pop in the same cycle.
+
+2.5 Abort
+---------
+
+``pen_jobq`` raises ``o_abort`` while an ABORT whose target is the running
+coding job is being served, from the cycle the ABORT is fetched until the
+target's current phase reports ``done``. It is never raised during the bitmap
+phase. A unit that sees ``i_abort`` while running issues no further request,
+lets every request it has issued complete, discards read data, and then
+answers with its ``done`` pulse as it would after an error, with no error
+flag. A unit that is idle ignores it.
+
 3 SEC-DED RAM wrapper (pen_edac)
 ================================
 
@@ -145,14 +165,18 @@ slot s. The loader uses it to reserve the ranges of other slots.
 5.3 Phases of a coding job
 --------------------------
 
-A binary job runs the phases below. ``o_sched_start`` carries the phase in
+A coding job runs the phases below. ``o_sched_start`` carries the phase in
 ``o_sched_phase``. ``o_sched_failed`` and ``o_sched_unknown`` qualify the
 bitmap phase.
 
-#. Structure phase: ``o_peel_start``, wait for ``i_peel_done``. A bus or ECC
-   error in ``i_peel_sum`` fails the job. No erased variable skips to step 5.
-#. Scratch check: a job with ``erased + rank`` above its scratch slots ends
-   with SCRATCH_TOO_SMALL and goes to step 5 with ``failed``.
+#. Structure phase: ``o_peel_start``, wait for ``i_peel_done``. A binary job
+   runs peeling, inactivation and dense elimination, and an RS job runs the
+   erasure intake and ``pen_gfinv`` (section 8.6). A bus or ECC error in
+   ``i_peel_sum`` fails the job. No erased variable, or no determined one,
+   skips to step 5.
+#. Scratch check: a binary job needs ``erased + rank`` scratch slots, and an
+   RS job ``erased`` with TRAILERS and none without. A job needing more than
+   it has ends with SCRATCH_TOO_SMALL and goes to step 5 with ``failed``.
 #. Data phase (PH_DATA). An error fails the job. A CRC error starts the next
    attempt at step 1 with ``o_job.attempt`` incremented and
    ``o_job.crc_erase`` set. When the attempt number equals the retry limit,
@@ -162,8 +186,13 @@ bitmap phase.
    counted in ``attempts``, and a bus or ECC error in it fails the job with
    ``unknown``.
 #. Commit phase (PH_COMMIT), only with TRAILERS.
-#. Bitmap phase (PH_BITMAP), then the record. A failed job runs it with
-   ``failed`` set, or ``unknown`` when the erasure bitmap could not be read.
+#. Bitmap phase (PH_BITMAP), then the record. A failed or aborted job runs it
+   with ``failed`` set, or ``unknown`` when the erasure set is not known
+   (erasure bitmap unreadable, structure phase failed or aborted).
+
+An ABORT of the running job raises ``o_abort`` (section 2.5) until the phase
+in progress answers ``done``. The job then skips to step 5 and completes with
+ABORTED. Segments already committed keep their correct values.
 
 5.4 Records
 -----------
@@ -230,6 +259,11 @@ pointer reads, a port gives one entry a cycle, and a new request may be taken
 while the previous list is being returned. Lookups have priority over loader
 writes. ``o_prof`` gives each slot's shape and validity.
 
+A table port serves ``pen_gfinv``. A request ``tab_req_t {slot, offset}``
+reads the column-order edge RAM at the slot's edge base plus ``offset`` and
+returns the word and its ``ecc_error`` bit in request order, one a cycle,
+without backpressure. It shares the priority of the lookups.
+
 8 Binary structure phase (pen_peel)
 ===================================
 
@@ -237,42 +271,105 @@ writes. ``o_prof`` gives each slot's shape and validity.
 ---------
 
 ``pen_peel`` owns four RAMs: variable state (``vstate_t``, one word a
-segment), check state (count of unresolved erased variables and XOR of their
-indices, one word a check), the ripple queue and record (one word an entry)
-and the failed-segment store (one bit a segment). The record holds ``rec_t``
-entries ``(v, c)`` in the order variables were resolved. A variable's state
-holds its erased, resolved, inactive and zero-vector bits, its erased ordinal
-and its record index. The queue and record sit in ``pen_peel_queue``, the
-check state in ``pen_peel_chk`` and the variable state in ``pen_peel_var``.
+segment), check state (one word a check), the ripple queue and record (one
+word an entry) and the failed-segment store (one bit a segment). The record
+holds ``rec_t`` entries ``(v, c)`` in the order variables were resolved. The
+queue and record sit in ``pen_peel_queue``, the check state in
+``pen_peel_chk`` and the variable state in ``pen_peel_var``.
 
-8.2 Phase
----------
+The bits of the variable state are listed below. At the end of the phase
+``resolved`` means determined, for inactive variables too.
 
-On ``i_start`` the phase runs the steps below.
+==========  ================================================================
+Field       Meaning
+==========  ================================================================
+erased      the segment is erased in this attempt
+resolved    the variable is determined by the received segments
+inactive    the variable was inactivated
+zero_vec    resolved before the first inactivation, or inactive and free;
+            its coefficient vector is zero and is never read
+ordinal     rank of the variable among the erased ones, in index order
+rec_index   record entry that resolved it
+==========  ================================================================
+
+A check word holds the count of unresolved erased variables, the XOR of their
+indices, ``touched`` (the check has an erased variable) and ``pivot`` (the
+check resolved a variable). A check that is touched and not a pivot at the end
+of peeling is a leftover row.
+
+8.2 Peeling and inactivation
+----------------------------
+
+On ``i_start`` a binary phase runs the steps below.
 
 #. Intake. Every variable's state is written, erased from the erasure bitmap
    (read port 2, DECODE) or from ``v ≥ k`` (ENCODE), with ordinals in index
    order. With ``i_job.crc_erase`` a segment that failed its CRC in an
    earlier attempt is erased too.
 #. Check build. Check states are cleared, and for every erased variable its
-   column list adds one to the count and XORs the index into each of its
-   checks.
+   column list adds one to the count, XORs the index into each of its checks
+   and sets ``touched``.
 #. Initial ripple. Checks with a count of one are queued.
 #. Peeling. A popped check with count one resolves ``v`` = its XOR field,
-   appends ``(v, c)`` to the record, and decrements and XORs ``v`` out of every
-   other check of ``v``, queuing those that reach one. A popped check with
-   count zero is stale and left as a leftover.
-#. Inactivation. When the ripple empties with erased variables unresolved, the
-   lowest-index unresolved erased variable is inactivated (pen_inact), and
-   peeling continues. Until ``pen_inact`` is present the phase ends instead,
-   with ``stalled`` set and the iterative result in the record.
+   becomes a pivot, appends ``(v, c)`` to the record, and decrements and XORs
+   ``v`` out of every other check of ``v``, queuing those that reach one. A
+   popped check with count zero is stale. ``zero_vec`` of ``v`` is set when
+   nothing has been inactivated yet.
+#. Inactivation. When the ripple is empty, every pipeline is idle and erased
+   variables are neither resolved nor inactive, the one of lowest index is
+   inactivated. It takes column ``j``, the count of inactivations so far, its
+   state gets ``inactive``, ``pen_inact`` gets ``INACT_UNIT (ordinal, j)`` and
+   ``pen_dense`` registers ``(j, v)``. Its whole column list is then
+   decremented as for a resolution, and peeling continues. The candidate comes
+   from a cursor over the variable state that only moves forward, so the
+   search costs at most one read a variable over the whole phase.
+
+``o_sum.rec_first`` is the record length at the first inactivation (the
+record length when there is none). A phase without inactivation ends here
+with the iterative result, and ``stalled`` is set when erased variables are
+left unresolved.
 
 More than 4,096 erased variables sets ``cap_erasures`` and the phase runs
-without inactivation. The check state is read, modified and written once an
-edge at one edge every two cycles, with forwarding of the check state between
-consecutive edges. ``o_sum`` gives the counts at ``o_done``.
+without inactivation. When a 129th inactivation would be needed,
+``cap_inact`` is set, the resolved bit of every variable at record entries
+``rec_first`` onwards is cleared, and the phase ends with ``rec_len`` equal to
+``rec_first``, ``inactivations`` 128 and ``rank`` 0. Both give exactly the
+iterative result.
 
-8.3 Data-phase ports
+The check state is read, modified and written once an edge at one edge every
+two cycles, with forwarding of the check state between consecutive edges.
+
+8.3 Elimination steps
+---------------------
+
+After peeling with at least one inactivation and no capacity flag, the phase
+continues with the steps below. Each uses the row port of ``pen_codemem``,
+which the data phase uses at other times, and the command stream of
+``pen_inact``.
+
+#. Vector pass. For record entries ``rec_first`` to ``rec_len − 1`` in order,
+   the row list of check ``c`` is read. Every other variable ``u`` of the row
+   that is erased and has ``zero_vec`` clear gives ``INACT_TERM (ordinal(u))``,
+   and the entry ends with ``INACT_STORE (ordinal(v))``. Every vector read was
+   written earlier in the same pass or by an ``INACT_UNIT``, because ``u`` was
+   resolved or inactivated before ``v``.
+#. Leftover pass. The check state is read for checks 0 to m − 1 in order. For
+   every leftover row, each erased variable with ``zero_vec`` clear gives
+   ``INACT_TERM``, and the row ends with ``INACT_ROW (c)``. The pass issues
+   no further row once ``pen_dense`` reports a rank equal to the number of
+   inactivations.
+#. Sweep, only when the rank is below the number of inactivations. For record
+   entries ``rec_first`` onwards, ``INACT_TEST (ordinal(v), v)`` is sent, and
+   the resolved bit of every variable reported not determined is cleared.
+#. Inactive variables. For each column j, ``pen_dense`` is asked for its
+   result, and the variable's ``resolved`` is set to ``determined`` and its
+   ``zero_vec`` to the negation of ``pivot``.
+
+``o_sum.resolved`` counts the erased variables determined at the end. An
+uncorrectable word in any RAM of ``pen_peel`` or ``pen_inact`` fails the
+phase with ECC_ERROR.
+
+8.4 Data-phase ports
 --------------------
 
 During the data phase ``pen_sched`` reads the record and the variable state
@@ -280,7 +377,7 @@ through ``i_rec_req`` and ``i_var_req``. Responses come in request order with
 no backpressure, and a requester keeps at most four requests outstanding.
 ``o_rec_rsp_ecc`` and ``o_var_rsp_ecc`` mark an uncorrectable word.
 
-8.4 Failed segments
+8.5 Failed segments
 -------------------
 
 ``i_crc_fail_valid`` sets the bit of segment ``i_crc_fail_seg`` in the
@@ -292,34 +389,216 @@ job, so no bit of an earlier job is ever read. An intake with
 variable walk. The bits of all earlier attempts of the job are therefore
 seen, and an uncorrectable word fails the phase with ECC_ERROR.
 
-9 Inactivation, dense elimination and RS inversion
-==================================================
+8.6 RS jobs
+-----------
 
-These units are specified here so that the units around them keep their
-boundaries. They are not yet present in ``pen_top``.
+For an RS profile the phase runs the intake only. Each erased variable is
+appended to the record as ``(v, 0)``, so the record lists the erased segments
+in index order and ordinal t is record entry t, and it is sent to
+``pen_gfinv`` on ``o_era_valid`` and ``o_era_index``. After the intake
+``o_gfinv_start`` pulses, unless no variable is erased. On
+``i_gfinv_done`` with ``ok`` every erased variable's resolved bit is set. The
+summary then gives ``rec_len`` and ``rec_first`` equal to the erased count,
+``resolved`` equal to it or 0, and ``inactivations`` and ``rank`` 0.
 
-``pen_inact`` keeps one 128-bit coefficient vector per erased ordinal (4,096
-words). ``pen_peel`` sends it ``(ordinal, j)`` on each inactivation, and for
-each resolution the ordinal of the resolved variable followed by the ordinals
-of the other erased, non-zero-vector variables of its check, from a row scan
-on the row port. At the end of peeling it sends each leftover check's erased
-ordinals, and it forwards the XOR of their vectors to ``pen_dense`` as one
-row. ``pen_dense`` keeps up to 128 pivot rows with a 128-bit transform each
-in reduced row echelon form and returns the rank, the pivot columns and, for
-each pivot, the set of leftover rows summing to it. ``pen_inact`` then tests
-each non-zero vector against the echelon rows and clears the resolved bit of
-every variable it does not determine.
+8.7 New ports
+-------------
 
-``pen_gfinv`` takes the erased positions of an RS job, runs Gauss-Jordan over
-GF(2^8) on the erased columns of the coefficient table, pivoting over all
-n − k rows, and builds the recovery matrix ``M = V⁻¹ H_{R,K}`` column by
-column with 32 multipliers, four coefficients a word. ``pen_sched`` reads it
-to fill the coefficient fields of RS operations.
+The ports below are added to ``pen_peel`` for the steps above.
 
-10 Data-phase program (pen_sched)
+=====================  ====  ===============  ==================================
+Port                   Dir   Type             Function
+=====================  ====  ===============  ==================================
+i_abort                in    logic            section 2.5
+o_row_req_valid        out   logic            row list lookup, shared with
+o_row_req              out   lk_req_t         ``pen_sched``
+i_row_req_ready        in    logic
+i_row_rsp_valid        in    logic
+i_row_rsp              in    lk_rsp_t
+o_row_rsp_ready        out   logic
+o_cmd_valid            out   logic            command stream to ``pen_inact``
+o_cmd                  out   inact_cmd_t
+i_cmd_ready            in    logic
+i_inact_idle           in    logic            ``pen_inact`` and ``pen_dense``
+                                              hold no command or row
+i_inact_err            in    logic            uncorrectable coefficient word
+o_col_valid            out   logic            inactive column registration
+o_col                  out   [COL_W-1:0]      to ``pen_dense``
+o_col_var              out   [IDX_W-1:0]
+i_rank                 in    [INACT_W-1:0]    rank so far, from ``pen_dense``
+i_test_valid           in    logic            determinacy test result, no
+i_test                 in    dense_test_t     backpressure
+o_dq_valid             out   logic            elimination result query, shared
+o_dq_index             out   [COL_W-1:0]      with ``pen_sched``
+i_dq_rsp_valid         in    logic
+i_dq_rsp               in    dense_info_t
+o_era_valid            out   logic            erased position to ``pen_gfinv``
+o_era_index            out   [IDX_W-1:0]
+o_gfinv_start          out   logic
+i_gfinv_done           in    logic
+i_gfinv_res            in    gfinv_res_t
+=====================  ====  ===============  ==================================
+
+``pen_top`` joins the row port and the query port of ``pen_peel`` and
+``pen_sched`` by OR, because only one of them is active at a time. Each drives
+its valid and ready outputs low while it is not running.
+
+9 Coefficient vectors (pen_inact)
 =================================
 
-10.1 Operations
+``pen_inact`` holds one 128-bit coefficient vector per erased ordinal in a
+4,096-word SEC-DED RAM, and one 128-bit accumulator. It executes the
+``inact_cmd_t`` commands of ``pen_peel`` in order, one a cycle.
+
+===========  ===============================================================
+Command      Action
+===========  ===============================================================
+INACT_UNIT   vector of ``ordinal`` := e_column
+INACT_TERM   accumulator ^= vector of ``ordinal``
+INACT_STORE  vector of ``ordinal`` := accumulator, then accumulator := 0
+INACT_ROW    accumulator to ``pen_dense`` as the row of check ``tag``, then
+             accumulator := 0
+INACT_TEST   vector of ``ordinal`` to the determinacy test of ``pen_dense``
+             with ``tag``
+===========  ===============================================================
+
+A STORE or ROW waits until the reads of the TERMs before it have returned. A
+TERM after a STORE to the same ordinal reads the stored value. ``o_idle`` is
+high when no command, row or test is held in ``pen_inact`` or ``pen_dense``.
+An uncorrectable word sets ``o_err`` until the next ``i_start``, and its
+value is not used. The unit never reads an ordinal that was not written in the
+current phase, because ``pen_peel`` issues TERM and TEST only for variables
+whose ``zero_vec`` is clear.
+
+==================  ====  ===============  ====================================
+Port                Dir   Type             Function
+==================  ====  ===============  ====================================
+i_start             in    logic            new structure phase, clears
+                                           ``o_err`` and the accumulator
+i_cmd_valid         in    logic            commands from ``pen_peel``
+i_cmd               in    inact_cmd_t
+o_cmd_ready         out   logic
+o_row_valid         out   logic            leftover rows to ``pen_dense``
+o_row               out   gf2_vec_t
+o_row_check         out   [IDX_W-1:0]
+i_row_ready         in    logic
+o_test_valid        out   logic            vectors to test, to ``pen_dense``
+o_test_vec          out   gf2_vec_t
+o_test_tag          out   [IDX_W-1:0]
+i_test_ready        in    logic
+i_dense_idle        in    logic
+o_idle              out   logic
+o_err               out   logic
+o_ecc_ce, o_ecc_ue  out   [ECC_CNT_W-1:0]  SEC-DED events
+==================  ====  ===============  ====================================
+
+10 Dense elimination (pen_dense)
+================================
+
+``pen_dense`` reduces the leftover rows to reduced row echelon form over the
+inactive columns. The pivot row of column c, its transform and the inactive
+variable of column c are held in flops indexed by column, with a pivot bit a
+column. Every incoming row must be reduced against every pivot row at once,
+so they cannot sit in a RAM with one access a cycle. The unit takes a row
+every two cycles.
+
+For an incoming row r, the next pivot source index is the rank so far. The row
+is reduced in one step, ``r' = r ^ XOR P[c]`` over the pivot columns c with
+``r[c]`` set, and its transform in the same step,
+``t' = e_rank ^ XOR T[c]``. A zero ``r'`` is dropped. Otherwise its lowest set
+bit p becomes a new pivot column with ``P[p] = r'`` and ``T[p] = t'``, every
+pivot row with bit p set is XORed with ``r'`` and its transform with ``t'``,
+the check of the row is kept as the check of source ``rank``, and the rank
+increases. The rows stay in reduced row echelon form.
+
+A test vector a is reduced the same way, one a cycle, and is determined when
+the result is zero. Column c is free when c is below the number of registered
+columns and not a pivot. The pivot of column c is determined when its pivot
+row has no free column. The query port answers index i with the pivot and
+determined bits, variable and transform of column i and the check of pivot
+source i, one cycle after the request, one request a cycle. Nothing of an
+earlier phase is used, because ``i_start`` clears the pivot bits, the rank and
+the column count.
+
+==================  ====  ===============  ====================================
+Port                Dir   Type             Function
+==================  ====  ===============  ====================================
+i_start             in    logic            new structure phase
+i_col_valid         in    logic            inactive column registration
+i_col               in    [COL_W-1:0]
+i_col_var           in    [IDX_W-1:0]
+i_row_valid         in    logic            leftover rows
+i_row               in    gf2_vec_t
+i_row_check         in    [IDX_W-1:0]
+o_row_ready         out   logic
+i_test_valid        in    logic            vectors to test
+i_test_vec          in    gf2_vec_t
+i_test_tag          in    [IDX_W-1:0]
+o_test_ready        out   logic
+o_test_valid        out   logic            test results, no backpressure
+o_test              out   dense_test_t
+o_rank              out   [INACT_W-1:0]
+o_idle              out   logic            no row or test in progress
+i_dq_valid          in    logic            result query
+i_dq_index          in    [COL_W-1:0]
+o_dq_rsp_valid      out   logic
+o_dq_rsp            out   dense_info_t
+==================  ====  ===============  ====================================
+
+11 RS inversion (pen_gfinv)
+===========================
+
+``pen_gfinv`` is the structure phase of an RS job. It collects the erased
+positions from ``pen_peel`` (up to 255, of which it keeps 32). On
+``i_start`` with e erased positions and r = n − k, e above r ends at once
+with ``ok`` clear. Otherwise it reads the r × e submatrix of the coefficient
+table on the erased columns through the table port of ``pen_codemem``, and
+runs Gauss-Jordan elimination over GF(2^8) (polynomial 0x11D) with a row
+transform X, pivoting over all r rows (the first unused row with a non-zero
+entry in the column), so that any table of an MDS code solves. A column
+without a pivot ends with ``ok`` clear. The inverse of a pivot comes from a
+fixed multiply chain or a table, never a divider, and rows are updated one a
+cycle.
+
+It then builds the recovery matrix column by column for every received
+segment j in index order: the r table entries of column j are read and
+``M[t][j] = Σ_i X[p_t][i] · H[i][j]`` is formed with 32 multipliers, one row
+i a cycle, where p_t is the pivot row of target t. Column j is stored as
+``ceil(e / 4)`` words of four coefficients at address ``8 j + group`` of a
+SEC-DED two-port RAM of 2,048 words, target ``4 group + l`` in byte l.
+``o_done`` pulses when the last column is stored. An uncorrectable word, in
+the table or in the RAM, sets ``ecc_error``.
+
+Table word ``w`` of row i of a slot is at edge pool offset
+``i · ceil(n / 2) + w`` from the slot's edge base and holds H[i][2w] in bits
+7:0 and H[i][2w + 1] in bits 15:8.
+
+==================  ====  ===============  ====================================
+Port                Dir   Type             Function
+==================  ====  ===============  ====================================
+i_job               in    job_t            n, k, profile
+i_abort             in    logic            section 2.5
+i_era_valid         in    logic            erased position, in index order
+i_era_index         in    [IDX_W-1:0]
+i_start             in    logic
+o_done              out   logic
+o_res               out   gfinv_res_t
+o_tab_req_valid     out   logic            table reads from ``pen_codemem``
+o_tab_req           out   tab_req_t
+i_tab_req_ready     in    logic
+i_tab_rsp_valid     in    logic            in request order, no backpressure
+i_tab_rsp           in    tab_rsp_t
+i_m_req_valid       in    logic            recovery matrix reads of
+i_m_req             in    gfm_req_t        ``pen_sched``
+o_m_rsp_valid       out   logic            two cycles after the request
+o_m_rsp             out   gfm_rsp_t
+o_ecc_ce, o_ecc_ue  out   [ECC_CNT_W-1:0]  SEC-DED events
+==================  ====  ===============  ====================================
+
+12 Data-phase program (pen_sched)
+=================================
+
+12.1 Operations
 ---------------
 
 ``pen_sched`` sends ``xop_t`` operations to ``pen_xeng``. The kinds are listed
@@ -353,36 +632,76 @@ advance the segment's CRC state, and on ``last_stripe`` the trailer beat that
 follows the payload is read too and compared. A mismatch marks the segment as
 failed. Stripes of a segment are first read in increasing order.
 
-10.2 Binary data phase
-----------------------
+12.2 Homes
+----------
 
 A stripe is 256 bytes, so a segment of T bytes has ``S = ceil(T / 256)``
-stripes, the last of ``T / 16 − 16 (S − 1)`` beats. A variable is written
-when it is erased, resolved, and either a source segment or a parity segment
-under ENCODE or RESTORE_PARITY. The home of an erased variable v is scratch
-slot ``ordinal(v)`` with TRAILERS. Without TRAILERS it
-is v's own segment when v is written (an erased source segment, or an erased
-parity segment under ENCODE or RESTORE_PARITY), and scratch slot
-``ordinal(v)`` otherwise. For each stripe s, the program walks the record.
-Entry i = (v, c) uses symbol slot ``i mod 64``. For every other variable u in
-the row list of c, in list order:
+stripes, the last of ``T / 16 − 16 (S − 1)`` beats. An erased variable is
+written when it is resolved and either a source segment or a parity segment
+under ENCODE or RESTORE_PARITY. Its final home F(v) is its own segment when it
+is written and the job has no TRAILERS, and scratch slot ``ordinal(v)``
+otherwise. Its pass-1 home is F(v) when ``zero_vec`` is set and scratch slot
+``ordinal(v)`` when it is clear, so a partial value never reaches a segment.
+Scratch slot ``erased + s`` holds the syndrome of pivot source s.
 
-* u received: FETCH stripe s of segment u;
-* u resolved at entry p with ``0 < i − p < 64``: SLOT from slot ``p mod 64``,
-  which still holds it;
-* u resolved earlier otherwise: FETCH stripe s of u's home;
-* u inactive: nothing in this pass.
-
-The first operation loads the slot and later ones accumulate. A check with no
-other variable clears the slot with a SLOT from the target itself with
-coefficient 0 and ``load``. A STORE then writes the slot to stripe s of
-v's home. An END closes the phase. Inactive variables and pass 2 join this
-walk with ``pen_inact``.
-
-10.3 Commit and bitmap
+12.3 Binary data phase
 ----------------------
 
-The commit phase copies, for every written variable in record order, scratch
+For each stripe, pass 1, the dense step and pass 2 run in turn. The dense
+step and pass 2 run only when ``inactivations`` is non-zero and
+``cap_inact`` is clear.
+
+Pass 1 walks record entries 0 to ``rec_len − 1``. Entry i = (v, c) uses symbol
+slot ``i mod 64``. For every other variable u in the row list of c, in list
+order:
+
+* u received: FETCH stripe s of segment u;
+* u inactive: nothing;
+* u resolved at entry p with ``0 < i − p < 64``: SLOT from slot ``p mod 64``,
+  which still holds it;
+* u resolved earlier otherwise: FETCH stripe s of u's pass-1 home.
+
+The first operation loads the slot and later ones accumulate. A check with no
+other variable to add clears the slot with a SLOT from the target itself with
+coefficient 0 and ``load``. A STORE then writes the slot to stripe s of v's
+pass-1 home.
+
+The dense step first forms, for each pivot source s below the rank, the
+syndrome of its check: the sum of every variable of the row that is not
+inactive, received ones from their segments and resolved ones from their
+pass-1 homes, stored to scratch slot ``erased + s``. Then for each column j
+that is a pivot, the sum of the syndromes named by its transform is stored to
+F(w), w being the column's inactive variable. A free column stores nothing,
+and its variable counts as zero.
+
+Pass 2 walks record entries ``rec_first`` to ``rec_len − 1`` as pass 1 does,
+with final values. An inactive u with ``zero_vec`` set adds nothing, and
+another inactive u is fetched from F(u). A resolved u comes from slot
+``p mod 64`` when ``rec_first ≤ p`` and ``0 < i − p < 64``, and from F(u)
+otherwise. The slot is stored to F(v). An END closes the phase.
+
+The data phase costs one pass over the peeled edges, a second over the edges
+of entries from ``rec_first``, the edges of the pivot rows and the transform
+sums.
+
+12.4 RS data phase
+------------------
+
+An RS job's record lists its e erased segments, target t being record entry
+t in scratch and symbol slot t. For each stripe, every received segment j in
+index order whose column of the recovery matrix is not all zero is fetched
+once, as a chain of ``ceil(e / 4)`` groups with lanes ``4 g`` to ``4 g + 3``
+on slots ``4 g + l`` and the coefficients of words ``8 j + g``. The first
+fetch of the stripe loads the slots and later ones accumulate. Then each
+target is stored to F(v), except that without TRAILERS a target that is not
+written is not computed. The recovery matrix is read on ``o_m_req`` and
+``i_m_rsp``, and the variable state gives received and erased segments.
+
+12.5 Commit and bitmap
+----------------------
+
+The commit phase copies, for every written variable in record order and then
+for every pivot column's written inactive variable in column order, scratch
 slot ``ordinal(v)`` to segment v with a trailer, then ends. The bitmap phase
 reads the variable state of all n variables in index order, writes
 ``ceil(k / 128)`` BITMAP beats and ends. It counts recovered, restored and
@@ -391,10 +710,29 @@ write was not determined. These counts in ``o_res`` are valid after the bitmap
 phase only. With ``i_unknown`` no variable state is read, all k bits are set
 and ``incomplete`` is set.
 
-11 Symbol engine (pen_xeng)
+12.6 New ports
+--------------
+
+The ports below are added to ``pen_sched``.
+
+=================  ====  ============  ==========================================
+Port               Dir   Type          Function
+=================  ====  ============  ==========================================
+i_abort            in    logic         section 2.5
+o_dq_valid         out   logic         elimination result query, shared with
+o_dq_index         out   [COL_W-1:0]   ``pen_peel``
+i_dq_rsp_valid     in    logic
+i_dq_rsp           in    dense_info_t
+o_m_req_valid      out   logic         recovery matrix reads
+o_m_req            out   gfm_req_t
+i_m_rsp_valid      in    logic
+i_m_rsp            in    gfm_rsp_t
+=================  ====  ============  ==========================================
+
+13 Symbol engine (pen_xeng)
 ===========================
 
-11.1 Datapath
+13.1 Datapath
 -------------
 
 The symbol buffer is four banks of 256 words of 128 bits, one per lane, each
@@ -405,7 +743,7 @@ Reads are issued ahead of execution, up to 16 in flight, so a FETCH costs one
 cycle a beat and a group. A SLOT whose source shares a bank with a target
 takes two cycles a beat.
 
-11.2 CRC
+13.2 CRC
 --------
 
 The CRC state RAM holds, per segment, the CRC register, the next stripe to be
@@ -417,7 +755,7 @@ cycle with the segment in ``o_crc_fail_seg``, and ``pen_peel`` records it for
 the next structure phase. A commit copy computes the CRC of its payload on the
 way through and writes the trailer beat after it.
 
-11.3 Writes and fence
+13.3 Writes and fence
 ---------------------
 
 A STORE or COPY gathers each burst of up to 64 beats on chip, with its SEC-DED
@@ -427,7 +765,7 @@ zero strobes and fails the job with ECC_ERROR. Every read or write address
 range is compared with every earlier STORE and COPY target from the moment the
 operation is accepted until its write response, and waits while they overlap.
 
-11.4 Errors
+13.4 Errors
 -----------
 
 A beat with ``bus_error`` or ``ecc_error`` poisons every slot it is applied
@@ -436,7 +774,11 @@ issues no further request of the phase, drains its reads, and at END reports
 the error in ``o_res`` with ``o_done``. ``o_done`` follows END once every
 read has returned and every write has its response.
 
-12 RAMs
+``i_abort`` acts as an error without an error flag: no further request is
+issued, the operations up to END are taken and dropped, and ``o_done``
+follows once every read has returned and every write has its response.
+
+14 RAMs
 =======
 
 The RAMs at full capacity are listed below, before check bits.
@@ -448,13 +790,15 @@ edge pool, column order    pen_codemem   65,536 × 16         1
 edge pool, row order       pen_codemem   65,536 × 16         1
 pointer pool               pen_codemem   32,768 × 17         1
 variable state             pen_peel      16,384 × 32         1
-check state                pen_peel      16,384 × 29         1
+check state                pen_peel      16,384 × 31         1
 ripple queue and record    pen_peel      16,384 × 28         1
 failed segments            pen_peel      16,384 × 1          1
 coefficient vectors        pen_inact     4,096 × 128         1
-pivot rows and transform   pen_dense     128 × 256           1
-recovery matrix            pen_gfinv     2,040 × 32          1 read, 1 write
+recovery matrix            pen_gfinv     2,048 × 32          1 read, 1 write
 symbol buffer              pen_xeng      4 × 256 × 128       1 read, 1 write
 CRC state                  pen_xeng      16,384 × 49         1
 reorder buffer             pen_axi       256 × 129           1 read, 1 write
 =========================  ============  ==================  ===============
+
+The pivot rows and transforms of ``pen_dense`` (128 × 256 bits) are flops,
+as section 10 explains.

@@ -321,7 +321,7 @@ module pen_jobq_exec
   logic unused;
   assign unused = ^{i_desc.tag, i_desc.edge_base, i_desc.ptr_base, i_desc.target, i_prof.valid,
                     i_prof.edges, i_prof.edge_base, i_prof.ptr_base, i_peel_sum.resolved,
-                    i_peel_sum.rec_len, i_peel_sum.stalled};
+                    i_peel_sum.rec_len, i_peel_sum.rec_first, i_peel_sum.stalled};
 
   assign o_busy = (state_r != EX_IDLE);
   assign o_done = done_r;

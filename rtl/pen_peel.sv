@@ -706,6 +706,7 @@ module pen_peel
     o_sum.erased       = erased_r;
     o_sum.resolved     = rec_len[CNT_W-1:0];
     o_sum.rec_len      = rec_len;
+    o_sum.rec_first    = rec_len;
     o_sum.cap_erasures = (erased_r > CNT_W'(ERASED_MAX));
     o_sum.stalled      = stalled_r;
     o_sum.bus_error    = bus_err_r;

@@ -55,6 +55,10 @@ package pen_pkg;
   localparam int unsigned STRIDE_W = 24;
   localparam int unsigned STRIPE_W = 8;   // stripe number, up to 256 a segment
   localparam int unsigned GF_W     = 8;
+  localparam int unsigned IORD_W   = $clog2(ERASED_MAX);  // coefficient vector address
+  localparam int unsigned COL_W    = $clog2(INACT_MAX);   // inactive column
+  localparam int unsigned RS_COL_W = 8;                   // RS segment index
+  localparam int unsigned RS_GRP_W = $clog2(RS_R_MAX / LANES);
 
   // ==========================================================================
   // Memory port numbering
@@ -71,11 +75,13 @@ package pen_pkg;
   localparam int unsigned WRP_DATA = 1;
 
   // Units that report SEC-DED events to the register file
-  localparam int unsigned ECC_SRCS     = 4;
+  localparam int unsigned ECC_SRCS     = 6;
   localparam int unsigned ECC_AXI      = 0;
   localparam int unsigned ECC_CODEMEM  = 1;
   localparam int unsigned ECC_PEEL     = 2;
   localparam int unsigned ECC_XENG     = 3;
+  localparam int unsigned ECC_INACT    = 4;
+  localparam int unsigned ECC_GFINV    = 5;
   localparam int unsigned ECC_CNT_W    = 3;
 
   // ==========================================================================
@@ -268,8 +274,9 @@ package pen_pkg;
 
   typedef struct packed {
     logic [CNT_W-1:0]   erased;
-    logic [CNT_W-1:0]   resolved;
+    logic [CNT_W-1:0]   resolved;    // erased variables determined
     logic [REC_W:0]     rec_len;
+    logic [REC_W:0]     rec_first;   // record entries before the first inactivation
     logic [INACT_W-1:0] inactivations;
     logic [INACT_W-1:0] rank;
     logic               cap_erasures;
@@ -278,6 +285,71 @@ package pen_pkg;
     logic               bus_error;
     logic               ecc_error;
   } peel_sum_t;
+
+  // Command to the coefficient vectors of pen_inact
+  typedef enum logic [2:0] {
+    INACT_UNIT  = 3'd0,  // vector of ordinal := unit vector of column
+    INACT_TERM  = 3'd1,  // accumulator ^= vector of ordinal
+    INACT_STORE = 3'd2,  // vector of ordinal := accumulator; accumulator := 0
+    INACT_ROW   = 3'd3,  // accumulator to pen_dense as the row of check tag
+    INACT_TEST  = 3'd4   // vector of ordinal to the determinacy test, with tag
+  } inact_op_e;
+
+  typedef logic [INACT_MAX-1:0] gf2_vec_t;
+
+  typedef struct packed {
+    inact_op_e         op;
+    logic [IORD_W-1:0] ordinal;
+    logic [COL_W-1:0]  column;   // INACT_UNIT
+    logic [IDX_W-1:0]  tag;      // INACT_ROW: check, INACT_TEST: variable
+  } inact_cmd_t;
+
+  // Determinacy test result of pen_dense
+  typedef struct packed {
+    logic [IDX_W-1:0] tag;
+    logic             determined;
+  } dense_test_t;
+
+  // Elimination result of column and pivot source index
+  typedef struct packed {
+    logic             pivot;       // column index is a pivot column
+    logic             determined;  // pivot row without free columns
+    logic [IDX_W-1:0] var_index;   // inactive variable of the column
+    gf2_vec_t         transform;   // pivot sources summing to the column's pivot row
+    logic [IDX_W-1:0] src_check;   // check of pivot source index
+  } dense_info_t;
+
+  // ==========================================================================
+  // RS structure phase
+  // ==========================================================================
+
+  // Word of a slot's RS table in the column-order edge pool
+  typedef struct packed {
+    logic [PROF_W-1:0] slot;
+    logic [EDGE_W-1:0] offset;
+  } tab_req_t;
+
+  typedef struct packed {
+    logic [15:0] data;
+    logic        ecc_error;
+  } tab_rsp_t;
+
+  typedef struct packed {
+    logic ok;         // every erased segment is determined
+    logic ecc_error;
+  } gfinv_res_t;
+
+  // Four coefficients of the recovery matrix: targets 4 group to 4 group + 3
+  // for received segment column
+  typedef struct packed {
+    logic [RS_COL_W-1:0] column;
+    logic [RS_GRP_W-1:0] group;
+  } gfm_req_t;
+
+  typedef struct packed {
+    logic [LANES-1:0][GF_W-1:0] coef;
+    logic                       ecc_error;
+  } gfm_rsp_t;
 
   // ==========================================================================
   // Data phase

@@ -2,6 +2,7 @@ pen_pkg.sv
 pen_peel_pkg.sv
 pen_sched_pkg.sv
 pen_jobq_pkg.sv
+pen_fifo.sv
 pen_secded_enc.sv
 pen_secded_dec.sv
 pen_ram_array.sv

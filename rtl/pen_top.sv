@@ -163,6 +163,11 @@ module pen_top
   logic       [ECC_SRCS-1:0][ECC_CNT_W-1:0] ecc_ce;
   logic       [ECC_SRCS-1:0][ECC_CNT_W-1:0] ecc_ue;
 
+  assign ecc_ce[ECC_INACT] = '0;
+  assign ecc_ue[ECC_INACT] = '0;
+  assign ecc_ce[ECC_GFINV] = '0;
+  assign ecc_ue[ECC_GFINV] = '0;
+
   for (genvar slot = 0; slot < PROFILES; slot++) begin : g_prof_valid
     assign prof_valid[slot] = prof[slot].valid;
   end
