@@ -170,10 +170,11 @@ A coding job runs the phases below. ``o_sched_start`` carries the phase in
 bitmap phase.
 
 #. Structure phase: ``o_peel_start``, wait for ``i_peel_done``. A binary job
-   runs peeling, inactivation and dense elimination, and an RS job runs the
-   erasure intake and ``pen_gfinv`` (section 8.6). A bus or ECC error in
-   ``i_peel_sum`` fails the job. No erased variable, or no determined one,
-   skips to step 5.
+   runs peeling, inactivation and dense elimination. An RS job runs the
+   erasure intake there (section 8.6) and then, when a segment is erased,
+   ``o_gfinv_start`` and waits for ``i_gfinv_done``. A bus or ECC error in
+   ``i_peel_sum`` or ``i_gfinv_res`` fails the job. No erased variable, or no
+   determined one (``resolved`` 0, or ``ok`` clear), skips to step 5.
 #. Scratch check: a binary job needs ``erased + rank`` scratch slots, and an
    RS job ``erased`` with TRAILERS and none without. A job needing more than
    it has ends with SCRATCH_TOO_SMALL and goes to step 5 with ``failed``.
@@ -392,14 +393,10 @@ seen, and an uncorrectable word fails the phase with ECC_ERROR.
 8.6 RS jobs
 -----------
 
-For an RS profile the phase runs the intake only. Each erased variable is
-appended to the record as ``(v, 0)``, so the record lists the erased segments
-in index order and ordinal t is record entry t, and it is sent to
-``pen_gfinv`` on ``o_era_valid`` and ``o_era_index``. After the intake
-``o_gfinv_start`` pulses, unless no variable is erased. On
-``i_gfinv_done`` with ``ok`` every erased variable's resolved bit is set. The
-summary then gives ``rec_len`` and ``rec_first`` equal to the erased count,
-``resolved`` equal to it or 0, and ``inactivations`` and ``rank`` 0.
+For an RS profile the phase runs the intake only and then ends, with the
+erased count in ``o_sum`` and ``rec_len``, ``rec_first``, ``resolved``,
+``inactivations`` and ``rank`` 0. ``pen_gfinv`` follows as a phase of its own
+(section 5.3) and reads the variable state through the data-phase port.
 
 8.7 New ports
 -------------
@@ -432,11 +429,6 @@ o_dq_valid             out   logic            elimination result query, shared
 o_dq_index             out   [COL_W-1:0]      with ``pen_sched``
 i_dq_rsp_valid         in    logic
 i_dq_rsp               in    dense_info_t
-o_era_valid            out   logic            erased position to ``pen_gfinv``
-o_era_index            out   [IDX_W-1:0]
-o_gfinv_start          out   logic
-i_gfinv_done           in    logic
-i_gfinv_res            in    gfinv_res_t
 =====================  ====  ===============  ==================================
 
 ``pen_top`` joins the row port and the query port of ``pen_peel`` and
@@ -548,17 +540,18 @@ o_dq_rsp            out   dense_info_t
 11 RS inversion (pen_gfinv)
 ===========================
 
-``pen_gfinv`` is the structure phase of an RS job. It collects the erased
-positions from ``pen_peel`` (up to 255, of which it keeps 32). On
-``i_start`` with e erased positions and r = n − k, e above r ends at once
-with ``ok`` clear. Otherwise it reads the r × e submatrix of the coefficient
-table on the erased columns through the table port of ``pen_codemem``, and
-runs Gauss-Jordan elimination over GF(2^8) (polynomial 0x11D) with a row
-transform X, pivoting over all r rows (the first unused row with a non-zero
-entry in the column), so that any table of an MDS code solves. A column
-without a pivot ends with ``ok`` clear. The inverse of a pivot comes from a
-fixed multiply chain or a table, never a divider, and rows are updated one a
-cycle.
+``pen_gfinv`` is the second step of an RS structure phase. On ``i_start`` it
+reads the variable state of segments 0 to n − 1 through the data-phase port of
+``pen_peel``, which it shares with ``pen_sched``, and keeps the erased
+positions in index order (target t is erased ordinal t). With e erased
+positions and r = n − k, e above r ends at once with ``ok`` clear. Otherwise
+it reads the r × e submatrix of the coefficient table on the erased columns
+through the table port of ``pen_codemem``, and runs Gauss-Jordan elimination
+over GF(2^8) (polynomial 0x11D) with a row transform X, pivoting over all r
+rows (the first unused row with a non-zero entry in the column), so that any
+table of an MDS code solves. A column without a pivot ends with ``ok`` clear.
+The inverse of a pivot comes from a fixed multiply chain or a table, never a
+divider, and rows are updated one a cycle.
 
 It then builds the recovery matrix column by column for every received
 segment j in index order: the r table entries of column j are read and
@@ -567,7 +560,9 @@ i a cycle, where p_t is the pivot row of target t. Column j is stored as
 ``ceil(e / 4)`` words of four coefficients at address ``8 j + group`` of a
 SEC-DED two-port RAM of 2,048 words, target ``4 group + l`` in byte l.
 ``o_done`` pulses when the last column is stored. An uncorrectable word, in
-the table or in the RAM, sets ``ecc_error``.
+the variable state, the table or the RAM, sets ``ecc_error``. ``o_res`` holds
+until the next ``i_start``, and ``pen_sched`` uses ``o_res.ok`` in the bitmap
+phase.
 
 Table word ``w`` of row i of a slot is at edge pool offset
 ``i · ceil(n / 2) + w`` from the slot's edge base and holds H[i][2w] in bits
@@ -578,11 +573,15 @@ Port                Dir   Type             Function
 ==================  ====  ===============  ====================================
 i_job               in    job_t            n, k, profile
 i_abort             in    logic            section 2.5
-i_era_valid         in    logic            erased position, in index order
-i_era_index         in    [IDX_W-1:0]
-i_start             in    logic
+i_start             in    logic            from ``pen_jobq``
 o_done              out   logic
 o_res               out   gfinv_res_t
+o_var_req_valid     out   logic            variable state reads, as
+o_var_req           out   [IDX_W-1:0]      ``pen_sched`` does them
+i_var_req_ready     in    logic
+i_var_rsp_valid     in    logic
+i_var_rsp           in    vstate_t
+i_var_rsp_ecc       in    logic
 o_tab_req_valid     out   logic            table reads from ``pen_codemem``
 o_tab_req           out   tab_req_t
 i_tab_req_ready     in    logic
@@ -687,15 +686,18 @@ sums.
 12.4 RS data phase
 ------------------
 
-An RS job's record lists its e erased segments, target t being record entry
-t in scratch and symbol slot t. For each stripe, every received segment j in
-index order whose column of the recovery matrix is not all zero is fetched
-once, as a chain of ``ceil(e / 4)`` groups with lanes ``4 g`` to ``4 g + 3``
-on slots ``4 g + l`` and the coefficients of words ``8 j + g``. The first
-fetch of the stripe loads the slots and later ones accumulate. Then each
-target is stored to F(v), except that without TRAILERS a target that is not
-written is not computed. The recovery matrix is read on ``o_m_req`` and
-``i_m_rsp``, and the variable state gives received and erased segments.
+An RS job has e erased segments, target t being erased ordinal t, in scratch
+slot t and symbol slot t. For each stripe, every received segment j in index
+order whose column of the recovery matrix is not all zero is fetched once, as
+a chain of ``ceil(e / 4)`` groups with lanes ``4 g`` to ``4 g + 3`` on slots
+``4 g + l`` and the coefficients of words ``8 j + g``. The first fetch of the
+stripe loads the slots and later ones accumulate. Then each target is stored
+to F(v), except that without TRAILERS a target that is not written is not
+computed. The recovery matrix is read on ``o_m_req`` and ``i_m_rsp``, and the
+variable state gives received and erased segments. The RS program, its
+commit (a COPY for every written erased segment, in index order) and its
+variable walks sit in ``pen_sched_rs``. In the bitmap phase of an RS job an
+erased variable counts as resolved when ``i_rs_ok`` is set.
 
 12.5 Commit and bitmap
 ----------------------
@@ -727,6 +729,7 @@ o_m_req_valid      out   logic         recovery matrix reads
 o_m_req            out   gfm_req_t
 i_m_rsp_valid      in    logic
 i_m_rsp            in    gfm_rsp_t
+i_rs_ok            in    logic         ``o_res.ok`` of ``pen_gfinv``
 =================  ====  ============  ==========================================
 
 13 Symbol engine (pen_xeng)
