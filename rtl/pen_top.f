@@ -23,6 +23,7 @@ pen_axi.sv
 pen_codemem_load.sv
 pen_codemem_lookup.sv
 pen_codemem.sv
+pen_dense.sv
 pen_peel_fifo.sv
 pen_peel_chk.sv
 pen_peel_var.sv
