@@ -6,6 +6,7 @@
 #define PEN_MODEL_H
 
 #include <array>
+#include <bitset>
 #include <cstddef>
 #include <cstdint>
 #include <functional>
@@ -299,6 +300,40 @@ struct RsStructure {
 };
 
 RsStructure rs_structure(const Code& code, const std::vector<uint8_t>& erased);
+
+// ============================================================================
+// Dense elimination over the inactive columns
+// ============================================================================
+
+// Rows arrive one at a time and are kept in reduced row echelon form. Source
+// s is the row that raised the rank from s to s + 1, and the transform of a
+// pivot column names the sources whose XOR is its pivot row.
+class DenseElim {
+ public:
+  using Vec = std::bitset<INACT_MAX>;
+
+  void start();
+  void add_column(uint32_t variable);
+  bool add_row(const Vec& row, uint32_t check);   // true when the rank rose
+  bool determined(const Vec& vector) const;       // in the row space
+
+  uint32_t columns() const { return uint32_t(variable_.size()); }
+  uint32_t rank() const { return uint32_t(source_check_.size()); }
+  bool pivot(uint32_t column) const { return has_row_[column]; }
+  bool column_determined(uint32_t column) const;
+  const Vec& pivot_row(uint32_t column) const { return row_[column]; }
+  const Vec& transform(uint32_t column) const { return transform_[column]; }
+  uint32_t variable(uint32_t column) const { return variable_[column]; }
+  uint32_t source_check(uint32_t source) const { return source_check_[source]; }
+
+ private:
+  std::array<Vec, INACT_MAX>  row_{};
+  std::array<Vec, INACT_MAX>  transform_{};
+  std::array<bool, INACT_MAX> has_row_{};
+  std::vector<uint32_t>       variable_;
+  std::vector<uint32_t>       source_check_;
+  Vec reduce(Vec vector, Vec* transform) const;
+};
 
 // ============================================================================
 // Predictions

@@ -209,15 +209,10 @@ BinaryStructure binary_structure(const Code& code, const std::vector<uint8_t>& e
       record_check[e.check] = 1;
     }
 
-    // Leftover rows in check order against the echelon rows
-    std::vector<Vec> echelon;
-    std::vector<int32_t> lead;
-    auto reduce = [&](Vec x) {
-      for (size_t i = 0; i < echelon.size(); i++) {
-        if (x.test(size_t(lead[i]))) x ^= echelon[i];
-      }
-      return x;
-    };
+    // Leftover rows in check order
+    DenseElim dense;
+    dense.start();
+    for (uint32_t v : run.inactive) dense.add_column(v);
     for (uint32_t c = 0; c < code.m; c++) {
       if (record_check[c]) continue;
       bool any = false;
@@ -228,21 +223,11 @@ BinaryStructure binary_structure(const Code& code, const std::vector<uint8_t>& e
           x ^= vec[u];
         }
       }
-      if (!any) continue;
-      x = reduce(x);
-      if (x.none()) continue;
-      int32_t l = 0;
-      while (!x.test(size_t(l))) l++;
-      for (size_t i = 0; i < echelon.size(); i++) {
-        if (echelon[i].test(size_t(l))) echelon[i] ^= x;
-      }
-      echelon.push_back(x);
-      lead.push_back(l);
-      b.pivot_checks.push_back(c);
+      if (any && dense.add_row(x, c)) b.pivot_checks.push_back(c);
     }
-    b.rank = uint32_t(echelon.size());
+    b.rank = dense.rank();
     for (uint32_t v = 0; v < code.n; v++) {
-      if (erased[v]) b.state[v] = reduce(vec[v]).none() ? VS_DETERMINED : VS_UNKNOWN;
+      if (erased[v]) b.state[v] = dense.determined(vec[v]) ? VS_DETERMINED : VS_UNKNOWN;
     }
   }
 
