@@ -1,0 +1,630 @@
+// ============================================================================
+// tb_dense.cpp : pen_dense testbench against the model's dense elimination
+// ============================================================================
+
+#include <algorithm>
+#include <bitset>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <fstream>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_dense.h"
+#include "pen_model.h"
+#include "verilated.h"
+
+namespace {
+
+// ============================================================================
+// Vectors
+// ============================================================================
+
+constexpr int COLS = 128;
+using Vec = std::bitset<COLS>;
+using pen::DenseElim;
+
+template <typename W>
+void put_vec(W &wide, const Vec &v) {
+  for (int w = 0; w < COLS / 32; ++w) {
+    uint32_t word = 0;
+    for (int b = 0; b < 32; ++b)
+      if (v.test(32 * w + b)) word |= 1u << b;
+    wide[w] = word;
+  }
+}
+
+template <typename W>
+Vec get_vec(const W &wide) {
+  Vec v;
+  for (int w = 0; w < COLS / 32; ++w)
+    for (int b = 0; b < 32; ++b)
+      if ((wide[w] >> b) & 1u) v.set(32 * w + b);
+  return v;
+}
+
+std::string hex(const Vec &v) {
+  static const char *digits = "0123456789abcdef";
+  std::string s;
+  for (int nibble = COLS / 4 - 1; nibble >= 0; --nibble) {
+    int d = 0;
+    for (int b = 0; b < 4; ++b)
+      if (v.test(4 * nibble + b)) d |= 1 << b;
+    s += digits[d];
+  }
+  return s;
+}
+
+Vec random_vec(std::mt19937_64 &rng, int cols, double density) {
+  std::bernoulli_distribution bit(density);
+  Vec v;
+  for (int c = 0; c < cols; ++c)
+    if (bit(rng)) v.set(c);
+  return v;
+}
+
+Vec sparse_vec(std::mt19937_64 &rng, int cols, int weight) {
+  Vec v;
+  if (cols == 0) return v;
+  std::uniform_int_distribution<int> pick(0, cols - 1);
+  for (int i = 0; i < weight; ++i) v.flip(pick(rng));
+  return v;
+}
+
+Vec combination(std::mt19937_64 &rng, const std::vector<Vec> &basis) {
+  Vec v;
+  std::bernoulli_distribution take(0.5);
+  for (const Vec &b : basis)
+    if (take(rng)) v ^= b;
+  return v;
+}
+
+// ============================================================================
+// Bench
+// ============================================================================
+
+struct Knobs {
+  int col_pct = 100;
+  int row_pct = 100;
+  int test_pct = 100;
+  int query_pct = 100;
+};
+
+enum TestTiming { TESTS_AFTER_IDLE, TESTS_WITH_ROWS, TESTS_MIDWAY };
+
+struct Phase {
+  std::string name;
+  int cols = COLS;
+  std::vector<Vec> rows;
+  std::vector<Vec> tests;
+  TestTiming timing = TESTS_AFTER_IDLE;
+  bool start = true;
+  int reset_after = -1;   // cycles after the first row offer
+  int expect_rank = -1;   // the case is only meaningful at this model rank
+  bool expect_deficient = false;
+  bool measure = false;
+  Knobs knobs;
+};
+
+struct TestEvent {
+  int prefix;   // rows taken before the test
+  Vec vec;
+  bool determined;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint64_t seed, const std::string &dump_path) : rng_(seed), dump_(dump_path) {
+    ctx_ = std::make_unique<VerilatedContext>();
+    top_ = std::make_unique<Vtb_dense>(ctx_.get());
+  }
+
+  void args(int argc, char **argv) { ctx_->commandArgs(argc, argv); }
+  bool dump_ok() const { return dump_.good(); }
+
+  void reset(int cycles);
+  bool run(const Phase &phase);
+  void write_coverage() {
+#if VM_COVERAGE
+    ctx_->coveragep()->write("coverage.dat");
+#endif
+  }
+
+ private:
+  std::mt19937_64 rng_;
+  std::ofstream dump_;
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<Vtb_dense> top_;
+  uint64_t cycle_ = 0;
+  std::vector<std::string> errors_;
+
+  // phase state
+  DenseElim model_;
+  std::vector<Vec> taken_rows_;
+  std::vector<Vec> sources_;
+  std::deque<TestEvent> pending_tests_;
+  std::vector<TestEvent> test_log_;
+  int rank_seen_ = 0;
+  bool reset_fault_ = false;
+
+  bool pct(int p) { return std::uniform_int_distribution<int>(0, 99)(rng_) < p; }
+  void fail(const std::string &what) {
+    if (errors_.size() < 12) errors_.push_back(what);
+  }
+
+  void idle_inputs() {
+    top_->i_start = 0;
+    top_->i_col_valid = 0;
+    top_->i_row_valid = 0;
+    top_->i_test_valid = 0;
+    top_->i_dq_valid = 0;
+  }
+
+  void edge() {
+    top_->i_clk = 1;
+    top_->eval();
+    ctx_->timeInc(1);
+    top_->i_clk = 0;
+    top_->eval();
+    ctx_->timeInc(1);
+    cycle_++;
+  }
+
+  void check_outputs_before_edge();
+  void check_query(int index, bool pivot, bool determined, uint32_t var, const Vec &transform,
+                   uint32_t src_check);
+  bool query_all(const Phase &phase);
+  void dump_phase(const Phase &phase);
+};
+
+void Bench::reset(int cycles) {
+  top_->i_rst_n = 0;
+  for (int i = 0; i < cycles; ++i) {
+    idle_inputs();
+    top_->eval();
+    // ready outputs follow the reset at once, registered valids one cycle later
+    if (top_->o_row_ready || top_->o_test_ready) reset_fault_ = true;
+    if (i > 0 && (top_->o_test_valid || top_->o_dq_rsp_valid)) reset_fault_ = true;
+    edge();
+  }
+  top_->i_rst_n = 1;
+  model_.start();
+  taken_rows_.clear();
+  sources_.clear();
+  pending_tests_.clear();
+  rank_seen_ = 0;
+}
+
+// Test results come in order, one a cycle, and only for taken tests
+void Bench::check_outputs_before_edge() {
+  if (top_->o_test_valid) {
+    if (pending_tests_.empty()) {
+      fail("test result without a test");
+    } else {
+      TestEvent ev = pending_tests_.front();
+      pending_tests_.pop_front();
+      if (top_->o_test_determined != ev.determined)
+        fail("test " + std::to_string(test_log_.size()) + " determined " +
+             std::to_string(top_->o_test_determined) + ", model " + std::to_string(ev.determined));
+      test_log_.push_back(ev);
+    }
+  }
+  int rank = top_->o_rank;
+  if (rank < rank_seen_) fail("rank fell from " + std::to_string(rank_seen_) + " to " + std::to_string(rank));
+  if (rank > COLS) fail("rank above 128");
+  rank_seen_ = rank;
+}
+
+void Bench::check_query(int index, bool pivot, bool determined, uint32_t var, const Vec &transform,
+                        uint32_t src_check) {
+  std::string tag = "query " + std::to_string(index) + ": ";
+  bool in_cols = index < static_cast<int>(model_.columns());
+  bool want_pivot = in_cols && model_.pivot(index);
+  if (pivot != want_pivot) fail(tag + "pivot " + std::to_string(pivot));
+  if (determined != (want_pivot && model_.column_determined(index)))
+    fail(tag + "determined " + std::to_string(determined));
+  uint32_t want_var = in_cols ? model_.variable(index) : 0;
+  if (var != want_var) fail(tag + "variable " + std::to_string(var) + ", expected " + std::to_string(want_var));
+
+  // The sources named by the transform must add up to the pivot row
+  if (want_pivot) {
+    Vec sum;
+    for (int s = 0; s < COLS; ++s) {
+      if (!transform.test(s)) continue;
+      if (s >= static_cast<int>(sources_.size())) {
+        fail(tag + "transform names source " + std::to_string(s) + " beyond the rank");
+        break;
+      }
+      sum ^= sources_[s];
+    }
+    if (sum != model_.pivot_row(index)) fail(tag + "transform does not sum to the pivot row");
+  } else if (transform.any()) {
+    fail(tag + "transform of a column without pivot");
+  }
+
+  uint32_t want_check = index < static_cast<int>(model_.rank()) ? model_.source_check(index) : 0;
+  if (src_check != want_check)
+    fail(tag + "source check " + std::to_string(src_check) + ", expected " + std::to_string(want_check));
+}
+
+// Every index once in random order, then random indices, with random gaps.
+// A response is due exactly one cycle after its request.
+bool Bench::query_all(const Phase &phase) {
+  std::vector<int> order(COLS);
+  for (int i = 0; i < COLS; ++i) order[i] = i;
+  std::shuffle(order.begin(), order.end(), rng_);
+  for (int i = 0; i < 32; ++i) order.push_back(std::uniform_int_distribution<int>(0, COLS - 1)(rng_));
+  size_t next = 0;
+  int due = -1;
+  uint64_t limit = cycle_ + 40 * order.size() + 100;
+  while ((next < order.size() || due >= 0) && cycle_ < limit) {
+    idle_inputs();
+    bool issue = next < order.size() && pct(phase.knobs.query_pct);
+    if (issue) {
+      top_->i_dq_valid = 1;
+      top_->i_dq_index = order[next];
+    }
+    top_->eval();
+    if (top_->o_dq_rsp_valid != (due >= 0)) {
+      fail("query response valid " + std::to_string(top_->o_dq_rsp_valid) + " with " +
+           std::string(due >= 0 ? "a request" : "no request") + " one cycle before");
+    }
+    if (top_->o_dq_rsp_valid && due >= 0)
+      check_query(due, top_->o_dq_pivot, top_->o_dq_determined, top_->o_dq_var,
+                  get_vec(top_->o_dq_transform), top_->o_dq_src_check);
+    check_outputs_before_edge();
+    edge();
+    due = issue ? order[next++] : -1;
+  }
+  return next == order.size() && due < 0;
+}
+
+void Bench::dump_phase(const Phase &phase) {
+  dump_ << "case " << phase.name << " " << phase.cols << "\n";
+  for (const Vec &r : taken_rows_) dump_ << "r " << hex(r) << "\n";
+  for (const TestEvent &t : test_log_) dump_ << "t " << t.prefix << " " << hex(t.vec) << " " << t.determined << "\n";
+  dump_ << "rank " << model_.rank() << "\ndetermined";
+  for (uint32_t c = 0; c < model_.columns(); ++c)
+    if (model_.column_determined(c)) dump_ << " " << c;
+  dump_ << "\nend\n";
+}
+
+bool Bench::run(const Phase &phase) {
+  errors_.clear();
+  test_log_.clear();
+  reset_fault_ = false;
+  const Knobs &kn = phase.knobs;
+  const uint64_t begin = cycle_;
+  const uint64_t limit = begin + 200 + 12ull * (phase.cols + phase.rows.size() + phase.tests.size());
+
+  // start
+  if (phase.start) {
+    idle_inputs();
+    top_->i_start = 1;
+    top_->eval();
+    if (!top_->o_idle) fail("not idle at start");
+    check_outputs_before_edge();
+    edge();
+    model_.start();
+    taken_rows_.clear();
+    sources_.clear();
+    rank_seen_ = 0;
+  }
+
+  // column registration
+  std::uniform_int_distribution<uint32_t> var_pick(0, (1u << 14) - 1);
+  int col = 0;
+  while (col < phase.cols && cycle_ < limit) {
+    idle_inputs();
+    if (pct(kn.col_pct)) {
+      uint32_t var = var_pick(rng_);
+      top_->i_col_valid = 1;
+      top_->i_col = col;
+      top_->i_col_var = var;
+      model_.add_column(var);
+      col++;
+    }
+    top_->eval();
+    check_outputs_before_edge();
+    edge();
+  }
+
+  // rows and tests
+  size_t row_next = 0, test_next = 0;
+  bool row_on = false, test_on = false;
+  uint32_t row_check = 0, test_tag = 0;
+  size_t tests_from = phase.timing == TESTS_WITH_ROWS ? 0 : phase.timing == TESTS_MIDWAY ? phase.rows.size() / 2 : phase.rows.size();
+  uint64_t first_row = 0, last_row = 0, first_test = 0, last_test = 0;
+  uint64_t offer_start = cycle_;
+  std::uniform_int_distribution<uint32_t> check_pick(0, (1u << 14) - 1);
+  bool idle_seen = false;
+  while (cycle_ < limit) {
+    if (phase.reset_after >= 0 && cycle_ - offer_start == static_cast<uint64_t>(phase.reset_after)) {
+      std::printf("     %s: reset %d cycles into the rows, %zu rows and %zu tests taken\n", phase.name.c_str(),
+                  phase.reset_after, taken_rows_.size(), test_log_.size() + pending_tests_.size());
+      reset(3);
+      if (reset_fault_) fail("ready or valid high in reset");
+      break;
+    }
+    idle_inputs();
+    if (!row_on && row_next < phase.rows.size() && pct(kn.row_pct)) {
+      row_on = true;
+      row_check = check_pick(rng_);
+    }
+    bool tests_open = row_next >= tests_from && (phase.timing != TESTS_AFTER_IDLE || idle_seen);
+    if (!test_on && test_next < phase.tests.size() && tests_open && pct(kn.test_pct)) {
+      test_on = true;
+      test_tag = check_pick(rng_);
+    }
+    top_->i_row_valid = row_on;
+    if (row_on) {
+      put_vec(top_->i_row, phase.rows[row_next]);
+      top_->i_row_check = row_check;
+    }
+    top_->i_test_valid = test_on;
+    if (test_on) {
+      put_vec(top_->i_test_vec, phase.tests[test_next]);
+      top_->i_test_tag = test_tag;
+    }
+    top_->eval();
+    bool row_fire = row_on && top_->o_row_ready;
+    bool test_fire = test_on && top_->o_test_ready;
+    bool was_idle = top_->o_idle;
+    check_outputs_before_edge();
+    edge();
+
+    // A test sees every row taken in an earlier cycle
+    if (test_fire) {
+      const Vec &v = phase.tests[test_next++];
+      pending_tests_.push_back({static_cast<int>(taken_rows_.size()), v, model_.determined(v)});
+      if (!first_test) first_test = cycle_;
+      last_test = cycle_;
+      test_on = false;
+    }
+    if (row_fire) {
+      const Vec &v = phase.rows[row_next++];
+      taken_rows_.push_back(v);
+      if (model_.add_row(v, row_check)) sources_.push_back(v);
+      if (!first_row) first_row = cycle_;
+      last_row = cycle_;
+      row_on = false;
+    }
+    top_->eval();
+    if ((row_fire || test_fire) && top_->o_idle) fail("idle with a row or test taken");
+    idle_seen = idle_seen || (row_next == phase.rows.size() && was_idle && !row_fire);
+    if (row_next == phase.rows.size() && test_next == phase.tests.size() && pending_tests_.empty() && top_->o_idle)
+      break;
+  }
+  bool watchdog = cycle_ >= limit;
+  if (watchdog) {
+    fail("watchdog: rows " + std::to_string(row_next) + " of " + std::to_string(phase.rows.size()) +
+         ", tests " + std::to_string(test_next) + " of " + std::to_string(phase.tests.size()) +
+         ", idle " + std::to_string(top_->o_idle));
+  }
+
+  bool was_reset = phase.reset_after >= 0 && errors_.empty() && !watchdog;
+  if (!was_reset && !watchdog) {
+    if (top_->o_rank != model_.rank())
+      fail("rank " + std::to_string(top_->o_rank) + ", model " + std::to_string(model_.rank()));
+    if (phase.expect_rank >= 0 && static_cast<int>(model_.rank()) != phase.expect_rank)
+      fail("case not reached: model rank " + std::to_string(model_.rank()) + " instead of " +
+           std::to_string(phase.expect_rank));
+    if (phase.expect_deficient && model_.rank() >= static_cast<uint32_t>(phase.cols))
+      fail("case not reached: the rows have full rank");
+    if (!query_all(phase)) fail("query watchdog");
+    dump_phase(phase);
+  }
+
+  if (phase.measure && !was_reset) {
+    double per_row = phase.rows.size() > 1 ? double(last_row - first_row) / double(phase.rows.size() - 1) : 0.0;
+    double per_test =
+        phase.tests.size() > 1 ? double(last_test - first_test) / double(phase.tests.size() - 1) : 0.0;
+    std::printf("     %s: %.2f cycles a row over %zu rows, %.2f cycles a test over %zu tests\n",
+                phase.name.c_str(), per_row, phase.rows.size(), per_test, phase.tests.size());
+    if (per_row > 2.0) fail("rows slower than one every two cycles");
+    if (per_test > 1.0) fail("tests slower than one a cycle");
+  }
+
+  if (!errors_.empty()) {
+    std::printf("FAIL %s\n", phase.name.c_str());
+    for (const auto &e : errors_) std::printf("       %s\n", e.c_str());
+    return false;
+  }
+  std::printf("pass %s: %d columns, %zu rows, rank %u, %zu tests, %llu cycles\n", phase.name.c_str(), phase.cols,
+              taken_rows_.size(), model_.rank(), test_log_.size(),
+              static_cast<unsigned long long>(cycle_ - begin));
+  return true;
+}
+
+Knobs random_knobs(std::mt19937_64 &rng) {
+  auto r = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); };
+  Knobs k;
+  k.col_pct = r(30, 100);
+  k.row_pct = r(20, 100);
+  k.test_pct = r(20, 100);
+  k.query_pct = r(30, 100);
+  return k;
+}
+
+}  // namespace
+
+// ============================================================================
+// Test list
+// ============================================================================
+
+int main(int argc, char **argv) {
+  constexpr uint64_t SEED = 0x44454e53ull;
+  const std::string dump_path = argc > 1 && argv[1][0] != '+' ? argv[1] : "dense_systems.txt";
+  std::mt19937_64 rng(SEED);
+  Bench bench(SEED ^ 0x9e3779b97f4a7c15ull, dump_path);
+  bench.args(argc, argv);
+  if (!bench.dump_ok()) {
+    std::printf("FAIL cannot write %s\n0 passed, 1 failed\n", dump_path.c_str());
+    return 1;
+  }
+  bench.reset(4);
+
+  int passed = 0, failed = 0;
+  auto tally = [&](bool ok) { ok ? passed++ : failed++; };
+  auto r = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); };
+
+  // Tests: half from the row space, half random
+  auto add_tests = [&](Phase &p, int count) {
+    for (int i = 0; i < count; ++i) {
+      if (i % 2 == 0 && !p.rows.empty()) {
+        Vec v;
+        for (int k = r(1, 4); k > 0; --k) v ^= p.rows[r(0, static_cast<int>(p.rows.size()) - 1)];
+        p.tests.push_back(v);
+      } else {
+        p.tests.push_back(random_vec(rng, p.cols, i % 4 == 1 ? 0.5 : 0.03));
+      }
+    }
+  };
+
+  auto dense_phase = [&](const std::string &name, int cols, int rows, double density) {
+    Phase p;
+    p.name = name;
+    p.cols = cols;
+    for (int i = 0; i < rows; ++i) p.rows.push_back(random_vec(rng, cols, density));
+    add_tests(p, 48);
+    p.knobs = random_knobs(rng);
+    return p;
+  };
+
+  auto deficient_phase = [&](const std::string &name, int cols, int dim, int rows) {
+    Phase p;
+    p.name = name;
+    p.cols = cols;
+    std::vector<Vec> basis;
+    for (int i = 0; i < dim; ++i) basis.push_back(r(0, 1) ? sparse_vec(rng, cols, r(1, 4)) : random_vec(rng, cols, 0.5));
+    for (int i = 0; i < rows; ++i) p.rows.push_back(combination(rng, basis));
+    add_tests(p, 64);
+    p.expect_deficient = true;
+    p.knobs = random_knobs(rng);
+    return p;
+  };
+
+  // full rank and more than 128 rows
+  {
+    Phase p = dense_phase("full_rank_dense", COLS, 150, 0.5);
+    p.expect_rank = COLS;
+    tally(bench.run(p));
+    Phase q = dense_phase("full_rank_400_rows", COLS, 400, 0.5);
+    q.expect_rank = COLS;
+    q.timing = TESTS_MIDWAY;
+    tally(bench.run(q));
+    // Lowest bits rise from row to row, so each new pivot column is already
+    // set in about half of the earlier pivot rows.
+    Phase s;
+    s.name = "full_rank_staircase";
+    for (int c = 0; c < COLS; ++c) {
+      Vec v;
+      v.set(c);
+      for (int d = c + 1; d < COLS; ++d)
+        if (r(0, 1)) v.set(d);
+      s.rows.push_back(v);
+    }
+    add_tests(s, 32);
+    s.expect_rank = COLS;
+    tally(bench.run(s));
+  }
+
+  // rank deficient, duplicates and zero rows
+  for (int i = 0; i < 6; ++i) {
+    int cols = i < 3 ? COLS : r(8, COLS - 1);
+    Phase p = deficient_phase("deficient_" + std::to_string(i), cols, r(1, cols - 1), r(20, 260));
+    p.timing = static_cast<TestTiming>(i % 3);
+    tally(bench.run(p));
+  }
+  {
+    Phase p = dense_phase("duplicates_and_zeros", COLS, 60, 0.1);
+    std::vector<Vec> rows;
+    for (const Vec &v : p.rows) {
+      rows.push_back(v);
+      if (r(0, 2) == 0) rows.push_back(Vec());
+      if (r(0, 2) == 0) rows.push_back(rows[r(0, static_cast<int>(rows.size()) - 1)]);
+    }
+    p.rows = rows;
+    p.rows.insert(p.rows.begin(), Vec());
+    tally(bench.run(p));
+    Phase z;
+    z.name = "all_zero_rows";
+    z.rows.assign(20, Vec());
+    add_tests(z, 16);
+    z.expect_rank = 0;
+    tally(bench.run(z));
+  }
+
+  // sparse rows like leftover checks
+  for (int i = 0; i < 4; ++i) {
+    Phase p;
+    p.name = "sparse_" + std::to_string(i);
+    p.cols = r(32, COLS);
+    int rows = r(p.cols / 2, p.cols + 40);
+    for (int k = 0; k < rows; ++k) p.rows.push_back(sparse_vec(rng, p.cols, r(1, 6)));
+    add_tests(p, 64);
+    p.timing = static_cast<TestTiming>(i % 3);
+    p.knobs = random_knobs(rng);
+    tally(bench.run(p));
+  }
+
+  // fewer registered columns than 128
+  for (int cols : {0, 1, 2, 7, 64, 100, 127}) {
+    Phase p = dense_phase("columns_" + std::to_string(cols), cols, cols + r(0, 20), 0.3);
+    if (cols == 0) p.rows.assign(3, Vec());
+    tally(bench.run(p));
+    Phase d = deficient_phase("columns_" + std::to_string(cols) + "_deficient", cols, std::max(0, cols - 3), cols + 10);
+    d.expect_deficient = cols > 0;
+    tally(bench.run(d));
+  }
+
+  // back-to-back phases: large then small, nothing of the earlier phase seen
+  for (int i = 0; i < 8; ++i) {
+    Phase p = (i % 2 == 0) ? dense_phase("back_to_back_" + std::to_string(i), COLS, 140, 0.5)
+                           : deficient_phase("back_to_back_" + std::to_string(i), r(1, 40), 1, r(1, 10));
+    p.timing = static_cast<TestTiming>(r(0, 2));
+    p.expect_deficient = false;
+    tally(bench.run(p));
+  }
+
+  // rows and tests offered together at full rate
+  for (int i = 0; i < 4; ++i) {
+    Phase p = dense_phase("contention_" + std::to_string(i), COLS, r(40, 160), 0.2);
+    add_tests(p, 64);
+    p.timing = TESTS_WITH_ROWS;
+    p.knobs = Knobs();
+    tally(bench.run(p));
+  }
+
+  // reset in the middle, then a phase with no start pulse, then one with
+  for (int i = 0; i < 4; ++i) {
+    Phase p = dense_phase("reset_mid_" + std::to_string(i), COLS, 140, 0.4);
+    p.timing = TESTS_WITH_ROWS;
+    p.reset_after = r(3, 200);
+    bool ok = bench.run(p);
+    Phase after = deficient_phase("after_reset_" + std::to_string(i), r(1, COLS), 1, 8);
+    after.start = false;
+    after.expect_deficient = false;
+    ok = bench.run(after) && ok;
+    Phase next = dense_phase("after_reset_start_" + std::to_string(i), r(1, COLS), 60, 0.3);
+    ok = bench.run(next) && ok;
+    tally(ok);
+  }
+
+  // rates at full offer
+  {
+    Phase p = dense_phase("rate_rows", COLS, 200, 0.5);
+    p.tests.clear();
+    for (int i = 0; i < 200; ++i) p.tests.push_back(random_vec(rng, COLS, 0.5));
+    p.knobs = Knobs();
+    p.measure = true;
+    tally(bench.run(p));
+  }
+
+  bench.write_coverage();
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
