@@ -78,8 +78,8 @@ module pen_dense
   logic        [   COLS-1:0]            tree_select;
   gf2_vec_t                             tree_row;
   gf2_vec_t                             tree_trans;
-  gf2_vec_t    [   COLS-1:0]            prow_cols;
-  gf2_vec_t    [   COLS-1:0]            ptrans_cols;
+  gf2_vec_t    [ 2*COLS-1:1]            row_node;
+  gf2_vec_t    [ 2*COLS-1:1]            trans_node;
   gf2_vec_t                             rank_unit;
 
   // insertion
@@ -150,28 +150,28 @@ module pen_dense
   // Reduction trees
   // ==========================================================================
 
-  // Each output bit is the parity of one column of the selected pivot rows,
-  // so the arrays are transposed and every bit gets a balanced XOR tree.
   assign tree_in = test_in_valid_r ? test_in_r : row_in_r;
   assign tree_select = pivot_r & tree_in;
 
-  always_comb begin
-    for (int j = 0; j < COLS; j++) begin
-      for (int c = 0; c < COLS; c++) begin
-        prow_cols[j][c]   = prow_r[c][j];
-        ptrans_cols[j][c] = ptrans_r[c][j];
-      end
-    end
+  // The selected pivot rows and transforms are summed by binary trees, with
+  // node k fed by nodes 2k and 2k + 1 and the leaves at COLS + c.
+  for (genvar c = 0; c < COLS; c++) begin : g_leaf
+    assign row_node[COLS+c]   = prow_r[c] & {COLS{tree_select[c]}};
+    assign trans_node[COLS+c] = ptrans_r[c] & {COLS{tree_select[c]}};
+  end
+
+  for (genvar k = 1; k < COLS; k++) begin : g_node
+    assign row_node[k]   = row_node[2*k] ^ row_node[2*k+1];
+    assign trans_node[k] = trans_node[2*k] ^ trans_node[2*k+1];
   end
 
   always_comb begin
     rank_unit = '0;
     rank_unit[rank_r[COL_W-1:0]] = (rank_r < INACT_W'(COLS));
-    for (int j = 0; j < COLS; j++) begin
-      tree_row[j]   = tree_in[j] ^ (^(prow_cols[j] & tree_select));
-      tree_trans[j] = rank_unit[j] ^ (^(ptrans_cols[j] & tree_select));
-    end
   end
+
+  assign tree_row   = tree_in ^ row_node[1];
+  assign tree_trans = rank_unit ^ trans_node[1];
 
   always_ff @(posedge i_clk) begin
     if (row_reduce) begin
