@@ -305,3 +305,77 @@ cycles to the record. In the model, all 200 patterns drawn at ε = 0.44
 recover the whole block, 82 of them with inactivation, so the recovery
 figure is expected to rise once ``pen_inact`` and ``pen_dense`` are in
 ``pen_top``.
+
+9 Dense elimination unit testbench
+==================================
+
+``make test-dense`` drives ``pen_dense`` alone from a C++ harness
+(``dv/units/dense``) and compares it with the model's dense elimination
+(``DenseElim`` in ``dv/model/pen_model_dense.cpp``), which the structure phase
+of the model uses as well. Every run starts from random flop state with
+assertions on. Rows and tests are offered with random gaps and hold their
+payload until accepted. Each system the harness runs is written to
+``build/dense/systems.txt``, and ``dv/check/check_dense.py`` checks the
+model's rank, its determined columns and every test result on it with galois.
+
+The harness checks the rules below in every case.
+
+==================  ==========================================================
+Check               Rule
+==================  ==========================================================
+rank                ``o_rank`` never falls within a phase and equals the
+                    model's rank at the end
+test results        in test order, one for each accepted test, with the
+                    model's result for the rows accepted in earlier cycles
+query               response exactly one cycle after each request, pivot and
+                    determined bits and variable as in the model, source
+                    check of each source below the rank, zero fields as
+                    section 10 of the unit specification gives them
+transform           the XOR of the accepted rows named by the transform
+                    equals the model's pivot row of the column
+idle                low in the cycle after a row or test is accepted, high
+                    before each ``i_start``
+reset               ready outputs low in every reset cycle, test and query
+                    valids low from the second
+==================  ==========================================================
+
+The cases are listed below.
+
+=========================  ===================================================
+Case                       Content
+=========================  ===================================================
+full_rank_*                128 columns, rank 128 from 150 and from 400 dense
+                           rows, and a staircase whose every insertion
+                           substitutes back into earlier pivot rows
+deficient_*                rows from a random subspace, rank below the column
+                           count, tests offered after, with and midway
+                           through the rows
+duplicates_and_zeros       repeated and all-zero rows among sparse ones
+sparse_*                   rows of one to six bits, like leftover checks
+columns_*                  0, 1, 2, 7, 64, 100 and 127 registered columns
+back_to_back_*             128-column phases followed by small ones with
+                           ``i_start`` and no reset
+contention_*               rows and tests offered together every cycle
+reset_mid_*, after_reset*  reset during the rows, a phase without
+                           ``i_start`` that registers a column in the first
+                           cycle after reset, then one with it
+rate_rows                  200 rows and 200 tests offered every cycle
+=========================  ===================================================
+
+The results of the committed RTL are given below.
+
+=======================================  =====================================
+Run                                      Result
+=======================================  =====================================
+``make test-dense``                      46 cases passed in simulation, 50
+                                         systems and 3,160 test vectors
+                                         agree with galois
+``make test-dense``, rate_rows           1.99 cycles a row over 200 rows (two
+                                         in steady state), 1.00 cycle a test
+``make mutants``, rows 31 to 35          31, 32 and 35 killed by
+                                         ``test-dense``, 34 waived, 33 line
+                                         gone
+=======================================  =====================================
+
+``pen_dense`` is not yet instantiated in ``pen_top``, so no top-level test
+and no formal proof covers it.

@@ -36,8 +36,8 @@ test-dense: $(DENSE_BUILD)/simv
 	{ $(DENSE_BUILD)/simv $(abspath $(DENSE_BUILD))/systems.txt $(DENSE_RUN_ARGS) && \
 	  $(DENSE_PYTHON) dv/check/check_dense.py $(DENSE_BUILD)/systems.txt; } 2>&1 | tee $(DENSE_BUILD)/test.log; \
 	status=$$?; \
-	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3 } END { print p " passed, " f " failed" }' \
-	  $(DENSE_BUILD)/test.log; \
+	awk -v status=$$status '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3 } \
+	  END { if (status && !f) f = 1; print p + 0 " passed, " f + 0 " failed" }' $(DENSE_BUILD)/test.log; \
 	exit $$status
 
 # Same testbench under Verilator, with line and branch coverage
