@@ -97,3 +97,7 @@ The items below were measured or found by reasoning and are not yet fixed.
 * Mutant 15 of ``dv/mutants/mutants.tsv`` is proved equivalent with eqy
   (``dv/mutants/equiv``) rather than killed by a test. Mutants 3, 4 and 16
   are killed by assertions that restate a pipeline rule of their module.
+* Mutant 34 is waived. It adds a prefix step that shifts a 128-bit vector by
+  128, so ``pen_dense`` is unchanged, but an eqy proof of the whole unit
+  (6,020 partitions) did not finish in 20 minutes. The line of mutant 33 is
+  no longer in ``pen_dense.sv``, and ``make mutants`` reports it as line gone.
