@@ -10,7 +10,7 @@ SYNTH_DIR     := $(BUILD)/synth
 SYNTH_THREADS ?= $(NPROC)
 
 # Units built alone, at full size
-SYNTH_UNITS := pen_regs pen_jobq pen_axi pen_codemem pen_peel pen_sched \
+SYNTH_UNITS := pen_regs pen_jobq pen_axi pen_codemem pen_peel pen_dense pen_sched \
                pen_xeng pen_ecc_sp pen_ecc_tp
 
 # The RAM wrappers are built at the largest single-port macro array (variable
