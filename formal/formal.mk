@@ -14,9 +14,7 @@ FORMAL_BUILD := $(BUILD)/formal
 FORMAL_PROOFS := \
   secded.w16 secded.w17 secded.w22 secded.w28 secded.w29 secded.w32 \
   secded.w40 secded.w128 secded.w129 \
-  peel_fifo.d3 peel_fifo.d4 peel_fifo.d8 peel_fifo.d4_cover \
-  sched_fifo.d2 sched_fifo.d4 sched_fifo.d4_cover \
-  xeng_fifo.d2 xeng_fifo.d4 xeng_fifo.d4_cover \
+  fifo.d1 fifo.d3 fifo.d4 fifo.d5 fifo.d8 fifo.d5_cover \
   axi_rd_issue.prove_id axi_rd_issue.prove_split axi_rd_issue.prove_ar axi_rd_issue.cover \
   axi_wr.prove axi_wr.bmc axi_wr.cover \
   axi_rd.bmc axi_rd.cover \

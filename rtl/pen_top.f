@@ -31,7 +31,6 @@ pen_peel.sv
 pen_sched_fifo.sv
 pen_sched_gen.sv
 pen_sched.sv
-pen_xeng_fifo.sv
 pen_xeng_crc128.sv
 pen_xeng_crc.sv
 pen_xeng_lane.sv

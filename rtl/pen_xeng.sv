@@ -195,7 +195,8 @@ module pen_xeng
   logic                  rd_done_beat;
   logic    [BEATS_W-1:0] rd_chunk;
 
-  pen_xeng_fifo #(
+  /* verilator lint_off PINCONNECTEMPTY */
+  pen_fifo #(
       .WIDTH(RJOB_W),
       .DEPTH(READ_JOBS)
   ) u_read_jobs (
@@ -205,10 +206,13 @@ module pen_xeng
       .i_push (p0_take && !error && p0_rd_check_r),
       .i_data ({p0_op_r.addr, p0_rd_beats_r}),
       .i_pop  (rjob_pop),
+      .o_valid(),
       .o_data ({rjob_addr, rjob_beats}),
       .o_empty(rjob_empty),
-      .o_full (rjob_full)
+      .o_full (rjob_full),
+      .o_free ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign rjob_pop = !rd_active_r && !rjob_empty && !error;
   assign rd_chunk = rd_left_r > BEATS_W'(RD_BURST_MAX) ? BEATS_W'(RD_BURST_MAX) : rd_left_r;

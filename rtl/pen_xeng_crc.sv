@@ -78,7 +78,8 @@ module pen_xeng_crc
 
   assign job_in = '{seg: i_job_seg, stripe: i_job_stripe, beats: i_job_beats, last: i_job_last};
 
-  pen_xeng_fifo #(
+  /* verilator lint_off PINCONNECTEMPTY */
+  pen_fifo #(
       .WIDTH(JOB_W),
       .DEPTH(JOBS)
   ) u_job_fifo (
@@ -88,12 +89,14 @@ module pen_xeng_crc
       .i_push (i_job_valid && !job_full),
       .i_data (job_in),
       .i_pop  (job_pop),
+      .o_valid(),
       .o_data (job_head),
       .o_empty(job_empty),
-      .o_full (job_full)
+      .o_full (job_full),
+      .o_free ()
   );
 
-  pen_xeng_fifo #(
+  pen_fifo #(
       .WIDTH(DATA_W),
       .DEPTH(BEAT_Q)
   ) u_beat_fifo (
@@ -103,10 +106,13 @@ module pen_xeng_crc
       .i_push (i_beat_valid && !beat_full),
       .i_data (i_beat_data),
       .i_pop  (beat_pop),
+      .o_valid(),
       .o_data (beat_head),
       .o_empty(beat_empty),
-      .o_full (beat_full)
+      .o_full (beat_full),
+      .o_free ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign o_job_ready  = !job_full;
   assign o_beat_ready = !beat_full;

@@ -143,7 +143,8 @@ module pen_xeng_gather
           bad: i_wr_bad || (!i_wr_first && burst_bad_r)
       };
 
-  pen_xeng_fifo #(
+  /* verilator lint_off PINCONNECTEMPTY */
+  pen_fifo #(
       .WIDTH(CMD_W),
       .DEPTH(CMDS)
   ) u_cmd_fifo (
@@ -153,10 +154,13 @@ module pen_xeng_gather
       .i_push (cmd_push),
       .i_data (cmd_in),
       .i_pop  (cmd_pop),
+      .o_valid(),
       .o_data (cmd_head),
       .o_empty(cmd_empty),
-      .o_full (cmd_full)
+      .o_full (cmd_full),
+      .o_free ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // A burst holding a bad beat is never presented, and after an error of the
   // phase no new command is presented. Both wait here for the flush. A
@@ -196,7 +200,8 @@ module pen_xeng_gather
   logic                     pipe2_last_r;
   logic                     zero_strb_r;
 
-  pen_xeng_fifo #(
+  /* verilator lint_off PINCONNECTEMPTY */
+  pen_fifo #(
       .WIDTH(WBEATS_W),
       .DEPTH(CMDS)
   ) u_send_fifo (
@@ -206,10 +211,13 @@ module pen_xeng_gather
       .i_push (cmd_pop),
       .i_data (cmd_head.req.beats),
       .i_pop  (send_pop),
+      .o_valid(),
       .o_data (send_len_head),
       .o_empty(send_empty),
-      .o_full (send_full)
+      .o_full (send_full),
+      .o_free ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // reads are issued only with room for their data in the output FIFO
   assign send_pop = !sending_r && !send_empty;
@@ -242,7 +250,8 @@ module pen_xeng_gather
 
   assign out_in = '{data: ram_rdata, ue: ram_ue, last: pipe2_last_r};
 
-  pen_xeng_fifo #(
+  /* verilator lint_off PINCONNECTEMPTY */
+  pen_fifo #(
       .WIDTH(OUT_W),
       .DEPTH(OUT_Q)
   ) u_out_fifo (
@@ -252,10 +261,13 @@ module pen_xeng_gather
       .i_push (ram_rvalid),
       .i_data (out_in),
       .i_pop  (out_pop),
+      .o_valid(),
       .o_data (out_head),
       .o_empty(out_empty),
-      .o_full (out_full)
+      .o_full (out_full),
+      .o_free ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin

@@ -14,7 +14,7 @@ XENG_RTL := \
   rtl/pen_ram_tp.sv \
   rtl/pen_ecc_sp.sv \
   rtl/pen_ecc_tp.sv \
-  rtl/pen_xeng_fifo.sv \
+  rtl/pen_fifo.sv \
   rtl/pen_xeng_crc128.sv \
   rtl/pen_xeng_lane.sv \
   rtl/pen_xeng_fence.sv \

@@ -1,8 +1,8 @@
 // ============================================================================
-// pen_xeng_fifo_fv.sv : proof harness of the symbol engine FIFO
+// pen_fifo_fv.sv : proof harness of the shared FIFO
 // ============================================================================
 
-module pen_xeng_fifo_fv #(
+module pen_fifo_fv #(
     parameter  int unsigned WIDTH = 2,
     parameter  int unsigned DEPTH = 4,
     localparam int unsigned CNT_W = $clog2(DEPTH + 1)
@@ -22,9 +22,11 @@ module pen_xeng_fifo_fv #(
   /* verilator lint_on PROCASSINIT */
   logic [WIDTH-1:0] symbol_a_r;
   logic [WIDTH-1:0] symbol_b_r;
+  logic             valid;
   logic [WIDTH-1:0] head;
   logic             empty;
   logic             full;
+  logic [CNT_W-1:0] free;
   logic [CNT_W-1:0] count;
   logic             b_popped;
 
@@ -49,7 +51,7 @@ module pen_xeng_fifo_fv #(
   // Unit and tracker
   // ==========================================================================
 
-  pen_xeng_fifo #(
+  pen_fifo #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)
   ) u_dut (
@@ -59,9 +61,11 @@ module pen_xeng_fifo_fv #(
       .i_push (i_push),
       .i_data (i_data),
       .i_pop  (i_pop),
+      .o_valid(valid),
       .o_data (head),
       .o_empty(empty),
-      .o_full (full)
+      .o_full (full),
+      .o_free (free)
   );
 
   pen_fifo_track_fv #(
@@ -74,7 +78,7 @@ module pen_xeng_fifo_fv #(
       .i_push      (i_push),
       .i_push_data (i_data),
       .i_pop       (i_pop),
-      .i_head_valid(!empty),
+      .i_head_valid(valid),
       .i_head_data (head),
       .i_symbol_a  (symbol_a_r),
       .i_symbol_b  (symbol_b_r),
@@ -83,13 +87,14 @@ module pen_xeng_fifo_fv #(
   );
 
   // ==========================================================================
-  // Environment: pop when not empty, push when not full or popping
+  // Environment
   // ==========================================================================
 
+  // pop only when valid, push only when not full or popping
   always_comb begin
     if (i_rst_n && !i_flush) begin
-      assume (!i_pop || !empty);
-      assume (!i_push || i_pop || !full);
+      assume (!i_pop || valid);
+      assume (!i_push || i_pop || count < CNT_W'(DEPTH));
     end
   end
 
@@ -97,11 +102,17 @@ module pen_xeng_fifo_fv #(
   // Properties
   // ==========================================================================
 
+  p_valid_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid == (count != '0));
+
   p_empty_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) empty == (count == '0));
 
   p_full_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) full == (count == CNT_W'(DEPTH)));
+
+  p_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free == CNT_W'(DEPTH) - count);
 
   c_b_popped :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) b_popped && count == CNT_W'(DEPTH));
