@@ -56,16 +56,15 @@ pen_secded_dec    encoder and decoder together. Clean   full, WIDTH      pdr    
                   error at any code bit: data out,      28, 29, 32,
                   ``o_ce`` only. Double error:          40, 128, 129
                   ``o_ue`` only
-pen_peel_fifo     no entry lost, duplicated or          full, DEPTH      pdr     pass
-                  reordered across flush, ``o_valid``   3, 4, 8
-                  and ``o_free`` match the count
-pen_sched_fifo    the same, ``o_empty`` and ``o_full``  full, DEPTH      pdr     pass
-                  match the count                       2, 4
-pen_xeng_fifo     the same, with flush                  full, DEPTH      pdr     pass
-                                                        2, 4
+pen_fifo          no entry lost, duplicated or          full, DEPTH      pdr     pass
+                  reordered across flush, ``o_valid``,  1, 3, 4, 5, 8
+                  ``o_empty``, ``o_full`` and
+                  ``o_free`` match the count
 pen_axi_rd_issue  an ID is granted only when free and   full             pdr     pass
                   goes out on AR only once while
-                  outstanding. Each command is split
+                  outstanding, and no side requester
+                  holds more than ``RD_SIDE_IDS``
+                  IDs. Each command is split
                   into bursts of 1 to 16 beats that
                   cover its beats once, in address
                   order, with ``last`` on the final
@@ -105,12 +104,11 @@ statement.
 ===================  ======================================================
 Task                 States reached
 ===================  ======================================================
-peel_fifo.d4_cover   full FIFO after symbol B has left
-sched_fifo.d4_cover  the same
-xeng_fifo.d4_cover   the same
+fifo.d5_cover        full FIFO after symbol B has left
 axi_rd_issue.cover   a burst cut short by 4 KiB, all 16 read IDs issued
 axi_rd.cover         a command completed on one port while another port
-                     has two commands in flight
+                     has two commands in flight, and a beat taken on one
+                     port while another port holds its ready low
 axi_wr.cover         all 8 write IDs outstanding, an error response
 xeng_fence.d4_cover  a range held and later released while writes remain
 ===================  ======================================================
@@ -146,9 +144,13 @@ The following are not proved, or are proved only in part.
   not the reuse of every ID. Deeper bounds, and a full proof of the write
   beat order, did not finish within the time limit.
 * ``pen_xeng_fence`` is proved in full at DEPTH 2 only.
-* ``pen_sched_fifo`` is instantiated at DEPTH 8 and ``pen_xeng_fifo`` at 8
-  and 16. Those sizes are not proved. ``pen_peel_fifo`` is proved at its
-  instantiated sizes, 4 and 8.
+* ``pen_fifo`` is instantiated at DEPTH 4, 8, 16 and 32. The proofs cover
+  DEPTH 1 to 8, with 3 and 5 for depths that are not a power of two. DEPTH
+  16 and 32 are not proved.
+* No property states that a requester holding its response ready low leaves
+  the others' beats flowing. The read path harness only covers that case,
+  and the unit testbench measures it (``rd_side_stalled`` and
+  ``rd_side_throttled`` in ``make test-axi``).
 * The limit of 16 reads and 8 writes outstanding follows from the ID ranges
   and exclusive ownership above, and has no property of its own.
 * ``pen_jobq`` (record order, completion once a context, progress) has no
@@ -165,18 +167,20 @@ Unit               Assertions in the RTL
 pen_secded_dec     ``o_ce`` and ``o_ue`` never together, no flag and data
                    unchanged on a clean word (deferred immediate assertions,
                    because the decoder has no clock)
-pen_peel_fifo      count within DEPTH, pointers against the count,
-                   ``o_valid`` against ``o_free``
-pen_sched_fifo     count within DEPTH, pointers against the count,
-                   ``o_full`` and ``o_empty`` never together
-pen_xeng_fifo      the same as ``pen_sched_fifo``
-pen_axi_rd_issue   the ID on AR is held as outstanding and is not released
+pen_fifo           count within DEPTH, pointers against the count,
+                   ``o_full`` and ``o_empty`` never together, no push
+                   into a full FIFO without a pop, no pop when empty
+pen_axi_rd_issue   a side requester holds at most ``RD_SIDE_IDS`` IDs, the
+                   held counts add up to the IDs in use, the ID on AR is
+                   held as outstanding and is not released
                    while AR waits, each burst of 1 beat or more within its
                    command's remaining beats, ``last`` exactly when the
                    burst ends the command, AR ID and length equal to the
                    grant
 pen_axi            idle only with no AR, AW or W valid and no response to a
-                   requester, no read beat or write response while idle
+                   requester, no read beat or write response while idle, a
+                   beat read from the buffer only with room in its
+                   requester's queue, a response held while its ready is low
 pen_axi_wr         the ID on AW is held as outstanding, no W beat without a
                    burst that has passed AW, a command response only from a
                    queued burst
@@ -195,10 +199,8 @@ Unit               Properties and reason
 pen_secded_dec     correction of every single error and detection of every
                    double error, which need an encoder to inject errors
                    into a valid code word
-pen_peel_fifo      order, loss and duplication, which need the two-symbol
+pen_fifo           order, loss and duplication, which need the two-symbol
                    tracker
-pen_sched_fifo     the same
-pen_xeng_fifo      the same
 pen_axi_rd_issue   an ID goes out on AR only once while outstanding, and the
                    bursts of a command cover its beats once and in address
                    order, which need a record of the issued bursts

@@ -212,9 +212,8 @@ halts the engine.
 Read ports 0 to 3 serve the descriptor fetch, the loader, the erasure bitmap
 and the data path. A read command names a 16-byte-aligned address and a
 number of beats (1 to 4,097). ``pen_axi`` splits it into bursts of at most 16
-beats that do not cross 4 KiB and returns the beats on ``o_rd_rsp`` in
-address order with ``last`` on the final beat. The response bus is shared and
-``o_rd_rsp_valid`` selects the port. Each beat carries ``bus_error`` for an
+beats that do not cross 4 KiB and returns the beats on the port's own
+``o_rd_rsp`` in address order with ``last`` on the final beat. Each beat carries ``bus_error`` for an
 error response and ``ecc_error`` for an uncorrectable reorder buffer word.
 
 Write ports 0 and 1 serve the records and the data path. A write command names
@@ -236,11 +235,27 @@ issue, so ``o_rready`` stays high. Free IDs are granted round-robin between
 requesters with a command pending. Each requester has an in-order list of its
 IDs, and beats are delivered from the head ID of each list, one beat a cycle
 in total. Writes use IDs 0 to 7, one per outstanding burst, with the address
-issued ahead of or with its first data beat. A requester that lowers ``rd_rsp_ready`` after its
-beat has been read from the buffer holds the shared response bus until it
-takes the beat, so requesters keep ``rd_rsp_ready`` high while they expect
-data. ``o_idle`` is high when nothing is outstanding or buffered. ``o_bus_err_cnt`` counts error responses seen in
+issued ahead of or with its first data beat. ``o_idle`` is high when nothing
+is outstanding or buffered. ``o_bus_err_cnt`` counts error responses seen in
 the cycle (a read burst counts once).
+
+6.3 Response independence
+-------------------------
+
+Each read requester has its own response port (``o_rd_rsp[p]`` with
+``o_rd_rsp_valid[p]``) fed by its own four-beat queue, a ``pen_fifo``. A beat
+is read from the reorder buffer only when its requester's queue has room for
+it and for every beat of that requester already read and not yet taken. A
+requester may therefore hold ``rd_rsp_ready`` low for any time. Its own beats
+wait in the reorder buffer, and the other requesters keep receiving theirs at
+the rate the bus delivers them.
+
+The descriptor fetch, the loader and the bitmap reader each hold at most
+``RD_SIDE_IDS`` (4) read IDs at a time, counting every ID from its grant to
+the delivery of its last beat. The data path has no such limit. A stalled
+side requester thus keeps at most four IDs, and the data path always has at
+least four (twelve beside one stalled requester), which at a latency of 150
+cycles still sustains one beat a cycle.
 
 7 Profile memory (pen_codemem)
 ==============================

@@ -7,6 +7,7 @@ pen_secded_dec.sv
 pen_ram_array.sv
 pen_ram_tp.sv
 pen_ecc_tp.sv
+pen_fifo.sv
 pen_axi_arb.sv
 pen_axi_rd_issue.sv
 pen_axi_rob.sv

@@ -28,7 +28,7 @@ module pen_axi_rd_fv
 
   logic    [RD_PORTS-1:0] rd_req_ready;
   logic    [RD_PORTS-1:0] rd_rsp_valid;
-  rd_rsp_t                rd_rsp;
+  rd_rsp_t [RD_PORTS-1:0] rd_rsp;
   logic    [AXI_ID_W-1:0] arid;
   logic    [  ADDR_W-1:0] araddr;
   logic    [         7:0] arlen;
@@ -233,26 +233,23 @@ module pen_axi_rd_fv
   p_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (rd_rsp_valid & ~head_valid_r) == '0);
 
-  p_rsp_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rd_rsp_valid & (rd_rsp_valid - 1'b1)) == '0);
-
   for (genvar p = 0; p < RD_PORTS; p++) begin : g_port
     p_rsp_data :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !rd_rsp_valid[p] || rd_rsp.data == DATA_W'(head_addr_r[p]));
+        !rd_rsp_valid[p] || rd_rsp[p].data == DATA_W'(head_addr_r[p]));
 
     p_rsp_last :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !rd_rsp_valid[p] || rd_rsp.last == (head_left_r[p] == BEATS_W'(1)));
+        !rd_rsp_valid[p] || rd_rsp[p].last == (head_left_r[p] == BEATS_W'(1)));
 
     p_rsp_error :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !rd_rsp_valid[p] || rd_rsp.bus_error == beat_error(
+        !rd_rsp_valid[p] || rd_rsp[p].bus_error == beat_error(
         head_addr_r[p], error_enable_r
     ));
 
     p_rsp_ecc :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !rd_rsp_valid[p] || !rd_rsp.ecc_error);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !rd_rsp_valid[p] || !rd_rsp[p].ecc_error);
   end
 
   // An ID goes out on AR only when its previous burst has ended
@@ -272,6 +269,11 @@ module pen_axi_rd_fv
 
   c_two_ports_done :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      delivered[0] && rd_rsp.last && next_valid_r[1] && head_valid_r[1]);
+      delivered[0] && rd_rsp[0].last && next_valid_r[1] && head_valid_r[1]);
+
+  // One requester takes a beat while another holds its ready low
+  c_independent :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      delivered[0] && rd_rsp_valid[1] && !i_rd_rsp_ready[1]);
 
 endmodule

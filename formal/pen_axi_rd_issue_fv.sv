@@ -17,6 +17,7 @@ module pen_axi_rd_issue_fv
     input rd_req_t [RD_PORTS-1:0] i_rd_req,
     input logic                   i_free_valid,
     input logic    [AXI_ID_W-1:0] i_free_id,
+    input logic    [  PORT_W-1:0] i_free_port,
     input logic                   i_arready
 );
 
@@ -55,6 +56,7 @@ module pen_axi_rd_issue_fv
       .o_alloc_last  (alloc_last),
       .i_free_valid  (i_free_valid),
       .i_free_id     (i_free_id),
+      .i_free_port   (i_free_port),
       .o_arid        (arid),
       .o_araddr      (araddr),
       .o_arlen       (arlen),
@@ -74,6 +76,7 @@ module pen_axi_rd_issue_fv
   logic    [   RD_PORTS-1:0][    BEATS_W-1:0] exp_left_r;
   logic    [        IDS-1:0]                  owned_r;
   logic    [        IDS-1:0]                  issued_r;
+  logic    [        IDS-1:0][     PORT_W-1:0] owner_r;
   logic                                       burst_due_r;
   logic    [   AXI_ID_W-1:0]                  burst_id_r;
   logic    [BEAT_ADDR_W-1:0]                  burst_addr_r;
@@ -117,6 +120,7 @@ module pen_axi_rd_issue_fv
 
       if (alloc_valid) begin
         owned_r[alloc_id] <= 1'b1;
+        owner_r[alloc_id] <= alloc_port;
       end
       if (arvalid && i_arready) begin
         issued_r[arid] <= 1'b1;
@@ -158,7 +162,7 @@ module pen_axi_rd_issue_fv
       end
       // The reorder buffer releases only IDs whose burst went out on AR
       if (i_free_valid) begin
-        assume (issued_r[i_free_id]);
+        assume (issued_r[i_free_id] && i_free_port == owner_r[i_free_id]);
       end
     end
   end
@@ -174,6 +178,27 @@ module pen_axi_rd_issue_fv
   p_ar_id_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !arvalid || (owned_r[arid] && !issued_r[arid]));
+
+  // A side requester holds at most RD_SIDE_IDS IDs
+  logic [RD_PORTS-1:0][$clog2(IDS+1)-1:0] held;
+
+  always_comb begin
+    held = '0;
+    for (int i = 0; i < IDS; i++) begin
+      if (owned_r[i]) begin
+        held[owner_r[i]] = held[owner_r[i]] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < RD_PORTS; p++) begin : g_side
+    if (p != RDP_DATA) begin : g_cap
+      p_side_cap :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) held[p] <= ($clog2(
+          IDS + 1
+      ))'(RD_SIDE_IDS));
+    end
+  end
 
   // Split of each command: every beat once, in address order
   p_cmd_accept_idle :

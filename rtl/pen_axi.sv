@@ -13,7 +13,7 @@ module pen_axi
     input  rd_req_t [RD_PORTS-1:0] i_rd_req,
     output logic    [RD_PORTS-1:0] o_rd_req_ready,
     output logic    [RD_PORTS-1:0] o_rd_rsp_valid,
-    output rd_rsp_t                o_rd_rsp,
+    output rd_rsp_t [RD_PORTS-1:0] o_rd_rsp,
     input  logic    [RD_PORTS-1:0] i_rd_rsp_ready,
 
     // Write requesters
@@ -95,6 +95,7 @@ module pen_axi
   logic                 alloc_last;
   logic                 free_valid;
   logic [ AXI_ID_W-1:0] free_id;
+  logic [RD_PORT_W-1:0] free_port;
   logic                 arvalid;
   logic                 rd_issue_busy;
   logic                 rd_rob_busy;
@@ -115,6 +116,7 @@ module pen_axi
       .o_alloc_last  (alloc_last),
       .i_free_valid  (free_valid),
       .i_free_id     (free_id),
+      .i_free_port   (free_port),
       .o_arid        (o_arid),
       .o_araddr      (o_araddr),
       .o_arlen       (o_arlen),
@@ -133,6 +135,7 @@ module pen_axi
       .i_alloc_last  (alloc_last),
       .o_free_valid  (free_valid),
       .o_free_id     (free_id),
+      .o_free_port   (free_port),
       .i_rid         (i_rid),
       .i_rdata       (i_rdata),
       .i_rresp       (i_rresp),

@@ -24,6 +24,7 @@ module pen_axi_rd_issue
     output logic                o_alloc_last,
     input  logic                i_free_valid,
     input  logic [AXI_ID_W-1:0] i_free_id,
+    input  logic [  PORT_W-1:0] i_free_port,
 
     // AXI read address
     output logic [AXI_ID_W-1:0] o_arid,
@@ -40,6 +41,7 @@ module pen_axi_rd_issue
   localparam int unsigned PAGE_BEATS = 4096 / STRB_W;
   localparam int unsigned PAGE_W = $clog2(PAGE_BEATS);
   localparam int unsigned IDS = RD_OUTSTANDING;
+  localparam int unsigned HELD_W = $clog2(IDS + 1);
 
   // ==========================================================================
   // Per-requester split state
@@ -79,12 +81,16 @@ module pen_axi_rd_issue
   // Arbitration and ID grant
   // ==========================================================================
 
-  logic [     IDS-1:0] id_free_r;
-  logic [     IDS-1:0] id_free_nxt;
-  logic [AXI_ID_W-1:0] id_pick;
-  logic [  PORT_W-1:0] grant_port;
-  logic                issue_ok;
-  logic                take;
+  logic [     IDS-1:0]             id_free_r;
+  logic [     IDS-1:0]             id_free_nxt;
+  logic [AXI_ID_W-1:0]             id_pick;
+  logic [  PORT_W-1:0]             grant_port;
+  logic                            issue_ok;
+  logic                            take;
+  logic [RD_PORTS-1:0][HELD_W-1:0] held_r;
+  logic [RD_PORTS-1:0][HELD_W-1:0] held_nxt;
+  logic [RD_PORTS-1:0]             below_cap;
+  logic [RD_PORTS-1:0]             eligible;
 
   always_comb begin
     id_pick = '0;
@@ -95,15 +101,25 @@ module pen_axi_rd_issue
     end
   end
 
+  // The side requesters hold at most RD_SIDE_IDS IDs each, because an ID
+  // stays held while its requester keeps its response ready low. Held IDs of
+  // a stalled requester would otherwise starve the data path.
+  always_comb begin
+    for (int p = 0; p < RD_PORTS; p++) begin
+      below_cap[p] = (p == RDP_DATA) || (held_r[p] < HELD_W'(RD_SIDE_IDS));
+    end
+  end
+
+  assign eligible = cmd_busy_r & below_cap;
   assign issue_ok = !o_arvalid && (|id_free_r);
-  assign take     = issue_ok && (|cmd_busy_r);
+  assign take     = issue_ok && (|eligible);
 
   pen_axi_arb #(
       .N(RD_PORTS)
   ) u_arb (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_req  (cmd_busy_r),
+      .i_req  (eligible),
       .i_take (take),
       .o_index(grant_port)
   );
@@ -124,6 +140,7 @@ module pen_axi_rd_issue
     cmd_addr_nxt = cmd_addr_r;
     cmd_left_nxt = cmd_left_r;
     id_free_nxt  = id_free_r;
+    held_nxt     = held_r;
     arvalid_nxt  = o_arvalid;
     arid_nxt     = o_arid;
     araddr_nxt   = o_araddr;
@@ -148,6 +165,7 @@ module pen_axi_rd_issue
       araddr_nxt               = {cmd_addr_r[grant_port], BEAT_SHIFT'(0)};
       arlen_nxt                = 8'(burst_beats[grant_port] - 1'b1);
       id_free_nxt[id_pick]     = 1'b0;
+      held_nxt[grant_port]     = held_nxt[grant_port] + 1'b1;
       cmd_addr_nxt[grant_port] = cmd_addr_r[grant_port] + BEAT_ADDR_W'(burst_beats[grant_port]);
       cmd_left_nxt[grant_port] = cmd_left_r[grant_port] - BEATS_W'(burst_beats[grant_port]);
       if (burst_last[grant_port]) begin
@@ -158,6 +176,7 @@ module pen_axi_rd_issue
     // ID release
     if (i_free_valid) begin
       id_free_nxt[i_free_id] = 1'b1;
+      held_nxt[i_free_port]  = held_nxt[i_free_port] - 1'b1;
     end
   end
 
@@ -167,6 +186,7 @@ module pen_axi_rd_issue
       cmd_addr_r <= '0;
       cmd_left_r <= '0;
       id_free_r  <= '1;
+      held_r     <= '0;
       o_arvalid  <= 1'b0;
       o_arid     <= '0;
       o_araddr   <= '0;
@@ -176,6 +196,7 @@ module pen_axi_rd_issue
       cmd_addr_r <= cmd_addr_nxt;
       cmd_left_r <= cmd_left_nxt;
       id_free_r  <= id_free_nxt;
+      held_r     <= held_nxt;
       o_arvalid  <= arvalid_nxt;
       o_arid     <= arid_nxt;
       o_araddr   <= araddr_nxt;
@@ -208,7 +229,30 @@ module pen_axi_rd_issue
 
     a_busy_has_beats :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_busy_r[p] |-> cmd_left_r[p] != '0);
+
+    if (p != RDP_DATA) begin : g_side
+      a_side_cap :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r[p] <= HELD_W'(RD_SIDE_IDS));
+    end
   end
+
+  logic [HELD_W-1:0] held_total;
+
+  always_comb begin
+    held_total = '0;
+    for (int p = 0; p < RD_PORTS; p++) begin
+      held_total = held_total + held_r[p];
+    end
+  end
+
+  a_held_matches_ids :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) HELD_W'($countones(
+      ~id_free_r
+  )) == held_total);
+
+  a_release_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_free_valid |-> held_r[i_free_port] != '0);
 
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -19,6 +19,7 @@ module pen_axi_rob
     input  logic                i_alloc_last,
     output logic                o_free_valid,
     output logic [AXI_ID_W-1:0] o_free_id,
+    output logic [  PORT_W-1:0] o_free_port,
 
     // AXI read data, always accepted out of reset
     input logic [AXI_ID_W-1:0] i_rid,
@@ -32,7 +33,7 @@ module pen_axi_rob
 
     // Requester responses
     output logic    [RD_PORTS-1:0] o_rd_rsp_valid,
-    output rd_rsp_t                o_rd_rsp,
+    output rd_rsp_t [RD_PORTS-1:0] o_rd_rsp,
     input  logic    [RD_PORTS-1:0] i_rd_rsp_ready,
 
     output logic o_err_burst,
@@ -49,6 +50,7 @@ module pen_axi_rob
   localparam int unsigned LIST_W = $clog2(IDS);
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_W = $clog2(OUT_DEPTH);
+  localparam int unsigned RSP_W = $bits(rd_rsp_t);
   localparam int unsigned LATENCY = 2;
 
   // ==========================================================================
@@ -128,20 +130,28 @@ module pen_axi_rob
   // Delivery arbitration and buffer read
   // ==========================================================================
 
-  logic [     OUT_W:0] pending_r;
-  logic [     OUT_W:0] pending_nxt;
-  logic [RD_PORTS-1:0] send_req;
-  logic [  PORT_W-1:0] send_port;
-  logic                send;
-  logic [AXI_ID_W-1:0] send_id;
-  logic [   LEN_W-1:0] send_beat;
-  logic                send_final;
-  logic                out_pop;
+  logic [RD_PORTS-1:0][OUT_W:0] pending_r;
+  logic [RD_PORTS-1:0][OUT_W:0] pending_nxt;
+  logic [RD_PORTS-1:0]          out_room;
+  logic [RD_PORTS-1:0]          out_pop;
+  logic [RD_PORTS-1:0]          send_req;
+  logic [  PORT_W-1:0]          send_port;
+  logic                         send;
+  logic [AXI_ID_W-1:0]          send_id;
+  logic [   LEN_W-1:0]          send_beat;
+  logic                         send_final;
 
-  // A requester that holds ready low is passed over, so it blocks the shared
-  // output only for beats already read from the buffer.
-  assign send_req   = head_ready & i_rd_rsp_ready;
-  assign send       = (pending_r < (OUT_W + 1)'(OUT_DEPTH)) && (|send_req);
+  // A beat leaves the buffer only with room in its own requester's queue for
+  // it and for every beat already on its way there. A requester that holds
+  // ready low then stalls only its own beats.
+  always_comb begin
+    for (int p = 0; p < RD_PORTS; p++) begin
+      out_room[p] = pending_r[p] < (OUT_W + 1)'(OUT_DEPTH);
+    end
+  end
+
+  assign send_req   = head_ready & out_room;
+  assign send       = |send_req;
   assign send_id    = head_id_r[send_port];
   assign send_beat  = head_sent_r[send_port];
   assign send_final = (send_beat + 1'b1) == id_beats_r[send_id];
@@ -299,6 +309,7 @@ module pen_axi_rob
       head_sent_r  <= '0;
       o_free_valid <= 1'b0;
       o_free_id    <= '0;
+      o_free_port  <= '0;
       o_err_burst  <= 1'b0;
     end else begin
       id_live_r    <= id_live_nxt;
@@ -314,59 +325,58 @@ module pen_axi_rob
       head_sent_r  <= head_sent_nxt;
       o_free_valid <= free_valid_nxt;
       o_free_id    <= send_id;
+      o_free_port  <= send_port;
       o_err_burst  <= err_burst_nxt;
     end
   end
 
   // ==========================================================================
-  // Output queue
+  // Response queues, one a requester
   // ==========================================================================
 
-  logic [OUT_DEPTH-1:0][DATA_W-1:0] out_data_r;
-  logic [OUT_DEPTH-1:0]             out_err_r;
-  logic [OUT_DEPTH-1:0]             out_ecc_r;
-  logic [OUT_DEPTH-1:0]             out_last_r;
-  logic [OUT_DEPTH-1:0][PORT_W-1:0] out_port_r;
-  logic [    OUT_W-1:0]             out_wr_r;
-  logic [    OUT_W-1:0]             out_rd_r;
-  logic [      OUT_W:0]             out_count_r;
+  rd_rsp_t rsp_in;
 
-  always_ff @(posedge i_clk) begin
-    if (rob_rvalid) begin
-      out_data_r[out_wr_r] <= rob_rdata[DATA_W-1:0];
-      out_err_r[out_wr_r]  <= rob_rdata[DATA_W];
-      out_ecc_r[out_wr_r]  <= rob_ue;
-      out_last_r[out_wr_r] <= pipe_last_r[LATENCY-1];
-      out_port_r[out_wr_r] <= pipe_port_r[LATENCY-1];
-    end
+  assign rsp_in = '{
+          data: rob_rdata[DATA_W-1:0],
+          bus_error: rob_rdata[DATA_W],
+          ecc_error: rob_ue,
+          last: pipe_last_r[LATENCY-1]
+      };
+
+  for (genvar p = 0; p < RD_PORTS; p++) begin : g_out
+    logic out_valid;
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    pen_fifo #(
+        .WIDTH(RSP_W),
+        .DEPTH(OUT_DEPTH)
+    ) u_queue (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_flush(1'b0),
+        .i_push (rob_rvalid && (pipe_port_r[LATENCY-1] == PORT_W'(p))),
+        .i_data (rsp_in),
+        .i_pop  (out_pop[p]),
+        .o_valid(out_valid),
+        .o_data (o_rd_rsp[p]),
+        .o_empty(),
+        .o_full (),
+        .o_free ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign o_rd_rsp_valid[p] = out_valid && i_rst_n;
+    assign out_pop[p] = o_rd_rsp_valid[p] && i_rd_rsp_ready[p];
+    assign pending_nxt[p]    = pending_r[p]
+                             + (OUT_W + 1)'(send && (send_port == PORT_W'(p)))
+                             - (OUT_W + 1)'(out_pop[p]);
   end
-
-  always_comb begin
-    o_rd_rsp_valid = '0;
-    if (out_count_r != '0 && i_rst_n) begin
-      o_rd_rsp_valid[out_port_r[out_rd_r]] = 1'b1;
-    end
-  end
-
-  assign o_rd_rsp.data      = out_data_r[out_rd_r];
-  assign o_rd_rsp.bus_error = out_err_r[out_rd_r];
-  assign o_rd_rsp.ecc_error = out_ecc_r[out_rd_r];
-  assign o_rd_rsp.last      = out_last_r[out_rd_r];
-
-  assign out_pop            = |(o_rd_rsp_valid & i_rd_rsp_ready);
-  assign pending_nxt        = pending_r + (OUT_W + 1)'(send) - (OUT_W + 1)'(out_pop);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_wr_r    <= '0;
-      out_rd_r    <= '0;
-      out_count_r <= '0;
-      pending_r   <= '0;
+      pending_r <= '0;
     end else begin
-      out_wr_r    <= out_wr_r + OUT_W'(rob_rvalid);
-      out_rd_r    <= out_rd_r + OUT_W'(out_pop);
-      out_count_r <= out_count_r + (OUT_W + 1)'(rob_rvalid) - (OUT_W + 1)'(out_pop);
-      pending_r   <= pending_nxt;
+      pending_r <= pending_nxt;
     end
   end
 
@@ -404,26 +414,20 @@ module pen_axi_rob
   a_rob_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rob_rvalid == pipe_valid_r[LATENCY-1]);
 
-  a_out_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rob_rvalid |-> out_count_r < (OUT_W + 1)'(OUT_DEPTH));
-
-  a_pending_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r <= (OUT_W + 1)'(OUT_DEPTH));
-
-  a_rsp_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rd_rsp_valid));
-
-  a_rsp_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((|o_rd_rsp_valid) && !out_pop)
-    |=> ($stable(
-      o_rd_rsp_valid
-  ) && $stable(
-      o_rd_rsp
-  )));
+  a_send_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) send |-> out_room[send_port]);
 
   for (genvar p = 0; p < RD_PORTS; p++) begin : g_list_checks
+    a_pending_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pending_r[p] <= (OUT_W + 1)'(OUT_DEPTH));
+
+    a_rsp_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rd_rsp_valid[p] && !i_rd_rsp_ready[p]) |=> (o_rd_rsp_valid[p] && $stable(
+        o_rd_rsp[p]
+    )));
+
     a_head_matches_list :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_valid_r[p] == (list_count_r[p] != '0)

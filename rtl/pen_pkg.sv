@@ -23,6 +23,7 @@ package pen_pkg;
   localparam int unsigned RS_N_MAX       = 255;
   localparam int unsigned RS_R_MAX       = 32;
   localparam int unsigned RD_OUTSTANDING = 16;
+  localparam int unsigned RD_SIDE_IDS    = 4;   // IDs a requester other than the data path holds
   localparam int unsigned WR_OUTSTANDING = 8;
   localparam int unsigned RD_BURST_MAX   = 16;
   localparam int unsigned WR_BURST_MAX   = 64;

@@ -87,7 +87,7 @@ module pen_top
   rd_req_t    [RD_PORTS-1:0]              rd_req;
   logic       [RD_PORTS-1:0]              rd_req_ready;
   logic       [RD_PORTS-1:0]              rd_rsp_valid;
-  rd_rsp_t                                rd_rsp;
+  rd_rsp_t    [RD_PORTS-1:0]              rd_rsp;
   logic       [RD_PORTS-1:0]              rd_rsp_ready;
   logic       [WR_PORTS-1:0]              wr_req_valid;
   wr_req_t    [WR_PORTS-1:0]              wr_req;
@@ -215,7 +215,7 @@ module pen_top
     .o_rd_req         (rd_req[RDP_DESC]),
     .i_rd_req_ready   (rd_req_ready[RDP_DESC]),
     .i_rd_rsp_valid   (rd_rsp_valid[RDP_DESC]),
-    .i_rd_rsp         (rd_rsp),
+    .i_rd_rsp         (rd_rsp[RDP_DESC]),
     .o_rd_rsp_ready   (rd_rsp_ready[RDP_DESC]),
     .o_wr_req_valid   (wr_req_valid[WRP_CPL]),
     .o_wr_req         (wr_req[WRP_CPL]),
@@ -325,7 +325,7 @@ module pen_top
     .o_rd_req        (rd_req[RDP_LOAD]),
     .i_rd_req_ready  (rd_req_ready[RDP_LOAD]),
     .i_rd_rsp_valid  (rd_rsp_valid[RDP_LOAD]),
-    .i_rd_rsp        (rd_rsp),
+    .i_rd_rsp        (rd_rsp[RDP_LOAD]),
     .o_rd_rsp_ready  (rd_rsp_ready[RDP_LOAD]),
     .i_col_req_valid (col_req_valid),
     .i_col_req       (col_req),
@@ -362,7 +362,7 @@ module pen_top
     .o_rd_req        (rd_req[RDP_ERAS]),
     .i_rd_req_ready  (rd_req_ready[RDP_ERAS]),
     .i_rd_rsp_valid  (rd_rsp_valid[RDP_ERAS]),
-    .i_rd_rsp        (rd_rsp),
+    .i_rd_rsp        (rd_rsp[RDP_ERAS]),
     .o_rd_rsp_ready  (rd_rsp_ready[RDP_ERAS]),
     .i_crc_fail_valid(crc_fail_valid),
     .i_crc_fail_seg  (crc_fail_seg),
@@ -447,7 +447,7 @@ module pen_top
     .o_rd_req        (rd_req[RDP_DATA]),
     .i_rd_req_ready  (rd_req_ready[RDP_DATA]),
     .i_rd_rsp_valid  (rd_rsp_valid[RDP_DATA]),
-    .i_rd_rsp        (rd_rsp),
+    .i_rd_rsp        (rd_rsp[RDP_DATA]),
     .o_rd_rsp_ready  (rd_rsp_ready[RDP_DATA]),
     .o_wr_req_valid  (wr_req_valid[WRP_DATA]),
     .o_wr_req        (wr_req[WRP_DATA]),

@@ -27,6 +27,8 @@ namespace {
 // ============================================================================
 
 constexpr int RD_PORTS     = 4;
+constexpr int RDP_LOAD     = 1;
+constexpr int RDP_DATA     = 3;
 constexpr int WR_PORTS     = 2;
 constexpr int RD_IDS       = 16;
 constexpr int WR_IDS       = 8;
@@ -37,6 +39,7 @@ constexpr int BEAT_BYTES   = 16;
 constexpr uint64_t PAGE    = 4096;
 
 constexpr int RD_REQ_W  = 40 + 13;        // addr, beats
+constexpr int RD_RSP_W  = 128 + 3;        // data, bus_error, ecc_error, last
 constexpr int WR_REQ_W  = 40 + 7;         // addr, beats
 constexpr int WR_BEAT_W = 128 + 16 + 1;   // data, strb, last
 
@@ -145,6 +148,11 @@ struct Config {
   int resets = 0;
   double flip = 0.0;
   bool throughput = false;
+  // a side requester beside the data path, with its own response readiness
+  int side_port = -1;
+  int side_cmds = 0;
+  double side_ready = 1.0;
+  bool side_hold = false;  // ready low until the data path has all its beats
   bool need_rd_full = false;
   bool need_wr_full = false;
   long max_cycles = 4000000;
@@ -290,6 +298,7 @@ class Bench {
   void observe();
   void resetModels();
   void checkQuiet();
+  bool flipSafe(uint64_t addr) const;
   bool workPending() const;
   void fail(const std::string& what);
 
@@ -355,8 +364,9 @@ class Bench {
   uint64_t aw_prev_ = 0;
   bool w_wait_ = false;
   Beat w_prev_{};
-  unsigned rsp_wait_ = 0;
-  Beat rsp_prev_{};
+  bool rsp_wait_[RD_PORTS] = {};
+  Beat rsp_prev_[RD_PORTS] = {};
+  std::vector<long> side_beats_;
 };
 
 void Bench::fail(const std::string& what) {
@@ -423,7 +433,8 @@ Bench::WrCmd Bench::makeWrCmd(int port) {
 void Bench::plan() {
   for (int p = 0; p < RD_PORTS; ++p) {
     if (!((cfg_.rd_mask >> p) & 1)) continue;
-    for (int i = 0; i < cfg_.rd_cmds; ++i) rd_[p].planned.push_back(makeRdCmd());
+    const int cmds = p == cfg_.side_port ? cfg_.side_cmds : cfg_.rd_cmds;
+    for (int i = 0; i < cmds; ++i) rd_[p].planned.push_back(makeRdCmd());
   }
   for (int q = 0; q < WR_PORTS; ++q) {
     wr_next_.push_back(WRITE_BASE + WRITE_SPAN * static_cast<uint64_t>(q));
@@ -470,7 +481,7 @@ void Bench::resetModels() {
   flip_kind_.clear();
   ce_expected_ = ue_expected_ = ce_seen_ = ue_seen_ = 0;
   ar_wait_ = aw_wait_ = w_wait_ = false;
-  rsp_wait_ = 0;
+  std::fill(std::begin(rsp_wait_), std::end(rsp_wait_), false);
 }
 
 void Bench::checkQuiet() {
@@ -479,6 +490,20 @@ void Bench::checkQuiet() {
       t.o_rd_rsp_valid || t.o_wr_req_ready || t.o_wr_beat_ready || t.o_wr_rsp_valid) {
     fail("valid or ready output high in reset");
   }
+}
+
+// The buffer reads a requester's beats in order, at most one a cycle, and a
+// read of the word written in the previous cycle is served from the wrapper's
+// write buffer. A flip is placed only in a beat with enough earlier beats of
+// its requester still to be read, so that it lands in the array first.
+bool Bench::flipSafe(uint64_t addr) const {
+  constexpr std::size_t AHEAD_MIN = 12;
+  for (const auto& port : rd_) {
+    for (std::size_t i = 0; i < port.expect.size(); ++i) {
+      if (port.expect[i].addr == addr) return i >= AHEAD_MIN;
+    }
+  }
+  return false;
 }
 
 bool Bench::workPending() const {
@@ -499,12 +524,6 @@ void Bench::drive() {
   auto& t = *top_;
   t.i_rst_n = rst_n_;
 
-  // The RAM wrapper serves a read of the word written in the previous cycle
-  // from its write buffer. Holding every ready low in that cycle keeps the
-  // buffer from reading a word before its bit flip lands in the array.
-  bool hold_ready = false;
-  for (const Flip& flip : flips_) hold_ready = hold_ready || flip.due == now_ + 1;
-
   // read requesters
   t.i_rd_req_valid = 0;
   t.i_rd_rsp_ready = 0;
@@ -521,7 +540,13 @@ void Bench::drive() {
       setBits(t.i_rd_req, p * RD_REQ_W, 13, static_cast<uint64_t>(port.cur.beats));
       setBits(t.i_rd_req, p * RD_REQ_W + 13, 40, port.cur.addr);
     }
-    port.ready = !hold_ready && (cfg_.throughput || rng_.chance(cfg_.rsp_ready));
+    if (p == cfg_.side_port) {
+      const RdPort& data = rd_[RDP_DATA];
+      const bool data_busy = !data.planned.empty() || data.presenting || !data.expect.empty();
+      port.ready = cfg_.side_hold ? !data_busy : rng_.chance(cfg_.side_ready);
+    } else {
+      port.ready = cfg_.throughput || rng_.chance(cfg_.rsp_ready);
+    }
     if (port.ready) t.i_rd_rsp_ready |= 1u << p;
   }
 
@@ -665,18 +690,18 @@ void Bench::observe() {
 
   // read responses
   const unsigned rsp_valid = t.o_rd_rsp_valid;
-  if (rsp_valid & (rsp_valid - 1)) fail("response valid on more than one read port");
-  const Beat rsp_data = getBeat(t.o_rd_rsp, 3);
-  if (rsp_wait_ && (rsp_valid != rsp_wait_ || rsp_data != rsp_prev_)) {
-    fail("read response changed while stalled");
-  }
-  rsp_wait_ = 0;
   for (int p = 0; p < RD_PORTS; ++p) {
-    if (!((rsp_valid >> p) & 1)) continue;
+    const bool valid = (rsp_valid >> p) & 1;
+    const Beat rsp_data = getBeat(t.o_rd_rsp, p * RD_RSP_W + 3);
+    if (rsp_wait_[p] && (!valid || rsp_data != rsp_prev_[p])) {
+      fail("read response on port " + std::to_string(p) + " changed while stalled");
+    }
+    rsp_wait_[p] = false;
+    if (!valid) continue;
     RdPort& port = rd_[p];
     if (!port.ready) {
-      rsp_wait_ = rsp_valid;
-      rsp_prev_ = rsp_data;
+      rsp_wait_[p] = true;
+      rsp_prev_[p] = rsp_data;
       continue;
     }
     if (port.expect.empty()) {
@@ -690,9 +715,9 @@ void Bench::observe() {
       flipped = it->second;
       flip_kind_.erase(it);
     }
-    const bool last = getBits(t.o_rd_rsp, 0, 1);
-    const bool ecc_error = getBits(t.o_rd_rsp, 1, 1);
-    const bool bus_error = getBits(t.o_rd_rsp, 2, 1);
+    const bool last = getBits(t.o_rd_rsp, p * RD_RSP_W, 1);
+    const bool ecc_error = getBits(t.o_rd_rsp, p * RD_RSP_W + 1, 1);
+    const bool bus_error = getBits(t.o_rd_rsp, p * RD_RSP_W + 2, 1);
     char text[160];
     if (flipped == 2) {
       // an uncorrectable word carries no usable data or response bit
@@ -711,6 +736,7 @@ void Bench::observe() {
     if (last != exp.last) fail("port " + std::to_string(p) + " last flag wrong");
     if (port.first_beat < 0) port.first_beat = now_;
     port.last_beat = now_;
+    if (p == cfg_.side_port) side_beats_.push_back(now_);
     ++port.beats;
     ++rd_beats_;
     last_progress_ = now_;
@@ -802,7 +828,7 @@ void Bench::observe() {
       RBurst& burst = rbursts_[r_burst_];
       const uint64_t addr = burst.addr + static_cast<uint64_t>(burst.sent) * BEAT_BYTES;
       burst.any_err = burst.any_err || isError(readResp(addr));
-      if (cfg_.flip > 0 && rng_.chance(cfg_.flip) && !flip_kind_.count(addr)) {
+      if (cfg_.flip > 0 && rng_.chance(cfg_.flip) && !flip_kind_.count(addr) && flipSafe(addr)) {
         const int kind = rng_.chance(0.5) ? 1 : 2;
         flips_.push_back(Flip{now_ + 3, burst.id * RD_BURST_MAX + burst.sent, kind});
         flip_kind_[addr] = kind;
@@ -1007,13 +1033,26 @@ bool Bench::run() {
       fail("only " + std::to_string(max_wr_out_) + " writes were outstanding at most");
     }
     if (cfg_.throughput) {
-      const RdPort& port = rd_[3];
-      rate_ = port.beats > 1 ? static_cast<double>(port.beats - 1) /
-                                   static_cast<double>(port.last_beat - port.first_beat)
+      const RdPort& port = rd_[RDP_DATA];
+      const long window = port.last_beat - port.first_beat;
+      rate_ = port.beats > 1 ? static_cast<double>(port.beats - 1) / static_cast<double>(window)
                              : 0.0;
-      std::printf("  %s: %.3f beats a cycle over %ld beats, %d reads outstanding at most\n",
-                  cfg_.name.c_str(), rate_, port.beats, max_rd_out_);
-      if (rate_ < THROUGHPUT_MIN) fail("sustained read rate below 0.95 beat a cycle");
+      // The side requester's beats inside the window are bus time the data
+      // path could not have used, so the target scales with what is left.
+      long side_in_window = 0;
+      for (long when : side_beats_) {
+        if (when > port.first_beat && when <= port.last_beat) ++side_in_window;
+      }
+      const double side_share =
+          window > 0 ? static_cast<double>(side_in_window) / static_cast<double>(window) : 0.0;
+      const double target = THROUGHPUT_MIN * (1.0 - side_share);
+      std::printf("  %s: %.3f beats a cycle over %ld beats, %d reads outstanding at most, "
+                  "side requester %.3f beats a cycle, target %.3f\n",
+                  cfg_.name.c_str(), rate_, port.beats, max_rd_out_, side_share, target);
+      if (rate_ < target) fail("sustained read rate of the data path below its target");
+      if (cfg_.side_port >= 0 && rd_[cfg_.side_port].beats == 0) {
+        fail("side requester received no beat");
+      }
     }
   }
   top_->final();
@@ -1136,6 +1175,26 @@ int main(int argc, char** argv) {
   rate.throughput = true;
   rate.need_rd_full = true;
   tests.push_back(rate);
+
+  // A profile load whose response ready is held low, then throttled, must
+  // not slow the data path beyond the bus time the load itself takes.
+  Config side_hold = rate;
+  side_hold.name = "rd_side_stalled";
+  side_hold.seed = 72;
+  side_hold.rd_mask = (1u << RDP_LOAD) | (1u << RDP_DATA);
+  side_hold.need_rd_full = false;
+  side_hold.side_port = RDP_LOAD;
+  side_hold.side_cmds = 2;
+  side_hold.side_hold = true;
+  tests.push_back(side_hold);
+
+  Config side_slow = side_hold;
+  side_slow.name = "rd_side_throttled";
+  side_slow.seed = 73;
+  side_slow.side_cmds = 1;
+  side_slow.side_hold = false;
+  side_slow.side_ready = 0.125;
+  tests.push_back(side_slow);
 
   int passed = 0;
   int failed = 0;

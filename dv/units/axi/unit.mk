@@ -12,6 +12,7 @@ AXI_RTL := \
   rtl/pen_ram_array.sv \
   rtl/pen_ram_tp.sv \
   rtl/pen_ecc_tp.sv \
+  rtl/pen_fifo.sv \
   rtl/pen_axi_arb.sv \
   rtl/pen_axi_rd_issue.sv \
   rtl/pen_axi_rob.sv \
