@@ -175,13 +175,20 @@ Offset   Name             Access  Reset         Content
 0x094    STAT_BUS_ERR     WC      0x00000000    AXI error responses
 0x098    STAT_ECC_CE      WC      0x00000000    corrected SRAM words
 0x09C    STAT_ECC_UE      WC      0x00000000    uncorrectable SRAM words
+0x0A0    STAT_OUT_*       WC      0x00000000    records with outcome code c, at
+                                                0x0A0 + 4 * c for c = 0x00 to 0x0A
+0x0E0    STAT_RECOV_SRC   WC      0x00000000    recovered source segments
+0x0E4    STAT_RESTORED    WC      0x00000000    restored parity segments
+0x0E8    STAT_RETRIES     WC      0x00000000    decoding attempts after the first
+0x100    STAT_CE_*        WC      0x00000000    corrected words of SEC-DED source
+                                                s, at 0x100 + 8 * s
+0x104    STAT_UE_*        WC      0x00000000    uncorrectable words of SEC-DED
+                                                source s, at 0x104 + 8 * s
 =======  ===============  ======  ============  ===================================
 
-The statistics counters saturate at 0xFFFFFFFF. Any write to a WC register
-clears the whole register whatever its strobes, and an event in the same
-cycle as the write is still counted. A write to SQ_SIZE or CQ_SIZE
-with a value outside 4 to 12 completes with ``o_pslverr`` high and changes
-nothing. Bits of a ring index register above the ring size are written as
+The registers from 0x080 on are the statistics counters of section 3.3. A
+write to SQ_SIZE or CQ_SIZE with a value outside 4 to 12 completes with
+``o_pslverr`` high and changes nothing. Bits of a ring index register above the ring size are written as
 given and ignored by the engine, which uses the index modulo the ring size.
 
 3.1 Control and status
@@ -207,6 +214,43 @@ becomes visible (section 4.3). ``RING_ERROR`` is set when the engine halts on
 a completion write error. ``ECC_UNCORRECTED`` and ``ECC_CORRECTED`` are set
 on any uncorrectable or corrected SRAM word. A bit that is set in the same
 cycle as a software clear stays set.
+
+3.3 Statistics
+--------------
+
+The statistics counters saturate at 0xFFFFFFFF. Any write to a WC register
+clears the whole register whatever its strobes, and an event in the same
+cycle as the write is still counted. Addresses between the counters
+(0x0CC to 0x0DC, 0x0EC to 0x0FC and from 0x138 on) are not mapped.
+
+A record adds to STAT_JOBS and to exactly one STAT_OUT_* counter, the one of
+its outcome (section 6.1), when it becomes visible (section 4.3). Its
+``recovered`` and ``restored`` counts add to STAT_RECOV_SRC and
+STAT_RESTORED, and their sum to STAT_RECOVERED. Its ``attempts`` minus one,
+when above zero, adds to STAT_RETRIES. A job discarded after a record write
+error adds to none of them. STAT_BUS_ERR counts AXI error responses, one for
+a read burst however many of its beats failed and one for a write response,
+whether or not a job ends because of them.
+
+The SEC-DED sources are listed in the table below. Each source has a
+corrected and an uncorrectable counter, and STAT_ECC_CE and STAT_ECC_UE hold
+the sums over the sources.
+
+======  =========  ==================================================
+Source  Name       RAMs
+======  =========  ==================================================
+0       AXI        read reorder buffer
+1       CODEMEM    profile memory: edge and pointer pools
+2       PEEL       structure phase: variable and check state, record
+3       XENG       symbol buffer and CRC state of the data phase
+4       INACT      coefficient vectors
+5       GFINV      RS recovery matrix
+6       SCRUB      background scrubber
+======  =========  ==================================================
+
+Source 6 is reserved for the scrubber. Sources 4 to 6 are tied to zero in
+``pen_top`` until ``pen_inact``, ``pen_gfinv`` and the scrubber are built,
+so their counters read zero.
 
 4 Rings
 =======

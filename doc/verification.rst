@@ -118,6 +118,12 @@ reg_access             byte strobes, read-only and unmapped addresses, ring
                        size limits, ring writes refused while enabled, index
                        reset on ring writes, W1C and WC registers
 enable_idle            STATUS.IDLE and BUSY through enable and disable
+stats_counters         every statistics counter after a known sequence (one
+                       job of each outcome but PARTIAL, a CRC retry, a bus
+                       error, corrected words in the profile memory and an
+                       uncorrectable word in the symbol engine) against the
+                       sums of the predicted records, per-source SEC-DED
+                       counters against their totals, clear of one counter
 load_profile           LOAD_PROFILE of a small binary code, PROFILE_VALID
 decode_small           three peelable DECODEs of a (64, 32) code, no trailers
 decode_small_trailers  the same with trailers and backpressure

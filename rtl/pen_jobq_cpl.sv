@@ -143,6 +143,7 @@ module pen_jobq_cpl
             evt_nxt.restored     = rec_r.res.restored;
             evt_nxt.unrecovered  = rec_r.res.unrecovered;
             evt_nxt.crc_failures = rec_r.res.crc_failures;
+            evt_nxt.attempts     = rec_r.res.attempts;
             evt_nxt.bus_error    = (rec_r.outcome == OUT_BUS_ERROR);
           end
         end

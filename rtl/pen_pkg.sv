@@ -76,13 +76,14 @@ package pen_pkg;
   localparam int unsigned WRP_DATA = 1;
 
   // Units that report SEC-DED events to the register file
-  localparam int unsigned ECC_SRCS     = 6;
+  localparam int unsigned ECC_SRCS     = 7;
   localparam int unsigned ECC_AXI      = 0;
   localparam int unsigned ECC_CODEMEM  = 1;
   localparam int unsigned ECC_PEEL     = 2;
   localparam int unsigned ECC_XENG     = 3;
   localparam int unsigned ECC_INACT    = 4;
   localparam int unsigned ECC_GFINV    = 5;
+  localparam int unsigned ECC_SCRUB    = 6;
   localparam int unsigned ECC_CNT_W    = 3;
 
   // ==========================================================================
@@ -151,6 +152,7 @@ package pen_pkg;
     logic [15:0]    restored;
     logic [15:0]    unrecovered;
     logic [15:0]    crc_failures;
+    logic [7:0]     attempts;
     logic           bus_error;
     logic           ring_error;
   } jq_evt_t;

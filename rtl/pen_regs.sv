@@ -51,6 +51,9 @@ module pen_regs
   localparam logic [11:0] A_CQ_TAIL        = 12'h050;
   localparam logic [11:0] A_SCRUB_INTERVAL = 12'h060;
   localparam logic [11:0] A_STAT_BASE      = 12'h080;
+  localparam logic [11:0] A_STAT_OUTCOME   = 12'h0A0;
+  localparam logic [11:0] A_STAT_JOB_BASE  = 12'h0E0;
+  localparam logic [11:0] A_STAT_ECC_BASE  = 12'h100;
   // verilog_format: on
 
   // verilog_format: off
@@ -67,10 +70,9 @@ module pen_regs
   // verilog_format: on
 
   // verilog_format: off
-  localparam int unsigned STATS        = 8;
+  localparam int unsigned OUTCOMES     = 11;
   localparam int unsigned STAT_W       = 32;
   localparam int unsigned STAT_INC_W   = 17;
-  localparam int unsigned STAT_IDX_W   = $clog2(STATS);
   localparam int unsigned SCRUB_W      = 24;
   localparam int unsigned ST_JOBS      = 0;
   localparam int unsigned ST_FAILED    = 1;
@@ -80,7 +82,27 @@ module pen_regs
   localparam int unsigned ST_BUS_ERR   = 5;
   localparam int unsigned ST_ECC_CE    = 6;
   localparam int unsigned ST_ECC_UE    = 7;
+  localparam int unsigned ST_OUTCOME   = 8;
+  localparam int unsigned ST_SOURCE    = ST_OUTCOME + OUTCOMES;
+  localparam int unsigned ST_RESTORED  = ST_SOURCE + 1;
+  localparam int unsigned ST_RETRIES   = ST_SOURCE + 2;
+  localparam int unsigned ST_ECC_SRC   = ST_SOURCE + 3;
+  localparam int unsigned STATS        = ST_ECC_SRC + 2 * ECC_SRCS;
   // verilog_format: on
+
+  // Counter offsets: the first eight, one a record outcome, then source
+  // segments, restored segments and retries, then a corrected and an
+  // uncorrectable counter for each SEC-DED source
+  function automatic logic [11:0] stat_addr(input int unsigned stat);
+    if (stat < ST_OUTCOME) begin
+      return A_STAT_BASE + 12'(4 * stat);
+    end else if (stat < ST_SOURCE) begin
+      return A_STAT_OUTCOME + 12'(4 * (stat - ST_OUTCOME));
+    end else if (stat < ST_ECC_SRC) begin
+      return A_STAT_JOB_BASE + 12'(4 * (stat - ST_SOURCE));
+    end
+    return A_STAT_ECC_BASE + 12'(4 * (stat - ST_ECC_SRC));
+  endfunction
 
   // verilog_format: off
   localparam logic [3:0] RING_LOG2_MIN   = 4'd4;
@@ -155,13 +177,22 @@ module pen_regs
   logic [          31:0]             read_data;
   logic [          31:0]             status_word;
   logic [          31:0]             cq_head_word;
-  logic [STAT_IDX_W-1:0]             stat_index;
+  logic [     STATS-1:0]             stat_hit;
+  logic [          31:0]             stat_word;
 
   assign access = i_psel && i_penable && ready_r && i_rst_n;
   assign wr_access = access && i_pwrite;
   assign rd_access = access && !i_pwrite;
-  assign stat_index = i_paddr[STAT_IDX_W+1:2];
-  assign stat_reg = (i_paddr[11:5] == A_STAT_BASE[11:5]) && (i_paddr[1:0] == 2'b00);
+
+  always_comb begin
+    stat_word = '0;
+    for (int stat = 0; stat < STATS; stat++) begin
+      stat_hit[stat] = (i_paddr == stat_addr(stat));
+      stat_word      = stat_word | (stat_hit[stat] ? stat_r[stat] : '0);
+    end
+  end
+
+  assign stat_reg = |stat_hit;
 
   assign status_word = {
     20'd0,
@@ -214,7 +245,7 @@ module pen_regs
       A_SCRUB_INTERVAL: current = 32'(scrub_r);
       default: begin
         mapped  = stat_reg;
-        current = stat_reg ? stat_r[stat_index] : '0;
+        current = stat_word;
       end
     endcase
   end
@@ -318,20 +349,22 @@ module pen_regs
   // ==========================================================================
 
   logic [    STATS-1:0][STAT_INC_W-1:0] stat_inc;
-  logic [ECC_CNT_W+1:0]                 ce_sum;
-  logic [ECC_CNT_W+1:0]                 ue_sum;
+  logic [ECC_CNT_W+2:0]                 ce_sum;
+  logic [ECC_CNT_W+2:0]                 ue_sum;
   logic                                 evt_failed;
+  logic [          7:0]                 evt_retries;
 
   always_comb begin
     ce_sum = '0;
     ue_sum = '0;
     for (int source = 0; source < ECC_SRCS; source++) begin
-      ce_sum = ce_sum + (ECC_CNT_W + 2)'(i_ecc_ce[source]);
-      ue_sum = ue_sum + (ECC_CNT_W + 2)'(i_ecc_ue[source]);
+      ce_sum = ce_sum + (ECC_CNT_W + 3)'(i_ecc_ce[source]);
+      ue_sum = ue_sum + (ECC_CNT_W + 3)'(i_ecc_ue[source]);
     end
   end
 
-  assign evt_failed = (i_jq_evt.outcome != OUT_COMPLETE) && (i_jq_evt.outcome != OUT_PARTIAL);
+  assign evt_failed  = (i_jq_evt.outcome != OUT_COMPLETE) && (i_jq_evt.outcome != OUT_PARTIAL);
+  assign evt_retries = (i_jq_evt.attempts > 8'd1) ? i_jq_evt.attempts - 8'd1 : 8'd0;
 
   always_comb begin
     stat_inc = '0;
@@ -341,10 +374,22 @@ module pen_regs
       stat_inc[ST_RECOVERED] = STAT_INC_W'(i_jq_evt.recovered) + STAT_INC_W'(i_jq_evt.restored);
       stat_inc[ST_UNRECOV]   = STAT_INC_W'(i_jq_evt.unrecovered);
       stat_inc[ST_CRC_FAIL]  = STAT_INC_W'(i_jq_evt.crc_failures);
+      stat_inc[ST_SOURCE]    = STAT_INC_W'(i_jq_evt.recovered);
+      stat_inc[ST_RESTORED]  = STAT_INC_W'(i_jq_evt.restored);
+      stat_inc[ST_RETRIES]   = STAT_INC_W'(evt_retries);
+      for (int code = 0; code < OUTCOMES; code++) begin
+        if (i_jq_evt.outcome == outcome_e'(code)) begin
+          stat_inc[ST_OUTCOME+code] = STAT_INC_W'(1);
+        end
+      end
     end
     stat_inc[ST_BUS_ERR] = STAT_INC_W'(i_bus_err_cnt);
     stat_inc[ST_ECC_CE]  = STAT_INC_W'(ce_sum);
     stat_inc[ST_ECC_UE]  = STAT_INC_W'(ue_sum);
+    for (int source = 0; source < ECC_SRCS; source++) begin
+      stat_inc[ST_ECC_SRC+2*source]   = STAT_INC_W'(i_ecc_ce[source]);
+      stat_inc[ST_ECC_SRC+2*source+1] = STAT_INC_W'(i_ecc_ue[source]);
+    end
   end
 
   // A write clears a counter and keeps the events of that cycle
@@ -352,7 +397,7 @@ module pen_regs
     for (int stat = 0; stat < STATS; stat++) begin
       logic [  STAT_W:0] sum;
       logic [STAT_W-1:0] base;
-      base = (write_ok && stat_reg && (stat_index == STAT_IDX_W'(stat))) ? '0 : stat_r[stat];
+      base = (write_ok && stat_hit[stat]) ? '0 : stat_r[stat];
       sum = {1'b0, base} + (STAT_W + 1)'(stat_inc[stat]);
       stat_nxt[stat] = sum[STAT_W] ? '1 : sum[STAT_W-1:0];
     end
@@ -439,6 +484,9 @@ module pen_regs
   a_pslverr_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> i_psel && i_penable);
 
+  a_stat_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(stat_hit));
+
   a_irq_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(irq_status_r & irq_enable_r));
 
@@ -467,7 +515,7 @@ module pen_regs
   for (genvar stat = 0; stat < STATS; stat++) begin : g_stat_assert
     a_stat_saturates :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (&stat_r[stat]) && !(write_ok && stat_reg && (stat_index == STAT_IDX_W'(stat))) |=> &stat_r[stat]);
+      (&stat_r[stat]) && !(write_ok && stat_hit[stat]) |=> &stat_r[stat]);
   end
 
   // APB requester keeps the transfer stable through its access phase

@@ -167,6 +167,8 @@ module pen_top
   assign ecc_ue[ECC_INACT] = '0;
   assign ecc_ce[ECC_GFINV] = '0;
   assign ecc_ue[ECC_GFINV] = '0;
+  assign ecc_ce[ECC_SCRUB] = '0;
+  assign ecc_ue[ECC_SCRUB] = '0;
 
   for (genvar slot = 0; slot < PROFILES; slot++) begin : g_prof_valid
     assign prof_valid[slot] = prof[slot].valid;

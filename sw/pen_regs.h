@@ -36,6 +36,39 @@
 #define PEN_STAT_BUS_ERR        0x094u
 #define PEN_STAT_ECC_CE         0x098u
 #define PEN_STAT_ECC_UE         0x09Cu
+#define PEN_STAT_OUT_COMPLETE           0x0A0u
+#define PEN_STAT_OUT_PARTIAL            0x0A4u
+#define PEN_STAT_OUT_CRC_ERROR          0x0A8u
+#define PEN_STAT_OUT_BUS_ERROR          0x0ACu
+#define PEN_STAT_OUT_ECC_ERROR          0x0B0u
+#define PEN_STAT_OUT_ABORTED            0x0B4u
+#define PEN_STAT_OUT_BAD_DESC           0x0B8u
+#define PEN_STAT_OUT_PROFILE_INVALID    0x0BCu
+#define PEN_STAT_OUT_SCRATCH_SMALL      0x0C0u
+#define PEN_STAT_OUT_POOL_CONFLICT      0x0C4u
+#define PEN_STAT_OUT_NOT_FOUND          0x0C8u
+#define PEN_STAT_RECOV_SRC              0x0E0u
+#define PEN_STAT_RESTORED               0x0E4u
+#define PEN_STAT_RETRIES                0x0E8u
+#define PEN_STAT_CE_AXI                 0x100u
+#define PEN_STAT_UE_AXI                 0x104u
+#define PEN_STAT_CE_CODEMEM             0x108u
+#define PEN_STAT_UE_CODEMEM             0x10Cu
+#define PEN_STAT_CE_PEEL                0x110u
+#define PEN_STAT_UE_PEEL                0x114u
+#define PEN_STAT_CE_XENG                0x118u
+#define PEN_STAT_UE_XENG                0x11Cu
+#define PEN_STAT_CE_INACT               0x120u
+#define PEN_STAT_UE_INACT               0x124u
+#define PEN_STAT_CE_GFINV               0x128u
+#define PEN_STAT_UE_GFINV               0x12Cu
+#define PEN_STAT_CE_SCRUB               0x130u
+#define PEN_STAT_UE_SCRUB               0x134u
+
+/* Counter of a record outcome code, and of a SEC-DED source */
+#define PEN_STAT_OUTCOME(code)          (0x0A0u + 4u * (code))
+#define PEN_STAT_CE_OF(source)          (0x100u + 8u * (source))
+#define PEN_STAT_UE_OF(source)          (0x104u + 8u * (source))
 
 /* ============================================================================
  * Reset values
@@ -190,6 +223,15 @@
 #define PEN_OUT_SCRATCH_TOO_SMALL       0x08u
 #define PEN_OUT_POOL_CONFLICT           0x09u
 #define PEN_OUT_NOT_FOUND               0x0Au
+
+#define PEN_ECC_SRC_AXI                 0u
+#define PEN_ECC_SRC_CODEMEM             1u
+#define PEN_ECC_SRC_PEEL                2u
+#define PEN_ECC_SRC_XENG                3u
+#define PEN_ECC_SRC_INACT               4u
+#define PEN_ECC_SRC_GFINV               5u
+#define PEN_ECC_SRC_SCRUB               6u
+#define PEN_ECC_SRCS                    7u
 
 /* ============================================================================
  * Profile image header (32 bytes of 32-bit words)

@@ -65,6 +65,12 @@ std::vector<uint8_t> parity_erased(const pen::Code& code);
 const pen::Code& small_ldpc();
 const pen::Code& small_ira();
 void expect_outcome(const Job& job, uint8_t outcome);
+void stop_expected(Job& job, uint8_t outcome);
+uint32_t read_received(const Job& job, const Block& block, Rng& rng);
+
+// SRAM bit flips, for builds with the flip registry of dv/models
+std::vector<int> arrays_of(const std::string& unit);
+void flip_all(const std::vector<int>& arrays, int words, int bits, Rng& rng);
 std::string& cases_dir();
 const pen::Code& case_code(const std::string& name);
 

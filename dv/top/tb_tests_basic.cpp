@@ -169,6 +169,17 @@ TB_TEST(reg_reset) {
       {"STAT_BUS_ERR", PEN_STAT_BUS_ERR, R_STAT_BUS_ERR},
       {"STAT_ECC_CE", PEN_STAT_ECC_CE, R_STAT_ECC_CE},
       {"STAT_ECC_UE", PEN_STAT_ECC_UE, R_STAT_ECC_UE},
+      {"STAT_OUT_COMPLETE", PEN_STAT_OUT_COMPLETE, stat_outcome(0x00)},
+      {"STAT_OUT_NOT_FOUND", PEN_STAT_OUT_NOT_FOUND, stat_outcome(0x0A)},
+      {"STAT_OUTCOME(PROFILE_INVALID)", PEN_STAT_OUTCOME(PEN_OUT_PROFILE_INVALID), stat_outcome(0x07)},
+      {"STAT_RECOV_SRC", PEN_STAT_RECOV_SRC, R_STAT_RECOV_SRC},
+      {"STAT_RESTORED", PEN_STAT_RESTORED, R_STAT_RESTORED},
+      {"STAT_RETRIES", PEN_STAT_RETRIES, R_STAT_RETRIES},
+      {"STAT_CE_AXI", PEN_STAT_CE_AXI, stat_ecc_ce(0)},
+      {"STAT_UE_CODEMEM", PEN_STAT_UE_CODEMEM, stat_ecc_ue(1)},
+      {"STAT_CE_OF(XENG)", PEN_STAT_CE_OF(PEN_ECC_SRC_XENG), stat_ecc_ce(3)},
+      {"STAT_UE_OF(SCRUB)", PEN_STAT_UE_OF(PEN_ECC_SRC_SCRUB), stat_ecc_ue(6)},
+      {"STAT_UE_GFINV", PEN_STAT_UE_GFINV, stat_ecc_ue(5)},
   };
   for (const Pair& pair : offsets)
     c.check(pair.header == pair.spec, std::string("pen_regs.h places ") + pair.name + " at " + hex(pair.header));
@@ -267,7 +278,7 @@ TB_TEST(reg_access) {
   }
 
   // unmapped addresses
-  for (uint32_t offset : {0x018u, 0x01Cu, 0x034u, 0x054u, 0x064u, 0x0A0u, 0x100u, 0xFFCu}) {
+  for (uint32_t offset : {0x018u, 0x01Cu, 0x034u, 0x054u, 0x064u, 0x0CCu, 0x0ECu, 0x138u, 0xFFCu}) {
     uint32_t value = env.apb_read(offset, &err);
     c.check(err && value == 0, "unmapped " + hex(offset) + " read " + hex(value) + (err ? "" : " without PSLVERR"));
     c.check(env.apb_write(offset, 0xFFFFFFFF), "unmapped " + hex(offset) + " write without PSLVERR");

@@ -15,8 +15,6 @@
 
 namespace tb {
 
-namespace {
-
 // Received segment of the block that the job reads, chosen from the model
 uint32_t read_received(const Job& job, const Block& block, Rng& rng) {
   std::vector<uint32_t> candidates;
@@ -33,6 +31,15 @@ uint32_t read_received(const Job& job, const Block& block, Rng& rng) {
   return candidates[rng.below(static_cast<uint32_t>(candidates.size()))];
 }
 
+namespace {
+
+void corrupt_trailer(pen::SparseMemory& mem, const Block& block, uint32_t v) {
+  uint64_t at = block.segment(v) + block.T;
+  mem.write(at, static_cast<uint8_t>(mem.read(at) ^ 0x5A));
+}
+
+}  // namespace
+
 void stop_expected(Job& job, uint8_t outcome) {
   job.pred.record_stopped.outcome = outcome;
   job.expect = job.pred.record_stopped;
@@ -41,13 +48,6 @@ void stop_expected(Job& job, uint8_t outcome) {
   job.pred.writes_required = false;
   job.ignore |= pen::F_TIMING;
 }
-
-void corrupt_trailer(pen::SparseMemory& mem, const Block& block, uint32_t v) {
-  uint64_t at = block.segment(v) + block.T;
-  mem.write(at, static_cast<uint8_t>(mem.read(at) ^ 0x5A));
-}
-
-}  // namespace
 
 // ============================================================================
 // Bus errors
@@ -404,6 +404,8 @@ std::string lower(std::string text) {
   return text;
 }
 
+}  // namespace
+
 std::vector<int> arrays_of(const std::string& unit) {
   std::vector<int> found;
   for (int i = 0; i < pen_ram_count(); i++)
@@ -427,6 +429,8 @@ void flip_all(const std::vector<int>& arrays, int words, int bits, Rng& rng) {
     }
   }
 }
+
+namespace {
 
 // Flips every word of a unit's RAMs once the job's data phase has started
 void flip_during_data(Env& env, Host& host, const Block& block, const std::string& unit, int bits) {
