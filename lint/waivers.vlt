@@ -5,6 +5,3 @@
 
 // Capacities of units not present in every build stay in the package
 lint_off -rule UNUSEDPARAM -file "*/rtl/pen_pkg.sv"
-
-// The scrubber that reads SCRUB_INTERVAL is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/pen_top.sv" -match "*scrub_interval*"

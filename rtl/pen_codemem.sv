@@ -5,8 +5,9 @@
 module pen_codemem
   import pen_pkg::*;
 #(
-    parameter int unsigned EDGES = EDGE_MAX,
-    parameter int unsigned PTRS  = PTR_MAX
+    parameter int unsigned EDGES   = EDGE_MAX,
+    parameter int unsigned PTRS    = PTR_MAX,
+    parameter int unsigned SCRUB_W = 24
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -17,8 +18,13 @@ module pen_codemem
     output logic                      o_load_ready,
     output logic                      o_load_done,
     output outcome_e                  o_load_outcome,
+    input  logic                      i_load_abort,
     input  logic       [PROFILES-1:0] i_slot_busy,
     output prof_info_t [PROFILES-1:0] o_prof,
+
+    // scrubber
+    input  logic [ SCRUB_W-1:0] i_scrub_interval,
+    output logic [PROFILES-1:0] o_slot_lost,
 
     // image reads
     output logic    o_rd_req_valid,
@@ -51,11 +57,12 @@ module pen_codemem
   localparam int unsigned EDGE_ABITS = $clog2(EDGES);
   localparam int unsigned PTR_ABITS = $clog2(PTRS);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     OWN_NONE,
     OWN_COL,
     OWN_ROW,
-    OWN_LOAD
+    OWN_LOAD,
+    OWN_SCRUB
   } owner_e;
 
   // ==========================================================================
@@ -83,6 +90,20 @@ module pen_codemem
   logic       [    EDGE_W-1:0] load_edge_wdata;
   logic                        load_col_gnt;
   logic                        load_row_gnt;
+
+  logic                        scrub_ptr_req;
+  logic                        scrub_col_req;
+  logic                        scrub_row_req;
+  logic                        scrub_we;
+  logic       [    EDGE_W-1:0] scrub_addr;
+  logic       [    EOFS_W-1:0] scrub_wdata;
+  logic                        scrub_ptr_gnt;
+  logic                        scrub_col_gnt;
+  logic                        scrub_row_gnt;
+  logic       [           1:0] scrub_col_rd_r;
+  logic       [           1:0] scrub_row_rd_r;
+  logic                        scrub_lost_valid;
+  logic       [    PROF_W-1:0] scrub_lost_slot;
 
   logic                        ptr_req;
   logic                        ptr_we;
@@ -126,9 +147,10 @@ module pen_codemem
   // Pointer RAM, lookups first
   // ==========================================================================
 
-  assign col_ptr_gnt  = col_ptr_req;
-  assign row_ptr_gnt  = row_ptr_req && !col_ptr_req;
-  assign load_ptr_gnt = load_ptr_req && !col_ptr_req && !row_ptr_req;
+  assign col_ptr_gnt   = col_ptr_req;
+  assign row_ptr_gnt   = row_ptr_req && !col_ptr_req;
+  assign load_ptr_gnt  = load_ptr_req && !col_ptr_req && !row_ptr_req;
+  assign scrub_ptr_gnt = scrub_ptr_req && !col_ptr_req && !row_ptr_req && !load_ptr_req;
 
   always_comb begin
     if (col_ptr_req) begin
@@ -137,15 +159,18 @@ module pen_codemem
       ptr_owner = OWN_ROW;
     end else if (load_ptr_req) begin
       ptr_owner = OWN_LOAD;
+    end else if (scrub_ptr_req) begin
+      ptr_owner = OWN_SCRUB;
     end else begin
       ptr_owner = OWN_NONE;
     end
   end
 
   assign ptr_req = ptr_owner != OWN_NONE;
-  assign ptr_we = (ptr_owner == OWN_LOAD) && load_ptr_we;
+  assign ptr_we = ((ptr_owner == OWN_LOAD) && load_ptr_we) || ((ptr_owner == OWN_SCRUB) && scrub_we);
   assign ptr_addr = PTR_ABITS'((ptr_owner == OWN_COL) ? col_ptr_addr :
-                               (ptr_owner == OWN_ROW) ? row_ptr_addr : load_ptr_addr);
+                               (ptr_owner == OWN_ROW) ? row_ptr_addr :
+                               (ptr_owner == OWN_LOAD) ? load_ptr_addr : PTR_W'(scrub_addr));
 
   // Writes return nothing, so they are not recorded as owners of a read
   always_ff @(posedge i_clk) begin
@@ -165,7 +190,7 @@ module pen_codemem
       .i_req   (ptr_req),
       .i_we    (ptr_we),
       .i_addr  (ptr_addr),
-      .i_wdata (load_ptr_wdata),
+      .i_wdata ((ptr_owner == OWN_SCRUB) ? scrub_wdata : load_ptr_wdata),
       .o_rvalid(ptr_rvalid),
       .o_rdata (ptr_rdata),
       .o_ce    (ptr_ce),
@@ -178,13 +203,28 @@ module pen_codemem
 
   assign load_col_gnt = load_col_req && !col_edge_req;
   assign load_row_gnt = load_row_req && !row_edge_req;
+  assign scrub_col_gnt = scrub_col_req && !col_edge_req && !load_col_req;
+  assign scrub_row_gnt = scrub_row_req && !row_edge_req && !load_row_req;
 
-  assign col_ram_req  = col_edge_req || load_col_req;
-  assign col_ram_we   = !col_edge_req;
-  assign col_ram_addr = EDGE_ABITS'(col_edge_req ? col_edge_addr : load_edge_addr);
-  assign row_ram_req  = row_edge_req || load_row_req;
-  assign row_ram_we   = !row_edge_req;
-  assign row_ram_addr = EDGE_ABITS'(row_edge_req ? row_edge_addr : load_edge_addr);
+  assign col_ram_req = col_edge_req || load_col_req || scrub_col_req;
+  assign col_ram_we = !col_edge_req && (load_col_req || scrub_we);
+  assign col_ram_addr = EDGE_ABITS'(col_edge_req ? col_edge_addr :
+                                    load_col_req ? load_edge_addr : scrub_addr);
+  assign row_ram_req = row_edge_req || load_row_req || scrub_row_req;
+  assign row_ram_we = !row_edge_req && (load_row_req || scrub_we);
+  assign row_ram_addr = EDGE_ABITS'(row_edge_req ? row_edge_addr :
+                                    load_row_req ? load_edge_addr : scrub_addr);
+
+  // Scrub reads are marked so that their data never reaches a lookup
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_col_rd_r <= '0;
+      scrub_row_rd_r <= '0;
+    end else begin
+      scrub_col_rd_r <= {scrub_col_rd_r[0], scrub_col_gnt && !scrub_we};
+      scrub_row_rd_r <= {scrub_row_rd_r[0], scrub_row_gnt && !scrub_we};
+    end
+  end
 
   pen_ecc_sp #(
       .DEPTH(EDGES),
@@ -195,7 +235,7 @@ module pen_codemem
       .i_req   (col_ram_req),
       .i_we    (col_ram_we),
       .i_addr  (col_ram_addr),
-      .i_wdata (load_edge_wdata),
+      .i_wdata (load_col_req ? load_edge_wdata : EDGE_W'(scrub_wdata)),
       .o_rvalid(col_rvalid),
       .o_rdata (col_rdata),
       .o_ce    (col_ce),
@@ -211,7 +251,7 @@ module pen_codemem
       .i_req   (row_ram_req),
       .i_we    (row_ram_we),
       .i_addr  (row_ram_addr),
-      .i_wdata (load_edge_wdata),
+      .i_wdata (load_row_req ? load_edge_wdata : EDGE_W'(scrub_wdata)),
       .o_rvalid(row_rvalid),
       .o_rdata (row_rdata),
       .o_ce    (row_ce),
@@ -242,7 +282,7 @@ module pen_codemem
       .i_ptr_ue        (ptr_ue),
       .o_edge_req      (col_edge_req),
       .o_edge_addr     (col_edge_addr),
-      .i_edge_rvalid   (col_rvalid),
+      .i_edge_rvalid   (col_rvalid && !scrub_col_rd_r[1]),
       .i_edge_rdata    (col_rdata),
       .i_edge_ue       (col_ue),
       .o_bad_slot_valid(col_bad_valid),
@@ -269,7 +309,7 @@ module pen_codemem
       .i_ptr_ue        (ptr_ue),
       .o_edge_req      (row_edge_req),
       .o_edge_addr     (row_edge_addr),
-      .i_edge_rvalid   (row_rvalid),
+      .i_edge_rvalid   (row_rvalid && !scrub_row_rd_r[1]),
       .i_edge_rdata    (row_rdata),
       .i_edge_ue       (row_ue),
       .o_bad_slot_valid(row_bad_valid),
@@ -291,6 +331,7 @@ module pen_codemem
       .o_load_ready  (o_load_ready),
       .o_load_done   (o_load_done),
       .o_load_outcome(o_load_outcome),
+      .i_abort       (i_load_abort),
       .i_slot_busy   (i_slot_busy),
       .i_prof        (o_prof),
       .o_slot_start  (slot_start),
@@ -321,6 +362,54 @@ module pen_codemem
   );
 
   // ==========================================================================
+  // Scrubber
+  // ==========================================================================
+
+  pen_scrub #(
+      .INTERVAL_W(SCRUB_W)
+  ) u_scrub (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_interval      (i_scrub_interval),
+      .i_prof          (o_prof),
+      .o_ptr_req       (scrub_ptr_req),
+      .o_col_req       (scrub_col_req),
+      .o_row_req       (scrub_row_req),
+      .o_we            (scrub_we),
+      .o_addr          (scrub_addr),
+      .o_wdata         (scrub_wdata),
+      .i_ptr_gnt       (scrub_ptr_gnt),
+      .i_col_gnt       (scrub_col_gnt),
+      .i_row_gnt       (scrub_row_gnt),
+      .i_ptr_rvalid    (ptr_rvalid && (ptr_owner_r[1] == OWN_SCRUB)),
+      .i_ptr_rdata     (ptr_rdata),
+      .i_ptr_ce        (ptr_ce),
+      .i_ptr_ue        (ptr_ue),
+      .i_col_rvalid    (col_rvalid && scrub_col_rd_r[1]),
+      .i_col_rdata     (col_rdata),
+      .i_col_ce        (col_ce),
+      .i_col_ue        (col_ue),
+      .i_row_rvalid    (row_rvalid && scrub_row_rd_r[1]),
+      .i_row_rdata     (row_rdata),
+      .i_row_ce        (row_ce),
+      .i_row_ue        (row_ue),
+      .i_load_ptr_write(load_ptr_gnt && load_ptr_we),
+      .i_load_ptr_addr (load_ptr_addr),
+      .i_load_col_write(load_col_gnt),
+      .i_load_row_write(load_row_gnt),
+      .i_load_edge_addr(load_edge_addr),
+      .o_lost_valid    (scrub_lost_valid),
+      .o_lost_slot     (scrub_lost_slot)
+  );
+
+  always_comb begin
+    o_slot_lost = '0;
+    if (scrub_lost_valid) begin
+      o_slot_lost[scrub_lost_slot] = 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Profile slots
   // ==========================================================================
 
@@ -346,7 +435,7 @@ module pen_codemem
           o_prof[s].ptr_base  <= slot_info.ptr_base;
         end
         if ((col_bad_valid && (col_bad_slot == PROF_W'(s))) ||
-            (row_bad_valid && (row_bad_slot == PROF_W'(s)))) begin
+            (row_bad_valid && (row_bad_slot == PROF_W'(s))) || o_slot_lost[s]) begin
           o_prof[s].valid <= 1'b0;
         end
       end
@@ -374,6 +463,12 @@ module pen_codemem
 
   a_row_ram_lookup_priority :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(row_edge_req && load_row_gnt));
+
+  a_scrub_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(scrub_col_gnt && (col_edge_req || load_col_req)) &&
+      !(scrub_row_gnt && (row_edge_req || load_row_req)) &&
+      !(scrub_ptr_gnt && (col_ptr_req || row_ptr_req || load_ptr_req)));
 
   a_load_done_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_done |-> !$isunknown(

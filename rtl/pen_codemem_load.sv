@@ -17,6 +17,7 @@ module pen_codemem_load
     output logic                      o_load_ready,
     output logic                      o_load_done,
     output outcome_e                  o_load_outcome,
+    input  logic                      i_abort,
     input  logic       [PROFILES-1:0] i_slot_busy,
     input  prof_info_t [PROFILES-1:0] i_prof,
 
@@ -104,9 +105,10 @@ module pen_codemem_load
   logic              ecc_error_r;
   logic              invalid_r;
   logic              conflict_r;
+  logic              aborted_r;
   logic              failed;
 
-  assign failed = bus_error_r || ecc_error_r || invalid_r || conflict_r;
+  assign failed = bus_error_r || ecc_error_r || invalid_r || conflict_r || aborted_r;
 
   // ==========================================================================
   // Read requests
@@ -580,7 +582,11 @@ module pen_codemem_load
       ecc_error_r <= 1'b0;
       invalid_r   <= 1'b0;
       conflict_r  <= 1'b0;
+      aborted_r   <= 1'b0;
     end else begin
+      if (i_abort && (state_r != ST_IDLE) && (state_r != ST_DONE)) begin
+        aborted_r <= 1'b1;
+      end
       if (beat_take && i_rd_rsp.bus_error) begin
         bus_error_r <= 1'b1;
       end
@@ -609,7 +615,9 @@ module pen_codemem_load
   end
 
   always_comb begin
-    if (bus_error_r) begin
+    if (aborted_r) begin
+      outcome = OUT_ABORTED;
+    end else if (bus_error_r) begin
       outcome = OUT_BUS_ERROR;
     end else if (ecc_error_r) begin
       outcome = OUT_ECC_ERROR;

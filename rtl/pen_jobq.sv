@@ -31,9 +31,12 @@ module pen_jobq
   input  logic                      i_load_ready,
   input  logic                      i_load_done,
   input  outcome_e                  i_load_outcome,
+  output logic                      o_load_abort,
   output logic       [PROFILES-1:0] o_slot_busy,
   input  prof_info_t [PROFILES-1:0] i_prof,
+  input  logic       [PROFILES-1:0] i_slot_lost,
   output job_t                      o_job,
+  output logic                      o_abort,
   output logic                      o_peel_start,
   input  logic                      i_peel_done,
   input  peel_sum_t                 i_peel_sum,
@@ -81,10 +84,13 @@ module pen_jobq
 
   load_state_e                              ld_state_r;
   load_state_e                              ld_state_nxt;
+  logic                                     load_active;
   load_cmd_t                                load_cmd_r;
   load_cmd_t                                load_cmd_nxt;
   logic        [    CTX_W-1:0]              load_ctx_r;
   logic        [    CTX_W-1:0]              load_ctx_nxt;
+  logic                                     load_abort_r;
+  logic                                     load_abort_nxt;
 
   logic                                     coding_hold_r;
   logic                                     coding_hold_nxt;
@@ -110,6 +116,9 @@ module pen_jobq
   outcome_e                                 fill_outcome;
 
   logic                                     exec_start;
+  logic                                     exec_stop;
+  outcome_e                                 exec_stop_outcome;
+  logic                                     exec_stoppable;
   logic                                     exec_busy;
   logic                                     exec_done;
   outcome_e                                 exec_outcome;
@@ -175,16 +184,28 @@ module pen_jobq
   logic [SEQ_W-1:0] abort_self_dist;
   logic [CTX_W-1:0] abort_target_idx;
   logic [CTX_W-1:0] abort_self_idx;
+  logic             abort_window;
   logic             abort_hit;
+  logic             abort_coding;
+  logic             abort_load;
+  logic             abort_found;
   logic             fill_abort;
+  logic             load_finish;
 
   assign abort_target_dist = abort_target_r - cpl_r;
   assign abort_self_dist = abort_seq_r - cpl_r;
   assign abort_target_idx = abort_target_r[CTX_W-1:0];
   assign abort_self_idx = abort_seq_r[CTX_W-1:0];
-  assign abort_hit = abort_pend_r && (abort_target_dist < abort_self_dist) &&
-      (ctx_state_r[abort_target_idx] == CTX_QUEUED);
+  assign abort_window = abort_pend_r && (abort_target_dist < abort_self_dist);
+  assign abort_hit = abort_window && (ctx_state_r[abort_target_idx] == CTX_QUEUED);
   assign fill_abort = fill_valid && !fill_done && (fill_desc.opcode == OPC_ABORT);
+
+  // A running target that finishes in the evaluation cycle counts as completed
+  assign abort_coding = abort_window && (ctx_state_r[abort_target_idx] == CTX_RUN) &&
+      coding_hold_r && (coding_ctx_r == abort_target_idx) && exec_stoppable && !exec_done;
+  assign abort_load = abort_window && (ctx_state_r[abort_target_idx] == CTX_RUN) &&
+      load_active && (load_ctx_r == abort_target_idx) && !load_finish;
+  assign abort_found = abort_hit || abort_coding || abort_load;
 
   always_comb begin
     abort_pend_nxt   = fill_abort;
@@ -195,6 +216,14 @@ module pen_jobq
       abort_target_nxt = fill_desc.target;
     end
   end
+
+  // Stop of the running coding job
+  logic coding_slot_lost;
+
+  assign coding_slot_lost = i_slot_lost[o_job.profile] && coding_hold_r && exec_stoppable &&
+      !exec_done;
+  assign exec_stop = abort_coding || coding_slot_lost;
+  assign exec_stop_outcome = abort_coding ? OUT_ABORTED : OUT_ECC_ERROR;
 
   // ==========================================================================
   // Dispatch
@@ -211,7 +240,6 @@ module pen_jobq
   logic                    coding_go;
   logic                    coding_invalid;
   logic                    dispatch;
-  logic                    load_active;
 
   assign disp_desc = ctx_desc_r[disp_idx];
   assign disp_state = ctx_state_r[disp_idx];
@@ -237,9 +265,19 @@ module pen_jobq
   // Profile loader
   // ==========================================================================
 
-  logic load_finish;
-
   assign load_finish = (ld_state_r == LD_WAIT) && i_load_done;
+
+  // The abort is held until the loader answers, which it does with ABORTED
+  always_comb begin
+    load_abort_nxt = load_abort_r;
+    if (load_finish) begin
+      load_abort_nxt = 1'b0;
+    end else if (abort_load) begin
+      load_abort_nxt = 1'b1;
+    end
+  end
+
+  assign o_load_abort = load_abort_r;
 
   always_comb begin
     ld_state_nxt = ld_state_r;
@@ -285,6 +323,10 @@ module pen_jobq
     .i_seq          (disp_r),
     .i_prof         (i_prof[disp_slot]),
     .i_halt         (halted_r),
+    .i_stop         (exec_stop),
+    .i_stop_outcome (exec_stop_outcome),
+    .o_stoppable    (exec_stoppable),
+    .o_abort        (o_abort),
     .o_busy         (exec_busy),
     .o_done         (exec_done),
     .o_outcome      (exec_outcome),
@@ -364,7 +406,7 @@ module pen_jobq
 
       if (abort_pend_r && (abort_self_idx == CTX_W'(ctx))) begin
         ctx_state_nxt[ctx]   = CTX_DONE;
-        ctx_outcome_nxt[ctx] = abort_hit ? OUT_COMPLETE : OUT_NOT_FOUND;
+        ctx_outcome_nxt[ctx] = abort_found ? OUT_COMPLETE : OUT_NOT_FOUND;
       end
 
       if (dispatch && (disp_idx == CTX_W'(ctx))) begin
@@ -484,10 +526,18 @@ module pen_jobq
     o_stat.contexts   = 4'(used);
   end
 
+  // Only jobs posted before the running load reserve their slot's ranges
+  logic [CTX_W-1:0] load_offset;
+
+  assign load_offset = load_ctx_r - cpl_idx;
+
   always_comb begin
     o_slot_busy = '0;
     for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      logic [CTX_W-1:0] offset;
+      offset = CTX_W'(ctx) - cpl_idx;
       if (((ctx_state_r[ctx] == CTX_QUEUED) || (ctx_state_r[ctx] == CTX_RUN)) &&
+          (offset < load_offset) &&
           ((ctx_desc_r[ctx].opcode == OPC_LOAD) || (ctx_desc_r[ctx].opcode == OPC_DECODE) ||
            (ctx_desc_r[ctx].opcode == OPC_ENCODE))) begin
         o_slot_busy[ctx_desc_r[ctx].profile] = 1'b1;
@@ -512,6 +562,7 @@ module pen_jobq
       abort_target_r <= '0;
       ld_state_r     <= LD_IDLE;
       load_ctx_r     <= '0;
+      load_abort_r   <= 1'b0;
       coding_hold_r  <= 1'b0;
       coding_ctx_r   <= '0;
       halted_r       <= 1'b0;
@@ -529,6 +580,7 @@ module pen_jobq
       abort_target_r <= abort_target_nxt;
       ld_state_r     <= ld_state_nxt;
       load_ctx_r     <= load_ctx_nxt;
+      load_abort_r   <= load_abort_nxt;
       coding_hold_r  <= coding_hold_nxt;
       coding_ctx_r   <= coding_ctx_nxt;
       halted_r       <= halted_nxt;
@@ -620,6 +672,14 @@ module pen_jobq
 
   a_no_dispatch_halted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) halted_r |-> !dispatch && !reserve);
+
+  a_load_abort_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_abort |-> load_active);
+
+  a_abort_one_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {abort_hit, abort_coding, abort_load}
+  ));
 
   a_abort_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_pend_r |-> !fill_valid);

@@ -13,6 +13,10 @@ module pen_jobq_exec
     input  logic       [SEQ_W-1:0] i_seq,
     input  prof_info_t             i_prof,
     input  logic                   i_halt,
+    input  logic                   i_stop,
+    input  outcome_e               i_stop_outcome,
+    output logic                   o_stoppable,
+    output logic                   o_abort,
     output logic                   o_busy,
     output logic                   o_done,
     output outcome_e               o_outcome,
@@ -57,6 +61,10 @@ module pen_jobq_exec
   phase_e                  sched_phase_nxt;
   logic                    done_r;
   logic                    done_nxt;
+  logic                    stop_r;
+  logic                    stop_nxt;
+  outcome_e                stop_cause_r;
+  outcome_e                stop_cause_nxt;
 
   // ==========================================================================
   // Phase sequence
@@ -81,6 +89,13 @@ module pen_jobq_exec
 
   assign crc_sum = SUM_W'(res_r.crc_failures) + SUM_W'(i_sched_res.crc_failures);
 
+  // Stop from outside (ABORT or a profile word lost to the scrubber)
+  logic     stopping;
+  outcome_e stopping_outcome;
+
+  assign stopping = stop_r || i_stop;
+  assign stopping_outcome = stop_r ? stop_cause_r : i_stop_outcome;
+
   always_comb begin
     state_nxt       = state_r;
     job_nxt         = job_r;
@@ -93,6 +108,8 @@ module pen_jobq_exec
     sched_start_nxt = 1'b0;
     sched_phase_nxt = sched_phase_r;
     done_nxt        = 1'b0;
+    stop_nxt        = stopping;
+    stop_cause_nxt  = stopping_outcome;
 
     unique case (state_r)
       EX_IDLE: begin
@@ -120,6 +137,7 @@ module pen_jobq_exec
           res_nxt.attempts      = 8'd1;
           failed_nxt            = 1'b0;
           unknown_nxt           = 1'b0;
+          stop_nxt              = 1'b0;
           if (i_prof.kind == KIND_BINARY) begin
             peel_start_nxt = 1'b1;
             state_nxt      = EX_PEEL;
@@ -145,16 +163,21 @@ module pen_jobq_exec
           if (i_halt) begin
             done_nxt  = 1'b1;
             state_nxt = EX_IDLE;
-          end else if (i_peel_sum.bus_error || i_peel_sum.ecc_error) begin
-            outcome_nxt           = i_peel_sum.bus_error ? OUT_BUS_ERROR : OUT_ECC_ERROR;
+          end else if (stopping || i_peel_sum.bus_error || i_peel_sum.ecc_error) begin
+            if (stopping) begin
+              outcome_nxt = stopping_outcome;
+            end else begin
+              outcome_nxt = i_peel_sum.bus_error ? OUT_BUS_ERROR : OUT_ECC_ERROR;
+            end
             res_nxt.inactivations = '0;
             res_nxt.rank          = '0;
             failed_nxt            = 1'b1;
-            unknown_nxt           = i_peel_sum.bus_error || i_peel_sum.ecc_error;
+            unknown_nxt           = 1'b1;
             sched_start_nxt       = 1'b1;
             sched_phase_nxt       = PH_BITMAP;
             state_nxt             = EX_BITMAP;
-          end else if (i_peel_sum.erased == '0) begin
+          end else if ((i_peel_sum.erased == '0) || (i_peel_sum.resolved == '0)) begin
+            // Nothing determined, so the data and commit phases have no work
             sched_start_nxt = 1'b1;
             sched_phase_nxt = PH_BITMAP;
             state_nxt       = EX_BITMAP;
@@ -169,6 +192,12 @@ module pen_jobq_exec
         if (i_halt) begin
           done_nxt  = 1'b1;
           state_nxt = EX_IDLE;
+        end else if (stopping) begin
+          outcome_nxt     = stopping_outcome;
+          failed_nxt      = 1'b1;
+          sched_start_nxt = 1'b1;
+          sched_phase_nxt = PH_BITMAP;
+          state_nxt       = EX_BITMAP;
         end else if (scratch_need > SUM_W'(job_r.scratch_slots)) begin
           outcome_nxt     = OUT_SCRATCH_SMALL;
           failed_nxt      = 1'b1;
@@ -190,6 +219,11 @@ module pen_jobq_exec
             sched_start_nxt = 1'b0;
             done_nxt        = 1'b1;
             state_nxt       = EX_IDLE;
+          end else if (stopping) begin
+            outcome_nxt     = stopping_outcome;
+            failed_nxt      = 1'b1;
+            sched_phase_nxt = PH_BITMAP;
+            state_nxt       = EX_BITMAP;
           end else if (i_sched_res.bus_error || i_sched_res.ecc_error) begin
             outcome_nxt     = i_sched_res.bus_error ? OUT_BUS_ERROR : OUT_ECC_ERROR;
             failed_nxt      = 1'b1;
@@ -232,6 +266,9 @@ module pen_jobq_exec
             sched_start_nxt = 1'b0;
             done_nxt        = 1'b1;
             state_nxt       = EX_IDLE;
+          end else if (stopping) begin
+            outcome_nxt = stopping_outcome;
+            unknown_nxt = 1'b1;
           end else if (i_peel_sum.bus_error || i_peel_sum.ecc_error) begin
             outcome_nxt = i_peel_sum.bus_error ? OUT_BUS_ERROR : OUT_ECC_ERROR;
             unknown_nxt = 1'b1;
@@ -248,6 +285,9 @@ module pen_jobq_exec
             sched_start_nxt = 1'b0;
             done_nxt        = 1'b1;
             state_nxt       = EX_IDLE;
+          end else if (stopping) begin
+            outcome_nxt = stopping_outcome;
+            failed_nxt  = 1'b1;
           end else if (i_sched_res.bus_error || i_sched_res.ecc_error) begin
             outcome_nxt = i_sched_res.bus_error ? OUT_BUS_ERROR : OUT_ECC_ERROR;
             failed_nxt  = 1'b1;
@@ -302,6 +342,7 @@ module pen_jobq_exec
       sched_start_r <= 1'b0;
       sched_phase_r <= PH_DATA;
       done_r        <= 1'b0;
+      stop_r        <= 1'b0;
     end else begin
       state_r       <= state_nxt;
       job_r         <= job_nxt;
@@ -314,14 +355,23 @@ module pen_jobq_exec
       sched_start_r <= sched_start_nxt;
       sched_phase_r <= sched_phase_nxt;
       done_r        <= done_nxt;
+      stop_r        <= stop_nxt;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stop_cause_r <= stop_cause_nxt;
   end
 
   // Fields of other job kinds and counts that the record does not carry
   logic unused;
   assign unused = ^{i_desc.tag, i_desc.edge_base, i_desc.ptr_base, i_desc.target, i_prof.valid,
-                    i_prof.edges, i_prof.edge_base, i_prof.ptr_base, i_peel_sum.resolved,
-                    i_peel_sum.rec_len, i_peel_sum.rec_first, i_peel_sum.stalled};
+                    i_prof.edges, i_prof.edge_base, i_prof.ptr_base, i_peel_sum.rec_len, i_peel_sum.rec_first, i_peel_sum.stalled};
+
+  // The bitmap phase is never stopped, because the data writes are over by then
+  assign o_stoppable = (state_r != EX_IDLE) && (state_r != EX_BITMAP);
+  assign o_abort = stop_r && ((state_r == EX_PEEL) || (state_r == EX_MARK) ||
+      (state_r == EX_DATA) || (state_r == EX_COMMIT));
 
   assign o_busy = (state_r != EX_IDLE);
   assign o_done = done_r;
@@ -368,6 +418,12 @@ module pen_jobq_exec
   a_attempt_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r != EX_IDLE |-> job_r.attempt <= job_r.retry_limit);
+
+  a_stop_when_stoppable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stop |-> o_stoppable);
+
+  a_no_abort_in_bitmap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == EX_BITMAP |-> !o_abort);
 
   a_peel_start_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) peel_start_r |=> !peel_start_r);

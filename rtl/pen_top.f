@@ -22,6 +22,7 @@ pen_axi_wr.sv
 pen_axi.sv
 pen_codemem_load.sv
 pen_codemem_lookup.sv
+pen_scrub.sv
 pen_codemem.sv
 pen_peel_fifo.sv
 pen_peel_chk.sv

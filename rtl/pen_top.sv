@@ -106,7 +106,9 @@ module pen_top
   logic                                   load_ready;
   logic                                   load_done;
   outcome_e                               load_outcome;
+  logic                                   load_abort;
   logic       [PROFILES-1:0]              slot_busy;
+  logic       [PROFILES-1:0]              slot_lost;
   prof_info_t [PROFILES-1:0]              prof;
   logic       [PROFILES-1:0]              prof_valid;
 
@@ -126,6 +128,7 @@ module pen_top
 
   // coding job control
   job_t                                   job;
+  logic                                   datapath_abort;
   logic                                   peel_start;
   logic                                   peel_done;
   peel_sum_t                              peel_sum;
@@ -230,9 +233,12 @@ module pen_top
     .i_load_ready     (load_ready),
     .i_load_done      (load_done),
     .i_load_outcome   (load_outcome),
+    .o_load_abort     (load_abort),
     .o_slot_busy      (slot_busy),
     .i_prof           (prof),
+    .i_slot_lost      (slot_lost),
     .o_job            (job),
+    .o_abort          (datapath_abort),
     .o_peel_start     (peel_start),
     .i_peel_done      (peel_done),
     .i_peel_sum       (peel_sum),
@@ -309,8 +315,9 @@ module pen_top
   // ==========================================================================
 
   pen_codemem #(
-    .EDGES (EDGES),
-    .PTRS  (PTRS)
+    .EDGES   (EDGES),
+    .PTRS    (PTRS),
+    .SCRUB_W (24)
   ) u_codemem (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
@@ -319,8 +326,11 @@ module pen_top
     .o_load_ready    (load_ready),
     .o_load_done     (load_done),
     .o_load_outcome  (load_outcome),
+    .i_load_abort    (load_abort),
     .i_slot_busy     (slot_busy),
     .o_prof          (prof),
+    .i_scrub_interval(scrub_interval),
+    .o_slot_lost     (slot_lost),
     .o_rd_req_valid  (rd_req_valid[RDP_LOAD]),
     .o_rd_req        (rd_req[RDP_LOAD]),
     .i_rd_req_ready  (rd_req_ready[RDP_LOAD]),
@@ -436,6 +446,7 @@ module pen_top
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_job           (job),
+    .i_abort         (datapath_abort),
     .i_op_valid      (op_valid),
     .i_op            (op),
     .o_op_ready      (op_ready),

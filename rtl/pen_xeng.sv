@@ -16,6 +16,7 @@ module pen_xeng
     /* verilator lint_off UNUSEDSIGNAL */
     input job_t i_job,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic i_abort,
 
     // operations from pen_sched
     input  logic  i_op_valid,
@@ -389,6 +390,8 @@ module pen_xeng
   logic  [WOUT_W-1:0] wr_out_r;
   logic               bus_error_r;
   logic               ecc_error_r;
+  logic               phase_open_r;
+  logic               aborted_r;
   logic  [ CNT_W-1:0] crc_failures_r;
   logic               done_r;
   xres_t              res_r;
@@ -422,7 +425,24 @@ module pen_xeng
     end
   end
 
-  assign error = bus_error_r || ecc_error_r;
+  // An abort seen between phases is ignored, because pen_jobq keeps it raised
+  // until the phase answers done and the next phase must not inherit it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || phase_flush) begin
+      phase_open_r <= 1'b0;
+      aborted_r    <= 1'b0;
+    end else begin
+      if (o_op_ready && i_op_valid) begin
+        phase_open_r <= 1'b1;
+      end
+      if (i_abort && (phase_open_r || (o_op_ready && i_op_valid))) begin
+        aborted_r <= 1'b1;
+      end
+    end
+  end
+
+  // An abort stops the phase as an error does, without an error flag
+  assign error = bus_error_r || ecc_error_r || aborted_r;
 
   assign drained = at_end && rd_out_r == 0 && !rd_valid_r && wr_out_r == 0 && crc_idle &&
       gather_send_idle && !o_wr_req_valid && (error || gather_idle) && !done_r;
@@ -498,5 +518,9 @@ module pen_xeng
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+
+  a_no_read_after_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aborted_r && !(o_rd_req_valid && !i_rd_req_ready) |=> !o_rd_req_valid);
 
 endmodule

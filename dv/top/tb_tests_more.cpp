@@ -392,6 +392,117 @@ TB_TEST(abort_running) {
     }
 }
 
+// Every segment erased: the structure phase determines nothing, so the job
+// reads no segment and goes straight to its bitmap
+TB_TEST(nothing_determined) {
+  (void)args;
+  bring_up(host);
+  Blocks blocks;
+  static pen::Code code = make_code(SHAPE_IRA, 64, 32, 109);
+  host.load_profile(0, code, 0, 0);
+  Block& block = blocks.add(host, code, 256, 256, false, std::vector<uint8_t>(code.n, 1));
+  Job& job = decode(host, 0, block);
+  checker().check(job.expect.recovered == 0 && job.expect.unrecovered == code.k,
+                  "test setup: the model determines a segment");
+  host.wait_all();
+  checker().check(host.segment_reads(block) == 0, "segments read although nothing was determined");
+}
+
+// Abort in the data phase with every read ID taken, then a job that needs all
+// 16 again, so a leaked ID or reorder-buffer region shows as a stall
+TB_TEST(abort_data_16) {
+  (void)args;
+  bring_up(host);
+  Checker& c = checker();
+  Blocks blocks;
+  static pen::Code code = make_code(SHAPE_IRA, 200, 100, 104);
+  host.load_profile(0, code, 0, 0);
+  host.wait_all();
+
+  // the CRC state clear pass after reset holds trailer reads, so let it end
+  Block& warm = blocks.add(host, code, 256, 272, true, peelable_erasures(code, 10, env.rng));
+  expect_outcome(decode(host, 0, warm), pen::OUT_COMPLETE);
+  host.wait_all();
+  env.run(17000);
+
+  Block& block = blocks.add(host, code, 4096, 4112, true, peelable_erasures(code, 50, env.rng));
+  Job& target = decode(host, 0, block);
+  wait_until(env, host, [&] { return env.axi.reads_outstanding() == 16; }, 2000000, "16 reads in flight");
+  size_t reads_before = env.axi.reads.size();
+  pen::Descriptor abort;
+  abort.opcode = pen::OP_ABORT;
+  abort.target_seq = target.seq;
+  Job& job = host.post(abort, true);
+  stop_expected(target, pen::OUT_ABORTED);
+  expect_outcome(job, pen::OUT_COMPLETE);
+
+  uint64_t ring_end = host.sq_base + (64ull << host.sq_log2);
+  uint32_t in_flight = 0;
+  bool fetched = false;
+  wait_until(env, host, [&] {
+    for (size_t i = reads_before; i < env.axi.reads.size() && !fetched; i++)
+      if (env.axi.reads[i].addr >= host.sq_base && env.axi.reads[i].addr < ring_end) {
+        fetched = true;
+        in_flight = env.axi.reads_outstanding();
+      }
+    return fetched;
+  }, 200000, "the ABORT descriptor read");
+  c.note("reads in flight when the ABORT descriptor was read: " + std::to_string(in_flight));
+  c.check(in_flight >= 15, "test setup: the data reads drained before the ABORT was read");
+  host.wait_all();
+  c.check(target.done && target.record.outcome == pen::OUT_ABORTED, "target did not end ABORTED");
+
+  Block& next = blocks.add(host, code, 4096, 4112, true, peelable_erasures(code, 50, env.rng));
+  Job& after = decode(host, 0, next);
+  expect_outcome(after, pen::OUT_COMPLETE);
+  size_t next_reads = env.axi.reads.size();
+  wait_until(env, host, [&] { return env.axi.reads_outstanding() == 16 && env.axi.reads.size() > next_reads; },
+             2000000, "16 reads in flight after the abort");
+  host.wait_all();
+}
+
+// Abort of a profile load while its body is being read
+TB_TEST(abort_load) {
+  (void)args;
+  noisy_memory(env);
+  bring_up(host);
+  Checker& c = checker();
+  Blocks blocks;
+  const pen::Code& code = case_code("ira_2048_1024");
+  Job& load = host.load_profile(1, code, 0, 0);
+  uint64_t body = load.desc.image_addr + 32;
+  wait_until(env, host, [&] {
+    for (const ReadLog& read : env.axi.reads)
+      if (read.addr == body) return true;
+    return false;
+  }, 200000, "the profile body read");
+  pen::Descriptor abort;
+  abort.opcode = pen::OP_ABORT;
+  abort.target_seq = load.seq;
+  Job& job = host.post(abort, true);
+  host.model.apply_abort(load.seq);
+  load.expect = load.pred.record_stopped;
+  expect_outcome(job, pen::OUT_COMPLETE);
+
+  // the slot stays invalid, and a decode on it is refused
+  static pen::Code small = make_code(SHAPE_IRA, 64, 32, 105);
+  Block& block = blocks.add(host, small, 64, 64, false, peelable_erasures(small, 6, env.rng));
+  expect_outcome(decode(host, 1, block), pen::OUT_PROFILE_INVALID);
+  host.wait_all();
+  c.check(load.done && load.record.outcome == pen::OUT_ABORTED, "load did not end ABORTED");
+  c.check(((env.apb_read(R_STATUS) >> 5) & 1) == 0, "slot 1 valid after an aborted load");
+
+  // a new load of the same slot and a decode with every read ID in use
+  host.load_profile(1, small, 0, 0);
+  host.wait_all();
+  Block& wide = blocks.add(host, small, 4096, 4096, false, peelable_erasures(small, 8, env.rng));
+  Job& after = decode(host, 1, wide);
+  expect_outcome(after, pen::OUT_COMPLETE);
+  wait_until(env, host, [&] { return env.axi.reads_outstanding() == 16; }, 2000000,
+             "16 reads in flight after the aborted load");
+  host.wait_all();
+}
+
 // ============================================================================
 // SRAM bit flips
 // ============================================================================
@@ -472,6 +583,182 @@ void ecc_case(Env& env, Host& host, const std::string& unit, int bits) {
 }
 
 }  // namespace
+
+// ============================================================================
+// Scrubber
+// ============================================================================
+
+namespace {
+
+struct ProfileRams {
+  int col;
+  int row;
+  int ptr;
+};
+
+ProfileRams profile_rams() {
+  ProfileRams rams{pen_ram_find("u_codemem.u_col_ram"), pen_ram_find("u_codemem.u_row_ram"),
+                   pen_ram_find("u_codemem.u_ptr_ram")};
+  if (rams.col < 0 || rams.row < 0 || rams.ptr < 0) throw TestAbort("profile RAMs not found");
+  return rams;
+}
+
+std::vector<int> stored_word(int array, int word) {
+  std::vector<int> bits(static_cast<size_t>(pen_ram_width(array)));
+  for (int bit = 0; bit < pen_ram_width(array); bit++) bits[static_cast<size_t>(bit)] = pen_ram_peek(array, word, bit);
+  return bits;
+}
+
+void flip_word(int array, int word, int bits, Rng& rng) {
+  int width = pen_ram_width(array);
+  int first = static_cast<int>(rng.below(static_cast<uint32_t>(width)));
+  pen_ram_flip(array, word, first);
+  if (bits == 2) pen_ram_flip(array, word, (first + 1 + static_cast<int>(rng.below(static_cast<uint32_t>(width - 1)))) % width);
+}
+
+// Words of a binary profile at edge offset 0 and pointer offset 0
+std::vector<std::pair<int, int>> profile_words(const ProfileRams& rams, const pen::Code& code) {
+  std::vector<std::pair<int, int>> words;
+  for (uint32_t e = 0; e < code.edges(); e++) {
+    words.push_back({rams.col, static_cast<int>(e)});
+    words.push_back({rams.row, static_cast<int>(e)});
+  }
+  for (uint32_t p = 0; p < code.n + code.m + 2; p++) words.push_back({rams.ptr, static_cast<int>(p)});
+  return words;
+}
+
+}  // namespace
+
+// Single-bit flips in every word of a valid slot are corrected in the RAM
+TB_TEST(scrub_single) {
+  (void)args;
+  bring_up(host);
+  Checker& c = checker();
+  Blocks blocks;
+  static pen::Code code = make_code(SHAPE_IRA, 64, 32, 106);
+  host.load_profile(0, code, 0, 0);
+  host.wait_all();
+  env.apb_write(R_STAT_ECC_CE, 0);
+
+  ProfileRams rams = profile_rams();
+  std::vector<std::pair<int, int>> words = profile_words(rams, code);
+  std::vector<std::vector<int>> clean;
+  for (const auto& word : words) clean.push_back(stored_word(word.first, word.second));
+  for (const auto& word : words) flip_word(word.first, word.second, 1, env.rng);
+
+  env.apb_write(R_SCRUB_INTERVAL, 3);
+  env.run(static_cast<uint64_t>(words.size()) * 8 + 2000);
+  env.apb_write(R_SCRUB_INTERVAL, 0);
+
+  size_t fixed = 0;
+  for (size_t i = 0; i < words.size(); i++) fixed += stored_word(words[i].first, words[i].second) == clean[i];
+  c.note(std::to_string(fixed) + " of " + std::to_string(words.size()) + " flipped words restored");
+  c.check(fixed == words.size(), "the scrubber left flipped profile words uncorrected");
+  c.check(env.apb_read(R_STAT_ECC_CE) == words.size(), "STAT_ECC_CE does not count each corrected word once");
+  c.check(env.apb_read(R_STAT_ECC_UE) == 0, "uncorrectable words reported by the scrubber");
+  c.check(env.apb_read(R_IRQ_STATUS) & IRQ_ECC_CE, "IRQ_STATUS.ECC_CORRECTED not set");
+
+  // the slot stays valid and a decode on it sees no further event
+  Block& block = blocks.add(host, code, 64, 64, false, peelable_erasures(code, 8, env.rng));
+  expect_outcome(decode(host, 0, block), pen::OUT_COMPLETE);
+  host.wait_all();
+  c.check(env.apb_read(R_STAT_ECC_CE) == words.size(), "corrected words seen again after the scrub");
+}
+
+// Unwritten words, words outside every slot and a slot being loaded are
+// never scrubbed, although their power-up content is random
+TB_TEST(scrub_unwritten) {
+  (void)args;
+  bring_up(host);
+  Checker& c = checker();
+  Blocks blocks;
+  env.apb_write(R_SCRUB_INTERVAL, 1);
+  static pen::Code small = make_code(SHAPE_IRA, 64, 32, 107);
+  const pen::Code& big = case_code("ira_2048_1024");
+  host.load_profile(0, small, 0, 0);
+  host.wait_all();
+
+  ProfileRams rams = profile_rams();
+  uint32_t edge_end = small.edges();
+  uint32_t ptr_end = small.n + small.m + 2;
+  for (uint32_t i = 0; i < 64; i++) {
+    flip_word(rams.col, static_cast<int>(edge_end + i), 2, env.rng);
+    flip_word(rams.row, static_cast<int>(edge_end + i), 2, env.rng);
+    flip_word(rams.ptr, static_cast<int>(ptr_end + i), 2, env.rng);
+  }
+  env.run(20000);
+
+  // a large load while the scrubber walks the other slot
+  Job& load = host.load_profile(1, big, edge_end + 1024, ptr_end + 1024);
+  expect_outcome(load, pen::OUT_COMPLETE);
+  host.wait_all();
+  env.run(20000);
+  env.apb_write(R_SCRUB_INTERVAL, 0);
+
+  c.check(env.apb_read(R_STAT_ECC_UE) == 0, "the scrubber read a word outside the valid slots");
+  c.check(env.apb_read(R_STAT_ECC_CE) == 0, "corrected words where none were flipped");
+  c.check(((env.apb_read(R_STATUS) >> 4) & 3) == 3, "a slot was invalidated by the scrubber");
+  Block& block = blocks.add(host, small, 64, 64, false, peelable_erasures(small, 8, env.rng));
+  expect_outcome(decode(host, 0, block), pen::OUT_COMPLETE);
+  Block& wide = blocks.add(host, big, 16, 32, true, peelable_erasures(big, 200, env.rng));
+  expect_outcome(decode(host, 1, wide), pen::OUT_COMPLETE);
+  host.wait_all();
+}
+
+// A double-bit flip found by the scrubber fails the running job on the slot,
+// and the slot's ranges stay reserved until that job has completed
+TB_TEST(scrub_double) {
+  (void)args;
+  bring_up(host);
+  Checker& c = checker();
+  Blocks blocks;
+  static pen::Code code = make_code(SHAPE_IRA, 200, 100, 108);
+  host.load_profile(0, code, 0, 0);
+  host.wait_all();
+  env.apb_write(R_SCRUB_INTERVAL, 1);
+
+  Block& block = blocks.add(host, code, 4096, 4112, true, peelable_erasures(code, 50, env.rng));
+  Job& job = decode(host, 0, block);
+  wait_until(env, host, [&] { return host.segment_reads(block) > 0 && env.axi.writes_outstanding() >= 1; },
+             2000000, "data phase writes");
+
+  // Write responses are held, so the job is still running when the load is
+  // checked. The column pool is not read in the data phase, so only the
+  // scrubber can find the flip.
+  env.axi.config.b_valid = 0.0;
+  ProfileRams rams = profile_rams();
+  flip_word(rams.col, static_cast<int>(env.rng.below(code.edges())), 2, env.rng);
+  wait_until(env, host, [&] { return ((env.apb_read(R_STATUS) >> 4) & 1) == 0; }, 200000,
+             "the slot to be invalidated");
+  stop_expected(job, pen::OUT_ECC_ERROR);
+  host.model.invalidate_slot(0, true);
+
+  Job& conflict = host.load_profile(1, code, 0, 0);
+  expect_outcome(conflict, pen::OUT_POOL_CONFLICT);
+  uint64_t image = conflict.desc.image_addr;
+  wait_until(env, host, [&] {
+    for (const ReadLog& read : env.axi.reads)
+      if (read.addr == image) return true;
+    return false;
+  }, 200000, "the load header read");
+  env.run(2000);
+  c.check(!job.done, "test setup: the failed job completed before the load was checked");
+  env.axi.config.b_valid = 1.0;
+  host.wait_all();
+  c.check(job.done && job.record.outcome == pen::OUT_ECC_ERROR, "running job not failed with ECC_ERROR");
+  c.check(env.apb_read(R_STAT_ECC_UE) >= 1, "STAT_ECC_UE did not count the uncorrectable word");
+  c.check(env.apb_read(R_IRQ_STATUS) & IRQ_ECC_UE, "IRQ_STATUS.ECC_UNCORRECTED not set");
+
+  // released once the job has completed
+  host.model.release_slot(0);
+  env.apb_write(R_SCRUB_INTERVAL, 0);
+  host.load_profile(1, code, 0, 0);
+  Block& after = blocks.add(host, code, 256, 256, false, peelable_erasures(code, 20, env.rng));
+  expect_outcome(decode(host, 1, after), pen::OUT_COMPLETE);
+  Block& refused = blocks.add(host, code, 256, 256, false, peelable_erasures(code, 20, env.rng));
+  expect_outcome(decode(host, 0, refused), pen::OUT_PROFILE_INVALID);
+  host.wait_all();
+}
 
 TB_TEST(ecc_single_profile) { (void)args; ecc_case(env, host, "codemem", 1); }
 TB_TEST(ecc_double_profile) { (void)args; ecc_case(env, host, "codemem", 2); }
