@@ -204,6 +204,8 @@ struct Harness {
   int op_gap_pct = 10;
   int write_latency = READ_LATENCY;
   bool wr_req_block = false;
+  bool abort = false;
+  bool rsp_hold = false;
   uint64_t wr_slverr_addr = ~0ull;
   std::function<bool(uint64_t)> slverr = [](uint64_t) { return false; };
 
@@ -246,6 +248,7 @@ struct Harness {
   bool res_ecc_error = false;
   std::vector<int> crc_fail_segs;
   uint64_t writes_presented = 0;
+  uint64_t reads_issued = 0;
   uint64_t ecc_ce = 0;
   uint64_t ecc_ue = 0;
 
@@ -264,6 +267,8 @@ struct Harness {
     ready_pct = 85;
     op_gap_pct = 10;
     write_latency = READ_LATENCY;
+    abort = false;
+    rsp_hold = false;
     wr_req_block = false;
     wr_slverr_addr = ~0ull;
     slverr = [](uint64_t) { return false; };
@@ -355,11 +360,12 @@ struct Harness {
       op_driving = true;
     }
     top->i_op_valid = op_driving;
+    top->i_abort = abort;
 
     // read responses in issue order
     bool rsp_valid = false;
     ReadCmd* rc = reads.empty() ? nullptr : &reads.front();
-    if (rc && rc->due <= cycle && rand_pct() < ready_pct + 10) {
+    if (rc && !rsp_hold && rc->due <= cycle && rand_pct() < ready_pct + 10) {
       uint64_t a = rc->addr + uint64_t(rc->sent) * BEAT;
       Beat b;
       std::memcpy(b.data(), &mem[a], BEAT);
@@ -384,6 +390,7 @@ struct Harness {
 
     bool op_fire = top->i_op_valid && top->o_op_ready;
     bool rd_req_fire = top->o_rd_req_valid && top->i_rd_req_ready;
+    if (rd_req_fire) reads_issued++;
     bool rsp_fire = rsp_valid && top->o_rd_rsp_ready;
     bool wr_req_fire = top->o_wr_req_valid && top->i_wr_req_ready;
     bool wr_beat_fire = top->o_wr_beat_valid && top->i_wr_beat_ready;
@@ -923,6 +930,82 @@ Result test_slverr_store(Harness& h) {
   return {"SLVERR on the last read feeding a STORE", ok, detail};
 }
 
+// Abort with 16 reads in flight: no further request, the reads drain, done
+// without an error flag, and the next phase again reaches 16 reads
+Result test_abort(Harness& h) {
+  h.begin(23);
+  h.write_latency = 400;
+  std::vector<Op> prog;
+  for (int i = 0; i < 64; i++) prog.push_back(make_fetch(SRC_BASE + uint64_t(i) * 256, 16, one_lane(i % 8, i < 8)));
+  for (int slot = 0; slot < 8; slot++) prog.push_back(make_store(slot, OUT_BASE + uint64_t(slot) * 256, 16));
+  prog.push_back(make_end());
+  for (const Op& op : prog) h.ops.push_back(op);
+
+  // responses are held so that every read ID fills up
+  std::string detail;
+  bool ok = true;
+  uint64_t start = h.cycle;
+  h.done = false;
+  h.rsp_hold = true;
+  while (h.reads.size() < 16 && h.cycle - start < WATCHDOG && !h.done) h.step();
+  if (h.reads.size() < 16) {
+    ok = false;
+    detail = "test setup: 16 reads never in flight";
+  }
+  h.abort = true;
+  h.step();
+  uint64_t reads_at_abort = h.reads_issued;
+  uint64_t writes_at_abort = h.writes_presented;
+  h.rsp_hold = false;
+  ok = ok && h.wait_done();
+
+  // the job queue keeps the abort raised until the scheduler answers
+  for (int i = 0; i < 6; i++) h.step();
+  h.abort = false;
+  if (ok && h.reads_issued > reads_at_abort + 1) {
+    ok = false;
+    detail = std::to_string(h.reads_issued - reads_at_abort) + " reads issued after the abort";
+  }
+  if (ok && h.writes_presented > writes_at_abort + 1) {
+    ok = false;
+    detail = "a write was presented after the abort";
+  }
+  if (ok && (h.res_bus_error || h.res_ecc_error || h.res_crc_error)) {
+    ok = false;
+    detail = "an error flag was reported for an abort";
+  }
+  if (ok && (!h.reads.empty() || !h.write_rsp.empty())) {
+    ok = false;
+    detail = "done before every read returned and every write was answered";
+  }
+  if (ok) ok = finish(h, detail);
+
+  // a phase after the abort runs normally with all 16 reads in flight
+  if (ok) {
+    RefModel ref(h.mem);
+    std::vector<Op> next;
+    for (int i = 0; i < 24; i++) next.push_back(make_fetch(SRC_BASE + uint64_t(i) * 256, 16, one_lane(i % 4, i < 4)));
+    for (int l = 0; l < 4; l++) next.push_back(make_store(l, OUT_BASE + 0x10000 + uint64_t(l) * 256, 16));
+    next.push_back(make_end());
+    ref.run_program(next);
+    for (const Op& op : next) h.ops.push_back(op);
+    size_t most = 0;
+    h.done = false;
+    start = h.cycle;
+    while (!h.done && h.cycle - start < WATCHDOG) {
+      h.step();
+      most = std::max(most, h.reads.size());
+    }
+    ok = h.done && finish(h, detail) && compare_memory(h, ref, detail) && !h.res_bus_error;
+    if (ok && most < 16) {
+      ok = false;
+      detail = "only " + std::to_string(most) + " reads in flight after the abort";
+    }
+    if (!ok && detail.empty()) detail = "phase after the abort failed";
+  }
+  return {"abort with 16 reads in flight, then a full phase", ok, detail};
+}
+
 // SLVERR in the middle of a FETCH under CRC check: the phase still drains
 Result test_slverr_crc(Harness& h) {
   h.begin(22);
@@ -1193,6 +1276,7 @@ int main(int argc, char** argv) {
   results.push_back(test_copy(h));
   results.push_back(test_slverr_store(h));
   results.push_back(test_slverr_crc(h));
+  results.push_back(test_abort(h));
   results.push_back(test_wr_slverr(h));
   results.push_back(test_fence(h));
   results.push_back(test_epoch_wrap(h));

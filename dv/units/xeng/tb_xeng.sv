@@ -10,6 +10,7 @@ module tb_xeng
     input logic i_clk,
     input logic i_rst_n,
     input logic i_trailers,
+    input logic i_abort,
 
     input  logic                    i_op_valid,
     input  logic [             2:0] i_op_kind,
@@ -105,6 +106,7 @@ module tb_xeng
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_job           (job),
+      .i_abort         (i_abort),
       .i_op_valid      (i_op_valid),
       .i_op            (op),
       .o_op_ready      (o_op_ready),
