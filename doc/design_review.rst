@@ -89,8 +89,7 @@ in the known issues.
      - medium
      - Ranges stay reserved while the slot is valid or any job on it is queued
        or running. An uncorrectable profile word fails the running jobs.
-     - ``test-top`` (ecc_double_profile, multi_profile). The scrubber part
-       waits for the scrubber.
+     - ``test-top`` (ecc_double_profile, multi_profile, scrub_double).
    * - DR9
      - A stale coefficient vector from an earlier job is read after a later
        job's first inactivation.
@@ -154,8 +153,7 @@ in the known issues.
      - medium
      - The scrubber walks only the ranges of valid slots that are not being
        loaded.
-     - Not covered yet: the scrubber is not built. The rule is in the
-       specification and the test plan.
+     - ``test-top`` (scrub_unwritten).
    * - R6
      - A 64-beat write meets an uncorrectable beat after its address has been
        issued.

@@ -405,7 +405,8 @@ dispatched to the coding datapath, before its record. Bit i is set when source
 segment i was erased, or failed its CRC in any attempt, and is not counted as
 written (section 6.2). When the
 erasure set is not known, because the erasure bitmap could not be read or the
-structure phase failed, all k bits are set. No bitmap is written for BAD_DESCRIPTOR, PROFILE_INVALID or a
+structure phase failed or was stopped by an ABORT or the scrubber, all k bits
+are set. No bitmap is written for BAD_DESCRIPTOR, PROFILE_INVALID or a
 job aborted before dispatch.
 
 7.3 Scratch area
@@ -506,13 +507,22 @@ recovers the discarded jobs from the sequence numbers.
 
 An uncorrectable word in a profile slot's RAM, found by a job or by the
 scrubber, invalidates the slot and fails every running job on it with
-ECC_ERROR.
+ECC_ERROR. A job stopped by the scrubber drains as an aborted job does
+(section 9) and writes its bitmap by the rule of section 7.2. A job that is
+in its bitmap phase has finished its data writes and keeps its own outcome.
+The ranges of the slot stay reserved until its queued and running jobs have
+completed.
 
-The scrubber reads one word every ``SCRUB_INTERVAL`` cycles and writes back
-a corrected word. It walks only the edge and pointer ranges of valid slots,
-and skips a slot while it is being loaded, so words that were never written
-are never scrubbed. A write-back is dropped if the word was written since it
-was read.
+The scrubber reads one word every ``SCRUB_INTERVAL`` cycles, counting from
+its previous read, and writes back a corrected word. A read waits while the
+RAM is busy with a load or a job. It walks the column edge range, the row
+edge range and the pointer range of each valid slot in turn (for an RS slot
+only the column range, which holds the table), and skips a slot while it is
+being loaded, so words that were never written are never scrubbed. A
+write-back is dropped if the word was written since it was read or the slot
+is no longer valid. Corrected and uncorrectable words found by the scrubber
+are counted in STAT_ECC_CE and STAT_ECC_UE and set the interrupt bits like
+any other SRAM word.
 
 9 Ordering
 ==========
@@ -531,11 +541,16 @@ The rules below fix the outcome wherever requests meet on one resource.
 * An ABORT acts when it is fetched. A target that is queued completes with
   ABORTED without running. A target that is running stops issuing requests,
   drains its outstanding reads, lets its issued write bursts complete and
-  completes with ABORTED. An aborted load that had started leaves its slot
+  completes with ABORTED. A DECODE or ENCODE then writes its unrecovered
+  bitmap by the rule of section 7.2 for failed and aborted jobs, and counts
+  no segment as written. An aborted load that had started leaves its slot
   invalid, and one that had not started leaves the slot unchanged. An ABORT
   whose target has already completed, or was never fetched, ends with
-  NOT_FOUND. Because only eight contexts exist, an ABORT more than seven jobs
-  after its target is fetched only once the target has completed.
+  NOT_FOUND. A DECODE or ENCODE in its bitmap phase, or one whose last
+  phase ends in the cycle the ABORT is evaluated, counts as completed. An
+  ABORT that finds its target completes with COMPLETE, and its record follows
+  the target's. Because only eight contexts exist, an ABORT more than seven
+  jobs after its target is fetched only once the target has completed.
 * Clearing ``CTRL.ENABLE`` while jobs run lets them finish and write their
   records.
 * A job's record is written only after all of its write responses, so the next

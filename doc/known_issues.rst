@@ -22,17 +22,19 @@ elimination (pen_inact,     the job writes the iterative result and ends
 pen_dense)                  PARTIAL where maximum-likelihood decoding would
                             recover more. Record fields ``inactivations`` and
                             ``rank`` are always 0. Tests ``inactivation``,
-                            ``back_to_back_inact``, ``partial`` and
-                            ``accept_recovery`` fail.
+                            ``back_to_back_inact``, ``partial``,
+                            ``nothing_determined`` and ``accept_recovery``
+                            fail.
 RS decoding (pen_gfinv and  RS profiles load, but a DECODE or ENCODE on one
 the RS program of           ends PARTIAL, writes nothing and lists every
 pen_sched)                  source segment as unrecovered. Test ``accept_rs``
                             fails.
-ABORT of a running job      The datapath has no abort input. An ABORT whose
-                            target is running ends NOT_FOUND after the target
-                            completes. Test ``abort_running`` fails.
-scrubber (pen_scrub)        ``SCRUB_INTERVAL`` is stored but has no effect.
-                            Design review case R5 is not covered.
+abort inputs of pen_peel    Only ``pen_xeng`` takes ``datapath_abort``. A
+and pen_sched               stopped job finishes its structure phase before it
+                            stops, and in the data phase ``pen_sched`` still
+                            issues the rest of its program, which ``pen_xeng``
+                            drops. The outcome is correct but the stop takes
+                            longer than it needs to.
 ==========================  ===================================================
 
 2 Targets
@@ -82,6 +84,15 @@ The items below were measured or found by reasoning and are not yet fixed.
   code's encode takes 20,972 cycles.
 * ``pen_jobq`` dispatches a coding job only after the previous coding job's
   record is written.
+* The descriptor fetch has no read ID of its own. While the data path holds
+  all 16 IDs and cannot take their beats, an ABORT is not read. In
+  ``abort_running`` the CRC state clear pass after reset holds the data
+  path, and the ABORT is read about 13,400 cycles after its doorbell.
+* The scrubber's events are counted in the ``ECC_CODEMEM`` source, together
+  with those of the jobs' lookups, so software cannot tell them apart.
+* The scrubber yields to the lookups and the loader only. The RS table port
+  of ``pen_codemem`` is not in this build, and it must also take priority
+  over the scrubber.
 
 4 Verification
 ==============

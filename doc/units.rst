@@ -75,7 +75,12 @@ high. A push into a full FIFO is allowed only with a pop in the same cycle.
 ``pen_jobq`` raises ``o_abort`` while an ABORT whose target is the running
 coding job is being served, from the cycle the ABORT is fetched until the
 target's current phase reports ``done``. It is never raised during the bitmap
-phase. A unit that sees ``i_abort`` while running issues no further request,
+phase. The same stop is used when the scrubber invalidates the slot of the
+running job. ``pen_top`` carries it on the net ``datapath_abort`` to the
+``i_abort`` inputs of ``pen_peel``, ``pen_sched``, ``pen_gfinv`` and
+``pen_xeng``. Because ``o_abort`` stays high until the phase's ``done``, a
+unit that answers early must ignore it until its next ``i_start`` or first
+operation. A unit that sees ``i_abort`` while running issues no further request,
 lets every request it has issued complete, discards read data, and then
 answers with its ``done`` pulse as it would after an error, with no error
 flag. A unit that is idle ignores it.
@@ -119,7 +124,21 @@ bits.
 The scrubber (``pen_scrub``) walks the profile RAMs through spare cycles of
 their ports. It visits only the ranges of valid slots that are not being
 loaded, because RAM contents are random after power-up and an unwritten word
-would read as uncorrectable.
+would read as uncorrectable. A slot is invalid for the whole of its load, so
+the valid bit alone decides. It has the lowest priority on each of the three
+RAMs, below the lookups, the table port and the loader, and keeps one access
+in flight. A read is issued once ``SCRUB_INTERVAL`` cycles have passed since
+the previous read and the RAM is free. A corrected word is written back with
+new check bits. The write-back is dropped when a loader write to the same
+word was granted after the read, or the slot is no longer valid. An
+uncorrectable word in a slot that is still valid pulses ``o_slot_lost`` for
+the slot, which clears its valid bit and makes ``pen_jobq`` stop the running
+coding job on it with ECC_ERROR. The events of the scrubber's reads are
+counted in the ``ECC_CODEMEM`` source.
+
+The cursor steps over slots, pools and offsets one step a cycle. A pool that
+is empty for the slot's kind (row and pointer pools of an RS slot) or a slot
+that is not valid is passed over in one cycle.
 
 Each unit reports its SEC-DED events as ``o_ecc_ce`` and ``o_ecc_ue``, the
 number of its RAMs that returned a corrected or uncorrectable word in that
@@ -160,7 +179,8 @@ at once. A job found bad at fetch, or whose profile is invalid at dispatch,
 completes without running.
 
 ``o_slot_busy[s]`` is set while any context holds a queued or running job on
-slot s. The loader uses it to reserve the ranges of other slots.
+slot s that was posted before the running load. The loader uses it to
+reserve the ranges of other slots.
 
 5.3 Phases of a coding job
 --------------------------
@@ -192,8 +212,16 @@ bitmap phase.
    (erasure bitmap unreadable, structure phase failed or aborted).
 
 An ABORT of the running job raises ``o_abort`` (section 2.5) until the phase
-in progress answers ``done``. The job then skips to step 5 and completes with
-ABORTED. Segments already committed keep their correct values.
+in progress answers ``done``. The job then skips to step 5 with ``failed``,
+and with ``unknown`` when the phase was a structure phase, and completes with
+ABORTED. Segments already committed keep their correct values. A slot lost
+to the scrubber (``i_slot_lost``) stops the job in the same way, and it
+completes with ECC_ERROR. A stop is taken in any state but the bitmap phase,
+and the first one decides the outcome.
+
+An ABORT of the running load holds ``o_load_abort`` until the loader answers
+``done``. The loader stops issuing image reads and RAM writes, drains the
+reads it has issued, and answers with ABORTED. The slot stays invalid.
 
 5.4 Records
 -----------
@@ -259,6 +287,18 @@ with ``last`` (or ``empty``). Lists are returned in request order. After the
 pointer reads, a port gives one entry a cycle, and a new request may be taken
 while the previous list is being returned. Lookups have priority over loader
 writes. ``o_prof`` gives each slot's shape and validity.
+
+The ports below connect ``pen_codemem`` to the job queue and the register
+file for aborts and scrubbing.
+
+==================  ====  ================  ==================================
+Port                Dir   Type              Function
+==================  ====  ================  ==================================
+i_load_abort        in    logic             ``o_load_abort`` of ``pen_jobq``
+i_scrub_interval    in    [23:0]            ``SCRUB_INTERVAL``
+o_slot_lost         out   [PROFILES-1:0]    slot invalidated by the scrubber,
+                                            one-cycle pulse
+==================  ====  ================  ==================================
 
 A table port serves ``pen_gfinv``. A request ``tab_req_t {slot, offset}``
 reads the column-order edge RAM at the slot's edge base plus ``offset`` and

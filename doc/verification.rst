@@ -167,7 +167,21 @@ reset_mid_decode       reset with reads and writes outstanding, APB access in
                        the first cycle after, fresh job completes
 abort_queued           ABORT of a queued job, its block is never read
 abort_done             ABORT of a completed and of an unknown job, NOT_FOUND
-abort_running          ABORT with 16 reads in flight
+nothing_determined     every segment erased: nothing determined, no segment
+                       read, PARTIAL with every source bit listed
+abort_running          ABORT with 16 reads in flight, shortly after reset
+abort_data_16          ABORT read while 16 data reads are in flight, then a
+                       job that has 16 reads in flight again
+abort_load             ABORT of a load while its body is read: ABORTED, slot
+                       invalid, DECODE on it refused, reload and decode
+scrub_single           single-bit flips in every word of a valid slot are
+                       corrected in the RAM and counted once each
+scrub_unwritten        scrubbing from power-up, during a large load and with
+                       double-bit flips just outside the valid ranges: no
+                       SEC-DED event
+scrub_double           double-bit flip found by the scrubber in a data phase:
+                       ECC_ERROR, an overlapping load is refused while the
+                       job runs and accepted once it has completed
 accept_decode          IRA decode at ε = 0.40, T = 1,024, trailers
 accept_encode          IRA encode, T = 1,024, trailers
 accept_recovery        whole-block recovery at ε = 0.44, T = 16
@@ -203,10 +217,14 @@ overlapping writes and reads held by the fence            commit_fence,
 error response on each requester                          desc_read_error,
                                                           record_write_error,
                                                           data_read_error
-abort with 16 reads in flight                             abort_running
+abort with 16 reads in flight                             abort_running,
+                                                          abort_data_16
+no read ID or buffer region lost after an abort           abort_data_16,
+                                                          abort_load
 SEC-DED correction and detection in three units           ecc_*
-scrubber skips unwritten words and slots being loaded     not built (planned
-                                                          scrub_unwritten)
+scrubber correction and write-back                        scrub_single
+scrubber skips unwritten words and slots being loaded     scrub_unwritten
+slot lost to the scrubber during a data phase             scrub_double
 ========================================================  ====================
 
 5 Acceptance measurements

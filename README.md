@@ -63,10 +63,11 @@ Built and tested at the top level:
   4 KiB splitting, error responses and draining.
 * SEC-DED on every RAM with corrected and uncorrectable counts, SRAM macro
   mapping for IHP SG13G2, and the address fence of the symbol engine.
-* ABORT of a queued job and of a completed one.
+* ABORT of a queued job, of a running job or load, and of a completed one.
+* Background scrubber of the profile RAMs, paced by `SCRUB_INTERVAL`.
 
 Not yet built: inactivation with dense elimination (so decoding is
-iterative only), RS decoding, ABORT of a running job and the scrubber. [doc/known_issues.rst](doc/known_issues.rst) lists these with the
+iterative only) and RS decoding. [doc/known_issues.rst](doc/known_issues.rst) lists these with the
 tests that fail until they are built.
 
 ## Build and test
