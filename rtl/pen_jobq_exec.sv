@@ -176,7 +176,11 @@ module pen_jobq_exec
             sched_start_nxt       = 1'b1;
             sched_phase_nxt       = PH_BITMAP;
             state_nxt             = EX_BITMAP;
-          end else if ((i_peel_sum.erased == '0) || (i_peel_sum.resolved == '0)) begin
+          end else if (i_peel_sum.erased == '0) begin
+            sched_start_nxt = 1'b1;
+            sched_phase_nxt = PH_BITMAP;
+            state_nxt       = EX_BITMAP;
+          end else if (i_peel_sum.resolved == '0) begin
             // Nothing determined, so the data and commit phases have no work
             sched_start_nxt = 1'b1;
             sched_phase_nxt = PH_BITMAP;
