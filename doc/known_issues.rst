@@ -73,8 +73,10 @@ The items below were measured or found by reasoning and are not yet fixed.
 * ``pen_axi`` issues at most one read burst and one write burst every two
   cycles. This costs nothing for 16-beat bursts, but single-beat commands top
   out at half a beat a cycle.
-* A requester of ``pen_axi`` that lowers its response ready after a beat left
-  the reorder buffer holds the shared response bus until it takes the beat.
+* The descriptor fetch, the loader and the bitmap reader hold at most four
+  read IDs each (``RD_SIDE_IDS``), so each reads at most 64 beats per memory
+  round trip, about 0.37 beat a cycle at a 150-cycle latency, even when the
+  data path is idle. A profile load takes correspondingly longer.
 * ``pen_xeng`` reads the trailer beat on every CRC fetch of a last stripe, not
   only on the first, so last stripes run at about 0.7 beat a cycle.
 * ``pen_peel`` resolves an IRA staircase at about 14.5 cycles an edge, because
@@ -94,6 +96,13 @@ The items below were measured or found by reasoning and are not yet fixed.
   chosen word.
 * ``pen_codemem`` and ``pen_sched`` have no testbench of their own and are
   tested at the top level only.
+* ``pen_fifo`` is proved at DEPTH 1 to 8 only, while it is instantiated at
+  16 and 32 too.
+* The coverage exclusions of ``dv/coverage/exclusions.vlt`` are line ranges.
+  An edit above a range moves the excluded lines until the range is updated.
+* The lcov branch figure of ``make coverage`` counts Verilator's coverage
+  points per line and per parameter set of a module, not source branch arms
+  (``doc/coverage.rst``).
 * Mutant 15 of ``dv/mutants/mutants.tsv`` is proved equivalent with eqy
   (``dv/mutants/equiv``) rather than killed by a test. Mutants 3, 4 and 16
   are killed by assertions that restate a pipeline rule of their module.

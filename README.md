@@ -59,8 +59,9 @@ Built and tested at the top level:
   parity and the unrecovered bitmap, including more than 4,096 erasures.
 * CRC re-decode: a segment that fails its CRC becomes an erasure and the
   block is decoded again, up to the retry limit.
-* AXI4 master with 16 reads and 8 writes outstanding, reordering by ID,
-  4 KiB splitting, error responses and draining.
+* AXI4 master with 16 reads and 8 writes outstanding, reordering by ID, a
+  response queue for each read requester, 4 KiB splitting, error responses
+  and draining.
 * SEC-DED on every RAM with corrected and uncorrectable counts, SRAM macro
   mapping for IHP SG13G2, and the address fence of the symbol engine.
 * ABORT of a queued job and of a completed one.
@@ -78,22 +79,26 @@ The commands of the simulator and the synthesis tool are in
 make test
 ```
 
-The other checks are listed below.
+The other checks are listed below. `.ci/run` runs the first four of them.
 
-| Target | Check |
-|---|---|
-| `make lint` | Verilator `-Wall` and slang on the full-size and the reduced build |
-| `make test` | unit testbenches, reference model with its algebra cross-checks, top-level tests |
-| `make elab` | synthesis elaboration: no latch, loop, undriven or multiply driven net |
-| `make coverage` | line and branch coverage of the RTL, at least 90% |
-| `make formal` | SymbiYosys proofs at small sizes |
-| `make mutants` | 30 deliberate one-line RTL faults, each run on a copy against its test |
-| `make synth` | synthesis of `pen_top` at 80 MHz, slow corner (not run by CI) |
+| Target | Check | Run by `.ci/run` |
+|---|---|---|
+| `make lint` | Verilator `-Wall` and slang on the full-size and the reduced build | yes |
+| `make test` | unit testbenches, reference model with its algebra cross-checks, top-level tests | yes |
+| `make elab` | synthesis elaboration: no latch, loop, undriven or multiply driven net | yes |
+| `make mutants` | 30 deliberate one-line RTL faults, each run on a copy against its test | yes |
+| `make coverage` | line and branch coverage of the RTL, at least 90% | no |
+| `make formal` | SymbiYosys proofs at small sizes | no |
+| `make synth` | synthesis of `pen_top` at 80 MHz, slow corner | no |
 
-`.ci/run` installs the Python packages of the checks (galois and reedsolo, in
-a virtual environment under `build/`) and runs every target above but
-`make synth`. On 8 cores it took 30 minutes, of which lint, test and elab
-took under ten.
+`.ci/run` installs what it uses that the machine may lack (`g++`, `make` and
+`python3-venv` from Debian, and galois and reedsolo from PyPI in a virtual
+environment under `build/`), checks that Verilator, slang, Verible, sby and
+eqy are present, and runs lint, test, elab and mutants. It gives itself a
+fresh home folder when `HOME` is unset or empty. Coverage and formal proofs
+take longer and run outside CI, as `make coverage` and `make formal`.
+Coverage needs `lcov` (`apt-get install -y lcov`), whose `lcov` and `genhtml`
+read the report that `verilator_coverage` writes.
 
 ## Measured results
 
@@ -107,6 +112,8 @@ on the team's (2,048, 1,024) IRA code.
 | whole-block recovery at ε = 0.44 | 579 of 1,000 | at least 99% | `make top-cycles` (missed, needs inactivation) |
 | RS (255, 223), 32 erasures | not built | under 150,000 | `make top-cycles` |
 | sustained read rate, 16 reads, 150-cycle latency | 1.000 beat a cycle | at least 0.95 | `make test-axi` |
+| data path read rate beside a stalled loader | 0.999 beat a cycle | at least 0.95 | `make test-axi` |
+| data path read rate beside a loader taking one beat in eight | 0.888 beat a cycle, loader 0.111 | at least 0.95 of the bus time the loader leaves | `make test-axi` |
 | peeling rate, IRA decode at ε = 0.40 | 2.14 cycles an edge | one edge every two cycles | `make test-peel` |
 | line and branch coverage | 97.6% and 96.7% | 90% | `make coverage` |
 | formal proofs at small sizes | 31 tasks passed, three of them bounded | every proof passes | `make formal` |
