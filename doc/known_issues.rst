@@ -105,6 +105,13 @@ The items below were measured or found by reasoning and are not yet fixed.
   chosen word.
 * ``pen_codemem`` and ``pen_sched`` have no testbench of their own and are
   tested at the top level only.
+* Mutant 32 of ``dv/mutants/mutants.tsv`` (``||`` to ``&&`` in the
+  write-back drop of ``pen_scrub``) survives ``scrub_single``, its test. The
+  terms it weakens matter only when a loader write reaches a word of a slot
+  that is valid again by the time of the write-back. A load writes only the
+  ranges of its own slot, which is invalid during the load, so this needs the
+  lookups to hold the RAM for a whole load. No test reaches that case, and
+  the mutant is neither killed nor proved equivalent.
 * Mutant 15 of ``dv/mutants/mutants.tsv`` is proved equivalent with eqy
   (``dv/mutants/equiv``) rather than killed by a test. Mutants 3, 4 and 16
   are killed by assertions that restate a pipeline rule of their module.

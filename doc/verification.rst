@@ -308,14 +308,19 @@ reported without failing it.
 ==========================================  ===============================
 Run                                         Result
 ==========================================  ===============================
-``make test`` (all targets)                 1,554 passed, 0 failed, of
-                                            which ``test-top`` 49 passed
-                                            with 6 known failures
+``make test-top TOP_JOBS=2``                56 passed, 0 failed, with 6
+                                            known failures
+``make test-xeng``                          23 passed, 0 failed
 ``make top-cycles TOP_TOOL=verilator``      ira_decode 347,317 cycles,
                                             ira_encode 462,096 cycles,
                                             ira_recovery 579 of 1,000,
                                             rs_decode not measured
 ==========================================  ===============================
+
+The ``top-cycles`` figures were measured before the abort and scrubber
+changes and ``make top-cycles`` was not run again. The ``accept_decode`` and
+``accept_encode`` runs of ``make test-top`` above printed the same two cycle
+counts. The other targets of ``make test`` were not run on this RTL.
 
 In ``make top-run TEST=accept_decode`` the erasure bitmap is read 10,170
 cycles before the first segment read, and the data phase then takes 337,457

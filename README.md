@@ -88,7 +88,7 @@ The other checks are listed below.
 | `make elab` | synthesis elaboration: no latch, loop, undriven or multiply driven net |
 | `make coverage` | line and branch coverage of the RTL, at least 90% |
 | `make formal` | SymbiYosys proofs at small sizes |
-| `make mutants` | 30 deliberate one-line RTL faults, each run on a copy against its test |
+| `make mutants` | 32 deliberate one-line RTL faults, each run on a copy against its test |
 | `make synth` | synthesis of `pen_top` at 80 MHz, slow corner (not run by CI) |
 
 `.ci/run` installs the Python packages of the checks (galois and reedsolo, in
@@ -111,7 +111,7 @@ on the team's (2,048, 1,024) IRA code.
 | peeling rate, IRA decode at ε = 0.40 | 2.14 cycles an edge | one edge every two cycles | `make test-peel` |
 | line and branch coverage | 97.6% and 96.7% | 90% | `make coverage` |
 | formal proofs at small sizes | 31 tasks passed, three of them bounded | every proof passes | `make formal` |
-| deliberate one-line RTL faults | 30 of 30 killed, 1 of them by an equivalence proof | none survives | `make mutants` |
+| deliberate one-line RTL faults | rows 1 to 30: 30 of 30 killed, 1 of them by an equivalence proof; rows 31 and 32: 31 killed, 32 survived | none survives | `make mutants` (rows 31 and 32, and rows 15, 18, 19, 24 to 26 again after the abort and scrubber changes, with `dv/mutants/run.sh`) |
 | worst estimated setup slack at 12.5 ns | +0.016 ns | no negative slack | `make synth` |
 | area of `pen_top` | 39.46 mm² (36.72 mm² SRAM) | none | `make synth` |
 
