@@ -311,6 +311,9 @@ Run                                         Result
 ``make test-top TOP_JOBS=2``                56 passed, 0 failed, with 6
                                             known failures
 ``make test-xeng``                          23 passed, 0 failed
+``make test-axi``                           15 passed, 0 failed
+``make test-peel``                          154 passed, 0 failed
+``make test-edac``                          5 passed, 0 failed
 ``make top-cycles TOP_TOOL=verilator``      ira_decode 347,317 cycles,
                                             ira_encode 462,096 cycles,
                                             ira_recovery 579 of 1,000,
@@ -320,7 +323,8 @@ Run                                         Result
 The ``top-cycles`` figures were measured before the abort and scrubber
 changes and ``make top-cycles`` was not run again. The ``accept_decode`` and
 ``accept_encode`` runs of ``make test-top`` above printed the same two cycle
-counts. The other targets of ``make test`` were not run on this RTL.
+counts. ``make test-model`` was not run on this RTL, whose changes leave
+the model untouched.
 
 In ``make top-run TEST=accept_decode`` the erasure bitmap is read 10,170
 cycles before the first segment read, and the data phase then takes 337,457
