@@ -170,6 +170,8 @@ abort_done             ABORT of a completed and of an unknown job, NOT_FOUND
 nothing_determined     every segment erased: nothing determined, no segment
                        read, PARTIAL with every source bit listed
 abort_running          ABORT with 16 reads in flight, shortly after reset
+abort_structure        ABORT in the structure phase of the team code: no
+                       segment read, every source bit listed
 abort_data_16          ABORT read while 16 data reads are in flight, then a
                        job that has 16 reads in flight again
 abort_load             ABORT of a load while its body is read: ABORTED, slot
@@ -309,7 +311,9 @@ reported without failing it.
 Run                                         Result
 ==========================================  ===============================
 ``make test-top TOP_JOBS=2``                56 passed, 0 failed, with 6
-                                            known failures
+                                            known failures, before
+                                            ``abort_structure`` was added
+``make top-run TEST=abort_structure``       passed with seeds 1 and 2
 ``make test-xeng``                          23 passed, 0 failed
 ``make test-axi``                           15 passed, 0 failed
 ``make test-peel``                          154 passed, 0 failed

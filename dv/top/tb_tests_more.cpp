@@ -461,6 +461,36 @@ TB_TEST(abort_data_16) {
   host.wait_all();
 }
 
+// Abort in the structure phase: the erasure set counts as unknown, so every
+// source bit is listed
+TB_TEST(abort_structure) {
+  (void)args;
+  bring_up(host);
+  Checker& c = checker();
+  Blocks blocks;
+  const pen::Code& code = case_code("ira_2048_1024");
+  host.load_profile(0, code, 0, 0);
+  host.wait_all();
+  Block& block = blocks.add(host, code, 16, 32, true, random_erasures(code.n, 0.40, env.rng));
+  Job& target = decode(host, 0, block);
+  wait_until(env, host, [&] {
+    for (const ReadLog& read : env.axi.reads)
+      if (read.addr == target.desc.erasure_addr) return true;
+    return false;
+  }, 200000, "the erasure bitmap read");
+  pen::Descriptor abort;
+  abort.opcode = pen::OP_ABORT;
+  abort.target_seq = target.seq;
+  Job& job = host.post(abort, true);
+  stop_expected(target, pen::OUT_ABORTED);
+  std::fill(target.pred.bitmap.begin(), target.pred.bitmap.end(), 0);
+  for (uint32_t v = 0; v < code.k; v++) target.pred.bitmap[v / 8] |= static_cast<uint8_t>(1u << (v % 8));
+  target.expect.unrecovered = static_cast<uint16_t>(code.k);
+  expect_outcome(job, pen::OUT_COMPLETE);
+  host.wait_all();
+  c.check(host.segment_reads(block) == 0, "the job stopped in its structure phase read segments");
+}
+
 // Abort of a profile load while its body is being read
 TB_TEST(abort_load) {
   (void)args;
