@@ -547,10 +547,9 @@ The rules below fix the outcome wherever requests meet on one resource.
   invalid, and one that had not started leaves the slot unchanged. An ABORT
   whose target has already completed, or was never fetched, ends with
   NOT_FOUND. A DECODE or ENCODE in its bitmap phase, or one whose last
-  phase ends in the cycle the ABORT is evaluated, counts as completed. An
-  ABORT that finds its target completes with COMPLETE, and its record follows
-  the target's. Because only eight contexts exist, an ABORT more than seven
-  jobs after its target is fetched only once the target has completed.
+  phase ends in the cycle the ABORT is evaluated, counts as completed.
+  Because only eight contexts exist, an ABORT more than seven jobs after its
+  target is fetched only once the target has completed.
 * Clearing ``CTRL.ENABLE`` while jobs run lets them finish and write their
   records.
 * A job's record is written only after all of its write responses, so the next
