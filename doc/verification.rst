@@ -176,6 +176,8 @@ abort_done             ABORT of a completed and of an unknown job, NOT_FOUND
 nothing_determined     every segment erased: nothing determined, no segment
                        read, PARTIAL with every source bit listed
 abort_running          ABORT with 16 reads in flight, shortly after reset
+abort_structure        ABORT in the structure phase of the team code: no
+                       segment read, every source bit listed
 abort_data_16          ABORT read while 16 data reads are in flight, then a
                        job that has 16 reads in flight again
 abort_load             ABORT of a load while its body is read: ABORTED, slot
@@ -314,14 +316,25 @@ reported without failing it.
 ==========================================  ===============================
 Run                                         Result
 ==========================================  ===============================
-``make test`` (all targets)                 1,554 passed, 0 failed, of
-                                            which ``test-top`` 49 passed
-                                            with 6 known failures
+``make test-top TOP_JOBS=2``                56 passed, 0 failed, with 6
+                                            known failures, before
+                                            ``abort_structure`` was added
+``make top-run TEST=abort_structure``       passed with seeds 1 and 2
+``make test-xeng``                          23 passed, 0 failed
+``make test-axi``                           15 passed, 0 failed
+``make test-peel``                          154 passed, 0 failed
+``make test-edac``                          5 passed, 0 failed
 ``make top-cycles TOP_TOOL=verilator``      ira_decode 347,317 cycles,
                                             ira_encode 462,096 cycles,
                                             ira_recovery 579 of 1,000,
                                             rs_decode not measured
 ==========================================  ===============================
+
+The ``top-cycles`` figures were measured before the abort and scrubber
+changes and ``make top-cycles`` was not run again. The ``accept_decode`` and
+``accept_encode`` runs of ``make test-top`` above printed the same two cycle
+counts. ``make test-model`` was not run on this RTL, whose changes leave
+the model untouched.
 
 In ``make top-run TEST=accept_decode`` the erasure bitmap is read 10,170
 cycles before the first segment read, and the data phase then takes 337,457
