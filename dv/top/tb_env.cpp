@@ -206,6 +206,8 @@ void AxiMem::accept_ar(Vpen_top& dut, uint64_t cycle) {
   burst.beats = beats;
   burst.sent = 0;
   burst.ready = cycle + config.read_latency + (config.read_jitter ? rng_.below(config.read_jitter + 1) : 0);
+  for (const SlowRule& slow : slow_reads)
+    if (slow.range.overlaps({addr, beats * BEAT})) burst.ready += slow.extra;
   burst.order = read_order_++;
   burst.data.resize(beats * BEAT);
   memory.read_block(addr, burst.data.data(), burst.data.size());
@@ -383,8 +385,16 @@ Env::~Env() { dut->final(); }
 void Env::check_reset_outputs() {
   // A synchronous reset takes effect at the first clock edge, so the cycle
   // in which i_rst_n falls is not checked.
-  if (!in_reset_ || reset_cycles_ < 1) return;
+  if (!in_reset_) return;
   Checker& c = checker();
+  if (reset_cycles_ < 1) {
+    // AXI valid and ready outputs are gated with i_rst_n, and so is PREADY
+    bool gated = !dut->o_pready && !dut->o_arvalid && !dut->o_awvalid && !dut->o_wvalid &&
+                 !dut->o_rready && !dut->o_bready;
+    if (check_first_reset_cycle)
+      c.check(gated, "a gated output is active in the first reset cycle (cycle " + std::to_string(cycle) + ")");
+    return;
+  }
   bool quiet = !dut->o_pready && !dut->o_arvalid && !dut->o_awvalid && !dut->o_wvalid &&
                !dut->o_rready && !dut->o_bready && !dut->o_irq;
   c.check(quiet, "an output is active during reset (cycle " + std::to_string(cycle) + ")");
@@ -394,6 +404,7 @@ void Env::tick() {
   dut->i_clk = 0;
   dut->i_rst_n = in_reset_ ? 0 : 1;
   axi.drive(*dut, cycle, in_reset_);
+  if (in_reset_ && reset_stimulus) reset_stimulus(*dut, reset_cycles_);
   dut->eval();
   context->timeInc(1);
 

@@ -93,6 +93,12 @@ struct ErrorRule {
   uint32_t   injected = 0;
 };
 
+// Extra latency for reads that overlap a range
+struct SlowRule {
+  pen::Range range;
+  uint32_t   extra = 0;
+};
+
 struct ReadLog {
   uint64_t cycle;
   uint8_t  id;
@@ -123,6 +129,7 @@ class AxiMem {
   pen::SparseMemory      memory;
   AxiConfig              config;
   std::vector<ErrorRule> errors;
+  std::vector<SlowRule>  slow_reads;
   std::vector<ReadLog>   reads;
   WriteJudge*            judge = nullptr;
   std::function<void(uint64_t cycle)> on_cycle;
@@ -216,6 +223,11 @@ class Env {
   uint64_t                          cycle = 0;
   uint64_t                          watchdog = 2000000;
   bool                              apb_gaps = true;
+
+  // Drives inputs in every reset cycle, after the memory model
+  std::function<void(Vpen_top&, uint32_t)> reset_stimulus;
+  // Also checks the gated outputs in the cycle in which i_rst_n falls
+  bool                              check_first_reset_cycle = false;
 
   void tick();
   void run(uint64_t cycles) {

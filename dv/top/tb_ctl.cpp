@@ -1,0 +1,163 @@
+// ============================================================================
+// tb_ctl.cpp : phase triggers, word flips and stopped-job expectations
+// ============================================================================
+
+#include "tb_ctl.h"
+
+#include <algorithm>
+#include <cctype>
+
+#include "pen_ram_flip.h"
+
+namespace tb {
+
+// ============================================================================
+// Port-visible events
+// ============================================================================
+
+bool ReadCursor::seen(const pen::Range& range) {
+  const std::vector<ReadLog>& reads = env_.axi.reads;
+  for (; next_ < reads.size() && !found_; next_++)
+    if (range.overlaps({reads[next_].addr, reads[next_].beats * 16ull})) found_ = true;
+  return found_;
+}
+
+bool write_outstanding(const Env& env, const pen::Range& range) {
+  for (const OutstandingWrite& write : env.axi.outstanding_writes())
+    if (range.overlaps({write.addr, write.beats * 16ull})) return true;
+  return false;
+}
+
+pen::Range block_range(const Block& block) { return {block.base, block.bytes()}; }
+
+pen::Range segment_range(const Block& block, uint32_t v) {
+  return {block.segment(v), block.T + (block.trailers ? 16u : 0u)};
+}
+
+uint32_t reads_after(const Env& env, const pen::Range& range, uint64_t cycle) {
+  uint32_t count = 0;
+  for (const ReadLog& read : env.axi.reads)
+    if (read.cycle > cycle && range.overlaps({read.addr, read.beats * 16ull})) count++;
+  return count;
+}
+
+// ============================================================================
+// Word flips
+// ============================================================================
+
+Flipper::Flipper(Env& env) : env_(env) {
+  env_.axi.on_cycle = [this](uint64_t) { step(); };
+}
+
+Flipper::~Flipper() { env_.axi.on_cycle = nullptr; }
+
+WordFlip& Flipper::add(int array, int word, int bits, Rng& rng) {
+  WordFlip flip;
+  flip.array = array;
+  flip.word = word;
+  int width = pen_ram_width(array);
+  if (word < 0 || word >= pen_ram_depth(array))
+    throw TestAbort("test setup: word " + std::to_string(word) + " outside " + pen_ram_name(array));
+  int first = static_cast<int>(rng.below(static_cast<uint32_t>(width)));
+  flip.bits.push_back(first);
+  if (bits == 2) flip.bits.push_back((first + 1 + static_cast<int>(rng.below(static_cast<uint32_t>(width - 1)))) % width);
+  flips_.push_back(flip);
+  return flips_.back();
+}
+
+void Flipper::snapshot(WordFlip& flip) {
+  int width = pen_ram_width(flip.array);
+  flip.stored.assign(static_cast<size_t>(width), 0);
+  for (int bit = 0; bit < width; bit++)
+    flip.stored[static_cast<size_t>(bit)] = static_cast<uint8_t>(pen_ram_peek(flip.array, flip.word, bit));
+}
+
+void Flipper::apply(WordFlip& flip) {
+  for (int bit : flip.bits) pen_ram_flip(flip.array, flip.word, bit);
+  flip.applied++;
+  if (flip.sticky) snapshot(flip);
+}
+
+void Flipper::step() {
+  for (WordFlip& flip : flips_) {
+    if (flip.done) continue;
+    if (!flip.active) {
+      if (!flip.start || flip.start()) {
+        flip.active = true;
+        apply(flip);
+        if (!flip.sticky) flip.done = true;
+      }
+      continue;
+    }
+
+    // a write since the last flip shows as a change of the stored word
+    std::vector<uint8_t> before = flip.stored;
+    snapshot(flip);
+    if (flip.stored != before) apply(flip);
+    if (flip.stop && flip.stop()) flip.done = true;
+  }
+}
+
+int find_ram(const std::vector<std::string>& fragments) {
+  auto lower = [](std::string text) {
+    for (char& ch : text) ch = static_cast<char>(std::tolower(static_cast<unsigned char>(ch)));
+    return text;
+  };
+  for (int i = 0; i < pen_ram_count(); i++) {
+    std::string name = lower(pen_ram_name(i));
+    bool all = true;
+    for (const std::string& fragment : fragments) all &= name.find(fragment) != std::string::npos;
+    if (all) return i;
+  }
+  std::string wanted, names;
+  for (const std::string& fragment : fragments) wanted += " " + fragment;
+  for (int i = 0; i < pen_ram_count(); i++)
+    names += std::string(" ") + pen_ram_name(i) + "[" + std::to_string(pen_ram_depth(i)) + "x" +
+             std::to_string(pen_ram_width(i)) + "]";
+  throw TestAbort("no RAM matches" + wanted + " among:" + names);
+}
+
+// ============================================================================
+// Stopped jobs
+// ============================================================================
+
+void expect_stopped(Job& job, uint8_t outcome) {
+  job.pred.record_stopped.outcome = outcome;
+  job.expect = job.pred.record_stopped;
+  job.pred.record.outcome = outcome;
+  job.pred.bitmap = job.pred.bitmap_stopped;
+  job.pred.writes_required = false;
+  job.ignore |= pen::F_TIMING;
+}
+
+void expect_stopped_unknown(Job& job, uint8_t outcome) {
+  expect_stopped(job, outcome);
+  uint32_t k = job.block ? job.block->code->k : 0;
+  std::fill(job.pred.bitmap.begin(), job.pred.bitmap.end(), 0);
+  for (uint32_t v = 0; v < k; v++) job.pred.bitmap[v / 8] |= static_cast<uint8_t>(1u << (v % 8));
+  job.expect.unrecovered = static_cast<uint16_t>(k);
+}
+
+std::vector<uint32_t> column_pointers(const pen::Code& code) {
+  std::vector<uint32_t> pointers(1, 0);
+  for (const auto& list : code.cols) pointers.push_back(pointers.back() + static_cast<uint32_t>(list.size()));
+  return pointers;
+}
+
+std::vector<uint32_t> row_pointers(const pen::Code& code) {
+  std::vector<uint32_t> pointers(1, 0);
+  for (const auto& list : code.rows) pointers.push_back(pointers.back() + static_cast<uint32_t>(list.size()));
+  return pointers;
+}
+
+void check_full_read_depth(Env& env, Host& host, Blocks& blocks, uint32_t slot, const pen::Code& code) {
+  Block& block = blocks.add(host, code, 4096, 4112, false, peelable_erasures(code, code.n / 5, env.rng));
+  env.axi.max_reads_seen = 0;
+  Job& job = decode(host, slot, block);
+  expect_outcome(job, pen::OUT_COMPLETE);
+  host.wait_all();
+  checker().check(env.axi.max_reads_seen == 16, "the next job reached " + std::to_string(env.axi.max_reads_seen) +
+                                                    " reads in flight, not 16");
+}
+
+}  // namespace tb

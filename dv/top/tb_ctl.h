@@ -1,0 +1,95 @@
+// ============================================================================
+// tb_ctl.h : phase triggers, word flips and stopped-job expectations
+// ============================================================================
+
+#ifndef TB_CTL_H
+#define TB_CTL_H
+
+#include <deque>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "tb_tests.h"
+
+namespace tb {
+
+// ============================================================================
+// Port-visible events
+// ============================================================================
+
+// Scans the read log from where it last stopped
+class ReadCursor {
+ public:
+  explicit ReadCursor(const Env& env) : env_(env), next_(env.axi.reads.size()) {}
+  bool seen(const pen::Range& range);
+  bool any_seen() const { return found_; }
+
+ private:
+  const Env& env_;
+  size_t     next_;
+  bool       found_ = false;
+};
+
+bool write_outstanding(const Env& env, const pen::Range& range);
+pen::Range block_range(const Block& block);
+pen::Range segment_range(const Block& block, uint32_t v);
+uint32_t reads_after(const Env& env, const pen::Range& range, uint64_t cycle);
+
+// ============================================================================
+// Word flips
+// ============================================================================
+
+// A flip of chosen bits of one RAM word. It is applied once when start
+// holds. A sticky flip is applied again after every write of the word until
+// stop holds, so that every read in that window sees it.
+struct WordFlip {
+  int                   array = -1;
+  int                   word = 0;
+  std::vector<int>      bits;
+  bool                  sticky = false;
+  std::function<bool()> start;
+  std::function<bool()> stop;
+  bool                  active = false;
+  bool                  done = false;
+  uint32_t              applied = 0;
+  std::vector<uint8_t>  stored;
+};
+
+class Flipper {
+ public:
+  explicit Flipper(Env& env);
+  ~Flipper();
+  WordFlip& add(int array, int word, int bits, Rng& rng);
+  void      step();
+  const std::deque<WordFlip>& flips() const { return flips_; }
+
+ private:
+  Env&                  env_;
+  std::deque<WordFlip>  flips_;
+  void apply(WordFlip& flip);
+  void snapshot(WordFlip& flip);
+};
+
+// Array whose path holds every given fragment, or a test abort naming all
+int find_ram(const std::vector<std::string>& fragments);
+
+// ============================================================================
+// Stopped jobs
+// ============================================================================
+
+// The erased source segments are listed (failed)
+void expect_stopped(Job& job, uint8_t outcome);
+// All k bits are listed because the erasure set is not known
+void expect_stopped_unknown(Job& job, uint8_t outcome);
+
+// Column and row pointers of a code as the image holds them
+std::vector<uint32_t> column_pointers(const pen::Code& code);
+std::vector<uint32_t> row_pointers(const pen::Code& code);
+
+// A decode of large segments that must reach 16 reads in flight
+void check_full_read_depth(Env& env, Host& host, Blocks& blocks, uint32_t slot, const pen::Code& code);
+
+}  // namespace tb
+
+#endif  // TB_CTL_H

@@ -1,0 +1,559 @@
+// ============================================================================
+// tb_tests_ctl.cpp : resets and aborts by phase, word flips, statistics
+// ============================================================================
+
+#include <algorithm>
+#include <cstdio>
+
+#include "pen_ram_flip.h"
+#include "tb_ctl.h"
+
+namespace tb {
+
+namespace {
+
+enum Phase { PH_LOAD, PH_BITMAP, PH_STRUCTURE, PH_DATA, PH_COMMIT, PH_RECORD };
+
+const pen::Code& ctl_code() {
+  static pen::Code code = make_code(SHAPE_IRA, 200, 100, 131);
+  return code;
+}
+
+pen::Range bitmap_range(const Job& job) {
+  return {job.desc.erasure_addr, (job.block->code->n + 127) / 128 * 16ull};
+}
+
+pen::Range cq_range(const Host& host) { return {host.cq_base, host.cq_entries() * 32ull}; }
+
+bool erased_write_outstanding(const Env& env, const Block& block) {
+  for (const OutstandingWrite& write : env.axi.outstanding_writes())
+    for (uint32_t v = 0; v < block.code->n; v++)
+      if (block.erased[v] && segment_range(block, v).overlaps({write.addr, write.beats * 16ull})) return true;
+  return false;
+}
+
+void light_noise(Env& env) {
+  AxiConfig& config = env.axi.config;
+  config.read_jitter = 40;
+  config.write_jitter = 40;
+  config.w_ready = 0.8;
+  config.aw_ready = 0.8;
+  config.b_valid = 0.8;
+}
+
+Job& post_abort(Host& host, const Job& target) {
+  pen::Descriptor abort;
+  abort.opcode = pen::OP_ABORT;
+  abort.tag = static_cast<uint16_t>(host.env.rng.next());
+  abort.target_seq = target.seq;
+  Job& job = host.post(abort, true);
+  expect_outcome(job, pen::OUT_COMPLETE);
+  return job;
+}
+
+// Cycle at which the ABORT descriptor was read, from the read log
+uint64_t fetch_cycle(const Env& env, const Host& host, const Job& job) {
+  uint64_t entry = host.sq_base + static_cast<uint64_t>(job.seq % (1u << host.sq_log2)) * pen::DESC_BYTES;
+  for (const ReadLog& read : env.axi.reads)
+    if (read.cycle >= job.post_cycle && pen::Range{read.addr, read.beats * 16ull}.contains(entry)) return read.cycle;
+  return 0;
+}
+
+}  // namespace
+
+// ============================================================================
+// Reset in each job phase
+// ============================================================================
+
+namespace {
+
+void reset_in_phase(Env& env, Host& host, Phase phase) {
+  Checker& c = checker();
+  light_noise(env);
+  bring_up(host);
+  Blocks blocks;
+  const pen::Code& code = ctl_code();
+  const pen::Code& big = case_code("ira_2048_1024");
+
+  // run to the phase
+  ReadCursor meta(env), data(env);
+  if (phase == PH_LOAD) {
+    Job& load = host.load_profile(0, big, 0, 0);
+    pen::Range image = load.pred.meta_reads.at(0);
+    env.axi.slow_reads.push_back({image, 400});
+    wait_until(env, host, [&] { return meta.seen(image); }, 200000, "the profile image read");
+    env.run(env.rng.below(200));
+    c.check(!load.done, "test setup: the load completed before the reset");
+  } else {
+    host.load_profile(0, code, 0, 0);
+    host.wait_all();
+    Block& block = blocks.add(host, code, 1024, 1040, true, peelable_erasures(code, 40, env.rng));
+    Job& job = decode(host, 0, block);
+    pen::Range bitmap = bitmap_range(job);
+    pen::Range segments = block_range(block);
+    switch (phase) {
+      case PH_BITMAP:
+        env.axi.slow_reads.push_back({bitmap, 300});
+        wait_until(env, host, [&] { return meta.seen(bitmap); }, 200000, "the erasure bitmap read");
+        env.run(env.rng.below(100));
+        break;
+      case PH_STRUCTURE:
+        wait_until(env, host, [&] { return meta.seen(bitmap) && env.axi.reads_outstanding() == 0; }, 200000,
+                   "the end of the erasure bitmap read");
+        env.run(env.rng.below(20));
+        c.check(!data.seen(segments), "test setup: the data phase started before the reset");
+        break;
+      case PH_DATA:
+        wait_until(env, host, [&] { return data.seen(segments) && env.axi.reads_outstanding() == 16; }, 1000000,
+                   "16 reads in flight");
+        break;
+      case PH_COMMIT:
+        wait_until(env, host, [&] { return erased_write_outstanding(env, block); }, 2000000, "the commit copies");
+        break;
+      default:
+        wait_until(env, host, [&] { return write_outstanding(env, cq_range(host)); }, 2000000, "the record write");
+        break;
+    }
+    c.check(!job.done, "test setup: the job completed before the reset");
+  }
+  c.note("reset at cycle " + std::to_string(env.cycle) + " with " + std::to_string(env.axi.reads_outstanding()) +
+         " reads and " + std::to_string(env.axi.writes_outstanding()) + " writes outstanding");
+
+  // An APB write and every AXI valid and ready input are driven throughout reset
+  env.check_first_reset_cycle = true;
+  env.reset_stimulus = [](Vpen_top& dut, uint32_t cycle) {
+    dut.i_psel = 1;
+    dut.i_penable = cycle & 1;
+    dut.i_pwrite = 1;
+    dut.i_paddr = R_SCRUB_INTERVAL;
+    dut.i_pwdata = 0x00ABCDEF;
+    dut.i_pstrb = 0xF;
+    dut.i_arready = 1;
+    dut.i_awready = 1;
+    dut.i_wready = 1;
+    dut.i_rvalid = 1;
+    dut.i_rid = cycle & 15;
+    dut.i_rresp = 0;
+    dut.i_rlast = 1;
+    dut.i_bvalid = 1;
+    dut.i_bid = cycle & 7;
+    dut.i_bresp = 0;
+  };
+  env.reset(2 + env.rng.below(6));
+  env.reset_stimulus = nullptr;
+  env.check_first_reset_cycle = false;
+  env.dut->i_psel = 0;
+  env.dut->i_penable = 0;
+  env.axi.slow_reads.clear();
+  host.after_reset();
+
+  // access in the first cycle after reset, a read or a write
+  env.apb_first_cycle = true;
+  bool first_write = phase % 2 == 1;
+  if (first_write) {
+    c.check(!env.apb_write(R_IRQ_ENABLE, IRQ_ECC_CE), "IRQ_ENABLE write in the first cycle after reset refused");
+  } else {
+    bool error = true;
+    uint32_t id = env.apb_read(R_ID, &error);
+    c.check(id == 0x50454E46 && !error, "ID read in the first cycle after reset gave " + hex(id));
+  }
+  for (const RegInfo& reg : register_table()) {
+    uint32_t want = reg.reset;
+    if (first_write && reg.offset == R_IRQ_ENABLE) want = IRQ_ECC_CE;
+    uint32_t value = env.apb_read(reg.offset);
+    c.check(value == want, std::string(reg.name) + " is " + hex(value) + " after reset, expected " + hex(want));
+  }
+  c.check(env.dut->o_irq == 0, "interrupt high after reset");
+  env.apb_write(R_IRQ_ENABLE, 0);
+
+  // the next jobs: no profile is valid, sequence numbers restart
+  env.axi.memory.write_block(host.sq_base, std::vector<uint8_t>(64 * 64, 0));
+  bring_up(host, 6, 6, 0x300000);
+  Block& early = blocks.add(host, code, 256, 272, true, peelable_erasures(code, 30, env.rng));
+  Job& invalid = decode(host, 0, early);
+  expect_outcome(invalid, pen::OUT_PROFILE_INVALID);
+  host.load_profile(0, code, 0, 0);
+  Block& fresh = blocks.add(host, code, 1024, 1040, true, peelable_erasures(code, 40, env.rng));
+  expect_outcome(decode(host, 0, fresh), pen::OUT_COMPLETE);
+  host.wait_all();
+  c.check(invalid.seq == 0, "sequence numbers did not restart at 0 after reset");
+}
+
+}  // namespace
+
+TB_TEST(reset_load) { (void)args; reset_in_phase(env, host, PH_LOAD); }
+TB_TEST(reset_bitmap) { (void)args; reset_in_phase(env, host, PH_BITMAP); }
+TB_TEST(reset_structure) { (void)args; reset_in_phase(env, host, PH_STRUCTURE); }
+TB_TEST(reset_data) { (void)args; reset_in_phase(env, host, PH_DATA); }
+TB_TEST(reset_commit) { (void)args; reset_in_phase(env, host, PH_COMMIT); }
+TB_TEST(reset_record) { (void)args; reset_in_phase(env, host, PH_RECORD); }
+
+// ============================================================================
+// ABORT of a running job in each phase
+// ============================================================================
+
+namespace {
+
+void abort_in_phase(Env& env, Host& host, Phase phase) {
+  Checker& c = checker();
+  bring_up(host);
+  Blocks blocks;
+  const pen::Code& code = ctl_code();
+  const pen::Code& big = case_code("ira_2048_1024");
+  host.load_profile(0, code, 0, 0);
+  host.wait_all();
+  ReadCursor meta(env), data(env);
+
+  // a running load of slot 1, which held a valid profile before
+  if (phase == PH_LOAD) {
+    host.load_profile(1, small_ldpc(), 10000, 5000);
+    host.wait_all();
+    Job& load = host.load_profile(1, big, 20000, 10000);
+    pen::Range image = load.pred.meta_reads.at(0);
+    env.axi.slow_reads.push_back({image, 1500});
+    wait_until(env, host, [&] { return meta.seen(image); }, 200000, "the profile image read");
+    Job& abort = post_abort(host, load);
+    load.expect = load.pred.record_stopped;
+    host.model.apply_abort(load.seq);
+    Block& block = blocks.add(host, small_ldpc(), 64, 64, false, peelable_erasures(small_ldpc(), 6, env.rng));
+    expect_outcome(decode(host, 1, block), pen::OUT_PROFILE_INVALID);
+    host.wait_all();
+    env.run(16);
+    c.check(((env.apb_read(R_STATUS) >> 5) & 1) == 0, "slot 1 still valid after its load was aborted");
+    c.check(abort.done_cycle >= load.done_cycle, "ABORT record before its target's record");
+    env.axi.slow_reads.clear();
+    host.load_profile(1, small_ldpc(), 10000, 5000);
+    Block& again = blocks.add(host, small_ldpc(), 64, 64, false, peelable_erasures(small_ldpc(), 6, env.rng));
+    expect_outcome(decode(host, 1, again), pen::OUT_COMPLETE);
+    host.wait_all();
+    check_full_read_depth(env, host, blocks, 0, code);
+    return;
+  }
+
+  Block* block = nullptr;
+  Job* target = nullptr;
+  switch (phase) {
+    case PH_BITMAP: {
+      block = &blocks.add(host, code, 1024, 1040, true, peelable_erasures(code, 40, env.rng));
+      target = &decode(host, 0, *block);
+      pen::Range bitmap = bitmap_range(*target);
+      env.axi.slow_reads.push_back({bitmap, 3000});
+      wait_until(env, host, [&] { return meta.seen(bitmap); }, 200000, "the erasure bitmap read");
+      break;
+    }
+    case PH_STRUCTURE: {
+      host.load_profile(2, big, 20000, 10000);
+      host.wait_all();
+      block = &blocks.add(host, big, 16, 32, true, random_erasures(big.n, 0.3, env.rng));
+      target = &decode(host, 2, *block);
+      pen::Range bitmap = bitmap_range(*target);
+      wait_until(env, host, [&] { return meta.seen(bitmap) && env.axi.reads_outstanding() == 0; }, 200000,
+                 "the end of the erasure bitmap read");
+      break;
+    }
+    case PH_DATA:
+      block = &blocks.add(host, code, 4096, 4112, true, peelable_erasures(code, 50, env.rng));
+      target = &decode(host, 0, *block);
+      wait_until(env, host, [&] { return data.seen(block_range(*block)) && env.axi.reads_outstanding() == 16; },
+                 2000000, "16 reads in flight");
+      break;
+    default:
+      block = &blocks.add(host, code, 4096, 4112, true, peelable_erasures(code, 50, env.rng));
+      target = &decode(host, 0, *block);
+      wait_until(env, host, [&] { return erased_write_outstanding(env, *block); }, 4000000, "the commit copies");
+      break;
+  }
+  uint64_t posted = env.cycle;
+  Job& abort = post_abort(host, *target);
+  if (phase == PH_DATA || phase == PH_COMMIT)
+    expect_stopped(*target, pen::OUT_ABORTED);
+  else
+    expect_stopped_unknown(*target, pen::OUT_ABORTED);
+  host.wait_all();
+
+  // where the ABORT acted and what the target did after it
+  uint64_t fetched = fetch_cycle(env, host, abort);
+  c.note("ABORT posted at cycle " + std::to_string(posted) + ", read at " + std::to_string(fetched) +
+         ", target record at " + std::to_string(target->done_cycle));
+  if (phase == PH_BITMAP || phase == PH_STRUCTURE)
+    c.check(host.segment_reads(*block) == 0, "the target read segments, so the ABORT did not act before its data phase");
+  uint32_t late = reads_after(env, block_range(*block), fetched + env.axi.config.read_latency + 200);
+  c.check(late == 0, std::to_string(late) + " segment reads issued more than 200 cycles after the ABORT arrived");
+  check_full_read_depth(env, host, blocks, 0, code);
+}
+
+}  // namespace
+
+TB_TEST(abort_bitmap) { (void)args; abort_in_phase(env, host, PH_BITMAP); }
+TB_TEST(abort_structure) { (void)args; abort_in_phase(env, host, PH_STRUCTURE); }
+TB_TEST(abort_data) { (void)args; abort_in_phase(env, host, PH_DATA); }
+TB_TEST(abort_commit) { (void)args; abort_in_phase(env, host, PH_COMMIT); }
+TB_TEST(abort_load) { (void)args; abort_in_phase(env, host, PH_LOAD); }
+
+// ============================================================================
+// One chosen SRAM word flipped during a job
+// ============================================================================
+
+namespace {
+
+enum Ram {
+  RAM_EDGE_COL,
+  RAM_EDGE_ROW,
+  RAM_POINTER,
+  RAM_PEEL_VAR,
+  RAM_PEEL_CHK,
+  RAM_PEEL_REC,
+  RAM_PEEL_FAILED,
+  RAM_XENG_BUFFER,
+  RAM_XENG_CRC,
+  RAM_AXI_REORDER,
+  RAM_INACT_COEF,
+  RAM_GFINV_MATRIX
+};
+
+struct RamInfo {
+  std::vector<std::string> path;
+  bool                     profile;   // an uncorrectable word invalidates the slot
+  bool                     unknown;   // found in the structure phase
+};
+
+RamInfo ram_info(Ram ram) {
+  switch (ram) {
+    case RAM_EDGE_COL: return {{"codemem", "col_ram"}, true, true};
+    case RAM_EDGE_ROW: return {{"codemem", "row_ram"}, true, false};
+    case RAM_POINTER: return {{"codemem", "ptr_ram"}, true, true};
+    case RAM_PEEL_VAR: return {{"peel", "u_var"}, false, false};
+    case RAM_PEEL_CHK: return {{"peel", "u_chk"}, false, true};
+    case RAM_PEEL_REC: return {{"peel", "queue"}, false, false};
+    case RAM_PEEL_FAILED: return {{"peel", "fail"}, false, true};
+    case RAM_XENG_BUFFER: return {{"xeng", "g_lane[0]"}, false, false};
+    case RAM_XENG_CRC: return {{"xeng", "crc"}, false, false};
+    case RAM_AXI_REORDER: return {{"axi", "rob"}, false, false};
+    case RAM_INACT_COEF: return {{"inact"}, false, true};
+    default: return {{"gfinv"}, false, false};
+  }
+}
+
+// Received segment whose payload the job reads in its data phase
+uint32_t received_read(const pen::Prediction& pred, const Block& block, uint32_t skip = ~0u) {
+  for (uint32_t v = 0; v < block.code->n; v++) {
+    if (block.erased[v] || v == skip) continue;
+    pen::Range payload{block.segment(v), block.T};
+    for (const pen::Range& range : pred.data_reads)
+      if (range.overlaps(payload)) return v;
+  }
+  throw TestAbort("test setup: the model reads no received segment");
+}
+
+uint32_t first_erased(const Block& block, uint32_t below) {
+  for (uint32_t v = 0; v < below; v++)
+    if (block.erased[v]) return v;
+  throw TestAbort("test setup: no erased segment");
+}
+
+// Systematic RS codeword of an RS case code with the given erasures
+Block& rs_block(Host& host, Blocks& blocks, const pen::Code& code, uint32_t T, uint32_t erasures) {
+  blocks.list.emplace_back();
+  Block& block = blocks.list.back();
+  block.code = &code;
+  block.T = T;
+  block.stride = T;
+  block.base = host.alloc.take(static_cast<uint64_t>(code.n) * T + 4096);
+  std::vector<uint8_t> parity(code.n, 0);
+  for (uint32_t j = code.k; j < code.n; j++) parity[j] = 1;
+  pen::RsStructure enc = pen::rs_structure(code, parity);
+  if (!enc.determined) throw TestAbort("test setup: RS parity not determined");
+  block.data.assign(code.n, std::vector<uint8_t>(T, 0));
+  for (uint32_t v = 0; v < code.k; v++)
+    for (auto& byte : block.data[v]) byte = static_cast<uint8_t>(host.env.rng.next());
+  for (size_t e = 0; e < enc.erased.size(); e++)
+    for (size_t r = 0; r < enc.received.size(); r++)
+      for (uint32_t b = 0; b < T; b++)
+        block.data[enc.erased[e]][b] ^= pen::gf_mul(enc.recovery[e][r], block.data[enc.received[r]][b]);
+  block.erased.assign(code.n, 0);
+  for (uint32_t placed = 0; placed < erasures;) {
+    uint32_t v = host.env.rng.below(code.n);
+    if (!block.erased[v]) block.erased[v] = 1, placed++;
+  }
+  write_block(block, host.env.axi.memory, host.env.rng);
+  return block;
+}
+
+// Erasures that need inactivation and leave full rank, and the first variable
+// inactivated, which is the lowest erased variable left by plain peeling
+std::vector<uint8_t> inactivating_erasures(const pen::Code& code, Rng& rng, uint32_t& first) {
+  for (int attempt = 0; attempt < 4000; attempt++) {
+    std::vector<uint8_t> erased = random_erasures(code.n, 0.42, rng);
+    pen::BinaryStructure s = pen::binary_structure(code, erased);
+    if (s.inactivations == 0 || s.cap_inact || s.cap_erasures) continue;
+    bool all = true;
+    for (uint32_t v = 0; v < code.n; v++) all &= !erased[v] || s.state[v] == pen::VS_DETERMINED;
+    if (!all) continue;
+    for (first = 0; first < code.n; first++)
+      if (erased[first] && s.iter_state[first] != pen::VS_DETERMINED) return erased;
+  }
+  throw TestAbort("test setup: no pattern with inactivation found");
+}
+
+void flip_case(Env& env, Host& host, Ram ram, int bits) {
+  Checker& c = checker();
+  bring_up(host);
+  Blocks blocks;
+  Flipper flipper(env);
+  RamInfo info = ram_info(ram);
+  int array = find_ram(info.path);
+  c.note(std::string("flipping ") + std::to_string(bits) + " bits in " + pen_ram_name(array));
+  static pen::Code code = make_code(SHAPE_IRA, 128, 64, 141);
+  static pen::Code dense = make_code(SHAPE_TRIANGULAR, 200, 100, 61);
+  const pen::Code& rs = case_code("rs_40_8_sys");
+  const pen::Code& used = ram == RAM_INACT_COEF ? dense : ram == RAM_GFINV_MATRIX ? rs : code;
+  host.load_profile(0, used, 0, 0);
+  host.wait_all();
+
+  // block and descriptor
+  bool trailers = ram == RAM_PEEL_FAILED || ram == RAM_XENG_CRC;
+  uint32_t first_inactive = 0;
+  Block* block = nullptr;
+  if (ram == RAM_GFINV_MATRIX)
+    block = &rs_block(host, blocks, rs, 1024, 6);
+  else if (ram == RAM_INACT_COEF)
+    block = &blocks.add(host, dense, 256, 256, false, inactivating_erasures(dense, env.rng, first_inactive));
+  else
+    block = &blocks.add(host, code, 1024, trailers ? 1040 : 1024, trailers, peelable_erasures(code, 20, env.rng));
+  pen::Descriptor desc = host.coding(pen::OP_DECODE, 0, *block, 200);
+  uint32_t victim = ~0u;
+  if (ram == RAM_PEEL_FAILED) {
+    pen::Model probe = host.model;
+    victim = received_read(probe.predict(desc, host.next_seq, env.axi.memory), *block);
+    uint64_t at = block->segment(victim) + block->T;
+    env.axi.memory.write(at, static_cast<uint8_t>(env.axi.memory.read(at) ^ 0x5A));
+    desc.retry_limit = 2;
+  }
+  pen::BinaryStructure s = used.kind == pen::KIND_BINARY ? pen::binary_structure(used, block->erased)
+                                                         : pen::BinaryStructure();
+
+  // the chosen word, from the specified layouts
+  int word = 0;
+  switch (ram) {
+    case RAM_EDGE_COL: word = static_cast<int>(column_pointers(used)[first_erased(*block, used.n)]); break;
+    case RAM_EDGE_ROW: word = static_cast<int>(row_pointers(used)[s.record_checks.at(0)]); break;
+    case RAM_POINTER: word = static_cast<int>(first_erased(*block, used.n)); break;
+    case RAM_PEEL_VAR: word = static_cast<int>(first_erased(*block, used.k)); break;
+    case RAM_PEEL_CHK: word = static_cast<int>(s.record_checks.at(0)); break;
+    case RAM_PEEL_REC: word = 0; break;
+    case RAM_PEEL_FAILED: word = victim == 0 ? 1 : 0; break;
+    case RAM_XENG_BUFFER: word = 0; break;
+    case RAM_XENG_CRC: word = 0; break;
+    case RAM_AXI_REORDER: word = 0; break;
+    case RAM_INACT_COEF: {
+      int ordinal = 0;
+      for (uint32_t v = 0; v < first_inactive; v++) ordinal += block->erased[v];
+      word = ordinal;
+      break;
+    }
+    default: {
+      pen::RsStructure r = pen::rs_structure(used, block->erased);
+      for (size_t t = 0; t < r.received.size(); t++) {
+        bool nonzero = false;
+        for (const auto& row : r.recovery) nonzero |= row[t] != 0;
+        if (nonzero) {
+          word = static_cast<int>(8 * r.received[t]);
+          break;
+        }
+      }
+      break;
+    }
+  }
+
+  Job& job = host.post(desc, false, block);
+  if (ram == RAM_XENG_CRC) word = static_cast<int>(received_read(job.pred, *block));
+  c.note("word " + std::to_string(word) + " of " + pen_ram_name(array));
+  pen::Range segments = block_range(*block);
+  pen::Range bitmap = bitmap_range(job);
+  auto data = std::make_shared<ReadCursor>(env);
+  auto meta = std::make_shared<ReadCursor>(env);
+  WordFlip& flip = flipper.add(array, word, bits, env.rng);
+  switch (ram) {
+    case RAM_EDGE_COL:
+    case RAM_EDGE_ROW:
+    case RAM_POINTER:
+      break;
+    case RAM_PEEL_CHK:
+    case RAM_INACT_COEF:
+      flip.sticky = true;
+      flip.start = [meta, bitmap] { return meta->seen(bitmap); };
+      flip.stop = [data, segments] { return data->seen(segments); };
+      break;
+    case RAM_XENG_BUFFER:
+    case RAM_XENG_CRC:
+    case RAM_AXI_REORDER:
+      flip.sticky = true;
+      flip.start = [data, segments] { return data->seen(segments); };
+      flip.stop = [&job] { return job.done; };
+      break;
+    default:
+      flip.start = [data, segments] { return data->seen(segments); };
+      break;
+  }
+  flipper.step();
+  host.ring_doorbell();
+
+  if (bits == 2) {
+    if (info.unknown)
+      expect_stopped_unknown(job, pen::OUT_ECC_ERROR);
+    else
+      expect_stopped(job, pen::OUT_ECC_ERROR);
+    if (info.profile) host.model.invalidate_slot(0, false);
+  }
+  host.wait_all();
+  env.run(16);
+
+  c.check(flip.applied > 0, "test setup: the flip was never applied");
+  c.note("flip applied " + std::to_string(flip.applied) + " times");
+  uint32_t corrected = env.apb_read(R_STAT_ECC_CE);
+  uint32_t uncorrectable = env.apb_read(R_STAT_ECC_UE);
+  uint32_t irq = env.apb_read(R_IRQ_STATUS);
+  c.note("STAT_ECC_CE " + std::to_string(corrected) + ", STAT_ECC_UE " + std::to_string(uncorrectable));
+  if (bits == 1) {
+    c.check(corrected > 0, "STAT_ECC_CE did not count the corrected word");
+    c.check(uncorrectable == 0, "STAT_ECC_UE counted a single-bit flip");
+    c.check(irq & IRQ_ECC_CE, "IRQ_STATUS.ECC_CORRECTED not set");
+  } else {
+    c.check(uncorrectable > 0, "STAT_ECC_UE did not count the uncorrectable word");
+    c.check(irq & IRQ_ECC_UE, "IRQ_STATUS.ECC_UNCORRECTED not set");
+    uint32_t valid = (env.apb_read(R_STATUS) >> 4) & 1;
+    if (info.profile)
+      c.check(valid == 0, "profile slot still valid after an uncorrectable profile word");
+    else
+      c.check(valid == 1, "profile slot invalidated by an uncorrectable word outside the profile RAMs");
+  }
+}
+
+}  // namespace
+
+TB_TEST(flip1_edge_col) { (void)args; flip_case(env, host, RAM_EDGE_COL, 1); }
+TB_TEST(flip2_edge_col) { (void)args; flip_case(env, host, RAM_EDGE_COL, 2); }
+TB_TEST(flip1_edge_row) { (void)args; flip_case(env, host, RAM_EDGE_ROW, 1); }
+TB_TEST(flip2_edge_row) { (void)args; flip_case(env, host, RAM_EDGE_ROW, 2); }
+TB_TEST(flip1_pointer) { (void)args; flip_case(env, host, RAM_POINTER, 1); }
+TB_TEST(flip2_pointer) { (void)args; flip_case(env, host, RAM_POINTER, 2); }
+TB_TEST(flip1_peel_var) { (void)args; flip_case(env, host, RAM_PEEL_VAR, 1); }
+TB_TEST(flip2_peel_var) { (void)args; flip_case(env, host, RAM_PEEL_VAR, 2); }
+TB_TEST(flip1_peel_chk) { (void)args; flip_case(env, host, RAM_PEEL_CHK, 1); }
+TB_TEST(flip2_peel_chk) { (void)args; flip_case(env, host, RAM_PEEL_CHK, 2); }
+TB_TEST(flip1_peel_rec) { (void)args; flip_case(env, host, RAM_PEEL_REC, 1); }
+TB_TEST(flip2_peel_rec) { (void)args; flip_case(env, host, RAM_PEEL_REC, 2); }
+TB_TEST(flip1_peel_failed) { (void)args; flip_case(env, host, RAM_PEEL_FAILED, 1); }
+TB_TEST(flip2_peel_failed) { (void)args; flip_case(env, host, RAM_PEEL_FAILED, 2); }
+TB_TEST(flip1_xeng_buffer) { (void)args; flip_case(env, host, RAM_XENG_BUFFER, 1); }
+TB_TEST(flip2_xeng_buffer) { (void)args; flip_case(env, host, RAM_XENG_BUFFER, 2); }
+TB_TEST(flip1_xeng_crc) { (void)args; flip_case(env, host, RAM_XENG_CRC, 1); }
+TB_TEST(flip2_xeng_crc) { (void)args; flip_case(env, host, RAM_XENG_CRC, 2); }
+TB_TEST(flip1_axi_reorder) { (void)args; flip_case(env, host, RAM_AXI_REORDER, 1); }
+TB_TEST(flip2_axi_reorder) { (void)args; flip_case(env, host, RAM_AXI_REORDER, 2); }
+TB_TEST(flip1_inact_coef) { (void)args; flip_case(env, host, RAM_INACT_COEF, 1); }
+TB_TEST(flip2_inact_coef) { (void)args; flip_case(env, host, RAM_INACT_COEF, 2); }
+TB_TEST(flip1_gfinv_matrix) { (void)args; flip_case(env, host, RAM_GFINV_MATRIX, 1); }
+TB_TEST(flip2_gfinv_matrix) { (void)args; flip_case(env, host, RAM_GFINV_MATRIX, 2); }
+
+}  // namespace tb
