@@ -301,6 +301,7 @@ enum Ram {
   RAM_EDGE_ROW,
   RAM_POINTER,
   RAM_PEEL_VAR,
+  RAM_PEEL_VAR_LATE,
   RAM_PEEL_CHK,
   RAM_PEEL_REC,
   RAM_PEEL_FAILED,
@@ -322,7 +323,8 @@ RamInfo ram_info(Ram ram) {
     case RAM_EDGE_COL: return {{"codemem", "col_ram"}, true, true};
     case RAM_EDGE_ROW: return {{"codemem", "row_ram"}, true, false};
     case RAM_POINTER: return {{"codemem", "ptr_ram"}, true, true};
-    case RAM_PEEL_VAR: return {{"peel", "u_var"}, false, false};
+    case RAM_PEEL_VAR:
+    case RAM_PEEL_VAR_LATE: return {{"peel", "u_var"}, false, false};
     case RAM_PEEL_CHK: return {{"peel", "u_chk"}, false, true};
     case RAM_PEEL_REC: return {{"peel", "queue"}, false, false};
     case RAM_PEEL_FAILED: return {{"peel", "fail"}, false, true};
@@ -419,7 +421,8 @@ void flip_case(Env& env, Host& host, Ram ram, int bits) {
   else if (ram == RAM_INACT_COEF)
     block = &blocks.add(host, dense, 256, 256, false, inactivating_erasures(dense, env.rng, first_inactive));
   else
-    block = &blocks.add(host, code, 1024, trailers ? 1040 : 1024, trailers, peelable_erasures(code, 20, env.rng));
+    block = &blocks.add(host, code, ram == RAM_PEEL_VAR_LATE ? 256 : 1024, trailers ? 1040 : 1024, trailers,
+                        peelable_erasures(code, 20, env.rng));
   pen::Descriptor desc = host.coding(pen::OP_DECODE, 0, *block, 200);
   uint32_t victim = ~0u;
   if (ram == RAM_PEEL_FAILED) {
@@ -438,7 +441,8 @@ void flip_case(Env& env, Host& host, Ram ram, int bits) {
     case RAM_EDGE_COL: word = static_cast<int>(column_pointers(used)[first_erased(*block, used.n)]); break;
     case RAM_EDGE_ROW: word = static_cast<int>(row_pointers(used)[s.record_checks.at(0)]); break;
     case RAM_POINTER: word = static_cast<int>(first_erased(*block, used.n)); break;
-    case RAM_PEEL_VAR: word = static_cast<int>(first_erased(*block, used.k)); break;
+    case RAM_PEEL_VAR:
+    case RAM_PEEL_VAR_LATE: word = static_cast<int>(first_erased(*block, used.k)); break;
     case RAM_PEEL_CHK: word = static_cast<int>(s.record_checks.at(0)); break;
     case RAM_PEEL_REC: word = 0; break;
     case RAM_PEEL_FAILED: word = victim == 0 ? 1 : 0; break;
@@ -491,6 +495,21 @@ void flip_case(Env& env, Host& host, Ram ram, int bits) {
       flip.start = [data, segments] { return data->seen(segments); };
       flip.stop = [&job] { return job.done; };
       break;
+    case RAM_PEEL_VAR_LATE: {
+      // once every segment the job writes has had its write issued
+      auto pending = std::make_shared<std::vector<uint32_t>>(job.pred.written);
+      const Block* target = block;
+      flip.start = [&env, pending, target] {
+        for (const OutstandingWrite& write : env.axi.outstanding_writes())
+          pending->erase(std::remove_if(pending->begin(), pending->end(),
+                                        [&](uint32_t v) {
+                                          return segment_range(*target, v).overlaps({write.addr, write.beats * 16ull});
+                                        }),
+                         pending->end());
+        return pending->empty();
+      };
+      break;
+    }
     default:
       flip.start = [data, segments] { return data->seen(segments); };
       break;
@@ -539,6 +558,8 @@ TB_TEST(flip1_pointer) { (void)args; flip_case(env, host, RAM_POINTER, 1); }
 TB_TEST(flip2_pointer) { (void)args; flip_case(env, host, RAM_POINTER, 2); }
 TB_TEST(flip1_peel_var) { (void)args; flip_case(env, host, RAM_PEEL_VAR, 1); }
 TB_TEST(flip2_peel_var) { (void)args; flip_case(env, host, RAM_PEEL_VAR, 2); }
+TB_TEST(flip1_peel_var_late) { (void)args; flip_case(env, host, RAM_PEEL_VAR_LATE, 1); }
+TB_TEST(flip2_peel_var_late) { (void)args; flip_case(env, host, RAM_PEEL_VAR_LATE, 2); }
 TB_TEST(flip1_peel_chk) { (void)args; flip_case(env, host, RAM_PEEL_CHK, 1); }
 TB_TEST(flip2_peel_chk) { (void)args; flip_case(env, host, RAM_PEEL_CHK, 2); }
 TB_TEST(flip1_peel_rec) { (void)args; flip_case(env, host, RAM_PEEL_REC, 1); }
@@ -555,5 +576,232 @@ TB_TEST(flip1_inact_coef) { (void)args; flip_case(env, host, RAM_INACT_COEF, 1);
 TB_TEST(flip2_inact_coef) { (void)args; flip_case(env, host, RAM_INACT_COEF, 2); }
 TB_TEST(flip1_gfinv_matrix) { (void)args; flip_case(env, host, RAM_GFINV_MATRIX, 1); }
 TB_TEST(flip2_gfinv_matrix) { (void)args; flip_case(env, host, RAM_GFINV_MATRIX, 2); }
+
+}  // namespace tb
+
+// ============================================================================
+// Statistics after a known sequence of jobs
+// ============================================================================
+
+namespace tb {
+
+namespace {
+
+struct Tally {
+  uint32_t jobs = 0, failed = 0, recovered = 0, unrecovered = 0, crc = 0;
+
+  void add(const Job& job) {
+    const pen::Record& record = job.expect;
+    jobs++;
+    failed += record.outcome != pen::OUT_COMPLETE && record.outcome != pen::OUT_PARTIAL;
+    recovered += record.recovered + record.restored;
+    unrecovered += record.unrecovered;
+    crc += record.crc_failures;
+  }
+};
+
+void compare_counters(Env& env, const Tally& tally, uint64_t bus_errors) {
+  Checker& c = checker();
+  struct Pair {
+    Reg      reg;
+    const char* name;
+    uint64_t want;
+  };
+  const Pair pairs[] = {
+      {R_STAT_JOBS, "STAT_JOBS", tally.jobs},
+      {R_STAT_FAILED, "STAT_FAILED", tally.failed},
+      {R_STAT_RECOVERED, "STAT_RECOVERED", tally.recovered},
+      {R_STAT_UNRECOV, "STAT_UNRECOV", tally.unrecovered},
+      {R_STAT_CRC_FAIL, "STAT_CRC_FAIL", tally.crc},
+      {R_STAT_BUS_ERR, "STAT_BUS_ERR", bus_errors},
+  };
+  for (const Pair& pair : pairs) {
+    uint32_t value = env.apb_read(pair.reg);
+    c.check(value == pair.want, std::string(pair.name) + " is " + std::to_string(value) + ", the testbench counted " +
+                                    std::to_string(pair.want));
+  }
+}
+
+}  // namespace
+
+TB_TEST(stats_counters) {
+  (void)args;
+  Checker& c = checker();
+  bring_up(host);
+  Blocks blocks;
+  Flipper flipper(env);
+  static pen::Code code = make_code(SHAPE_TRIANGULAR, 64, 32, 51);
+  const pen::Code& ira = small_ira();
+  host.load_profile(0, code, 0, 0);
+  host.load_profile(1, ira, 1000, 1000);
+  host.wait_all();
+  c.check(env.apb_read(R_STAT_ECC_CE) == 0 && env.apb_read(R_STAT_ECC_UE) == 0,
+          "SEC-DED counters moved before any flip");
+
+  // complete decodes, one restoring parity, and an encode
+  Block& plain = blocks.add(host, code, 64, 64, false, peelable_erasures(code, 8, env.rng));
+  expect_outcome(decode(host, 0, plain), pen::OUT_COMPLETE);
+  std::vector<uint8_t> with_parity = peelable_erasures(code, 10, env.rng);
+  Block& restore = blocks.add(host, code, 64, 80, true, with_parity);
+  Job& restored = decode(host, 0, restore, true);
+  c.check(restored.expect.restored > 0, "test setup: no parity segment restored");
+  Block& parity = blocks.add(host, ira, 128, 128, false, parity_erased(ira));
+  expect_outcome(encode(host, 1, parity), pen::OUT_COMPLETE);
+
+  // a pattern that stops peeling
+  for (int attempt = 0; attempt < 2000; attempt++) {
+    std::vector<uint8_t> erased = random_erasures(code.n, 0.55, env.rng);
+    pen::BinaryStructure s = pen::binary_structure(code, erased);
+    if (s.ml_state != s.iter_state || s.inactivations || s.cap_erasures) continue;
+    bool some = false;
+    for (uint32_t v = 0; v < code.k; v++) some |= s.state[v] == pen::VS_UNKNOWN;
+    if (!some) continue;
+    Block& stopped = blocks.add(host, code, 32, 32, false, erased);
+    expect_outcome(decode(host, 0, stopped), pen::OUT_PARTIAL);
+    break;
+  }
+  host.wait_all();
+
+  // CRC failures with one retry and with none
+  for (int retries = 1; retries >= 0; retries--) {
+    Block& block = blocks.add(host, code, 64, 80, true, peelable_erasures(code, 6, env.rng));
+    pen::Descriptor desc = host.coding(pen::OP_DECODE, 0, block, 100);
+    desc.retry_limit = static_cast<uint8_t>(retries);
+    pen::Model probe = host.model;
+    uint32_t victim = received_read(probe.predict(desc, host.next_seq, env.axi.memory), block);
+    uint64_t at = block.segment(victim) + block.T;
+    env.axi.memory.write(at, static_cast<uint8_t>(env.axi.memory.read(at) ^ 0x5A));
+    Job& job = host.post(desc, true, &block);
+    expect_outcome(job, retries ? pen::OUT_COMPLETE : pen::OUT_CRC_ERROR);
+    host.wait_all();
+  }
+
+  // a read error and a bitmap write error
+  Block& read_fail = blocks.add(host, code, 64, 64, false, peelable_erasures(code, 6, env.rng));
+  pen::Descriptor read_desc = host.coding(pen::OP_DECODE, 0, read_fail, 100);
+  pen::Model probe = host.model;
+  uint32_t victim = received_read(probe.predict(read_desc, host.next_seq, env.axi.memory), read_fail);
+  ErrorRule read_rule;
+  read_rule.range = {read_fail.segment(victim), 16};
+  read_rule.count = 1;
+  env.axi.errors.push_back(read_rule);
+  host.faults.read_errors = {read_rule.range};
+  expect_outcome(host.post(read_desc, true, &read_fail), pen::OUT_BUS_ERROR);
+  host.faults = {};
+  host.wait_all();
+  Block& write_fail = blocks.add(host, code, 64, 64, false, peelable_erasures(code, 6, env.rng));
+  pen::Descriptor write_desc = host.coding(pen::OP_DECODE, 0, write_fail, 100);
+  ErrorRule write_rule;
+  write_rule.write = true;
+  write_rule.range = {write_desc.unrec_addr, 16};
+  write_rule.count = 1;
+  env.axi.errors.push_back(write_rule);
+  host.faults.write_errors = {write_rule.range};
+  expect_outcome(host.post(write_desc, true, &write_fail), pen::OUT_BUS_ERROR);
+  host.faults = {};
+  host.wait_all();
+
+  // descriptor and profile rejections
+  pen::Descriptor bad = host.coding(pen::OP_DECODE, 0, plain, 40);
+  bad.seg_size = 72;
+  expect_outcome(host.post(bad, true, &plain), pen::OUT_BAD_DESCRIPTOR);
+  Block& orphan = blocks.add(host, code, 32, 32, false, peelable_erasures(code, 3, env.rng));
+  expect_outcome(decode(host, 3, orphan), pen::OUT_PROFILE_INVALID);
+  host.wait_all();
+
+  // a corrected profile word, then an uncorrectable variable state word
+  Block& corrected = blocks.add(host, code, 64, 64, false, peelable_erasures(code, 8, env.rng));
+  int col_ram = find_ram({"codemem", "col_ram"});
+  flipper.add(col_ram, static_cast<int>(column_pointers(code)[first_erased(corrected, code.n)]), 1, env.rng);
+  flipper.step();
+  expect_outcome(decode(host, 0, corrected), pen::OUT_COMPLETE);
+  host.wait_all();
+  Block& broken = blocks.add(host, code, 1024, 1024, false, peelable_erasures(code, 8, env.rng));
+  Job& failing = decode(host, 0, broken, false, -1, false);
+  auto cursor = std::make_shared<ReadCursor>(env);
+  pen::Range segments = block_range(broken);
+  WordFlip& flip = flipper.add(find_ram({"peel", "u_var"}), static_cast<int>(first_erased(broken, code.k)), 2, env.rng);
+  flip.start = [cursor, segments] { return cursor->seen(segments); };
+  host.ring_doorbell();
+  expect_stopped(failing, pen::OUT_ECC_ERROR);
+  host.wait_all();
+
+  // an ABORT of a queued job
+  Block& first = blocks.add(host, code, 1024, 1024, false, peelable_erasures(code, 8, env.rng));
+  Block& second = blocks.add(host, code, 64, 64, false, peelable_erasures(code, 8, env.rng));
+  decode(host, 0, first, false, -1, false);
+  Job& target = decode(host, 0, second, false, -1, false);
+  post_abort(host, target);
+  target.expect = target.pred.record_aborted_queued;
+  target.pred.has_bitmap = false;
+  target.pred.writes_required = false;
+  host.wait_all();
+  env.run(16);
+
+  // every counter against the testbench's own count
+  Tally tally;
+  for (const Job& job : host.jobs) tally.add(job);
+  c.note(std::to_string(tally.jobs) + " records, " + std::to_string(tally.failed) + " failed, " +
+         std::to_string(env.axi.error_responses) + " error responses");
+  compare_counters(env, tally, env.axi.error_responses);
+  c.check(env.apb_read(R_STAT_ECC_CE) > 0, "STAT_ECC_CE did not count the corrected profile word");
+  c.check(env.apb_read(R_STAT_ECC_UE) > 0, "STAT_ECC_UE did not count the uncorrectable word");
+
+  // any write clears a counter, whatever its data and strobes
+  for (const RegInfo& reg : register_table()) {
+    if (reg.access != ACC_WC) continue;
+    uint8_t strobes = static_cast<uint8_t>(env.rng.below(16));
+    c.check(!env.apb_write(reg.offset, static_cast<uint32_t>(env.rng.next()), strobes),
+            std::string(reg.name) + " write refused");
+    uint32_t value = env.apb_read(reg.offset);
+    c.check(value == 0, std::string(reg.name) + " is " + hex(value) + " after a write with strobes " + hex(strobes));
+  }
+
+  // counting resumes from zero
+  size_t before = host.jobs.size();
+  Block& last = blocks.add(host, code, 64, 64, false, peelable_erasures(code, 8, env.rng));
+  expect_outcome(decode(host, 0, last), pen::OUT_COMPLETE);
+  host.wait_all();
+  env.run(16);
+  Tally after;
+  for (size_t i = before; i < host.jobs.size(); i++) after.add(host.jobs[i]);
+  compare_counters(env, after, 0);
+}
+
+}  // namespace tb
+
+// ============================================================================
+// Descriptor fetch beside a data phase
+// ============================================================================
+
+namespace tb {
+
+// Free read IDs are granted round-robin, so a fetch posted while the data
+// phase holds 16 reads must be issued within a few read latencies
+TB_TEST(fetch_during_data) {
+  (void)args;
+  bring_up(host);
+  Blocks blocks;
+  const pen::Code& code = ctl_code();
+  host.load_profile(0, code, 0, 0);
+  host.wait_all();
+  Block& block = blocks.add(host, code, 4096, 4112, true, peelable_erasures(code, 50, env.rng));
+  Job& running = decode(host, 0, block);
+  ReadCursor data(env);
+  wait_until(env, host, [&] { return data.seen(block_range(block)) && env.axi.reads_outstanding() == 16; }, 2000000,
+             "16 reads in flight");
+  Block& next = blocks.add(host, small_ldpc(), 64, 64, false, peelable_erasures(small_ldpc(), 4, env.rng));
+  host.load_profile(1, small_ldpc(), 10000, 5000);
+  Job& queued = decode(host, 1, next);
+  uint64_t bound = 4 * env.axi.config.read_latency;
+  wait_until(env, host, [&] { return fetch_cycle(env, host, queued) != 0 || running.done; }, 4000000,
+             "the descriptor read");
+  uint64_t delay = fetch_cycle(env, host, queued) - queued.post_cycle;
+  checker().note("descriptor read issued " + std::to_string(delay) + " cycles after the doorbell");
+  checker().check(!running.done && delay <= bound,
+                  "descriptor read issued " + std::to_string(delay) + " cycles after the doorbell, more than " +
+                      std::to_string(bound) + " while the data phase ran");
+  host.wait_all();
+}
 
 }  // namespace tb
