@@ -35,8 +35,9 @@ in the known issues.
        cycle. Slot s is in bank s mod 4, and the targets of one operation lie
        in different banks.
      - ``test-xeng`` (RS-like chains, which counts four busy lanes every
-       cycle). The RS
-       acceptance run waits for RS mode and is not covered yet.
+       cycle). The RS acceptance run ``accept_rs`` of ``test-top`` fails
+       until the work on ``pen_gfinv`` and the RS program of ``pen_sched``
+       is in ``pen_top``.
    * - DR2
      - A single-ported reorder buffer caps reads at half a beat a cycle, and
        IRA encode grows to about 590,000 cycles.
@@ -50,8 +51,10 @@ in the known issues.
      - high
      - Invert only V, build each column of M with 32 multipliers ahead of its
        use, four coefficients a word.
-     - Not covered yet: pen_gfinv is not built. The interface is fixed in the
-       unit specification.
+     - Not covered yet, because pen_gfinv is not in ``pen_top``. Its own
+       work carries the unit test. ``test-top`` runs ``accept_rs`` and the
+       recovery matrix flips ``flip1_gfinv_matrix`` and
+       ``flip2_gfinv_matrix``, known failures until then.
    * - DR4
      - SLVERR on a read, or an uncorrectable buffer word, after a store burst
        was issued writes the bad beat, and commit gives it a valid trailer.
@@ -68,8 +71,9 @@ in the known issues.
        unformed value.
      - high
      - Free inactive variables are taken as zero in the data phase.
-     - ``test-model`` (rank-deficient cases). The RTL case waits for
-       inactivation (``test-top`` inactivation, a known failure).
+     - ``test-model`` (rank-deficient cases). The RTL case waits for the work
+       on ``pen_inact`` and ``pen_dense`` (``test-top`` inactivation, a known
+       failure, and ``random_mix`` with ``+ml=1``).
    * - DR6
      - Two stores to one scratch slot on different IDs, in two attempts or in
        two passes, land in either order.
@@ -82,23 +86,27 @@ in the known issues.
        first two rows singular on those columns.
      - medium
      - pen_gfinv pivots over all n − k rows.
-     - ``test-model`` (root and systematic tables). The RTL waits for RS mode.
+     - ``test-model`` (root and systematic tables). The RTL case waits for
+       the work on ``pen_gfinv`` (``test-top`` accept_rs, and ``random_mix``
+       with ``+rs=1``).
    * - DR8
      - The scrubber invalidates slot 0 during a data phase, and a load into
        slot 1 at the same offsets rewrites rows still being read.
      - medium
      - Ranges stay reserved while the slot is valid or any job on it is queued
        or running. An uncorrectable profile word fails the running jobs.
-     - ``test-top`` (ecc_double_profile, multi_profile). The scrubber part
-       waits for the scrubber.
+     - ``test-top`` (ecc_double_profile, multi_profile, flip2_edge_col,
+       flip2_edge_row, flip2_pointer). The scrubber part is covered by the
+       work on ``pen_scrub``.
    * - DR9
      - A stale coefficient vector from an earlier job is read after a later
        job's first inactivation.
      - medium
      - A zero-vector bit in the variable state.
      - ``test-peel`` (back-to-back jobs from random RAM state) and ``test-top``
-       (back_to_back). The inactivation part is a known failure until
-       pen_inact is built.
+       (back_to_back). The inactivation part (back_to_back_inact,
+       flip1_inact_coef, flip2_inact_coef) is a known failure until pen_inact
+       is in ``pen_top``.
    * - DR10
      - Eight 16-beat writes outstanding against a 150-cycle response give 0.77
        beat a cycle for commit.
@@ -147,15 +155,20 @@ in the known issues.
      - The bitmap is always written for a dispatched job, listing every erased
        source segment not counted as written, or all bits when the erasures
        are unknown. Only complete jobs count segments as written.
-     - ``test-top`` (slverr_stripe3, desc_read_error).
+     - ``test-top`` (slverr_stripe3, desc_read_error, the flip2 tests, and
+       abort_bitmap to abort_commit, which are known failures until the
+       datapath takes an abort). flip2_peel_var_late fails: an
+       uncorrectable variable state word found in the bitmap phase leaves
+       the written erased sources out of the bitmap.
    * - R5
      - The scrubber reads never-written profile words after power-up and fails
        a good load.
      - medium
      - The scrubber walks only the ranges of valid slots that are not being
        loaded.
-     - Not covered yet: the scrubber is not built. The rule is in the
-       specification and the test plan.
+     - Not covered yet, because the scrubber is not in ``pen_top``. The work
+       on ``pen_scrub`` covers it. The rule is in the specification and the
+       test plan.
    * - R6
      - A 64-beat write meets an uncorrectable beat after its address has been
        issued.

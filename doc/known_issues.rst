@@ -22,15 +22,20 @@ elimination (pen_inact,     the job writes the iterative result and ends
 pen_dense)                  PARTIAL where maximum-likelihood decoding would
                             recover more. Record fields ``inactivations`` and
                             ``rank`` are always 0. Tests ``inactivation``,
-                            ``back_to_back_inact``, ``partial`` and
-                            ``accept_recovery`` fail.
+                            ``back_to_back_inact``, ``partial``,
+                            ``accept_recovery``, ``flip1_inact_coef`` and
+                            ``flip2_inact_coef`` fail.
 RS decoding (pen_gfinv and  RS profiles load, but a DECODE or ENCODE on one
 the RS program of           ends PARTIAL, writes nothing and lists every
-pen_sched)                  source segment as unrecovered. Test ``accept_rs``
-                            fails.
+pen_sched)                  source segment as unrecovered. Tests
+                            ``accept_rs``, ``flip1_gfinv_matrix`` and
+                            ``flip2_gfinv_matrix`` fail.
 ABORT of a running job      The datapath has no abort input. An ABORT whose
                             target is running ends NOT_FOUND after the target
-                            completes. Test ``abort_running`` fails.
+                            completes, and an aborted load makes its slot
+                            valid. Tests ``abort_running``, ``abort_bitmap``,
+                            ``abort_structure``, ``abort_data``,
+                            ``abort_commit`` and ``abort_load`` fail.
 scrubber (pen_scrub)        ``SCRUB_INTERVAL`` is stored but has no effect.
                             Design review case R5 is not covered.
 ==========================  ===================================================
@@ -90,8 +95,25 @@ The items below were measured or found by reasoning and are not yet fixed.
   (11 and 10 cycles), ``pen_jobq`` has no proof, and the harness assertions of
   the proofs are not run in the simulator. ``doc/formal.rst`` lists the
   properties that have no concurrent twin in the RTL.
-* The SRAM flip tests flip every word of a unit's RAMs at one moment, not one
-  chosen word.
+* ``fetch_during_data`` fails. A descriptor posted while the data phase
+  holds 16 reads is read 13,088 cycles after its doorbell (seed 1), where
+  the round-robin grant of read IDs would allow a few hundred. An ABORT
+  posted with 16 reads in flight therefore acts long after it is posted.
+* ``flip2_peel_var_late`` fails. When an uncorrectable variable state word
+  is first read in the bitmap phase, the job ends with ECC_ERROR but its
+  unrecovered bitmap lists only the unreadable segment, not the erased
+  source segments that were written. No segment counts as written for a
+  failed job, so every erased source segment must be listed.
+* The ``ecc_*`` tests flip every word of a unit's RAMs at one moment. The
+  ``flip*`` tests flip one chosen word of each RAM. For the record, the
+  failed segments and the CRC state the choice rests on word layouts that
+  the unit specification implies but does not state
+  (``doc/verification.rst`` section 7.1).
+* Counter saturation and an event in the same cycle as a clearing write are
+  not tested.
+* ``random_mix`` runs without erasure patterns that need inactivation, RS
+  jobs and ABORTs of the running job until those features are in
+  ``pen_top``.
 * ``pen_codemem`` and ``pen_sched`` have no testbench of their own and are
   tested at the top level only.
 * Mutant 15 of ``dv/mutants/mutants.tsv`` is proved equivalent with eqy

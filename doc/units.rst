@@ -250,6 +250,9 @@ row-order edge RAM (variable indices), both 65,536 words of 16 bits, and the
 pointer RAM of 32,768 words of 17 bits, each single-port. The loader reads an
 image on read port 1, validates it as the interface specification states and
 writes both orders. Pointers are stored relative to the profile's edge base.
+With edge offset P and pointer offset Q, column entry j is at word P + j of
+the column-order RAM and row entry j at word P + j of the row-order RAM.
+Column pointer v is at pointer word Q + v and row pointer c at Q + n + 1 + c.
 
 A lookup port takes a request ``{slot, index}`` and returns the list of
 variable ``index`` (column port) or check ``index`` (row port) as a stream of

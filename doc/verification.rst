@@ -37,6 +37,8 @@ processor model   tb_host.cpp         rings, descriptors, doorbell,
                                       release through CQ_TAIL, write judge
 codes and blocks  tb_host.cpp         code construction, codewords, trailers,
                                       erasure patterns
+phase triggers    tb_ctl.cpp          job phases seen at the ports, flips
+and word flips                        of one chosen SRAM word
 tests             tb_tests_*.cpp      one named function a test
 runner            run_tests.sh        list runs, known failures, tally
 ================  ==================  =======================================
@@ -51,7 +53,10 @@ interleaved. Write responses have their own latency and jitter and return in
 any order. Every ready and valid the model drives can be held low at random.
 An error rule gives SLVERR or DECERR to reads or writes that overlap an
 address range, optionally after a number of matching bursts and for a limited
-count. A write with an error response is not applied.
+count. A write with an error response is not applied. A slow rule adds latency
+to reads that overlap a range, which holds a job in its profile or erasure
+bitmap read. During reset the testbench can drive an APB write and every AXI
+valid and ready input high, to show that no transfer is taken.
 
 1.2 Processor model
 -------------------
@@ -168,6 +173,46 @@ reset_mid_decode       reset with reads and writes outstanding, APB access in
 abort_queued           ABORT of a queued job, its block is never read
 abort_done             ABORT of a completed and of an unknown job, NOT_FOUND
 abort_running          ABORT with 16 reads in flight
+reset_load,            reset during a profile load, the erasure bitmap read,
+reset_bitmap,          the structure phase, the data phase with 16 reads in
+reset_structure,       flight, the commit copies and the record write, with
+reset_data,            an APB write and all AXI inputs driven during reset:
+reset_commit,          gated outputs low from the first reset cycle, every
+reset_record           register at its reset value, an access in the first
+                       cycle after reset, PROFILE_INVALID on the old slot,
+                       sequence numbers from 0 and a correct next job
+abort_bitmap,          ABORT of a running DECODE during the erasure bitmap
+abort_structure,       read, the structure phase, the data phase with 16
+abort_data,            reads in flight and the commit copies: target
+abort_commit           ABORTED in order, ABORT COMPLETE, bitmap of all k bits
+                       before the data phase and of the erased source
+                       segments after it, no segment read later than 200
+                       cycles after the ABORT arrives, and the next job
+                       reaches 16 reads in flight
+abort_load             ABORT of a running reload: slot invalid, a DECODE on
+                       it PROFILE_INVALID, reload and DECODE, next job at 16
+                       reads in flight
+fetch_during_data      a descriptor posted while the data phase holds 16
+                       reads is read within four read latencies
+flip1_*, flip2_*       single and double flip of one chosen word of each RAM
+                       (section 7.1): single corrected with the job as
+                       predicted, STAT_ECC_CE and its interrupt, double
+                       ECC_ERROR with STAT_ECC_UE, slot invalid only for
+                       profile RAMs
+stats_counters         every statistics counter against the testbench tally
+                       after loads, DECODEs, an ENCODE, CRC, bus, SEC-DED and
+                       descriptor failures and a queued ABORT, clear by any
+                       write whatever its strobes, counting from zero after
+random_mix             a stream of about 70 jobs over four slots: loads and
+                       reloads, DECODE with and without RESTORE_PARITY,
+                       ENCODE, queued ABORTs, bad descriptors, short scratch,
+                       0 to 5/4 of the parity count erased, T from 16 to
+                       4,096 with random strides, trailers with CRC
+                       corruption and retry limits, SLVERR or DECERR on
+                       reads and on bitmap writes, single flips in the
+                       reorder buffer, double flips in the symbol buffer,
+                       jitter and backpressure, and counters against the
+                       records at the end
 accept_decode          IRA decode at ε = 0.40, T = 1,024, trailers
 accept_encode          IRA encode, T = 1,024, trailers
 accept_recovery        whole-block recovery at ε = 0.44, T = 16
@@ -203,7 +248,12 @@ overlapping writes and reads held by the fence            commit_fence,
 error response on each requester                          desc_read_error,
                                                           record_write_error,
                                                           data_read_error
-abort with 16 reads in flight                             abort_running
+abort with 16 reads in flight                             abort_running,
+                                                          abort_data
+reset in each job phase                                   reset_*
+abort in each job phase, of a running load                abort_*
+one chosen word of every RAM, single and double flip      flip1_*, flip2_*
+uncorrectable state word found in the bitmap phase        flip2_peel_var_late
 SEC-DED correction and detection in three units           ecc_*
 scrubber skips unwritten words and slots being loaded     not built (planned
                                                           scrub_unwritten)
@@ -279,6 +329,70 @@ Where the specification leaves a choice, the testbench decides as follows.
   no segment counts as written. When the uncorrectable word stops the
   structure phase, the erasure set counts as unknown and all k bits are
   expected.
+* An ABORT of a running job is expected to stop its segment reads within
+  200 cycles of the ABORT descriptor's read data, and a descriptor posted
+  beside a data phase to be read within four read latencies. The
+  specification gives neither bound, and both follow from the round-robin
+  grant of read IDs with pipeline slack.
+* Counter saturation at 0xFFFFFFFF and an event in the same cycle as a
+  clearing write are not tested, because neither can be reached or timed
+  from the ports in a simulation of practical length.
+* ``random_mix`` leaves out erasure patterns that need inactivation, RS
+  jobs and ABORTs of the running job, which wait for ``pen_inact``,
+  ``pen_gfinv`` and the abort input of the datapath. The plusargs ``+ml=1``,
+  ``+rs=1`` and ``+abort_running=1`` add them, and ``+jobs=N`` sets the
+  stream length (60 steps by default).
+
+7.1 Chosen SRAM words
+---------------------
+
+Each ``flip*`` test flips one word that the job is bound to read, chosen from
+the layouts of the unit specification. The words and the moment of the flip
+are listed in the table below. A sticky flip is applied again after every
+write of the word until the given end, so that every read in that window
+sees it. The single-bit variant shows that the word was read, through
+``STAT_ECC_CE``.
+
+==================  =========================  ===================  ==========
+RAM                 Word                       Flipped              Bitmap on
+                                                                    ECC_ERROR
+==================  =========================  ===================  ==========
+column edge pool    P + colptr[v], v the       before the job       all k
+                    first erased variable
+row edge pool       P + rowptr[c], c the       before the job,      erased
+                    check of record entry 0    T = 1,024            sources
+pointer pool        Q + v, v as above          before the job       all k
+variable state      v, first erased source     first segment read   erased
+                                                                    sources
+variable state,     the same                   once every written   erased
+late                                           segment has its      sources
+                                               write issued,
+                                               T = 256
+check state         c as above                 sticky, erasure      all k
+                                               bitmap read to first
+                                               segment read
+queue and record    0 (record entry 0)         first segment read,  erased
+                                               T = 1,024            sources
+failed segments     a segment other than the   first segment read   all k
+                    one failing its CRC        of attempt 1
+symbol buffer       lane 0 word 0 (slot 0,     sticky, data phase   erased
+                    beat 0)                                         sources
+CRC state           first received segment     sticky, data phase   erased
+                    read                                            sources
+reorder buffer      0 (ID 0, beat 0)           sticky, data phase   erased
+                                                                    sources
+coefficient         ordinal of the first       sticky, structure    all k
+vectors             inactivated variable       phase
+recovery matrix     8 j, j the first received  first segment read   erased
+                    segment with a non-zero                         sources
+                    column
+==================  =========================  ===================  ==========
+
+The edge and pointer words follow the pool layout of the unit specification.
+The first variable inactivated is the lowest erased variable that plain
+peeling leaves unresolved. Record entry i is taken to be word i of the queue
+and record RAM, and segment v to be word v of the failed-segment and CRC
+state RAMs, which the specification implies but does not state.
 
 8 Status
 ========

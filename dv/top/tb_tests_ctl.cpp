@@ -307,6 +307,7 @@ enum Ram {
   RAM_PEEL_FAILED,
   RAM_XENG_BUFFER,
   RAM_XENG_CRC,
+  RAM_XENG_GATHER,
   RAM_AXI_REORDER,
   RAM_INACT_COEF,
   RAM_GFINV_MATRIX
@@ -330,6 +331,7 @@ RamInfo ram_info(Ram ram) {
     case RAM_PEEL_FAILED: return {{"peel", "fail"}, false, true};
     case RAM_XENG_BUFFER: return {{"xeng", "g_lane[0]"}, false, false};
     case RAM_XENG_CRC: return {{"xeng", "crc"}, false, false};
+    case RAM_XENG_GATHER: return {{"xeng", "gather"}, false, false};
     case RAM_AXI_REORDER: return {{"axi", "rob"}, false, false};
     case RAM_INACT_COEF: return {{"inact"}, false, true};
     default: return {{"gfinv"}, false, false};
@@ -448,6 +450,7 @@ void flip_case(Env& env, Host& host, Ram ram, int bits) {
     case RAM_PEEL_FAILED: word = victim == 0 ? 1 : 0; break;
     case RAM_XENG_BUFFER: word = 0; break;
     case RAM_XENG_CRC: word = 0; break;
+    case RAM_XENG_GATHER: word = 0; break;
     case RAM_AXI_REORDER: word = 0; break;
     case RAM_INACT_COEF: {
       int ordinal = 0;
@@ -490,6 +493,7 @@ void flip_case(Env& env, Host& host, Ram ram, int bits) {
       break;
     case RAM_XENG_BUFFER:
     case RAM_XENG_CRC:
+    case RAM_XENG_GATHER:
     case RAM_AXI_REORDER:
       flip.sticky = true;
       flip.start = [data, segments] { return data->seen(segments); };
@@ -570,6 +574,8 @@ TB_TEST(flip1_xeng_buffer) { (void)args; flip_case(env, host, RAM_XENG_BUFFER, 1
 TB_TEST(flip2_xeng_buffer) { (void)args; flip_case(env, host, RAM_XENG_BUFFER, 2); }
 TB_TEST(flip1_xeng_crc) { (void)args; flip_case(env, host, RAM_XENG_CRC, 1); }
 TB_TEST(flip2_xeng_crc) { (void)args; flip_case(env, host, RAM_XENG_CRC, 2); }
+TB_TEST(flip1_xeng_gather) { (void)args; flip_case(env, host, RAM_XENG_GATHER, 1); }
+TB_TEST(flip2_xeng_gather) { (void)args; flip_case(env, host, RAM_XENG_GATHER, 2); }
 TB_TEST(flip1_axi_reorder) { (void)args; flip_case(env, host, RAM_AXI_REORDER, 1); }
 TB_TEST(flip2_axi_reorder) { (void)args; flip_case(env, host, RAM_AXI_REORDER, 2); }
 TB_TEST(flip1_inact_coef) { (void)args; flip_case(env, host, RAM_INACT_COEF, 1); }
@@ -697,7 +703,9 @@ TB_TEST(stats_counters) {
   write_rule.count = 1;
   env.axi.errors.push_back(write_rule);
   host.faults.write_errors = {write_rule.range};
-  expect_outcome(host.post(write_desc, true, &write_fail), pen::OUT_BUS_ERROR);
+  Job& write_job = host.post(write_desc, true, &write_fail);
+  expect_outcome(write_job, pen::OUT_BUS_ERROR);
+  write_job.check_bitmap = false;
   host.faults = {};
   host.wait_all();
 

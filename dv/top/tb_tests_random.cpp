@@ -1,0 +1,354 @@
+// ============================================================================
+// tb_tests_random.cpp : random mixed job stream at the top level
+// ============================================================================
+
+#include <algorithm>
+#include <cstdio>
+
+#include "pen_ram_flip.h"
+#include "tb_ctl.h"
+
+namespace tb {
+
+namespace {
+
+// ============================================================================
+// Stream settings
+// ============================================================================
+
+struct MixOptions {
+  uint32_t jobs;
+  bool     rs;              // RS profile in slot 3
+  bool     ml;              // patterns that need inactivation
+  bool     abort_running;   // ABORT of the running job
+};
+
+// Each slot owns a quarter of both pools, so reloads never conflict
+constexpr uint32_t SLOT_EDGES    = 16384;
+constexpr uint32_t SLOT_POINTERS = 8192;
+
+const std::vector<pen::Code>& binary_pool() {
+  static const std::vector<pen::Code> pool = {
+      make_code(SHAPE_IRA, 64, 32, 201),         make_code(SHAPE_TRIANGULAR, 96, 48, 202),
+      make_code(SHAPE_IRA, 200, 100, 203),       make_code(SHAPE_TRIANGULAR, 128, 64, 204),
+      make_code(SHAPE_IRA, 256, 192, 205),       make_code(SHAPE_TRIANGULAR, 48, 24, 206),
+  };
+  return pool;
+}
+
+class Mix {
+ public:
+  Mix(Env& env, Host& host, const MixOptions& options)
+      : env_(env), host_(host), options_(options), flipper_(env) {}
+
+  void run();
+
+ private:
+  Env&              env_;
+  Host&             host_;
+  MixOptions        options_;
+  Flipper           flipper_;
+  Blocks            blocks_;
+  const pen::Code*  slot_code_[4] = {};
+  uint32_t          counts_[8] = {};
+
+  uint32_t pick_slot(bool binary_only);
+  std::vector<uint8_t> draw_erasures(const pen::Code& code, bool encode);
+  Block&   make_block(const pen::Code& code, bool encode);
+  pen::Descriptor coding_desc(uint8_t opcode, uint32_t slot, Block& block);
+  bool     needs_ml(const pen::Prediction& pred) const;
+  void     throttle(size_t limit);
+
+  void load(uint32_t slot, const pen::Code& code);
+  void coding_job(uint8_t opcode);
+  void abort_queued();
+  void abort_running();
+  void bad_descriptor();
+};
+
+// ============================================================================
+// Choices
+// ============================================================================
+
+uint32_t Mix::pick_slot(bool binary_only) {
+  for (;;) {
+    uint32_t slot = env_.rng.below(4);
+    if (!binary_only || slot_code_[slot]->kind == pen::KIND_BINARY) return slot;
+  }
+}
+
+std::vector<uint8_t> Mix::draw_erasures(const pen::Code& code, bool encode) {
+  if (encode) return parity_erased(code);
+  uint32_t parity = code.n - code.k;
+  if (code.kind == pen::KIND_RS) {
+    uint32_t count = env_.rng.below(parity + 3);
+    std::vector<uint8_t> erased(code.n, 0);
+    for (uint32_t placed = 0; placed < count;) {
+      uint32_t v = env_.rng.below(code.n);
+      if (!erased[v]) erased[v] = 1, placed++;
+    }
+    return erased;
+  }
+
+  // none, some, or beyond the parity count
+  double shape = env_.rng.below(100) / 100.0;
+  uint32_t count = env_.rng.chance(0.1) ? 0 : static_cast<uint32_t>(shape * shape * (parity * 5 / 4));
+  for (int attempt = 0; attempt < 60; attempt++) {
+    std::vector<uint8_t> erased(code.n, 0);
+    for (uint32_t placed = 0; placed < count;) {
+      uint32_t v = env_.rng.below(code.n);
+      if (!erased[v]) erased[v] = 1, placed++;
+    }
+    if (options_.ml) return erased;
+    pen::BinaryStructure s = pen::binary_structure(code, erased);
+    if (s.inactivations == 0 && !s.cap_inact) return erased;
+    if (attempt % 10 == 9) count = count * 3 / 4;
+  }
+  return std::vector<uint8_t>(code.n, 0);
+}
+
+Block& Mix::make_block(const pen::Code& code, bool encode) {
+  static const uint32_t sizes[] = {16, 32, 48, 64, 128, 256, 512, 1024, 2048};
+  uint32_t T = sizes[env_.rng.below(9)];
+  if (code.n <= 96 && env_.rng.chance(0.05)) T = 4096;
+  bool trailers = env_.rng.chance(0.5);
+  uint32_t stride = T + (trailers ? 16 : 0) + 16 * env_.rng.below(4);
+  return blocks_.add(host_, code, T, stride, trailers, draw_erasures(code, encode));
+}
+
+pen::Descriptor Mix::coding_desc(uint8_t opcode, uint32_t slot, Block& block) {
+  uint32_t erased = static_cast<uint32_t>(std::count(block.erased.begin(), block.erased.end(), 1));
+  uint16_t scratch = static_cast<uint16_t>(erased + 130);
+  if (env_.rng.chance(0.05)) scratch = static_cast<uint16_t>(erased / 2);
+  pen::Descriptor desc = host_.coding(opcode, slot, block, scratch, opcode == pen::OP_DECODE && env_.rng.chance(0.3));
+  desc.retry_limit = static_cast<uint8_t>(env_.rng.below(4));
+  desc.irq = env_.rng.chance(0.5);
+  return desc;
+}
+
+bool Mix::needs_ml(const pen::Prediction& pred) const {
+  return pred.record.inactivations != 0 || pred.record.cap_inact;
+}
+
+void Mix::throttle(size_t limit) {
+  while (host_.jobs.size() - host_.records_seen >= limit) {
+    env_.tick();
+    host_.service();
+  }
+}
+
+// ============================================================================
+// Jobs
+// ============================================================================
+
+void Mix::load(uint32_t slot, const pen::Code& code) {
+  host_.load_profile(slot, code, slot * SLOT_EDGES, slot * SLOT_POINTERS);
+  slot_code_[slot] = &code;
+  counts_[0]++;
+}
+
+void Mix::coding_job(uint8_t opcode) {
+  uint32_t slot = pick_slot(opcode == pen::OP_ENCODE);
+  const pen::Code& code = *slot_code_[slot];
+  Block& block = make_block(code, opcode == pen::OP_ENCODE);
+  pen::Descriptor desc = coding_desc(opcode, slot, block);
+  pen::Model probe = host_.model;
+  pen::Prediction plan = probe.predict(desc, host_.next_seq, env_.axi.memory);
+  if (!options_.ml && needs_ml(plan)) return;
+
+  // at most one fault that changes the outcome
+  std::vector<pen::Range> received;
+  for (const pen::Range& range : plan.data_reads)
+    for (uint32_t v = 0; v < code.n; v++)
+      if (!block.erased[v] && range.overlaps({block.segment(v), block.T})) {
+        received.push_back(range);
+        break;
+      }
+  uint32_t fault = env_.rng.below(100);
+  bool double_flip = false;
+  bool bitmap_error = false;
+  if (fault < 15 && block.trailers && !received.empty()) {
+    for (uint32_t v = 0; v < code.n; v++) {
+      if (block.erased[v] || !received.front().overlaps({block.segment(v), block.T})) continue;
+      uint64_t at = block.segment(v) + block.T;
+      env_.axi.memory.write(at, static_cast<uint8_t>(env_.axi.memory.read(at) ^ 0x5A));
+      break;
+    }
+    pen::Model retry = host_.model;
+    if (!options_.ml && needs_ml(retry.predict(desc, host_.next_seq, env_.axi.memory))) {
+      write_block(block, env_.axi.memory, env_.rng);
+    } else {
+      counts_[1]++;
+    }
+  } else if (fault < 23 && !received.empty()) {
+    const pen::Range& range = received[env_.rng.below(static_cast<uint32_t>(received.size()))];
+    ErrorRule rule;
+    rule.range = {range.base + (range.size / 16 - 1) * 16 * env_.rng.below(2), 16};
+    rule.resp = env_.rng.chance(0.5) ? 2 : 3;
+    env_.axi.errors.push_back(rule);
+    host_.faults.read_errors = {rule.range};
+    counts_[2]++;
+  } else if (fault < 27 && plan.has_bitmap) {
+    ErrorRule rule;
+    rule.write = true;
+    rule.range = {desc.unrec_addr, 16};
+    env_.axi.errors.push_back(rule);
+    host_.faults.write_errors = {rule.range};
+    bitmap_error = true;
+    counts_[2]++;
+  } else if (fault < 32 && code.kind == pen::KIND_BINARY && !plan.written.empty() &&
+             plan.record.outcome <= pen::OUT_PARTIAL && plan.crc_failed.empty()) {
+    double_flip = true;
+  }
+
+  Job& job = host_.post(desc, false, &block);
+  host_.faults = {};
+
+  // a bitmap beat with an error response is not applied to memory
+  if (bitmap_error) job.check_bitmap = false;
+  auto cursor = std::make_shared<ReadCursor>(env_);
+  pen::Range segments = block_range(block);
+  if (double_flip) {
+    WordFlip& flip = flipper_.add(find_ram({"xeng", "g_lane[0]"}), 0, 2, env_.rng);
+    flip.sticky = true;
+    flip.start = [cursor, segments] { return cursor->seen(segments); };
+    flip.stop = [&job] { return job.done; };
+    expect_stopped(job, pen::OUT_ECC_ERROR);
+    counts_[3]++;
+  } else if (env_.rng.chance(0.15)) {
+    WordFlip& flip = flipper_.add(find_ram({"axi", "rob"}), static_cast<int>(env_.rng.below(256)), 1, env_.rng);
+    flip.sticky = true;
+    flip.start = [cursor, segments] { return cursor->seen(segments); };
+    flip.stop = [&job] { return job.done; };
+    counts_[4]++;
+  }
+  host_.ring_doorbell();
+  counts_[5]++;
+}
+
+void Mix::abort_queued() {
+  uint32_t slot = pick_slot(true);
+  const pen::Code& code = *slot_code_[slot];
+
+  // a long job ahead keeps the target queued when the ABORT is fetched
+  Block& ahead = blocks_.add(host_, code, 2048, 2048, false, std::vector<uint8_t>(code.n, 0));
+  ahead.erased[0] = 1;
+  write_block(ahead, env_.axi.memory, env_.rng);
+  Block& block = make_block(code, false);
+  decode(host_, slot, ahead, false, -1, false);
+  Job& target = host_.post(coding_desc(pen::OP_DECODE, slot, block), false, &block);
+  pen::Descriptor abort;
+  abort.opcode = pen::OP_ABORT;
+  abort.tag = static_cast<uint16_t>(env_.rng.next());
+  abort.target_seq = target.seq;
+  Job& job = host_.post(abort, true);
+  expect_outcome(job, pen::OUT_COMPLETE);
+  target.expect = target.pred.record_aborted_queued;
+  target.pred.has_bitmap = false;
+  target.pred.writes_required = false;
+  counts_[6]++;
+}
+
+void Mix::abort_running() {
+  throttle(1);
+  uint32_t slot = pick_slot(true);
+  const pen::Code& code = *slot_code_[slot];
+  Block& block = blocks_.add(host_, code, 2048, 2064, true, peelable_erasures(code, code.n / 5, env_.rng));
+  Job& target = decode(host_, slot, block);
+  ReadCursor data(env_);
+  wait_until(env_, host_, [&] { return data.seen(block_range(block)) || target.done; }, 2000000,
+             "the data phase of the target");
+  pen::Descriptor abort;
+  abort.opcode = pen::OP_ABORT;
+  abort.target_seq = target.seq;
+  expect_outcome(host_.post(abort, true), pen::OUT_COMPLETE);
+  expect_stopped(target, pen::OUT_ABORTED);
+  counts_[7]++;
+}
+
+void Mix::bad_descriptor() {
+  uint32_t slot = pick_slot(false);
+  Block& block = make_block(*slot_code_[slot], false);
+  pen::Descriptor desc = coding_desc(pen::OP_DECODE, slot, block);
+  desc.seg_size += 8;
+  expect_outcome(host_.post(desc, true, &block), pen::OUT_BAD_DESCRIPTOR);
+}
+
+// ============================================================================
+// Stream
+// ============================================================================
+
+void Mix::run() {
+  noisy_memory(env_);
+  env_.axi.config.write_jitter = 120;
+  bring_up(host_, 6, 6);
+  const std::vector<pen::Code>& pool = binary_pool();
+  for (uint32_t slot = 0; slot < 4; slot++) load(slot, pool[slot]);
+  if (options_.rs) load(3, case_code("rs_40_8_sys"));
+
+  for (uint32_t step = 0; step < options_.jobs; step++) {
+    throttle(6);
+    uint32_t pick = env_.rng.below(100);
+    if (pick < 6) {
+      uint32_t slot = env_.rng.below(4);
+      if (options_.rs && slot == 3)
+        load(3, case_code(env_.rng.chance(0.5) ? "rs_40_8_sys" : "rs_15_11_sys"));
+      else
+        load(slot, pool[env_.rng.below(static_cast<uint32_t>(pool.size()))]);
+    } else if (pick < 11) {
+      abort_queued();
+    } else if (pick < 14 && options_.abort_running) {
+      abort_running();
+    } else if (pick < 16) {
+      bad_descriptor();
+    } else if (pick < 32) {
+      coding_job(pen::OP_ENCODE);
+    } else {
+      coding_job(pen::OP_DECODE);
+    }
+  }
+  host_.wait_all(20000000);
+  env_.run(16);
+
+  // the counters agree with the records
+  Checker& c = checker();
+  uint32_t failed = 0, recovered = 0, unrecovered = 0, crc = 0;
+  for (const Job& job : host_.jobs) {
+    failed += job.record.outcome != pen::OUT_COMPLETE && job.record.outcome != pen::OUT_PARTIAL;
+    recovered += job.record.recovered + job.record.restored;
+    unrecovered += job.record.unrecovered;
+    crc += job.record.crc_failures;
+  }
+  c.check(env_.apb_read(R_STAT_JOBS) == host_.records_seen, "STAT_JOBS differs from the records seen");
+  c.check(env_.apb_read(R_STAT_FAILED) == failed, "STAT_FAILED differs from the records");
+  c.check(env_.apb_read(R_STAT_RECOVERED) == recovered, "STAT_RECOVERED differs from the records");
+  c.check(env_.apb_read(R_STAT_UNRECOV) == unrecovered, "STAT_UNRECOV differs from the records");
+  c.check(env_.apb_read(R_STAT_CRC_FAIL) == crc, "STAT_CRC_FAIL differs from the records");
+  c.check(env_.apb_read(R_STAT_BUS_ERR) == env_.axi.error_responses, "STAT_BUS_ERR differs from the error responses");
+
+  uint32_t outcomes[11] = {};
+  for (const Job& job : host_.jobs)
+    if (job.record.outcome < 11) outcomes[job.record.outcome]++;
+  std::string tally;
+  for (uint8_t outcome = 0; outcome < 11; outcome++)
+    if (outcomes[outcome]) tally += std::string(" ") + pen::outcome_name(outcome) + "=" + std::to_string(outcomes[outcome]);
+  c.note(std::to_string(host_.jobs.size()) + " jobs:" + tally);
+  c.note("loads " + std::to_string(counts_[0]) + ", coding " + std::to_string(counts_[5]) + ", CRC faults " +
+         std::to_string(counts_[1]) + ", bus faults " + std::to_string(counts_[2]) + ", double flips " +
+         std::to_string(counts_[3]) + ", single flips " + std::to_string(counts_[4]) + ", queued aborts " +
+         std::to_string(counts_[6]) + ", running aborts " + std::to_string(counts_[7]));
+}
+
+}  // namespace
+
+TB_TEST(random_mix) {
+  MixOptions options;
+  options.jobs = static_cast<uint32_t>(args.get("jobs", 60));
+  options.rs = args.get("rs", 0) != 0;
+  options.ml = args.get("ml", 0) != 0;
+  options.abort_running = args.get("abort_running", 0) != 0;
+  Mix mix(env, host, options);
+  mix.run();
+}
+
+}  // namespace tb
