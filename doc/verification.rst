@@ -334,6 +334,11 @@ Where the specification leaves a choice, the testbench decides as follows.
   beside a data phase to be read within four read latencies. The
   specification gives neither bound, and both follow from the round-robin
   grant of read IDs with pipeline slack.
+* The gather buffer flip ends with the first segment write, because the
+  bitmap beat passes through the same buffer. Whether a bitmap beat found
+  uncorrectable there is written is not stated (the bitmap is written for
+  every dispatched job, and an uncorrectable word is never written), and
+  the engine sends it with zero strobes.
 * Counter saturation at 0xFFFFFFFF and an event in the same cycle as a
   clearing write are not tested, because neither can be reached or timed
   from the ports in a simulation of practical length.
@@ -379,6 +384,9 @@ symbol buffer       lane 0 word 0 (slot 0,     sticky, data phase   erased
                     beat 0)                                         sources
 CRC state           first received segment     sticky, data phase   erased
                     read                                            sources
+write gather        0                          sticky, first        erased
+buffer                                         segment read to      sources
+                                               first segment write
 reorder buffer      0 (ID 0, beat 0)           sticky, data phase   erased
                                                                     sources
 coefficient         ordinal of the first       sticky, structure    all k
