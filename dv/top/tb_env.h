@@ -26,7 +26,9 @@ namespace tb {
 
 class Rng {
  public:
-  explicit Rng(uint64_t seed = 1) : state_(seed * 0x9E3779B97F4A7C15ull + 0x632BE59BD9B4E019ull) {}
+  // The seed is scrambled first, because a plain multiple of the increment
+  // would make seed s + 1 replay the stream of seed s one draw later.
+  explicit Rng(uint64_t seed = 1) : state_(seed * 0x9E3779B97F4A7C15ull + 0x632BE59BD9B4E019ull) { state_ = next(); }
   uint64_t next();
   uint32_t below(uint32_t bound) { return bound ? static_cast<uint32_t>(next() % bound) : 0; }
   bool chance(double p) { return p >= 1.0 || (next() >> 11) * (1.0 / 9007199254740992.0) < p; }
@@ -93,6 +95,12 @@ struct ErrorRule {
   uint32_t   injected = 0;
 };
 
+// Extra latency for reads that overlap a range
+struct SlowRule {
+  pen::Range range;
+  uint32_t   extra = 0;
+};
+
 struct ReadLog {
   uint64_t cycle;
   uint8_t  id;
@@ -123,6 +131,7 @@ class AxiMem {
   pen::SparseMemory      memory;
   AxiConfig              config;
   std::vector<ErrorRule> errors;
+  std::vector<SlowRule>  slow_reads;
   std::vector<ReadLog>   reads;
   WriteJudge*            judge = nullptr;
   std::function<void(uint64_t cycle)> on_cycle;
@@ -216,6 +225,11 @@ class Env {
   uint64_t                          cycle = 0;
   uint64_t                          watchdog = 2000000;
   bool                              apb_gaps = true;
+
+  // Drives inputs in every reset cycle, after the memory model
+  std::function<void(Vpen_top&, uint32_t)> reset_stimulus;
+  // Also checks the gated outputs in the cycle in which i_rst_n falls
+  bool                              check_first_reset_cycle = false;
 
   void tick();
   void run(uint64_t cycles) {

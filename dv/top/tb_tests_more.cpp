@@ -463,7 +463,7 @@ TB_TEST(abort_data_16) {
 
 // Abort in the structure phase: the erasure set counts as unknown, so every
 // source bit is listed
-TB_TEST(abort_structure) {
+TB_TEST(abort_structure_team) {
   (void)args;
   bring_up(host);
   Checker& c = checker();
@@ -492,7 +492,7 @@ TB_TEST(abort_structure) {
 }
 
 // Abort of a profile load while its body is being read
-TB_TEST(abort_load) {
+TB_TEST(abort_load_body) {
   (void)args;
   noisy_memory(env);
   bring_up(host);
