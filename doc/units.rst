@@ -47,8 +47,8 @@ valid, so its requester keeps room for every request it has outstanding.
 ---------------
 
 ``pen_jobq`` drives ``o_job`` (type ``job_t``) for the coding job it runs.
-The value is stable from the start pulse of the job's first phase until its
-record is written. A start input is a one-cycle pulse, and the unit answers
+The value is stable within each phase. Between attempts only ``attempt`` and
+``crc_erase`` change. A start input is a one-cycle pulse, and the unit answers
 with a one-cycle ``done`` pulse. Its result output is valid from ``done`` until
 the next start.
 
@@ -83,7 +83,9 @@ unit that answers early must ignore it until its next ``i_start`` or first
 operation. A unit that sees ``i_abort`` while running issues no further request,
 lets every request it has issued complete, discards read data, and then
 answers with its ``done`` pulse as it would after an error, with no error
-flag. A unit that is idle ignores it.
+flag. A unit that is idle ignores it. ``pen_sched`` ends its program with an
+END at the next operation boundary, so that ``pen_xeng`` drains and answers
+``done``, and ``pen_sched`` answers ``done`` after it.
 
 3 SEC-DED RAM wrapper (pen_edac)
 ================================
@@ -194,7 +196,8 @@ bitmap phase.
    erasure intake there (section 8.6) and then, when a segment is erased,
    ``o_gfinv_start`` and waits for ``i_gfinv_done``. A bus or ECC error in
    ``i_peel_sum`` or ``i_gfinv_res`` fails the job. No erased variable, or no
-   determined one (``resolved`` 0, or ``ok`` clear), skips to step 5.
+   determined one (``resolved`` 0 for a binary job, ``ok`` clear for an RS
+   job), skips to step 5.
 #. Scratch check: a binary job needs ``erased + rank`` scratch slots, and an
    RS job ``erased`` with TRAILERS and none without. A job needing more than
    it has ends with SCRATCH_TOO_SMALL and goes to step 5 with ``failed``.
@@ -417,7 +420,8 @@ which the data phase uses at other times, and the command stream of
    ``INACT_TERM``, and the row ends with ``INACT_ROW (c)``. The pass issues
    no further row once ``pen_dense`` reports a rank equal to the number of
    inactivations.
-#. Sweep, only when the rank is below the number of inactivations. For record
+#. Sweep, only when the rank is below the number of inactivations, which is
+   read once ``i_inact_idle`` shows that every row has been reduced. For record
    entries ``rec_first`` onwards, ``INACT_TEST (ordinal(v), v)`` is sent, and
    the resolved bit of every variable reported not determined is cleared.
 #. Inactive variables. For each column j, ``pen_dense`` is asked for its
@@ -512,7 +516,8 @@ INACT_TEST   vector of ``ordinal`` to the determinacy test of ``pen_dense``
              with ``tag``
 ===========  ===============================================================
 
-A STORE or ROW waits until the reads of the TERMs before it have returned. A
+A STORE or ROW waits until the reads of the TERMs before it have returned,
+and a TEST waits until every earlier ROW has been taken by ``pen_dense``. A
 TERM after a STORE to the same ordinal reads the stored value. ``o_idle`` is
 high when no command, row or test is held in ``pen_inact`` or ``pen_dense``.
 An uncorrectable word sets ``o_err`` until the next ``i_start``, and its
@@ -684,7 +689,9 @@ END         end of the phase
 Applying a beat to a group updates, for each lane l with ``grp.valid[l]``,
 word b of slot ``grp.slot[l]`` to ``coef[l] · beat``, plus the old word
 unless ``grp.load[l]``, over GF(2^8) bytewise with polynomial 0x11D. Binary
-programs use coefficient 1, and coefficient 0 with ``load`` clears a slot. The
+programs use coefficient 1, and coefficient 0 with ``load`` clears a slot. A
+source word applied only with coefficient 0 and ``load`` is not checked and
+poisons nothing, so a clear never reports an unwritten word as an error. The
 slots of one group lie in different banks (slot mod 4). ``chain`` on a FETCH
 or SLOT says that the next operation is another group for the same source;
 ``pen_xeng`` then reads the source once and applies each beat to every group
@@ -722,9 +729,14 @@ order:
 
 * u received: FETCH stripe s of segment u;
 * u inactive: nothing;
-* u resolved at entry p with ``0 < i − p < 64``: SLOT from slot ``p mod 64``,
+* u peeled (erased and not inactive, determined or not) at entry
+  ``p = rec_index(u)`` with ``0 < i − p < 64``: SLOT from slot ``p mod 64``,
   which still holds it;
-* u resolved earlier otherwise: FETCH stripe s of u's pass-1 home.
+* u peeled earlier otherwise: FETCH stripe s of u's pass-1 home.
+
+A member is classed by its ``erased`` and ``inactive`` bits only, because the
+sweep clears ``resolved`` on peeled variables that are not determined, and
+their values are still needed by later entries.
 
 The first operation loads the slot and later ones accumulate. A check with no
 other variable to add clears the slot with a SLOT from the target itself with
@@ -733,7 +745,7 @@ pass-1 home.
 
 The dense step first forms, for each pivot source s below the rank, the
 syndrome of its check: the sum of every variable of the row that is not
-inactive, received ones from their segments and resolved ones from their
+inactive, received ones from their segments and peeled ones from their
 pass-1 homes, stored to scratch slot ``erased + s``. Then for each column j
 that is a pivot, the sum of the syndromes named by its transform is stored to
 F(w), w being the column's inactive variable. A free column stores nothing,
@@ -741,7 +753,7 @@ and its variable counts as zero.
 
 Pass 2 walks record entries ``rec_first`` to ``rec_len − 1`` as pass 1 does,
 with final values. An inactive u with ``zero_vec`` set adds nothing, and
-another inactive u is fetched from F(u). A resolved u comes from slot
+another inactive u is fetched from F(u). A peeled u comes from slot
 ``p mod 64`` when ``rec_first ≤ p`` and ``0 < i − p < 64``, and from F(u)
 otherwise. The slot is stored to F(v). An END closes the phase.
 
@@ -774,8 +786,10 @@ slot ``ordinal(v)`` to segment v with a trailer, then ends. The bitmap phase
 reads the variable state of all n variables in index order, writes
 ``ceil(k / 128)`` BITMAP beats and ends. It counts recovered, restored and
 unrecovered segments and sets ``incomplete`` when a segment the job should
-write was not determined. These counts in ``o_res`` are valid after the bitmap
-phase only. With ``i_unknown`` no variable state is read, all k bits are set
+write was not determined. With ``i_failed`` no erased variable counts as
+written, so every erased or failed source bit is set and the recovered and
+restored counts are 0, also for segments committed before an abort. These
+counts in ``o_res`` are valid after the bitmap phase only. With ``i_unknown`` no variable state is read, all k bits are set
 and ``incomplete`` is set.
 
 12.6 New ports
