@@ -375,6 +375,11 @@ Run                                      Result
 ``make mutants``, rows 31 to 35          31, 32 and 35 killed by
                                          ``test-dense``, 34 waived, 33 line
                                          gone
+``make synth-pen_dense``                 12.5 ns met at the slow corner by
+                                         the layout estimate, 37,371 flops,
+                                         4.31 mm²
+``make synth-speed-pen_dense``           5.07 ns, limited by the determined
+                                         bit of the query port
 =======================================  =====================================
 
 ``pen_dense`` is not yet instantiated in ``pen_top``, so no top-level test
