@@ -372,9 +372,9 @@ Run                                      Result
                                          agree with galois
 ``make test-dense``, rate_rows           1.99 cycles a row over 200 rows (two
                                          in steady state), 1.00 cycle a test
-``make mutants``, rows 31 to 35          31, 32 and 35 killed by
-                                         ``test-dense``, 34 waived, 33 line
-                                         gone
+``dv/mutants/run.sh 31 32 33 35``        31, 32 and 35 killed by
+                                         ``test-dense``, 33 line gone (34 is
+                                         waived and not run)
 ``make synth-pen_dense``                 12.5 ns met at the slow corner by
                                          the layout estimate, 37,371 flops,
                                          4.31 mm²
