@@ -506,13 +506,13 @@ increases. The rows stay in reduced row echelon form.
 A test vector a is reduced the same way, one a cycle, and is determined when
 the result is zero. Results leave in test order. A test is reduced against
 every row accepted in an earlier cycle, because no test is accepted while a
-row is in the unit. Column c is free when c is below the number of registered
-columns and not a pivot. The pivot of column c is determined when its pivot
-row has no free column. The query port answers index i with the pivot and
-determined bits, variable and transform of column i and the check of pivot
-source i, one cycle after the request, one request a cycle. The variable of
-an unregistered column, the transform of a column that is not a pivot and the
-check of a source at or above the rank read as zero. Nothing of an earlier
+row waits for reduction. Column c is free when c is below the number of
+registered columns and not a pivot. The pivot of column c is determined when
+its pivot row has no free column. The query port answers index i with the
+pivot and determined bits, variable and transform of column i and the check of
+pivot source i, one cycle after the request, one request a cycle. The variable
+of an unregistered column, the transform of a column that is not a pivot and
+the check of a source at or above the rank read as zero. Nothing of an earlier
 phase is used, because ``i_start`` clears the pivot bits, the rank and the
 column count.
 

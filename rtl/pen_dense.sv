@@ -127,12 +127,13 @@ module pen_dense
   // Row and test intake
   // ==========================================================================
 
-  // The tree belongs to a held test first. Tests are taken only with no row
-  // in the pipeline, so a test sees every row taken in an earlier cycle.
+  // The tree belongs to a held test first. A test is not taken while a row
+  // waits for the tree, and a row being inserted is written before the test
+  // reads, so a test sees every row taken in an earlier cycle.
   assign row_reduce = row_in_valid_r && !red_valid_r && !test_in_valid_r;
   assign o_row_ready = i_rst_n && (!row_in_valid_r || row_reduce);
   assign row_take = i_row_valid && o_row_ready;
-  assign o_test_ready = i_rst_n && !row_in_valid_r && !red_valid_r;
+  assign o_test_ready = i_rst_n && !row_in_valid_r;
   assign test_take = i_test_valid && o_test_ready;
 
   always_ff @(posedge i_clk) begin
