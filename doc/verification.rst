@@ -377,8 +377,8 @@ Run                                      Result
                                          waived and not run)
 ``make synth-pen_dense``                 12.5 ns met at the slow corner by
                                          the layout estimate, 37,371 flops,
-                                         4.31 mm²
-``make synth-speed-pen_dense``           5.07 ns, limited by the determined
+                                         4.30 mm²
+``make synth-speed-pen_dense``           4.85 ns, limited by the determined
                                          bit of the query port
 =======================================  =====================================
 
