@@ -310,10 +310,8 @@ reported without failing it.
 ==========================================  ===============================
 Run                                         Result
 ==========================================  ===============================
-``make test-top TOP_JOBS=2``                56 passed, 0 failed, with 6
-                                            known failures, before
-                                            ``abort_structure`` was added
-``make top-run TEST=abort_structure``       passed with seeds 1 and 2
+``make test-top TOP_JOBS=2``                57 passed, 0 failed, with 6
+                                            known failures
 ``make test-xeng``                          23 passed, 0 failed
 ``make test-axi``                           15 passed, 0 failed
 ``make test-peel``                          154 passed, 0 failed
