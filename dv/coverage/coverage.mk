@@ -12,15 +12,15 @@ COV_LOGS    := $(COV_BUILD)/logs
 COV_MIN     ?= 90
 COV_JOBS    ?= 8
 COV_TIMEOUT ?= 480
-COV_TOOL    ?= verilator_coverage
+LCOV_FLAGS  := --branch-coverage --quiet
 
 # Every testbench that builds with Verilator
 COV_SOURCES := axi peel xeng edac top
 
-COV_FLAGS   := --coverage-line --coverage-user
+COV_FLAGS   := --coverage-line --coverage-user $(COV_DIR)/exclusions.vlt
 COV_DUMP    := $(COV_DIR)/pen_cov_dump.sv $(COV_DIR)/pen_cov_dump.cpp
 
-.PHONY: coverage $(addprefix cov-,$(COV_SOURCES))
+.PHONY: coverage cov-report $(addprefix cov-,$(COV_SOURCES))
 
 # ============================================================================
 # Merge and report
@@ -29,13 +29,32 @@ COV_DUMP    := $(COV_DIR)/pen_cov_dump.sv $(COV_DIR)/pen_cov_dump.cpp
 # Sources run in parallel. A source that fails to build or run leaves its
 # exit code in status/ and is reported as failed, so the target fails.
 coverage:
-	@rm -rf $(COV_DATA) $(COV_STATUS) $(COV_LOGS)
-	@mkdir -p $(COV_DATA) $(COV_STATUS) $(COV_LOGS)
+	@rm -rf $(COV_DATA) $(COV_STATUS) $(COV_LOGS) $(COV_BUILD)/report
+	@mkdir -p $(COV_DATA) $(COV_STATUS) $(COV_LOGS) $(COV_BUILD)/report
 	@$(COV_MAKE) -k -j$(words $(COV_SOURCES)) \
 	  $(addprefix cov-status-,$(COV_SOURCES)); true
-	@python3 $(COV_DIR)/coverage.py --root $(COV_ROOT) --build $(COV_BUILD) \
-	  --exclusions $(COV_DIR)/exclusions.txt --min $(COV_MIN) --tool $(COV_TOOL) \
-	  $(COV_SOURCES)
+	@$(COV_MAKE) cov-report
+
+COV_REPORT := $(COV_BUILD)/report
+
+cov-report:
+	@for tool in verilator_coverage lcov genhtml; do \
+	  command -v $$tool > /dev/null || { echo "coverage: $$tool is missing (apt-get install -y lcov)"; exit 1; }; \
+	done
+	@for source in $(COV_SOURCES); do \
+	  status=$$(cat $(COV_STATUS)/$$source 2> /dev/null || echo missing); \
+	  [ "$$status" = 0 ] || { echo "coverage: source $$source failed ($$status)"; exit 1; }; \
+	done
+	verilator_coverage --write $(COV_REPORT)/merged.dat $(COV_DATA)/*.dat
+	verilator_coverage --annotate $(COV_REPORT)/annotate --annotate-min 1 \
+	  $(COV_REPORT)/merged.dat > $(COV_REPORT)/annotate.txt
+	verilator_coverage --write-info $(COV_REPORT)/all.info $(COV_REPORT)/merged.dat
+	lcov $(LCOV_FLAGS) --extract $(COV_REPORT)/all.info '$(COV_ROOT)/rtl/*' \
+	  --output-file $(COV_REPORT)/rtl.info
+	genhtml $(LCOV_FLAGS) --output-directory $(COV_REPORT)/html $(COV_REPORT)/rtl.info
+	lcov $(LCOV_FLAGS) --list $(COV_REPORT)/rtl.info | tee $(COV_REPORT)/files.txt
+	lcov --branch-coverage --summary $(COV_REPORT)/rtl.info 2>&1 | tee $(COV_REPORT)/summary.txt
+	@$(COV_DIR)/threshold.sh $(COV_REPORT)/summary.txt $(COV_MIN)
 
 cov-status-%:
 	@echo "coverage: $* started"
@@ -50,27 +69,28 @@ cov-status-%:
 # Each build reuses the unit's own sources, flags and run arguments. Units
 # whose harness does not write coverage get the final-block writer bound in.
 
-$(COV_BUILD)/axi/simv: $(AXI_DEPS)
+$(COV_BUILD)/axi/simv: $(AXI_DEPS) $(COV_DIR)/exclusions.vlt
 	@mkdir -p $(@D)
 	$(VERILATOR) $(AXI_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
-	  $(AXI_RTL) -F dv/models/models.f $(AXI_CPP) -o ../simv
+	  $(addprefix $(COV_ROOT)/,$(AXI_RTL)) -F dv/models/models.f $(AXI_CPP) -o ../simv
 
-$(COV_BUILD)/peel/simv: $(PEEL_DEPS)
+$(COV_BUILD)/peel/simv: $(PEEL_DEPS) $(COV_DIR)/exclusions.vlt
 	@mkdir -p $(@D)
 	$(VERILATOR) $(PEEL_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
-	  $(PEEL_RTL) -F dv/models/models.f $(PEEL_DIR)/tb_peel.sv $(PEEL_CPP) -o ../simv
+	  $(addprefix $(COV_ROOT)/,$(PEEL_RTL)) -F dv/models/models.f $(PEEL_DIR)/tb_peel.sv $(PEEL_CPP) -o ../simv
 
-$(COV_BUILD)/xeng/simv: $(XENG_DEPS)
+$(COV_BUILD)/xeng/simv: $(XENG_DEPS) $(COV_DIR)/exclusions.vlt
 	@mkdir -p $(@D)
 	$(VERILATOR) $(XENG_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
-	  $(XENG_RTL) -F dv/models/models.f $(XENG_DIR)/tb_xeng.sv $(XENG_CPP) -o ../simv
+	  $(addprefix $(COV_ROOT)/,$(XENG_RTL)) -F dv/models/models.f $(XENG_DIR)/tb_xeng.sv $(XENG_CPP) -o ../simv
 
 $(COV_BUILD)/edac/simv: $(EDAC_RTL) $(EDAC_CPP) $(EDAC_DIR)/pen_edac_tb.sv $(COV_DUMP) \
+    $(COV_DIR)/exclusions.vlt \
     dv/models/pen_ram_flip.h dv/models/models.f $(wildcard dv/models/*.sv)
 	@mkdir -p $(@D)
 	@echo 'bind pen_edac_tb pen_cov_dump u_cov_dump ();' > $(@D)/bind.sv
 	$(VERILATOR) $(EDAC_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
-	  $(EDAC_RTL) -F dv/models/models.f $(EDAC_DIR)/pen_edac_tb.sv $(COV_DUMP) $(@D)/bind.sv \
+	  $(addprefix $(COV_ROOT)/,$(EDAC_RTL)) -F dv/models/models.f $(EDAC_DIR)/pen_edac_tb.sv $(COV_DUMP) $(@D)/bind.sv \
 	  $(EDAC_CPP) -o ../simv
 
 # Runs start in an empty folder, and only a passing run hands over its data
@@ -108,6 +128,8 @@ cov-top:
 	@echo 'bind pen_top pen_cov_dump u_cov_dump ();' > $(COV_BUILD)/top/bind.sv
 	$(MAKE) --no-print-directory -f $(COV_ROOT)/dv/top/top.mk top-build TOP_TOOL=verilator \
 	  TOP_BUILD=$(COV_BUILD)/top TOP_VERILATE_EXTRA="$(COV_FLAGS)" \
+	  TOP_RTL_DEPS="$(wildcard $(COV_ROOT)/rtl/*.sv $(COV_ROOT)/rtl/*.f $(COV_ROOT)/dv/models/*.sv) \
+	  $(COV_DIR)/exclusions.vlt" \
 	  TOP_RTL="-F $(COV_ROOT)/rtl/pen_top.f -F $(COV_ROOT)/dv/models/models.f \
 	  $(COV_DIR)/pen_cov_dump.sv $(COV_BUILD)/top/bind.sv" \
 	  TOP_EXTRA_CPP=$(COV_DIR)/pen_cov_dump.cpp

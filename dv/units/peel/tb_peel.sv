@@ -177,6 +177,11 @@ module tb_peel
   assign o_stalled       = sum.stalled;
   assign o_bus_error     = sum.bus_error;
   assign o_ecc_error     = sum.ecc_error;
+
+  // Summary field this harness does not use
+  logic unused_rec_first;
+  assign unused_rec_first = ^sum.rec_first;
+
   assign o_rd_addr       = rd_req.addr;
   assign o_rd_beats      = rd_req.beats;
   assign o_col_slot      = col_req.slot;

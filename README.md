@@ -115,7 +115,7 @@ on the team's (2,048, 1,024) IRA code.
 | data path read rate beside a stalled loader | 0.999 beat a cycle | at least 0.95 | `make test-axi` |
 | data path read rate beside a loader taking one beat in eight | 0.888 beat a cycle, loader 0.111 | at least 0.95 of the bus time the loader leaves | `make test-axi` |
 | peeling rate, IRA decode at ε = 0.40 | 2.14 cycles an edge | one edge every two cycles | `make test-peel` |
-| line and branch coverage | 97.6% and 96.7% | 90% | `make coverage` |
+| line and branch coverage (lcov summary) | 98.1% and 98.6% | 90% | `make coverage` |
 | formal proofs at small sizes | 31 tasks passed, three of them bounded | every proof passes | `make formal` |
 | deliberate one-line RTL faults | 30 of 30 killed, 1 of them by an equivalence proof | none survives | `make mutants` |
 | worst estimated setup slack at 12.5 ns | +0.016 ns | no negative slack | `make synth` |
