@@ -589,13 +589,9 @@ TB_TEST(flip2_inact_coef) { (void)args; flip_case(env, host, RAM_INACT_COEF, 2);
 TB_TEST(flip1_gfinv_matrix) { (void)args; flip_case(env, host, RAM_GFINV_MATRIX, 1); }
 TB_TEST(flip2_gfinv_matrix) { (void)args; flip_case(env, host, RAM_GFINV_MATRIX, 2); }
 
-}  // namespace tb
-
 // ============================================================================
 // Statistics after a known sequence of jobs
 // ============================================================================
-
-namespace tb {
 
 namespace {
 
@@ -782,13 +778,9 @@ TB_TEST(stats_counters) {
   compare_counters(env, after, 0);
 }
 
-}  // namespace tb
-
 // ============================================================================
 // Descriptor fetch beside a data phase
 // ============================================================================
-
-namespace tb {
 
 // Free read IDs are granted round-robin, so a fetch posted while the data
 // phase holds 16 reads must be issued within a few read latencies
@@ -805,11 +797,13 @@ TB_TEST(fetch_during_data) {
   wait_until(env, host, [&] { return data.seen(block_range(block)) && env.axi.reads_outstanding() == 16; }, 2000000,
              "16 reads in flight");
   Block& next = blocks.add(host, small_ldpc(), 64, 64, false, peelable_erasures(small_ldpc(), 4, env.rng));
+  ReadCursor fetch(env);
   host.load_profile(1, small_ldpc(), 10000, 5000);
   Job& queued = decode(host, 1, next);
   uint64_t bound = 4 * env.axi.config.read_latency;
-  wait_until(env, host, [&] { return fetch_cycle(env, host, queued) != 0 || running.done; }, 4000000,
-             "the descriptor read");
+  pen::Range entry{host.sq_base + static_cast<uint64_t>(queued.seq % (1u << host.sq_log2)) * pen::DESC_BYTES,
+                   pen::DESC_BYTES};
+  wait_until(env, host, [&] { return fetch.seen(entry) || running.done; }, 4000000, "the descriptor read");
   uint64_t delay = fetch_cycle(env, host, queued) - queued.post_cycle;
   checker().note("descriptor read issued " + std::to_string(delay) + " cycles after the doorbell");
   checker().check(!running.done && delay <= bound,
