@@ -95,9 +95,8 @@ in the known issues.
      - medium
      - Ranges stay reserved while the slot is valid or any job on it is queued
        or running. An uncorrectable profile word fails the running jobs.
-     - ``test-top`` (ecc_double_profile, multi_profile, flip2_edge_col,
-       flip2_edge_row, flip2_pointer). The scrubber part is covered by the
-       work on ``pen_scrub``.
+     - ``test-top`` (ecc_double_profile, multi_profile, scrub_double,
+       flip2_edge_col, flip2_edge_row, flip2_pointer).
    * - DR9
      - A stale coefficient vector from an earlier job is read after a later
        job's first inactivation.
@@ -166,9 +165,7 @@ in the known issues.
      - medium
      - The scrubber walks only the ranges of valid slots that are not being
        loaded.
-     - Not covered yet, because the scrubber is not in ``pen_top``. The work
-       on ``pen_scrub`` covers it. The rule is in the specification and the
-       test plan.
+     - ``test-top`` (scrub_unwritten).
    * - R6
      - A 64-beat write meets an uncorrectable beat after its address has been
        issued.

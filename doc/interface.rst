@@ -175,13 +175,20 @@ Offset   Name             Access  Reset         Content
 0x094    STAT_BUS_ERR     WC      0x00000000    AXI error responses
 0x098    STAT_ECC_CE      WC      0x00000000    corrected SRAM words
 0x09C    STAT_ECC_UE      WC      0x00000000    uncorrectable SRAM words
+0x0A0    STAT_OUT_*       WC      0x00000000    records with outcome code c, at
+                                                0x0A0 + 4 * c for c = 0x00 to 0x0A
+0x0E0    STAT_RECOV_SRC   WC      0x00000000    recovered source segments
+0x0E4    STAT_RESTORED    WC      0x00000000    restored parity segments
+0x0E8    STAT_RETRIES     WC      0x00000000    decoding attempts after the first
+0x100    STAT_CE_*        WC      0x00000000    corrected words of SEC-DED source
+                                                s, at 0x100 + 8 * s
+0x104    STAT_UE_*        WC      0x00000000    uncorrectable words of SEC-DED
+                                                source s, at 0x104 + 8 * s
 =======  ===============  ======  ============  ===================================
 
-The statistics counters saturate at 0xFFFFFFFF. Any write to a WC register
-clears the whole register whatever its strobes, and an event in the same
-cycle as the write is still counted. A write to SQ_SIZE or CQ_SIZE
-with a value outside 4 to 12 completes with ``o_pslverr`` high and changes
-nothing. Bits of a ring index register above the ring size are written as
+The registers from 0x080 on are the statistics counters of section 3.3. A
+write to SQ_SIZE or CQ_SIZE with a value outside 4 to 12 completes with
+``o_pslverr`` high and changes nothing. Bits of a ring index register above the ring size are written as
 given and ignored by the engine, which uses the index modulo the ring size.
 
 3.1 Control and status
@@ -207,6 +214,43 @@ becomes visible (section 4.3). ``RING_ERROR`` is set when the engine halts on
 a completion write error. ``ECC_UNCORRECTED`` and ``ECC_CORRECTED`` are set
 on any uncorrectable or corrected SRAM word. A bit that is set in the same
 cycle as a software clear stays set.
+
+3.3 Statistics
+--------------
+
+The statistics counters saturate at 0xFFFFFFFF. Any write to a WC register
+clears the whole register whatever its strobes, and an event in the same
+cycle as the write is still counted. Addresses between the counters
+(0x0CC to 0x0DC, 0x0EC to 0x0FC and from 0x138 on) are not mapped.
+
+A record adds to STAT_JOBS and to exactly one STAT_OUT_* counter, the one of
+its outcome (section 6.1), when it becomes visible (section 4.3). Its
+``recovered`` and ``restored`` counts add to STAT_RECOV_SRC and
+STAT_RESTORED, and their sum to STAT_RECOVERED. Its ``attempts`` minus one,
+when above zero, adds to STAT_RETRIES. A job discarded after a record write
+error adds to none of them. STAT_BUS_ERR counts AXI error responses, one for
+a read burst however many of its beats failed and one for a write response,
+whether or not a job ends because of them.
+
+The SEC-DED sources are listed in the table below. Each source has a
+corrected and an uncorrectable counter, and STAT_ECC_CE and STAT_ECC_UE hold
+the sums over the sources.
+
+======  =========  ==================================================
+Source  Name       RAMs
+======  =========  ==================================================
+0       AXI        read reorder buffer
+1       CODEMEM    profile memory: edge and pointer pools
+2       PEEL       structure phase: variable and check state, record
+3       XENG       symbol buffer and CRC state of the data phase
+4       INACT      coefficient vectors
+5       GFINV      RS recovery matrix
+6       SCRUB      background scrubber
+======  =========  ==================================================
+
+Source 6 is reserved for the scrubber. Sources 4 to 6 are tied to zero in
+``pen_top`` until ``pen_inact``, ``pen_gfinv`` and the scrubber are built,
+so their counters read zero.
 
 4 Rings
 =======
@@ -405,7 +449,8 @@ dispatched to the coding datapath, before its record. Bit i is set when source
 segment i was erased, or failed its CRC in any attempt, and is not counted as
 written (section 6.2). When the
 erasure set is not known, because the erasure bitmap could not be read or the
-structure phase failed, all k bits are set. No bitmap is written for BAD_DESCRIPTOR, PROFILE_INVALID or a
+structure phase failed or was stopped by an ABORT or the scrubber, all k bits
+are set. No bitmap is written for BAD_DESCRIPTOR, PROFILE_INVALID or a
 job aborted before dispatch.
 
 7.3 Scratch area
@@ -506,13 +551,22 @@ recovers the discarded jobs from the sequence numbers.
 
 An uncorrectable word in a profile slot's RAM, found by a job or by the
 scrubber, invalidates the slot and fails every running job on it with
-ECC_ERROR.
+ECC_ERROR. A job stopped by the scrubber drains as an aborted job does
+(section 9) and writes its bitmap by the rule of section 7.2. A job that is
+in its bitmap phase has finished its data writes and keeps its own outcome.
+The ranges of the slot stay reserved until its queued and running jobs have
+completed.
 
-The scrubber reads one word every ``SCRUB_INTERVAL`` cycles and writes back
-a corrected word. It walks only the edge and pointer ranges of valid slots,
-and skips a slot while it is being loaded, so words that were never written
-are never scrubbed. A write-back is dropped if the word was written since it
-was read.
+The scrubber reads one word every ``SCRUB_INTERVAL`` cycles, counting from
+its previous read, and writes back a corrected word. A read waits while the
+RAM is busy with a load or a job. It walks the column edge range, the row
+edge range and the pointer range of each valid slot in turn (for an RS slot
+only the column range, which holds the table), and skips a slot while it is
+being loaded, so words that were never written are never scrubbed. A
+write-back is dropped if the word was written since it was read or the slot
+is no longer valid. Corrected and uncorrectable words found by the scrubber
+are counted in STAT_ECC_CE and STAT_ECC_UE and set the interrupt bits like
+any other SRAM word.
 
 9 Ordering
 ==========
@@ -531,11 +585,15 @@ The rules below fix the outcome wherever requests meet on one resource.
 * An ABORT acts when it is fetched. A target that is queued completes with
   ABORTED without running. A target that is running stops issuing requests,
   drains its outstanding reads, lets its issued write bursts complete and
-  completes with ABORTED. An aborted load that had started leaves its slot
+  completes with ABORTED. A DECODE or ENCODE then writes its unrecovered
+  bitmap by the rule of section 7.2 for failed and aborted jobs, and counts
+  no segment as written. An aborted load that had started leaves its slot
   invalid, and one that had not started leaves the slot unchanged. An ABORT
   whose target has already completed, or was never fetched, ends with
-  NOT_FOUND. Because only eight contexts exist, an ABORT more than seven jobs
-  after its target is fetched only once the target has completed.
+  NOT_FOUND. A DECODE or ENCODE in its bitmap phase, or one whose last
+  phase ends in the cycle the ABORT is evaluated, counts as completed.
+  Because only eight contexts exist, an ABORT more than seven jobs after its
+  target is fetched only once the target has completed.
 * Clearing ``CTRL.ENABLE`` while jobs run lets them finish and write their
   records.
 * A job's record is written only after all of its write responses, so the next

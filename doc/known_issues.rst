@@ -23,21 +23,18 @@ pen_dense)                  PARTIAL where maximum-likelihood decoding would
                             recover more. Record fields ``inactivations`` and
                             ``rank`` are always 0. Tests ``inactivation``,
                             ``back_to_back_inact``, ``partial``,
-                            ``accept_recovery``, ``flip1_inact_coef`` and
-                            ``flip2_inact_coef`` fail.
+                            ``nothing_determined`` and ``accept_recovery``
+                            fail.
 RS decoding (pen_gfinv and  RS profiles load, but a DECODE or ENCODE on one
 the RS program of           ends PARTIAL, writes nothing and lists every
-pen_sched)                  source segment as unrecovered. Tests
-                            ``accept_rs``, ``flip1_gfinv_matrix`` and
-                            ``flip2_gfinv_matrix`` fail.
-ABORT of a running job      The datapath has no abort input. An ABORT whose
-                            target is running ends NOT_FOUND after the target
-                            completes, and an aborted load makes its slot
-                            valid. Tests ``abort_running``, ``abort_bitmap``,
-                            ``abort_structure``, ``abort_data``,
-                            ``abort_commit`` and ``abort_load`` fail.
-scrubber (pen_scrub)        ``SCRUB_INTERVAL`` is stored but has no effect.
-                            Design review case R5 is not covered.
+pen_sched)                  source segment as unrecovered. Test ``accept_rs``
+                            fails.
+abort inputs of pen_peel    Only ``pen_xeng`` takes ``datapath_abort``. A
+and pen_sched               stopped job finishes its structure phase before it
+                            stops, and in the data phase ``pen_sched`` still
+                            issues the rest of its program, which ``pen_xeng``
+                            drops. The outcome is correct but the stop takes
+                            longer than it needs to.
 ==========================  ===================================================
 
 2 Targets
@@ -78,8 +75,10 @@ The items below were measured or found by reasoning and are not yet fixed.
 * ``pen_axi`` issues at most one read burst and one write burst every two
   cycles. This costs nothing for 16-beat bursts, but single-beat commands top
   out at half a beat a cycle.
-* A requester of ``pen_axi`` that lowers its response ready after a beat left
-  the reorder buffer holds the shared response bus until it takes the beat.
+* The descriptor fetch, the loader and the bitmap reader hold at most four
+  read IDs each (``RD_SIDE_IDS``), so each reads at most 64 beats per memory
+  round trip, about 0.37 beat a cycle at a 150-cycle latency, even when the
+  data path is idle. A profile load takes correspondingly longer.
 * ``pen_xeng`` reads the trailer beat on every CRC fetch of a last stripe, not
   only on the first, so last stripes run at about 0.7 beat a cycle.
 * ``pen_peel`` resolves an IRA staircase at about 14.5 cycles an edge, because
@@ -87,6 +86,15 @@ The items below were measured or found by reasoning and are not yet fixed.
   code's encode takes 20,972 cycles.
 * ``pen_jobq`` dispatches a coding job only after the previous coding job's
   record is written.
+* The descriptor fetch has no read ID of its own. While the data path holds
+  all 16 IDs and cannot take their beats, an ABORT is not read. In
+  ``abort_running`` the CRC state clear pass after reset holds the data
+  path, and the ABORT is read about 13,400 cycles after its doorbell.
+* The scrubber's events are counted in the ``ECC_CODEMEM`` source, together
+  with those of the jobs' lookups, so software cannot tell them apart.
+* The scrubber yields to the lookups and the loader only. The RS table port
+  of ``pen_codemem`` is not in this build, and it must also take priority
+  over the scrubber.
 
 4 Verification
 ==============
@@ -116,6 +124,24 @@ The items below were measured or found by reasoning and are not yet fixed.
   ``pen_top``.
 * ``pen_codemem`` and ``pen_sched`` have no testbench of their own and are
   tested at the top level only.
+* ``pen_fifo`` is proved at DEPTH 1 to 8 only, while it is instantiated at
+  16 and 32 too.
+* The coverage exclusions of ``dv/coverage/exclusions.vlt`` are line ranges.
+  An edit above a range moves the excluded lines until the range is updated.
+* The lcov branch figure of ``make coverage`` counts Verilator's coverage
+  points per line and per parameter set of a module, not source branch arms
+  (``doc/coverage.rst``).
+* Mutant 37 of ``dv/mutants/mutants.tsv`` (``||`` to ``&&`` in the
+  write-back drop of ``pen_scrub``) survives ``scrub_single``, its test. The
+  terms it weakens matter only when a loader write reaches a word of a slot
+  that is valid again by the time of the write-back. A load writes only the
+  ranges of its own slot, which is invalid during the load, so this needs the
+  lookups to hold the RAM for a whole load. No test reaches that case, and
+  the mutant is neither killed nor proved equivalent.
 * Mutant 15 of ``dv/mutants/mutants.tsv`` is proved equivalent with eqy
   (``dv/mutants/equiv``) rather than killed by a test. Mutants 3, 4 and 16
   are killed by assertions that restate a pipeline rule of their module.
+* Mutant 34 is waived. It adds a prefix step that shifts a 128-bit vector by
+  128, so ``pen_dense`` is unchanged, but an eqy proof of the whole unit
+  (6,020 partitions) did not finish in 20 minutes. The line of mutant 33 is
+  no longer in ``pen_dense.sv``, and ``make mutants`` reports it as line gone.

@@ -123,6 +123,12 @@ reg_access             byte strobes, read-only and unmapped addresses, ring
                        size limits, ring writes refused while enabled, index
                        reset on ring writes, W1C and WC registers
 enable_idle            STATUS.IDLE and BUSY through enable and disable
+stats_counters         every statistics counter after a known sequence (one
+                       job of each outcome but PARTIAL, a CRC retry, a bus
+                       error, corrected words in the profile memory and an
+                       uncorrectable word in the symbol engine) against the
+                       sums of the predicted records, per-source SEC-DED
+                       counters against their totals, clear of one counter
 load_profile           LOAD_PROFILE of a small binary code, PROFILE_VALID
 decode_small           three peelable DECODEs of a (64, 32) code, no trailers
 decode_small_trailers  the same with trailers and backpressure
@@ -172,6 +178,23 @@ reset_mid_decode       reset with reads and writes outstanding, APB access in
                        the first cycle after, fresh job completes
 abort_queued           ABORT of a queued job, its block is never read
 abort_done             ABORT of a completed and of an unknown job, NOT_FOUND
+nothing_determined     every segment erased: nothing determined, no segment
+                       read, PARTIAL with every source bit listed
+abort_running          ABORT with 16 reads in flight, shortly after reset
+abort_structure_team   ABORT in the structure phase of the team code: no
+                       segment read, every source bit listed
+abort_data_16          ABORT read while 16 data reads are in flight, then a
+                       job that has 16 reads in flight again
+abort_load_body        ABORT of a load while its body is read: ABORTED, slot
+                       invalid, DECODE on it refused, reload and decode
+scrub_single           single-bit flips in every word of a valid slot are
+                       corrected in the RAM and counted once each
+scrub_unwritten        scrubbing from power-up, during a large load and with
+                       double-bit flips just outside the valid ranges: no
+                       SEC-DED event
+scrub_double           double-bit flip found by the scrubber in a data phase:
+                       ECC_ERROR, an overlapping load is refused while the
+                       job runs and accepted once it has completed
 abort_running          ABORT with 16 reads in flight
 reset_load,            reset during a profile load, the erasure bitmap read,
 reset_bitmap,          the structure phase, the data phase with 16 reads in
@@ -249,14 +272,18 @@ error response on each requester                          desc_read_error,
                                                           record_write_error,
                                                           data_read_error
 abort with 16 reads in flight                             abort_running,
+                                                          abort_data_16
+no read ID or buffer region lost after an abort           abort_data_16,
+                                                          abort_load_body,
                                                           abort_data
 reset in each job phase                                   reset_*
 abort in each job phase, of a running load                abort_*
 one chosen word of every RAM, single and double flip      flip1_*, flip2_*
 uncorrectable state word found in the bitmap phase        flip2_peel_var_late
 SEC-DED correction and detection in three units           ecc_*
-scrubber skips unwritten words and slots being loaded     not built (planned
-                                                          scrub_unwritten)
+scrubber correction and write-back                        scrub_single
+scrubber skips unwritten words and slots being loaded     scrub_unwritten
+slot lost to the scrubber during a data phase             scrub_double
 ========================================================  ====================
 
 5 Acceptance measurements
@@ -412,14 +439,26 @@ reported without failing it.
 ==========================================  ===============================
 Run                                         Result
 ==========================================  ===============================
-``make test`` (all targets)                 1,554 passed, 0 failed, of
-                                            which ``test-top`` 49 passed
-                                            with 6 known failures
+``make test-top TOP_JOBS=2``                56 passed, 0 failed, with 6
+                                            known failures, before
+                                            ``abort_structure_team`` was
+                                            added
+``make top-run TEST=abort_structure_team``  passed with seeds 1 and 2
+``make test-xeng``                          23 passed, 0 failed
+``make test-axi``                           15 passed, 0 failed
+``make test-peel``                          154 passed, 0 failed
+``make test-edac``                          5 passed, 0 failed
 ``make top-cycles TOP_TOOL=verilator``      ira_decode 347,317 cycles,
                                             ira_encode 462,096 cycles,
                                             ira_recovery 579 of 1,000,
                                             rs_decode not measured
 ==========================================  ===============================
+
+The ``top-cycles`` figures were measured before the abort and scrubber
+changes and ``make top-cycles`` was not run again. The ``accept_decode`` and
+``accept_encode`` runs of ``make test-top`` above printed the same two cycle
+counts. ``make test-model`` was not run on this RTL, whose changes leave
+the model untouched.
 
 In ``make top-run TEST=accept_decode`` the erasure bitmap is read 10,170
 cycles before the first segment read, and the data phase then takes 337,457
@@ -427,3 +466,77 @@ cycles to the record. In the model, all 200 patterns drawn at ε = 0.44
 recover the whole block, 82 of them with inactivation, so the recovery
 figure is expected to rise once ``pen_inact`` and ``pen_dense`` are in
 ``pen_top``.
+
+9 Dense elimination unit testbench
+==================================
+
+``make test-dense`` drives ``pen_dense`` alone from a C++ harness
+(``dv/units/dense``) and compares it with the model's dense elimination
+(``DenseElim`` in ``dv/model/pen_model_dense.cpp``), which the structure phase
+of the model uses as well. Every run starts from random flop state with
+assertions on. Rows and tests are offered with random gaps and hold their
+payload until accepted. Each system the harness runs is written to
+``build/dense/systems.txt``, and ``dv/check/check_dense.py`` checks the
+model's rank, its determined columns and every test result on it with galois.
+
+The harness checks the rules below in every case.
+
+==================  ==========================================================
+Check               Rule
+==================  ==========================================================
+rank                ``o_rank`` never falls within a phase and equals the
+                    model's rank at the end
+test results        in test order, one for each accepted test, with the
+                    model's result for the rows accepted in earlier cycles
+query               response exactly one cycle after each request, pivot and
+                    determined bits and variable as in the model, source
+                    check of each source below the rank, zero fields as
+                    section 10 of the unit specification gives them
+transform           the XOR of the accepted rows named by the transform
+                    equals the model's pivot row of the column
+idle                low in the cycle after a row or test is accepted, high
+                    before each ``i_start``
+reset               ready outputs low in every reset cycle, test and query
+                    valids low from the second
+==================  ==========================================================
+
+The cases are listed below.
+
+=========================  ===================================================
+Case                       Content
+=========================  ===================================================
+full_rank_*                128 columns, rank 128 from 150 and from 400 dense
+                           rows, and a staircase whose every insertion
+                           substitutes back into earlier pivot rows
+deficient_*                rows from a random subspace, rank below the column
+                           count, tests offered after, with and midway
+                           through the rows
+duplicates_and_zeros       repeated and all-zero rows among sparse ones
+sparse_*                   rows of one to six bits, like leftover checks
+columns_*                  0, 1, 2, 7, 64, 100 and 127 registered columns
+back_to_back_*             128-column phases followed by small ones with
+                           ``i_start`` and no reset
+contention_*               rows and tests offered together every cycle
+reset_mid_*, after_reset*  reset during the rows, a phase without
+                           ``i_start`` that registers a column in the first
+                           cycle after reset, then one with it
+rate_rows                  200 rows and 200 tests offered every cycle
+=========================  ===================================================
+
+The results of the committed RTL are given below.
+
+=======================================  =====================================
+Run                                      Result
+=======================================  =====================================
+``make test-dense``                      46 cases passed in simulation, 50
+                                         systems and 3,160 test vectors
+                                         agree with galois
+``make test-dense``, rate_rows           1.99 cycles a row over 200 rows (two
+                                         in steady state), 1.00 cycle a test
+``make mutants``, rows 31 to 35          31, 32 and 35 killed by
+                                         ``test-dense``, 34 waived, 33 line
+                                         gone
+=======================================  =====================================
+
+``pen_dense`` is not yet instantiated in ``pen_top``, so no top-level test
+and no formal proof covers it.
