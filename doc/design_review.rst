@@ -154,11 +154,11 @@ in the known issues.
      - The bitmap is always written for a dispatched job, listing every erased
        source segment not counted as written, or all bits when the erasures
        are unknown. Only complete jobs count segments as written.
-     - ``test-top`` (slverr_stripe3, desc_read_error, the flip2 tests, and
-       abort_bitmap to abort_commit, which are known failures until the
-       datapath takes an abort). flip2_peel_var_late fails: an
-       uncorrectable variable state word found in the bitmap phase leaves
-       the written erased sources out of the bitmap.
+     - ``test-top`` (slverr_stripe3, desc_read_error, the flip2 tests,
+       abort_bitmap, abort_structure_team, abort_data_16 and abort_commit).
+       flip2_peel_var_late fails: an uncorrectable variable state word found
+       in the bitmap phase leaves the written erased sources out of the
+       bitmap.
    * - R5
      - The scrubber reads never-written profile words after power-up and fails
        a good load.

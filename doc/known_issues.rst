@@ -23,12 +23,14 @@ pen_dense)                  PARTIAL where maximum-likelihood decoding would
                             recover more. Record fields ``inactivations`` and
                             ``rank`` are always 0. Tests ``inactivation``,
                             ``back_to_back_inact``, ``partial``,
-                            ``nothing_determined`` and ``accept_recovery``
+                            ``nothing_determined``, ``accept_recovery``,
+                            ``flip1_inact_coef`` and ``flip2_inact_coef``
                             fail.
 RS decoding (pen_gfinv and  RS profiles load, but a DECODE or ENCODE on one
 the RS program of           ends PARTIAL, writes nothing and lists every
-pen_sched)                  source segment as unrecovered. Test ``accept_rs``
-                            fails.
+pen_sched)                  source segment as unrecovered. Tests
+                            ``accept_rs``, ``flip1_gfinv_matrix`` and
+                            ``flip2_gfinv_matrix`` fail.
 abort inputs of pen_peel    Only ``pen_xeng`` takes ``datapath_abort``. A
 and pen_sched               stopped job finishes its structure phase before it
                             stops, and in the data phase ``pen_sched`` still
@@ -103,10 +105,11 @@ The items below were measured or found by reasoning and are not yet fixed.
   (11 and 10 cycles), ``pen_jobq`` has no proof, and the harness assertions of
   the proofs are not run in the simulator. ``doc/formal.rst`` lists the
   properties that have no concurrent twin in the RTL.
-* ``fetch_during_data`` fails. A descriptor posted while the data phase
-  holds 16 reads is read 13,088 cycles after its doorbell (seed 1), where
-  the round-robin grant of read IDs would allow a few hundred. An ABORT
-  posted with 16 reads in flight therefore acts long after it is posted.
+* ``fetch_during_data`` fails for the fetch weakness of section 3. Its
+  descriptor is read 13,212 cycles after the doorbell (seed 1), while
+  ``fetch_during_data_warm``, which starts after the CRC state clear pass,
+  sees 332 cycles. The bound of four read latencies is the testbench's, as
+  the specification gives none.
 * ``flip2_peel_var_late`` fails. When an uncorrectable variable state word
   is first read in the bitmap phase, the job ends with ECC_ERROR but its
   unrecovered bitmap lists only the unreadable segment, not the erased
@@ -119,9 +122,8 @@ The items below were measured or found by reasoning and are not yet fixed.
   (``doc/verification.rst`` section 7.1).
 * Counter saturation and an event in the same cycle as a clearing write are
   not tested.
-* ``random_mix`` runs without erasure patterns that need inactivation, RS
-  jobs and ABORTs of the running job until those features are in
-  ``pen_top``.
+* ``random_mix`` runs without erasure patterns that need inactivation and
+  without RS jobs until those features are in ``pen_top``.
 * ``pen_codemem`` and ``pen_sched`` have no testbench of their own and are
   tested at the top level only.
 * ``pen_fifo`` is proved at DEPTH 1 to 8 only, while it is instantiated at

@@ -195,7 +195,6 @@ scrub_unwritten        scrubbing from power-up, during a large load and with
 scrub_double           double-bit flip found by the scrubber in a data phase:
                        ECC_ERROR, an overlapping load is refused while the
                        job runs and accepted once it has completed
-abort_running          ABORT with 16 reads in flight
 reset_load,            reset during a profile load, the erasure bitmap read,
 reset_bitmap,          the structure phase, the data phase with 16 reads in
 reset_structure,       flight, the commit copies and the record write, with
@@ -204,28 +203,33 @@ reset_commit,          gated outputs low from the first reset cycle, every
 reset_record           register at its reset value, an access in the first
                        cycle after reset, PROFILE_INVALID on the old slot,
                        sequence numbers from 0 and a correct next job
-abort_bitmap,          ABORT of a running DECODE during the erasure bitmap
-abort_structure,       read, the structure phase, the data phase with 16
-abort_data,            reads in flight and the commit copies: target
-abort_commit           ABORTED in order, ABORT COMPLETE, bitmap of all k bits
+abort_bitmap,          ABORT of a running DECODE during a slowed erasure
+abort_commit           bitmap read and during the commit copies: target
+                       ABORTED in order, ABORT COMPLETE, bitmap of all k bits
                        before the data phase and of the erased source
                        segments after it, no segment read later than 200
                        cycles after the ABORT arrives, and the next job
                        reaches 16 reads in flight
-abort_load             ABORT of a running reload: slot invalid, a DECODE on
-                       it PROFILE_INVALID, reload and DECODE, next job at 16
-                       reads in flight
+abort_reload           ABORT of a running reload of a valid slot: slot
+                       invalid, a DECODE on it PROFILE_INVALID, reload and
+                       DECODE, next job at 16 reads in flight
 fetch_during_data      a descriptor posted while the data phase holds 16
-                       reads is read within four read latencies
+                       reads is read within four read latencies, right after
+                       reset and (``_warm``) once the CRC state clear pass
+                       has ended
 flip1_*, flip2_*       single and double flip of one chosen word of each RAM
                        (section 7.1): single corrected with the job as
                        predicted, STAT_ECC_CE and its interrupt, double
                        ECC_ERROR with STAT_ECC_UE, slot invalid only for
                        profile RAMs
-stats_counters         every statistics counter against the testbench tally
-                       after loads, DECODEs, an ENCODE, CRC, bus, SEC-DED and
-                       descriptor failures and a queued ABORT, clear by any
-                       write whatever its strobes, counting from zero after
+stats_sequence         every statistics counter against the testbench tally
+                       after loads, DECODEs with and without RESTORE_PARITY,
+                       a PARTIAL, an ENCODE, a CRC retry and a CRC_ERROR, a
+                       read and a bitmap write error, a corrected profile
+                       word, an uncorrectable variable state word and a
+                       queued ABORT, only those two SEC-DED sources counting,
+                       clear by any write whatever its strobes, counting
+                       from zero after
 random_mix             a stream of about 70 jobs over four slots: loads and
                        reloads, DECODE with and without RESTORE_PARITY,
                        ENCODE, queued ABORTs, bad descriptors, short scratch,
@@ -275,9 +279,9 @@ abort with 16 reads in flight                             abort_running,
                                                           abort_data_16
 no read ID or buffer region lost after an abort           abort_data_16,
                                                           abort_load_body,
-                                                          abort_data
+                                                          abort_reload
 reset in each job phase                                   reset_*
-abort in each job phase, of a running load                abort_*
+abort in each job phase, of a running load and reload     abort_*
 one chosen word of every RAM, single and double flip      flip1_*, flip2_*
 uncorrectable state word found in the bitmap phase        flip2_peel_var_late
 SEC-DED correction and detection in three units           ecc_*
@@ -369,11 +373,11 @@ Where the specification leaves a choice, the testbench decides as follows.
 * Counter saturation at 0xFFFFFFFF and an event in the same cycle as a
   clearing write are not tested, because neither can be reached or timed
   from the ports in a simulation of practical length.
-* ``random_mix`` leaves out erasure patterns that need inactivation, RS
-  jobs and ABORTs of the running job, which wait for ``pen_inact``,
-  ``pen_gfinv`` and the abort input of the datapath. The plusargs ``+ml=1``,
-  ``+rs=1`` and ``+abort_running=1`` add them, and ``+jobs=N`` sets the
-  stream length (60 steps by default).
+* ``random_mix`` leaves out erasure patterns that need inactivation and RS
+  jobs, which wait for ``pen_inact`` and ``pen_gfinv``. The plusargs
+  ``+ml=1`` and ``+rs=1`` add them, ``+abort_running=1`` adds ABORTs of the
+  running job (seed 5 of the list), and ``+jobs=N`` sets the stream length
+  (60 steps by default).
 
 7.1 Chosen SRAM words
 ---------------------

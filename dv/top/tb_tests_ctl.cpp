@@ -202,7 +202,7 @@ void abort_in_phase(Env& env, Host& host, Phase phase) {
   const pen::Code& big = case_code("ira_2048_1024");
   host.load_profile(0, code, 0, 0);
   host.wait_all();
-  ReadCursor meta(env), data(env);
+  ReadCursor meta(env);
 
   // a running load of slot 1, which held a valid profile before
   if (phase == PH_LOAD) {
@@ -241,22 +241,6 @@ void abort_in_phase(Env& env, Host& host, Phase phase) {
       wait_until(env, host, [&] { return meta.seen(bitmap); }, 200000, "the erasure bitmap read");
       break;
     }
-    case PH_STRUCTURE: {
-      host.load_profile(2, big, 20000, 10000);
-      host.wait_all();
-      block = &blocks.add(host, big, 16, 32, true, random_erasures(big.n, 0.3, env.rng));
-      target = &decode(host, 2, *block);
-      pen::Range bitmap = bitmap_range(*target);
-      wait_until(env, host, [&] { return meta.seen(bitmap) && env.axi.reads_outstanding() == 0; }, 200000,
-                 "the end of the erasure bitmap read");
-      break;
-    }
-    case PH_DATA:
-      block = &blocks.add(host, code, 4096, 4112, true, peelable_erasures(code, 50, env.rng));
-      target = &decode(host, 0, *block);
-      wait_until(env, host, [&] { return data.seen(block_range(*block)) && env.axi.reads_outstanding() == 16; },
-                 2000000, "16 reads in flight");
-      break;
     default:
       block = &blocks.add(host, code, 4096, 4112, true, peelable_erasures(code, 50, env.rng));
       target = &decode(host, 0, *block);
@@ -265,7 +249,7 @@ void abort_in_phase(Env& env, Host& host, Phase phase) {
   }
   uint64_t posted = env.cycle;
   Job& abort = post_abort(host, *target);
-  if (phase == PH_DATA || phase == PH_COMMIT)
+  if (phase == PH_COMMIT)
     expect_stopped(*target, pen::OUT_ABORTED);
   else
     expect_stopped_unknown(*target, pen::OUT_ABORTED);
@@ -275,7 +259,7 @@ void abort_in_phase(Env& env, Host& host, Phase phase) {
   uint64_t fetched = fetch_cycle(env, host, abort);
   c.note("ABORT posted at cycle " + std::to_string(posted) + ", read at " + std::to_string(fetched) +
          ", target record at " + std::to_string(target->done_cycle));
-  if (phase == PH_BITMAP || phase == PH_STRUCTURE)
+  if (phase == PH_BITMAP)
     c.check(host.segment_reads(*block) == 0, "the target read segments, so the ABORT did not act before its data phase");
   uint32_t late = reads_after(env, block_range(*block), fetched + env.axi.config.read_latency + 200);
   c.check(late == 0, std::to_string(late) + " segment reads issued more than 200 cycles after the ABORT arrived");
@@ -285,10 +269,8 @@ void abort_in_phase(Env& env, Host& host, Phase phase) {
 }  // namespace
 
 TB_TEST(abort_bitmap) { (void)args; abort_in_phase(env, host, PH_BITMAP); }
-TB_TEST(abort_structure) { (void)args; abort_in_phase(env, host, PH_STRUCTURE); }
-TB_TEST(abort_data) { (void)args; abort_in_phase(env, host, PH_DATA); }
 TB_TEST(abort_commit) { (void)args; abort_in_phase(env, host, PH_COMMIT); }
-TB_TEST(abort_load) { (void)args; abort_in_phase(env, host, PH_LOAD); }
+TB_TEST(abort_reload) { (void)args; abort_in_phase(env, host, PH_LOAD); }
 
 // ============================================================================
 // One chosen SRAM word flipped during a job
@@ -595,8 +577,12 @@ TB_TEST(flip2_gfinv_matrix) { (void)args; flip_case(env, host, RAM_GFINV_MATRIX,
 
 namespace {
 
+// Fields the host does not compare come from the record, the rest from the
+// model's prediction that the record was checked against
 struct Tally {
   uint32_t jobs = 0, failed = 0, recovered = 0, unrecovered = 0, crc = 0;
+  uint32_t source = 0, restored = 0, retries = 0;
+  uint32_t outcomes[STAT_OUTCOMES] = {};
 
   void add(const Job& job) {
     const pen::Record& record = job.expect;
@@ -604,7 +590,12 @@ struct Tally {
     failed += record.outcome != pen::OUT_COMPLETE && record.outcome != pen::OUT_PARTIAL;
     recovered += record.recovered + record.restored;
     unrecovered += record.unrecovered;
-    crc += record.crc_failures;
+    crc += (job.ignore & pen::F_CRC_FAILURES) ? job.record.crc_failures : record.crc_failures;
+    source += record.recovered;
+    restored += record.restored;
+    uint32_t attempts = (job.ignore & pen::F_ATTEMPTS) ? job.record.attempts : record.attempts;
+    retries += attempts > 1 ? attempts - 1 : 0;
+    if (record.outcome < STAT_OUTCOMES) outcomes[record.outcome]++;
   }
 };
 
@@ -622,17 +613,44 @@ void compare_counters(Env& env, const Tally& tally, uint64_t bus_errors) {
       {R_STAT_UNRECOV, "STAT_UNRECOV", tally.unrecovered},
       {R_STAT_CRC_FAIL, "STAT_CRC_FAIL", tally.crc},
       {R_STAT_BUS_ERR, "STAT_BUS_ERR", bus_errors},
+      {R_STAT_RECOV_SRC, "STAT_RECOV_SRC", tally.source},
+      {R_STAT_RESTORED, "STAT_RESTORED", tally.restored},
+      {R_STAT_RETRIES, "STAT_RETRIES", tally.retries},
   };
   for (const Pair& pair : pairs) {
     uint32_t value = env.apb_read(pair.reg);
     c.check(value == pair.want, std::string(pair.name) + " is " + std::to_string(value) + ", the testbench counted " +
                                     std::to_string(pair.want));
   }
+  for (uint32_t outcome = 0; outcome < STAT_OUTCOMES; outcome++) {
+    uint32_t value = env.apb_read(stat_outcome(outcome));
+    c.check(value == tally.outcomes[outcome], std::string("STAT_OUT_") + pen::outcome_name(static_cast<uint8_t>(outcome)) +
+                                                  " is " + std::to_string(value) + ", the testbench counted " +
+                                                  std::to_string(tally.outcomes[outcome]));
+  }
+}
+
+// Only the given SEC-DED sources count, and the sums equal the totals
+void check_sources(Env& env, uint32_t corrected_source, uint32_t uncorrectable_source) {
+  Checker& c = checker();
+  uint32_t corrected = 0, uncorrectable = 0;
+  for (uint32_t source = 0; source < ECC_SOURCES; source++) {
+    uint32_t ce = env.apb_read(stat_ecc_ce(source));
+    uint32_t ue = env.apb_read(stat_ecc_ue(source));
+    corrected += ce;
+    uncorrectable += ue;
+    c.check((ce > 0) == (source == corrected_source),
+            "corrected words counted " + std::to_string(ce) + " times for SEC-DED source " + std::to_string(source));
+    c.check((ue > 0) == (source == uncorrectable_source),
+            "uncorrectable words counted " + std::to_string(ue) + " times for SEC-DED source " + std::to_string(source));
+  }
+  c.check(corrected == env.apb_read(R_STAT_ECC_CE), "STAT_ECC_CE is not the sum over the sources");
+  c.check(uncorrectable == env.apb_read(R_STAT_ECC_UE), "STAT_ECC_UE is not the sum over the sources");
 }
 
 }  // namespace
 
-TB_TEST(stats_counters) {
+TB_TEST(stats_sequence) {
   (void)args;
   Checker& c = checker();
   bring_up(host);
@@ -756,6 +774,7 @@ TB_TEST(stats_counters) {
   compare_counters(env, tally, env.axi.error_responses);
   c.check(env.apb_read(R_STAT_ECC_CE) > 0, "STAT_ECC_CE did not count the corrected profile word");
   c.check(env.apb_read(R_STAT_ECC_UE) > 0, "STAT_ECC_UE did not count the uncorrectable word");
+  check_sources(env, 1, 2);
 
   // any write clears a counter, whatever its data and strobes
   for (const RegInfo& reg : register_table()) {
@@ -782,15 +801,19 @@ TB_TEST(stats_counters) {
 // Descriptor fetch beside a data phase
 // ============================================================================
 
+namespace {
+
 // Free read IDs are granted round-robin, so a fetch posted while the data
 // phase holds 16 reads must be issued within a few read latencies
-TB_TEST(fetch_during_data) {
-  (void)args;
+void fetch_beside_data(Env& env, Host& host, bool warm) {
   bring_up(host);
   Blocks blocks;
   const pen::Code& code = ctl_code();
   host.load_profile(0, code, 0, 0);
   host.wait_all();
+
+  // past the CRC state clear pass that follows reset
+  if (warm) env.run(17000);
   Block& block = blocks.add(host, code, 4096, 4112, true, peelable_erasures(code, 50, env.rng));
   Job& running = decode(host, 0, block);
   ReadCursor data(env);
@@ -811,5 +834,10 @@ TB_TEST(fetch_during_data) {
                       std::to_string(bound) + " while the data phase ran");
   host.wait_all();
 }
+
+}  // namespace
+
+TB_TEST(fetch_during_data) { (void)args; fetch_beside_data(env, host, false); }
+TB_TEST(fetch_during_data_warm) { (void)args; fetch_beside_data(env, host, true); }
 
 }  // namespace tb
