@@ -123,14 +123,18 @@ def check_rs(case, tables, cases_dir):
 
 
 def main():
-    if len(sys.argv) != 3:
-        print("usage: check_galois.py OUT_DIR CASES_DIR")
+    args = sys.argv[1:]
+    rs_only = bool(args) and args[0] == "--rs-only"
+    if rs_only:
+        args = args[1:]
+    if len(args) != 2:
+        print("usage: check_galois.py [--rs-only] OUT_DIR CASES_DIR")
         sys.exit(2)
-    out, cases_dir = sys.argv[1], sys.argv[2]
+    out, cases_dir = args
     passed = failed = 0
-    gf2 = read_cases("%s/gf2_cases.txt" % out)
+    gf2 = [] if rs_only else read_cases("%s/gf2_cases.txt" % out)
     rs = read_cases("%s/rs_cases.txt" % out)
-    if not gf2 or not rs:
+    if (not gf2 and not rs_only) or not rs:
         print("FAIL no cases dumped by the model self-test")
         print("0 passed, 1 failed")
         sys.exit(1)

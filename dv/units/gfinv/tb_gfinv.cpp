@@ -1,0 +1,567 @@
+// ============================================================================
+// tb_gfinv.cpp : pen_gfinv testbench against the reference model
+// ============================================================================
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <fstream>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_gfinv.h"
+#include "pen_model.h"
+#include "pen_ram_flip.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int LANES = 4;
+constexpr int CODEWORD_BITS = 39;  // 32 data bits and 7 check bits
+constexpr uint64_t WATCHDOG = 200000;
+
+std::string g_cases = "dv/tests/cases";
+std::string g_out = "build/gfinv";
+
+// ============================================================================
+// Ports and jobs
+// ============================================================================
+
+struct Knobs {
+  int var_ready_pct = 100;
+  int var_lat = 3;
+  int tab_ready_pct = 100;
+  int tab_lat = 2;
+  int tab_jitter = 0;  // extra response delay, order kept
+};
+
+struct Job {
+  std::string name;
+  const pen::Code *code = nullptr;
+  std::string code_name;
+  std::vector<uint8_t> erased;
+  int profile = 0;
+  int var_ecc_at = -1;   // variable state response flagged uncorrectable
+  int tab_ecc_at = -1;   // table response flagged uncorrectable
+  int reset_after = -1;  // cycles after the start at which reset is applied
+  int abort_after = -1;  // cycles after the start at which the abort rises
+  int m_flips = 0;       // bits flipped in one recovery matrix word after done
+  bool measure = false;
+  Knobs knobs;
+};
+
+struct Pending {
+  uint64_t due;
+  uint32_t data;
+  bool ecc;
+};
+
+// Byte columns of one codeword, for the solution dump
+struct Codeword {
+  std::vector<std::vector<uint8_t>> symbols;  // [column][segment]
+};
+
+class Bench {
+ public:
+  explicit Bench(uint64_t seed) : rng_(seed) {
+    ctx_ = std::make_unique<VerilatedContext>();
+    top_ = std::make_unique<Vtb_gfinv>(ctx_.get());
+  }
+
+  void args(int argc, char **argv) { ctx_->commandArgs(argc, argv); }
+
+  void reset(int cycles) {
+    top_->i_rst_n = 0;
+    var_q_.clear();
+    tab_q_.clear();
+    for (int i = 0; i < cycles; ++i) {
+      idle_inputs();
+      top_->i_clk = 0;
+      top_->eval();
+      if (top_->o_var_req_valid || top_->o_tab_req_valid || top_->o_done || top_->o_m_rsp_valid)
+        reset_fault_ = true;
+      top_->i_clk = 1;
+      top_->eval();
+      ctx_->timeInc(1);
+      cycle_++;
+    }
+    top_->i_rst_n = 1;
+  }
+
+  bool run(const Job &job, std::ofstream &dump);
+
+  void write_coverage() {
+#if VM_COVERAGE
+    ctx_->coveragep()->write("coverage.dat");
+#endif
+  }
+
+ private:
+  int pct() { return std::uniform_int_distribution<int>(0, 99)(rng_); }
+
+  void idle_inputs() {
+    top_->i_start = 0;
+    top_->i_abort = 0;
+    top_->i_var_req_ready = 0;
+    top_->i_var_rsp_valid = 0;
+    top_->i_var_erased = 0;
+    top_->i_var_ordinal = 0;
+    top_->i_var_rsp_ecc = 0;
+    top_->i_tab_req_ready = 0;
+    top_->i_tab_rsp_valid = 0;
+    top_->i_tab_data = 0;
+    top_->i_tab_ecc = 0;
+    top_->i_m_req_valid = 0;
+    top_->i_m_column = 0;
+    top_->i_m_group = 0;
+  }
+
+  // One clock: inputs from the models, outputs sampled before the edge
+  void step(const Job &job, bool abort) {
+    const pen::Code &code = *job.code;
+    idle_inputs();
+    top_->i_n = code.n;
+    top_->i_k = code.k;
+    top_->i_profile = job.profile;
+    top_->i_seq = seq_;
+    top_->i_abort = abort;
+    top_->i_var_req_ready = pct() < job.knobs.var_ready_pct;
+    top_->i_tab_req_ready = pct() < job.knobs.tab_ready_pct;
+    bool var_rsp = !var_q_.empty() && var_q_.front().due <= cycle_;
+    if (var_rsp) {
+      top_->i_var_rsp_valid = 1;
+      top_->i_var_erased = var_q_.front().data & 1;
+      top_->i_var_ordinal = var_q_.front().data >> 1;
+      top_->i_var_rsp_ecc = var_q_.front().ecc;
+    }
+    bool tab_rsp = !tab_q_.empty() && tab_q_.front().due <= cycle_;
+    if (tab_rsp) {
+      top_->i_tab_rsp_valid = 1;
+      top_->i_tab_data = tab_q_.front().data;
+      top_->i_tab_ecc = tab_q_.front().ecc;
+    }
+    top_->i_clk = 0;
+    top_->eval();
+
+    if (top_->o_var_req_valid && top_->i_var_req_ready) {
+      uint32_t v = top_->o_var_req;
+      if (v >= code.n) fail("variable read " + std::to_string(v) + " beyond n");
+      uint32_t ordinal = 0;
+      for (uint32_t u = 0; u < v && u < code.n; ++u) ordinal += job.erased[u];
+      bool ecc = var_count_++ == job.var_ecc_at;
+      var_q_.push_back({cycle_ + job.knobs.var_lat, (ordinal << 1) | (v < code.n ? job.erased[v] : 0u), ecc});
+      if (var_q_.size() > 4) fail("more than four variable state reads outstanding");
+    }
+    if (top_->o_tab_req_valid && top_->i_tab_req_ready) {
+      uint32_t offset = top_->o_tab_offset;
+      uint32_t half = (code.n + 1) / 2;
+      uint32_t row = offset / half, word = offset % half;
+      uint32_t data = 0;
+      if (top_->o_tab_slot != job.profile) fail("table read on the wrong slot");
+      if (row >= code.n - code.k) {
+        fail("table read at offset " + std::to_string(offset) + " beyond the table");
+      } else {
+        data = code.h[row][2 * word];
+        if (2 * word + 1 < code.n) data |= uint32_t(code.h[row][2 * word + 1]) << 8;
+      }
+      uint64_t due = cycle_ + job.knobs.tab_lat;
+      if (job.knobs.tab_jitter) due += std::uniform_int_distribution<int>(0, job.knobs.tab_jitter)(rng_);
+      if (!tab_q_.empty()) due = std::max(due, tab_q_.back().due + 1);
+      bool ecc = tab_count_++ == job.tab_ecc_at;
+      tab_q_.push_back({due, data, ecc});
+      table_reads_++;
+    }
+    if (var_rsp) var_q_.pop_front();
+    if (tab_rsp) tab_q_.pop_front();
+    done_seen_ |= top_->o_done;
+
+    top_->i_clk = 1;
+    top_->eval();
+    ctx_->timeInc(1);
+    cycle_++;
+  }
+
+  // Word 8 j + g of the recovery matrix, with the SEC-DED event counts
+  uint32_t read_m(const Job &job, uint32_t column, uint32_t group, bool &ecc, int &ce, int &ue) {
+    ecc = false;
+    ce = ue = 0;
+    uint32_t data = 0;
+    for (int i = 0; i < 4; ++i) {
+      idle_inputs();
+      top_->i_n = job.code->n;
+      top_->i_k = job.code->k;
+      top_->i_profile = job.profile;
+      top_->i_seq = seq_;
+      if (i == 0) {
+        top_->i_m_req_valid = 1;
+        top_->i_m_column = column;
+        top_->i_m_group = group;
+      }
+      top_->i_clk = 0;
+      top_->eval();
+      if (top_->o_m_rsp_valid) {
+        if (i != 2) fail("recovery matrix response not two cycles after its request");
+        data = top_->o_m_coef;
+        ecc = top_->o_m_ecc;
+      }
+      ce += top_->o_ecc_ce;
+      ue += top_->o_ecc_ue;
+      if (top_->o_var_req_valid || top_->o_tab_req_valid) fail("request after done");
+      top_->i_clk = 1;
+      top_->eval();
+      ctx_->timeInc(1);
+      cycle_++;
+    }
+    return data;
+  }
+
+  void fail(const std::string &why) {
+    if (failures_++ < 8) std::printf("    %s\n", why.c_str());
+  }
+
+  std::mt19937_64 rng_;
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<Vtb_gfinv> top_;
+  std::deque<Pending> var_q_;
+  std::deque<Pending> tab_q_;
+  uint64_t cycle_ = 0;
+  uint32_t seq_ = 0;
+  int var_count_ = 0;
+  int tab_count_ = 0;
+  uint64_t table_reads_ = 0;
+  int failures_ = 0;
+  bool done_seen_ = false;
+  bool reset_fault_ = false;
+  std::map<std::string, Codeword> codewords_;
+
+ public:
+  const Codeword &codeword(const Job &job);
+};
+
+// Four byte columns of a codeword, parity from the model's recovery matrix
+const Codeword &Bench::codeword(const Job &job) {
+  auto it = codewords_.find(job.code_name);
+  if (it != codewords_.end()) return it->second;
+  const pen::Code &code = *job.code;
+  std::vector<uint8_t> parity(code.n, 0);
+  for (uint32_t j = code.k; j < code.n; ++j) parity[j] = 1;
+  pen::RsStructure enc = pen::rs_structure(code, parity);
+  Codeword cw;
+  for (int column = 0; column < 4; ++column) {
+    std::vector<uint8_t> x(code.n, 0);
+    for (uint32_t j = 0; j < code.k; ++j) x[j] = static_cast<uint8_t>(rng_());
+    for (size_t e = 0; e < enc.erased.size(); ++e)
+      for (size_t r = 0; r < enc.received.size(); ++r)
+        x[enc.erased[e]] ^= pen::gf_mul(enc.recovery[e][r], x[enc.received[r]]);
+    cw.symbols.push_back(x);
+  }
+  return codewords_[job.code_name] = cw;
+}
+
+bool Bench::run(const Job &job, std::ofstream &dump) {
+  const pen::Code &code = *job.code;
+  failures_ = 0;
+  var_count_ = 0;
+  tab_count_ = 0;
+  table_reads_ = 0;
+  done_seen_ = false;
+  seq_++;
+
+  // start pulse
+  idle_inputs();
+  top_->i_n = code.n;
+  top_->i_k = code.k;
+  top_->i_profile = job.profile;
+  top_->i_seq = seq_;
+  top_->i_start = 1;
+  top_->i_clk = 0;
+  top_->eval();
+  top_->i_clk = 1;
+  top_->eval();
+  ctx_->timeInc(1);
+  uint64_t start = cycle_++;
+
+  bool aborted = false;
+  while (!done_seen_ && cycle_ - start < WATCHDOG) {
+    uint64_t elapsed = cycle_ - start;
+    if (job.reset_after >= 0 && elapsed == uint64_t(job.reset_after)) {
+      reset(3);
+      std::printf("%-36s reset after %d cycles\n", job.name.c_str(), job.reset_after);
+      return !reset_fault_;
+    }
+    bool abort = job.abort_after >= 0 && elapsed >= uint64_t(job.abort_after);
+    aborted |= abort;
+    step(job, abort);
+  }
+  uint64_t cycles = cycle_ - start;
+  if (!done_seen_) fail("no done within " + std::to_string(WATCHDOG) + " cycles");
+  if (!var_q_.empty() || !tab_q_.empty()) fail("done with reads still out");
+
+  pen::RsStructure model = pen::rs_structure(code, job.erased);
+  uint32_t e = model.erased_count;
+  bool ok = top_->o_ok, ecc = top_->o_ecc_error;
+  bool injected = (job.var_ecc_at >= 0 && var_count_ > job.var_ecc_at) ||
+                  (job.tab_ecc_at >= 0 && tab_count_ > job.tab_ecc_at);
+  bool check_matrix = false;
+  if (injected) {
+    if (ok || !ecc) fail("uncorrectable read not reported");
+  } else if (aborted) {
+    if (ok || ecc) fail("abort reported ok or an ECC error");
+  } else {
+    if (ecc) fail("ECC error without an injected one");
+    if (ok != model.determined)
+      fail(std::string("ok is ") + (ok ? "set" : "clear") + ", model " + (model.determined ? "determined" : "not"));
+    check_matrix = ok && model.determined;
+  }
+
+  // recovery matrix against the model, lanes past e read as zero
+  std::vector<std::vector<uint8_t>> m(e, std::vector<uint8_t>(model.received.size(), 0));
+  if (check_matrix) {
+    uint32_t groups = (e + LANES - 1) / LANES;
+    int mismatches = 0;
+    for (size_t r = 0; r < model.received.size(); ++r) {
+      for (uint32_t g = 0; g < groups; ++g) {
+        bool word_ecc;
+        int ce, ue;
+        uint32_t word = read_m(job, model.received[r], g, word_ecc, ce, ue);
+        if (word_ecc || ce || ue) fail("SEC-DED event on an unflipped word");
+        for (int l = 0; l < LANES; ++l) {
+          uint32_t t = g * LANES + l;
+          uint8_t got = (word >> (8 * l)) & 0xff;
+          uint8_t want = t < e ? model.recovery[t][r] : 0;
+          if (t < e) m[t][r] = got;
+          if (got != want && mismatches++ < 4)
+            fail("M[" + std::to_string(t) + "][" + std::to_string(model.received[r]) + "] = " +
+                 std::to_string(got) + ", model " + std::to_string(want));
+        }
+      }
+    }
+  }
+
+  // corrected and uncorrectable words of the recovery matrix
+  if (check_matrix && job.m_flips) {
+    pen::RsStructure &mm = model;
+    int array = pen_ram_find("u_m_ram");
+    if (array < 0) {
+      fail("recovery matrix RAM not registered");
+    } else {
+      uint32_t j = mm.received[std::uniform_int_distribution<size_t>(0, mm.received.size() - 1)(rng_)];
+      uint32_t addr = 8 * j;
+      int first = std::uniform_int_distribution<int>(0, CODEWORD_BITS - 1)(rng_);
+      int second = (first + 1 + std::uniform_int_distribution<int>(0, CODEWORD_BITS - 2)(rng_)) % CODEWORD_BITS;
+      pen_ram_flip(array, addr, first);
+      if (job.m_flips == 2) pen_ram_flip(array, addr, second);
+      bool word_ecc;
+      int ce, ue;
+      uint32_t word = read_m(job, j, 0, word_ecc, ce, ue);
+      size_t r = std::find(mm.received.begin(), mm.received.end(), j) - mm.received.begin();
+      uint32_t want = 0;
+      for (int l = 0; l < LANES; ++l)
+        if (uint32_t(l) < e) want |= uint32_t(mm.recovery[l][r]) << (8 * l);
+      if (job.m_flips == 1 && (word != want || word_ecc || ce != 1 || ue != 0))
+        fail("single flip not corrected and counted");
+      if (job.m_flips == 2 && (!word_ecc || ue != 1 || ce != 0)) fail("double flip not reported uncorrectable");
+      pen_ram_flip(array, addr, first);
+      if (job.m_flips == 2) pen_ram_flip(array, addr, second);
+    }
+  }
+
+  // solutions for the galois check: the unit's matrix applied to codewords
+  if (!injected && !aborted && e > 0) {
+    const Codeword &cw = codeword(job);
+    dump << "case " << job.code_name << ".code " << code.n << " " << code.k << "\nerased";
+    for (uint32_t v : model.erased) dump << " " << v;
+    dump << "\nstatus " << (ok ? "complete" : "partial") << "\n";
+    for (const auto &x : cw.symbols) {
+      dump << "received";
+      for (uint32_t j = 0; j < code.n; ++j) dump << " " << unsigned(job.erased[j] ? 0 : x[j]);
+      dump << "\nmodel";
+      std::vector<uint8_t> solved(x);
+      if (ok) {
+        for (uint32_t t = 0; t < e; ++t) {
+          uint8_t sum = 0;
+          for (size_t r = 0; r < model.received.size(); ++r) sum ^= pen::gf_mul(m[t][r], x[model.received[r]]);
+          solved[model.erased[t]] = sum;
+        }
+      }
+      for (uint32_t j = 0; j < code.n; ++j) dump << " " << unsigned(solved[j]);
+      dump << "\n";
+    }
+    dump << "end\n";
+  }
+
+  if (job.measure) {
+    std::printf("MEASURE gfinv_%u_%u_e%u cycles=%llu table_reads=%llu (make test-gfinv)\n", code.n, code.k, e,
+                static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(table_reads_));
+  }
+  if (reset_fault_) fail("a port was active during reset");
+  std::printf("%-36s %s e=%u ok=%d cycles=%llu\n", job.name.c_str(), failures_ ? "FAIL" : "pass", e, ok,
+              static_cast<unsigned long long>(cycles));
+  return failures_ == 0;
+}
+
+// ============================================================================
+// Erasure patterns
+// ============================================================================
+
+std::vector<uint8_t> pick(std::mt19937_64 &rng, uint32_t n, uint32_t lo, uint32_t hi, uint32_t count) {
+  std::vector<uint32_t> pool;
+  for (uint32_t j = lo; j < hi; ++j) pool.push_back(j);
+  std::shuffle(pool.begin(), pool.end(), rng);
+  std::vector<uint8_t> erased(n, 0);
+  for (uint32_t i = 0; i < count && i < pool.size(); ++i) erased[pool[i]] = 1;
+  return erased;
+}
+
+Knobs random_knobs(std::mt19937_64 &rng) {
+  auto r = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); };
+  Knobs k;
+  k.var_ready_pct = r(40, 100);
+  k.var_lat = r(2, 6);
+  k.tab_ready_pct = r(40, 100);
+  k.tab_lat = r(2, 4);
+  k.tab_jitter = r(0, 3);
+  return k;
+}
+
+}  // namespace
+
+// ============================================================================
+// Tests
+// ============================================================================
+
+int main(int argc, char **argv) {
+  constexpr uint64_t SEED = 0x6766696eull;
+  std::mt19937_64 rng(SEED);
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg.rfind("+cases=", 0) == 0) g_cases = arg.substr(7);
+    if (arg.rfind("+out=", 0) == 0) g_out = arg.substr(5);
+  }
+  Bench bench(SEED ^ 0x9e3779b97f4a7c15ull);
+  bench.args(argc, argv);
+  bench.reset(4);
+  std::ofstream dump(g_out + "/rs_cases.txt");
+  if (!dump) {
+    std::printf("FAIL cannot write %s/rs_cases.txt\n", g_out.c_str());
+    return 1;
+  }
+
+  int passed = 0, failed = 0;
+  auto tally = [&](bool ok) { ok ? passed++ : failed++; };
+  auto r = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); };
+
+  std::map<std::string, pen::Code> codes;
+  const char *names[] = {"rs_15_11_sys",   "rs_15_11_root",  "rs_64_56_sys",        "rs_64_56_root",
+                         "rs_40_8_sys",    "rs_40_8_root",   "rs_255_223_sys",      "rs_255_223_root"};
+  try {
+    for (const char *name : names) codes[name] = pen::Code::load(g_cases + "/" + name + ".code");
+  } catch (const std::exception &error) {
+    std::printf("FAIL case file: %s\n0 passed, 1 failed\n", error.what());
+    return 1;
+  }
+
+  auto job_for = [&](const std::string &name, const std::string &code_name, std::vector<uint8_t> erased) {
+    Job job;
+    job.name = name;
+    job.code_name = code_name;
+    job.code = &codes[code_name];
+    job.erased = std::move(erased);
+    job.profile = r(0, 3);
+    job.knobs = random_knobs(rng);
+    return job;
+  };
+
+  // every erased count from 1 to n - k + 1, mixed positions
+  for (const char *name : names) {
+    const pen::Code &code = codes[name];
+    uint32_t rows = code.n - code.k;
+    for (uint32_t e = 1; e <= rows + 1; ++e) {
+      if (rows > 8 && e > 3 && e < rows - 1 && e % 5) continue;
+      Job job = job_for(std::string(name) + "_mixed_e" + std::to_string(e), name, pick(rng, code.n, 0, code.n, e));
+      tally(bench.run(job, dump));
+    }
+
+    // erasures only among parity, then only among sources
+    uint32_t e = std::min<uint32_t>(rows, code.k);
+    tally(bench.run(job_for(std::string(name) + "_parity_only", name, pick(rng, code.n, code.k, code.n, r(1, rows))),
+                    dump));
+    tally(bench.run(job_for(std::string(name) + "_source_only", name, pick(rng, code.n, 0, code.k, r(1, e))), dump));
+  }
+
+  // systematic table whose first rows are singular on the erased columns
+  {
+    std::vector<uint8_t> erased(255, 0);
+    erased[0] = erased[230] = 1;
+    tally(bench.run(job_for("dr7_sys_0_230", "rs_255_223_sys", erased), dump));
+    erased.assign(255, 0);
+    erased[250] = erased[254] = 1;
+    tally(bench.run(job_for("sys_last_parity_rows", "rs_255_223_sys", erased), dump));
+    erased.assign(15, 0);
+    erased[14] = 1;
+    tally(bench.run(job_for("sys_one_parity_last_row", "rs_15_11_sys", erased), dump));
+  }
+
+  // acceptance shape with ideal ports
+  {
+    Job job = job_for("rate_255_223_e32", "rs_255_223_sys", pick(rng, 255, 0, 255, 32));
+    job.knobs = Knobs();
+    job.measure = true;
+    tally(bench.run(job, dump));
+  }
+
+  // corrected and uncorrectable words of the recovery matrix
+  for (int bits = 1; bits <= 2; ++bits) {
+    Job job = job_for("m_ram_flip" + std::to_string(bits), "rs_64_56_sys", pick(rng, 64, 0, 64, r(5, 8)));
+    job.m_flips = bits;
+    tally(bench.run(job, dump));
+  }
+
+  // uncorrectable variable state and table words
+  for (int i = 0; i < 3; ++i) {
+    Job job = job_for("var_ecc_" + std::to_string(i), "rs_40_8_root", pick(rng, 40, 0, 40, r(1, 32)));
+    job.var_ecc_at = r(0, 39);
+    tally(bench.run(job, dump));
+  }
+  for (int i = 0; i < 3; ++i) {
+    uint32_t e = r(2, 32);
+    Job job = job_for("tab_ecc_" + std::to_string(i), "rs_255_223_root", pick(rng, 255, 0, 255, e));
+    job.tab_ecc_at = i == 0 ? r(0, 32 * e - 1) : 32 * e + r(0, 32 * (255 - e) - 1);
+    tally(bench.run(job, dump));
+  }
+
+  // abort in each stretch of the phase
+  for (int after : {40, 600, 1500, 6000}) {
+    Job job = job_for("abort_" + std::to_string(after), "rs_255_223_sys", pick(rng, 255, 0, 255, 32));
+    job.abort_after = after;
+    tally(bench.run(job, dump));
+  }
+
+  // reset in the walk, the load, the elimination and the build, then a checked job
+  for (int after : {100, 700, 1800, 7000}) {
+    Job job = job_for("reset_mid_" + std::to_string(after), "rs_255_223_root", pick(rng, 255, 0, 255, 32));
+    job.knobs = Knobs();
+    job.reset_after = after;
+    bool ok = bench.run(job, dump);
+    ok = bench.run(job_for("after_reset_" + std::to_string(after), "rs_64_56_root", pick(rng, 64, 0, 64, r(1, 8))),
+                   dump) &&
+         ok;
+    tally(ok);
+  }
+
+  // random shapes and ports, back to back
+  for (int i = 0; i < 40; ++i) {
+    const char *name = names[r(0, 7)];
+    const pen::Code &code = codes[name];
+    uint32_t e = r(1, code.n - code.k + 1);
+    tally(bench.run(job_for("random_" + std::to_string(i), name, pick(rng, code.n, 0, code.n, e)), dump));
+  }
+
+  bench.write_coverage();
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
