@@ -44,6 +44,13 @@ module pen_codemem
     output lk_rsp_t o_row_rsp,
     input  logic    i_row_rsp_ready,
 
+    // RS table words
+    input  logic     i_tab_req_valid,
+    input  tab_req_t i_tab_req,
+    output logic     o_tab_req_ready,
+    output logic     o_tab_rsp_valid,
+    output tab_rsp_t o_tab_rsp,
+
     output logic [ECC_CNT_W-1:0] o_ecc_ce,
     output logic [ECC_CNT_W-1:0] o_ecc_ue
 );
@@ -94,6 +101,9 @@ module pen_codemem
   owner_e                      ptr_owner;
   owner_e     [           1:0] ptr_owner_r;
 
+  logic                        tab_gnt;
+  logic       [    EDGE_W-1:0] tab_addr;
+  logic       [           1:0] tab_read_r;
   logic                        col_ram_req;
   logic                        col_ram_we;
   logic       [EDGE_ABITS-1:0] col_ram_addr;
@@ -176,14 +186,18 @@ module pen_codemem
   // Edge RAMs, lookups first
   // ==========================================================================
 
-  assign load_col_gnt = load_col_req && !col_edge_req;
+  // The table port shares the lookups' priority over loader writes. It is
+  // never active with the column lookup, which goes first.
+  assign tab_gnt = i_tab_req_valid && !col_edge_req;
+  assign tab_addr = o_prof[i_tab_req.slot].edge_base + i_tab_req.offset;
+  assign load_col_gnt = load_col_req && !col_edge_req && !tab_gnt;
   assign load_row_gnt = load_row_req && !row_edge_req;
 
-  assign col_ram_req  = col_edge_req || load_col_req;
-  assign col_ram_we   = !col_edge_req;
-  assign col_ram_addr = EDGE_ABITS'(col_edge_req ? col_edge_addr : load_edge_addr);
-  assign row_ram_req  = row_edge_req || load_row_req;
-  assign row_ram_we   = !row_edge_req;
+  assign col_ram_req = col_edge_req || tab_gnt || load_col_req;
+  assign col_ram_we = !col_edge_req && !tab_gnt;
+  assign col_ram_addr = EDGE_ABITS'(col_edge_req ? col_edge_addr : tab_gnt ? tab_addr : load_edge_addr);
+  assign row_ram_req = row_edge_req || load_row_req;
+  assign row_ram_we = !row_edge_req;
   assign row_ram_addr = EDGE_ABITS'(row_edge_req ? row_edge_addr : load_edge_addr);
 
   pen_ecc_sp #(
@@ -201,6 +215,18 @@ module pen_codemem
       .o_ce    (col_ce),
       .o_ue    (col_ue)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tab_read_r <= '0;
+    end else begin
+      tab_read_r <= {tab_read_r[0], tab_gnt};
+    end
+  end
+
+  assign o_tab_req_ready = !col_edge_req && i_rst_n;
+  assign o_tab_rsp_valid = col_rvalid && tab_read_r[1];
+  assign o_tab_rsp       = '{data: col_rdata, ecc_error: col_ue};
 
   pen_ecc_sp #(
       .DEPTH(EDGES),
@@ -242,7 +268,7 @@ module pen_codemem
       .i_ptr_ue        (ptr_ue),
       .o_edge_req      (col_edge_req),
       .o_edge_addr     (col_edge_addr),
-      .i_edge_rvalid   (col_rvalid),
+      .i_edge_rvalid   (col_rvalid && !tab_read_r[1]),
       .i_edge_rdata    (col_rdata),
       .i_edge_ue       (col_ue),
       .o_bad_slot_valid(col_bad_valid),
@@ -374,6 +400,12 @@ module pen_codemem
 
   a_row_ram_lookup_priority :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(row_edge_req && load_row_gnt));
+
+  a_tab_lookup_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_tab_req_valid && col_edge_req));
+
+  a_tab_rsp_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tab_gnt |=> ##1 o_tab_rsp_valid);
 
   a_load_done_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_done |-> !$isunknown(
