@@ -17,6 +17,7 @@ module pen_sched
     input  logic       i_unknown,
     output logic       o_done,
     output sched_res_t o_res,
+    input  logic       i_rs_ok,
     // Only rec_len of the structure phase summary is needed
     /* verilator lint_off UNUSEDSIGNAL */
     input  peel_sum_t  i_peel_sum,
@@ -45,6 +46,12 @@ module pen_sched
     input  logic    i_row_rsp_valid,
     input  lk_rsp_t i_row_rsp,
     output logic    o_row_rsp_ready,
+
+    // Recovery matrix reads
+    output logic     o_m_req_valid,
+    output gfm_req_t o_m_req,
+    input  logic     i_m_rsp_valid,
+    input  gfm_rsp_t i_m_rsp,
 
     // Symbol operations
     output logic  o_op_valid,
@@ -158,6 +165,19 @@ module pen_sched
   logic                        var_full;
   logic                        var_pop;
 
+  // RS program
+  logic                        rs_prog;
+  logic                        var_rsp_own;
+  logic                        rs_start;
+  logic                        rs_err;
+  logic                        rs_var_req_valid;
+  logic         [   IDX_W-1:0] rs_var_req;
+  logic                        rs_op_valid;
+  xop_t                        rs_op;
+  logic                        gen_op_valid;
+  xop_t                        gen_op;
+  vstate_t                     var_rsp_state;
+
   // generator counts
   logic         [        15:0] gen_recovered;
   logic         [        15:0] gen_restored;
@@ -201,7 +221,7 @@ module pen_sched
   // Uncorrectable words on any read port end the walk
   always_comb begin
     err_nxt = err_r;
-    if ((i_rec_rsp_valid && i_rec_rsp_ecc) || (i_var_rsp_valid && i_var_rsp_ecc)
+    if ((i_rec_rsp_valid && i_rec_rsp_ecc) || (var_rsp_own && i_var_rsp_ecc)
         || (i_row_rsp_valid && o_row_rsp_ready && i_row_rsp.ecc_error)) begin
       err_nxt = 1'b1;
     end
@@ -230,7 +250,7 @@ module pen_sched
       if (i_start) begin
         phase_r       <= i_phase;
         failed_r      <= i_failed;
-        unknown_r     <= i_unknown || rs_job;
+        unknown_r     <= i_unknown;
         rec_len_r     <= i_peel_sum.rec_len;
         last_stripe_r <= STRIPE_W'(job_beats_less >> STRIPE_BEAT_W);
         last_beats_r  <= BEATS_W'(job_beats_less[STRIPE_BEAT_W-1:0]) + BEATS_W'(1);
@@ -246,7 +266,7 @@ module pen_sched
   always_comb begin
     res_nxt              = '0;
     res_nxt.bus_error    = i_xres.bus_error;
-    res_nxt.ecc_error    = i_xres.ecc_error || err_r;
+    res_nxt.ecc_error    = i_xres.ecc_error || err_r || rs_err;
     res_nxt.crc_error    = i_xres.crc_error;
     res_nxt.crc_failures = i_xres.crc_failures;
     if (phase_r == PH_BITMAP) begin
@@ -438,7 +458,7 @@ module pen_sched
         en_end_nxt    = (i_job.n == '0);
       end else begin
         en_active_nxt = walk_record && (i_peel_sum.rec_len != '0);
-        en_end_nxt    = !(walk_record && (i_peel_sum.rec_len != '0));
+        en_end_nxt    = !(walk_record && (i_peel_sum.rec_len != '0)) && !rs_start;
       end
     end
   end
@@ -599,8 +619,8 @@ module pen_sched
     end
   end
 
-  assign o_var_req_valid = var_req_valid_r && i_rst_n;
-  assign o_var_req       = var_req_r;
+  assign o_var_req_valid = rs_prog ? rs_var_req_valid : (var_req_valid_r && i_rst_n);
+  assign o_var_req       = rs_prog ? rs_var_req : var_req_r;
 
   pen_sched_fifo #(
       .WIDTH($bits(token_t)),
@@ -616,8 +636,14 @@ module pen_sched
       .o_full (tok_full)
   );
 
+  // Erased segments of an RS job are determined when the inversion solved
+  always_comb begin
+    var_rsp_state          = i_var_rsp;
+    var_rsp_state.resolved = i_var_rsp.resolved || (rs_job && i_rs_ok && i_var_rsp.erased);
+  end
+
   assign var_fifo_in.ecc   = i_var_rsp_ecc;
-  assign var_fifo_in.state = i_var_rsp;
+  assign var_fifo_in.state = var_rsp_state;
 
   pen_sched_fifo #(
       .WIDTH($bits(var_entry_t)),
@@ -625,7 +651,7 @@ module pen_sched
   ) u_var_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (i_var_rsp_valid),
+      .i_push (var_rsp_own && !rs_prog),
       .i_data (var_fifo_in),
       .i_pop  (var_pop),
       .o_data (var_head),
@@ -655,14 +681,55 @@ module pen_sched
       .i_var_valid  (!var_empty),
       .i_var        (var_head),
       .o_var_pop    (var_pop),
-      .o_op_valid   (o_op_valid),
-      .o_op         (o_op),
-      .i_op_ready   (i_op_ready),
+      .o_op_valid   (gen_op_valid),
+      .o_op         (gen_op),
+      .i_op_ready   (i_op_ready && !rs_prog),
       .o_recovered  (gen_recovered),
       .o_restored   (gen_restored),
       .o_unrecovered(gen_unrecovered),
       .o_incomplete (gen_incomplete)
   );
+
+  // ==========================================================================
+  // RS program
+  // ==========================================================================
+
+  // The data and commit phases of an RS job come from pen_sched_rs, which
+  // then owns the operation stream and the variable state port.
+  assign rs_start = i_start && rs_job && (i_phase != PH_BITMAP);
+  assign rs_prog = rs_job && (phase_r != PH_BITMAP);
+
+  // The variable state port is shared with pen_gfinv, whose reads are only
+  // out while this unit is idle.
+  assign var_rsp_own = i_var_rsp_valid && (state_r == SCHED_RUN);
+
+  pen_sched_rs u_rs (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_job          (i_job),
+      .i_start        (rs_start),
+      .i_phase        (i_phase),
+      .i_last_stripe  (last_stripe_r),
+      .i_last_beats   (last_beats_r),
+      .i_seg_beats    (seg_beats_r),
+      .o_err          (rs_err),
+      .o_var_req_valid(rs_var_req_valid),
+      .o_var_req      (rs_var_req),
+      .i_var_req_ready(i_var_req_ready && rs_prog),
+      .i_var_rsp_valid(var_rsp_own && rs_prog),
+      .i_var_rsp      (i_var_rsp),
+      .i_var_rsp_ecc  (i_var_rsp_ecc),
+      .o_m_req_valid  (o_m_req_valid),
+      .o_m_req        (o_m_req),
+      .i_m_rsp_valid  (i_m_rsp_valid),
+      .i_m_rsp        (i_m_rsp),
+      .o_op_valid     (rs_op_valid),
+      .o_op           (rs_op),
+      .i_op_ready     (i_op_ready && rs_prog)
+  );
+
+  assign o_op_valid = rs_prog ? rs_op_valid : gen_op_valid;
+  assign o_op       = rs_prog ? rs_op : gen_op;
 
   // ==========================================================================
   // Assertions
@@ -697,7 +764,7 @@ module pen_sched
       rec_outstanding_r <= rec_outstanding_r + (CREDIT_W + 1)'(rec_accept)
                            - (CREDIT_W + 1)'(i_rec_rsp_valid);
       var_outstanding_r <= var_outstanding_r + (CREDIT_W + 1)'(var_accept)
-                           - (CREDIT_W + 1)'(i_var_rsp_valid);
+                           - (CREDIT_W + 1)'(var_rsp_own);
       row_lists_r <= row_lists_r + (CREDIT_W + 1)'(row_accept) - (CREDIT_W + 1)'(row_list_end);
     end
   end
@@ -750,8 +817,7 @@ module pen_sched
     i_rec_rsp_valid |-> rec_outstanding_r != '0);
 
   a_var_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_var_rsp_valid |-> var_outstanding_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) var_rsp_own |-> var_outstanding_r != '0);
 
   a_row_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) row_take |-> row_lists_r != '0);
@@ -770,6 +836,6 @@ module pen_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_rsp_valid |-> !rec_full);
 
   a_var_fifo_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_var_rsp_valid |-> !var_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) var_rsp_own && !rs_prog |-> !var_full);
 
 endmodule
