@@ -21,6 +21,9 @@ module pen_jobq_exec
     output logic                   o_peel_start,
     input  logic                   i_peel_done,
     input  peel_sum_t              i_peel_sum,
+    output logic                   o_gfinv_start,
+    input  logic                   i_gfinv_done,
+    input  gfinv_res_t             i_gfinv_res,
     output logic                   o_sched_start,
     output phase_e                 o_sched_phase,
     output logic                   o_sched_failed,
@@ -51,6 +54,8 @@ module pen_jobq_exec
   logic        [CNT_W-1:0] erased_nxt;
   logic                    peel_start_r;
   logic                    peel_start_nxt;
+  logic                    gfinv_start_r;
+  logic                    gfinv_start_nxt;
   logic                    sched_start_r;
   logic                    sched_start_nxt;
   phase_e                  sched_phase_r;
@@ -90,6 +95,7 @@ module pen_jobq_exec
     unknown_nxt     = unknown_r;
     erased_nxt      = erased_r;
     peel_start_nxt  = 1'b0;
+    gfinv_start_nxt = 1'b0;
     sched_start_nxt = 1'b0;
     sched_phase_nxt = sched_phase_r;
     done_nxt        = 1'b0;
@@ -120,17 +126,8 @@ module pen_jobq_exec
           res_nxt.attempts      = 8'd1;
           failed_nxt            = 1'b0;
           unknown_nxt           = 1'b0;
-          if (i_prof.kind == KIND_BINARY) begin
-            peel_start_nxt = 1'b1;
-            state_nxt      = EX_PEEL;
-          end else begin
-            // No RS structure phase yet: nothing is determined and every
-            // source segment is listed, so the job ends PARTIAL.
-            unknown_nxt     = 1'b1;
-            sched_start_nxt = 1'b1;
-            sched_phase_nxt = PH_BITMAP;
-            state_nxt       = EX_BITMAP;
-          end
+          peel_start_nxt        = 1'b1;
+          state_nxt             = EX_PEEL;
         end
       end
 
@@ -155,6 +152,32 @@ module pen_jobq_exec
             sched_phase_nxt       = PH_BITMAP;
             state_nxt             = EX_BITMAP;
           end else if (i_peel_sum.erased == '0) begin
+            sched_start_nxt = 1'b1;
+            sched_phase_nxt = PH_BITMAP;
+            state_nxt       = EX_BITMAP;
+          end else if (!binary) begin
+            gfinv_start_nxt = 1'b1;
+            state_nxt       = EX_GFINV;
+          end else begin
+            state_nxt = EX_CHECK;
+          end
+        end
+      end
+
+      // RS inversion, the second step of an RS structure phase
+      EX_GFINV: begin
+        if (i_gfinv_done) begin
+          if (i_halt) begin
+            done_nxt  = 1'b1;
+            state_nxt = EX_IDLE;
+          end else if (i_gfinv_res.ecc_error) begin
+            outcome_nxt     = OUT_ECC_ERROR;
+            failed_nxt      = 1'b1;
+            unknown_nxt     = 1'b1;
+            sched_start_nxt = 1'b1;
+            sched_phase_nxt = PH_BITMAP;
+            state_nxt       = EX_BITMAP;
+          end else if (!i_gfinv_res.ok) begin
             sched_start_nxt = 1'b1;
             sched_phase_nxt = PH_BITMAP;
             state_nxt       = EX_BITMAP;
@@ -299,6 +322,7 @@ module pen_jobq_exec
       unknown_r     <= 1'b0;
       erased_r      <= '0;
       peel_start_r  <= 1'b0;
+      gfinv_start_r <= 1'b0;
       sched_start_r <= 1'b0;
       sched_phase_r <= PH_DATA;
       done_r        <= 1'b0;
@@ -311,6 +335,7 @@ module pen_jobq_exec
       unknown_r     <= unknown_nxt;
       erased_r      <= erased_nxt;
       peel_start_r  <= peel_start_nxt;
+      gfinv_start_r <= gfinv_start_nxt;
       sched_start_r <= sched_start_nxt;
       sched_phase_r <= sched_phase_nxt;
       done_r        <= done_nxt;
@@ -329,6 +354,7 @@ module pen_jobq_exec
   assign o_res = res_r;
   assign o_job = job_r;
   assign o_peel_start = peel_start_r;
+  assign o_gfinv_start = gfinv_start_r;
   assign o_sched_start = sched_start_r;
   assign o_sched_phase = sched_phase_r;
   assign o_sched_failed = failed_r;
@@ -368,6 +394,17 @@ module pen_jobq_exec
   a_attempt_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r != EX_IDLE |-> job_r.attempt <= job_r.retry_limit);
+
+  a_gfinv_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_gfinv_done |-> (state_r == EX_GFINV) && !gfinv_start_r);
+
+  a_gfinv_rs_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == EX_GFINV |-> job_r.kind == KIND_RS);
+
+  a_gfinv_start_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gfinv_start_r |=> !gfinv_start_r);
 
   a_peel_start_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) peel_start_r |=> !peel_start_r);

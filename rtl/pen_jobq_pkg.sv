@@ -87,7 +87,8 @@ package pen_jobq_pkg;
     EX_DATA   = 3'd3,
     EX_COMMIT = 3'd4,
     EX_BITMAP = 3'd5,
-    EX_MARK   = 3'd6
+    EX_MARK   = 3'd6,
+    EX_GFINV  = 3'd7
   } exec_state_e;
 
   typedef enum logic [2:0] {
