@@ -12,7 +12,6 @@ package pen_gfinv_pkg;
 
   // verilog_format: off
   localparam int unsigned ROW_W       = $clog2(RS_R_MAX);
-  localparam int unsigned TGT_CNT_W   = $clog2(RS_R_MAX + 1);
   localparam int unsigned MAT_COLS    = 2 * RS_R_MAX;  // erased columns, then the transform
   localparam int unsigned XCOL0       = RS_R_MAX;      // first transform column
   localparam int unsigned MAT_COL_W   = $clog2(MAT_COLS);

@@ -2,6 +2,7 @@ pen_pkg.sv
 pen_peel_pkg.sv
 pen_sched_pkg.sv
 pen_jobq_pkg.sv
+pen_gfinv_pkg.sv
 pen_fifo.sv
 pen_secded_enc.sv
 pen_secded_dec.sv
@@ -30,7 +31,9 @@ pen_peel_queue.sv
 pen_peel.sv
 pen_sched_fifo.sv
 pen_sched_gen.sv
+pen_sched_rs.sv
 pen_sched.sv
+pen_gfinv.sv
 pen_xeng_fifo.sv
 pen_xeng_crc128.sv
 pen_xeng_crc.sv

@@ -135,6 +135,20 @@ module pen_top
   logic                                   sched_unknown;
   logic                                   sched_done;
   sched_res_t                             sched_res;
+  logic                                   gfinv_start;
+  logic                                   gfinv_done;
+  gfinv_res_t                             gfinv_res;
+
+  // RS table and recovery matrix
+  logic                                   tab_req_valid;
+  tab_req_t                               tab_req;
+  logic                                   tab_req_ready;
+  logic                                   tab_rsp_valid;
+  tab_rsp_t                               tab_rsp;
+  logic                                   m_req_valid;
+  gfm_req_t                               m_req;
+  logic                                   m_rsp_valid;
+  gfm_rsp_t                               m_rsp;
 
   // record and variable state reads of the data phase
   logic                                   rec_req_valid;
@@ -149,6 +163,10 @@ module pen_top
   logic                                   var_rsp_valid;
   vstate_t                                var_rsp;
   logic                                   var_rsp_ecc;
+  logic                                   sched_var_req_valid;
+  logic       [IDX_W-1:0]                 sched_var_req;
+  logic                                   gfinv_var_req_valid;
+  logic       [IDX_W-1:0]                 gfinv_var_req;
 
   // symbol operations
   logic                                   op_valid;
@@ -165,8 +183,6 @@ module pen_top
 
   assign ecc_ce[ECC_INACT] = '0;
   assign ecc_ue[ECC_INACT] = '0;
-  assign ecc_ce[ECC_GFINV] = '0;
-  assign ecc_ue[ECC_GFINV] = '0;
 
   for (genvar slot = 0; slot < PROFILES; slot++) begin : g_prof_valid
     assign prof_valid[slot] = prof[slot].valid;
@@ -236,6 +252,9 @@ module pen_top
     .o_peel_start     (peel_start),
     .i_peel_done      (peel_done),
     .i_peel_sum       (peel_sum),
+    .o_gfinv_start    (gfinv_start),
+    .i_gfinv_done     (gfinv_done),
+    .i_gfinv_res      (gfinv_res),
     .o_sched_start    (sched_start),
     .o_sched_phase    (sched_phase),
     .o_sched_failed   (sched_failed),
@@ -339,6 +358,11 @@ module pen_top
     .o_row_rsp_valid (row_rsp_valid),
     .o_row_rsp       (row_rsp),
     .i_row_rsp_ready (row_rsp_ready),
+    .i_tab_req_valid (tab_req_valid),
+    .i_tab_req       (tab_req),
+    .o_tab_req_ready (tab_req_ready),
+    .o_tab_rsp_valid (tab_rsp_valid),
+    .o_tab_rsp       (tab_rsp),
     .o_ecc_ce        (ecc_ce[ECC_CODEMEM]),
     .o_ecc_ue        (ecc_ue[ECC_CODEMEM])
   );
@@ -389,6 +413,43 @@ module pen_top
   );
 
   // ==========================================================================
+  // RS inversion
+  // ==========================================================================
+
+  // pen_gfinv and pen_sched share the variable state port and never run at
+  // the same time. Responses go to both, and each takes only those of the
+  // reads it has out.
+  assign var_req_valid = sched_var_req_valid || gfinv_var_req_valid;
+  assign var_req       = gfinv_var_req_valid ? gfinv_var_req : sched_var_req;
+
+  pen_gfinv u_gfinv (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_job           (job),
+    .i_abort         (1'b0),
+    .i_start         (gfinv_start),
+    .o_done          (gfinv_done),
+    .o_res           (gfinv_res),
+    .o_var_req_valid (gfinv_var_req_valid),
+    .o_var_req       (gfinv_var_req),
+    .i_var_req_ready (var_req_ready),
+    .i_var_rsp_valid (var_rsp_valid),
+    .i_var_rsp       (var_rsp),
+    .i_var_rsp_ecc   (var_rsp_ecc),
+    .o_tab_req_valid (tab_req_valid),
+    .o_tab_req       (tab_req),
+    .i_tab_req_ready (tab_req_ready),
+    .i_tab_rsp_valid (tab_rsp_valid),
+    .i_tab_rsp       (tab_rsp),
+    .i_m_req_valid   (m_req_valid),
+    .i_m_req         (m_req),
+    .o_m_rsp_valid   (m_rsp_valid),
+    .o_m_rsp         (m_rsp),
+    .o_ecc_ce        (ecc_ce[ECC_GFINV]),
+    .o_ecc_ue        (ecc_ue[ECC_GFINV])
+  );
+
+  // ==========================================================================
   // Data phase scheduler
   // ==========================================================================
 
@@ -402,6 +463,7 @@ module pen_top
     .i_unknown       (sched_unknown),
     .o_done          (sched_done),
     .o_res           (sched_res),
+    .i_rs_ok         (gfinv_res.ok),
     .i_peel_sum      (peel_sum),
     .o_rec_req_valid (rec_req_valid),
     .o_rec_req       (rec_req),
@@ -409,8 +471,8 @@ module pen_top
     .i_rec_rsp_valid (rec_rsp_valid),
     .i_rec_rsp       (rec_rsp),
     .i_rec_rsp_ecc   (rec_rsp_ecc),
-    .o_var_req_valid (var_req_valid),
-    .o_var_req       (var_req),
+    .o_var_req_valid (sched_var_req_valid),
+    .o_var_req       (sched_var_req),
     .i_var_req_ready (var_req_ready),
     .i_var_rsp_valid (var_rsp_valid),
     .i_var_rsp       (var_rsp),
@@ -421,6 +483,10 @@ module pen_top
     .i_row_rsp_valid (row_rsp_valid),
     .i_row_rsp       (row_rsp),
     .o_row_rsp_ready (row_rsp_ready),
+    .o_m_req_valid   (m_req_valid),
+    .o_m_req         (m_req),
+    .i_m_rsp_valid   (m_rsp_valid),
+    .i_m_rsp         (m_rsp),
     .o_op_valid      (op_valid),
     .o_op            (op),
     .i_op_ready      (op_ready),
@@ -460,5 +526,13 @@ module pen_top
     .o_ecc_ce        (ecc_ce[ECC_XENG]),
     .o_ecc_ue        (ecc_ue[ECC_XENG])
   );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  a_var_port_one_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(sched_var_req_valid && gfinv_var_req_valid));
 
 endmodule
