@@ -83,7 +83,8 @@ module pen_gfinv
   logic         [               RS_COL_W:0]               wk_next_r;
   logic         [               RS_COL_W:0]               wk_rsp_r;
   logic         [            ERA_CNT_W-1:0]               era_cnt_r;
-  logic         [             RS_N_MAX-1:0]               erased_r;
+  // One bit for every 8-bit index, so that no read passes the end
+  logic         [          2**RS_COL_W-1:0]               erased_r;
   logic         [             RS_R_MAX-1:0][RS_COL_W-1:0] pos_r;
   logic                                                   walk_end;
 

@@ -53,80 +53,81 @@ module pen_sched_rs
   // ==========================================================================
 
   // sequencing
-  rs_state_e                                  state_r;
-  rs_state_e                                  state_nxt;
-  phase_e                                     phase_r;
-  logic                                       err_r;
-  logic                                       err_now;
-  logic                                       stop;
-  logic                                       encode;
-  logic                                       parity_wanted;
+  rs_state_e                                   state_r;
+  rs_state_e                                   state_nxt;
+  phase_e                                      phase_r;
+  logic                                        err_r;
+  logic                                        err_now;
+  logic                                        stop;
+  logic                                        encode;
+  logic                                        parity_wanted;
 
   // variable walk
-  logic                                       var_req_valid_r;
-  logic      [     IDX_W-1:0]                 var_req_r;
-  logic      [  CREDIT_W-1:0]                 var_out_r;
-  logic                                       var_issue;
-  logic                                       var_take;
-  logic      [    RS_COL_W:0]                 wk_next_r;
-  logic      [    RS_COL_W:0]                 wk_rsp_r;
-  logic                                       walk_end;
-  logic      [     ERA_W-1:0]                 era_cnt_r;
-  logic      [  RS_N_MAX-1:0]                 erased_r;
-  logic      [  RS_R_MAX-1:0][  RS_COL_W-1:0] tgt_seg_r;
-  logic      [  RS_R_MAX-1:0]                 computed_r;
-  logic      [  RS_R_MAX-1:0]                 written_r;
-  logic      [    GROUPS-1:0]                 active;
-  logic      [  RS_GRP_W-1:0]                 last_grp;
-  logic      [  RS_GRP_W-1:0]                 last_active;
-  logic      [     TGT_W-1:0]                 last_tgt;
+  logic                                        var_req_valid_r;
+  logic      [      IDX_W-1:0]                 var_req_r;
+  logic      [   CREDIT_W-1:0]                 var_out_r;
+  logic                                        var_issue;
+  logic                                        var_take;
+  logic      [     RS_COL_W:0]                 wk_next_r;
+  logic      [     RS_COL_W:0]                 wk_rsp_r;
+  logic                                        walk_end;
+  logic      [      ERA_W-1:0]                 era_cnt_r;
+  // One bit for every 8-bit index, so that no read passes the end
+  logic      [2**RS_COL_W-1:0]                 erased_r;
+  logic      [   RS_R_MAX-1:0][  RS_COL_W-1:0] tgt_seg_r;
+  logic      [   RS_R_MAX-1:0]                 computed_r;
+  logic      [   RS_R_MAX-1:0]                 written_r;
+  logic      [     GROUPS-1:0]                 active;
+  logic      [   RS_GRP_W-1:0]                 last_grp;
+  logic      [   RS_GRP_W-1:0]                 last_active;
+  logic      [      TGT_W-1:0]                 last_tgt;
 
   // program position
-  logic      [  STRIPE_W-1:0]                 stripe_r;
-  logic      [  RS_COL_W-1:0]                 seg_r;
-  logic      [  RS_GRP_W-1:0]                 grp_r;
-  logic      [     TGT_W-1:0]                 tgt_r;
-  logic                                       first_r;
-  logic                                       last_seg;
-  logic                                       last_stripe;
-  logic      [   BEATS_W-1:0]                 stripe_beats;
-  logic      [  OFFSET_W-1:0]                 stripe_offset;
+  logic      [   STRIPE_W-1:0]                 stripe_r;
+  logic      [   RS_COL_W-1:0]                 seg_r;
+  logic      [   RS_GRP_W-1:0]                 grp_r;
+  logic      [      TGT_W-1:0]                 tgt_r;
+  logic                                        first_r;
+  logic                                        last_seg;
+  logic                                        last_stripe;
+  logic      [    BEATS_W-1:0]                 stripe_beats;
+  logic      [   OFFSET_W-1:0]                 stripe_offset;
 
   // recovery matrix column
-  logic                                       m_req_valid_r;
-  gfm_req_t                                   m_req_r;
-  logic      [    RS_GRP_W:0]                 m_out_r;
-  logic      [  RS_GRP_W-1:0]                 rsp_grp_r;
-  logic      [    GROUPS-1:0][LANES*GF_W-1:0] words_r;
-  logic                                       nonzero_r;
-  logic                                       m_take;
-  logic                                       m_issue;
-  logic                                       column_in;
-  logic      [     LANES-1:0]                 rsp_mask;
-  logic      [LANES*GF_W-1:0]                 rsp_lanes;
+  logic                                        m_req_valid_r;
+  gfm_req_t                                    m_req_r;
+  logic      [     RS_GRP_W:0]                 m_out_r;
+  logic      [   RS_GRP_W-1:0]                 rsp_grp_r;
+  logic      [     GROUPS-1:0][LANES*GF_W-1:0] words_r;
+  logic                                        nonzero_r;
+  logic                                        m_take;
+  logic                                        m_issue;
+  logic                                        column_in;
+  logic      [      LANES-1:0]                 rsp_mask;
+  logic      [ LANES*GF_W-1:0]                 rsp_lanes;
 
   // operation templates
-  op_req_t                                    op_blank;
-  op_req_t                                    op_fetch;
-  op_req_t                                    op_clear;
-  op_req_t                                    op_store;
-  op_req_t                                    op_copy;
-  op_req_t                                    op_end;
-  logic                                       emit;
-  op_req_t                                    emit_op;
+  op_req_t                                     op_blank;
+  op_req_t                                     op_fetch;
+  op_req_t                                     op_clear;
+  op_req_t                                     op_store;
+  op_req_t                                     op_copy;
+  op_req_t                                     op_end;
+  logic                                        emit;
+  op_req_t                                     emit_op;
 
   // address pipeline
-  logic                                       req_valid_r;
-  op_req_t                                    req_r;
-  logic                                       mul_valid_r;
-  op_mul_t                                    mul_r;
-  logic                                       out_valid_r;
-  xop_t                                       out_r;
-  logic      [    ADDR_W-1:0]                 base_addr;
-  logic      [    ADDR_W-1:0]                 dest_addr;
-  logic                                       out_advance;
-  logic                                       mul_advance;
-  logic                                       req_free;
+  logic                                        req_valid_r;
+  op_req_t                                     req_r;
+  logic                                        mul_valid_r;
+  op_mul_t                                     mul_r;
+  logic                                        out_valid_r;
+  xop_t                                        out_r;
+  logic      [     ADDR_W-1:0]                 base_addr;
+  logic      [     ADDR_W-1:0]                 dest_addr;
+  logic                                        out_advance;
+  logic                                        mul_advance;
+  logic                                        req_free;
 
   // ==========================================================================
   // Job shape
