@@ -606,6 +606,16 @@ TB_TEST(accept_rs) {
   expect_outcome(job, pen::OUT_COMPLETE);
   host.wait_all(4000000);
   measure("rs_decode", job, 150000);
+
+  // phases as seen at the ports: erasure bitmap read, first segment read
+  uint64_t bitmap_read = 0, first_data = 0;
+  for (const ReadLog& read : env.axi.reads) {
+    if (read.addr == job.desc.erasure_addr && !bitmap_read) bitmap_read = read.cycle;
+    if (read.addr >= block.base && read.addr < block.base + 255ull * 1024 && !first_data) first_data = read.cycle;
+  }
+  std::printf("MEASURE %-16s structure=%llu data=%llu (bitmap read to first segment read, to record)\n",
+              "rs_decode_phase", static_cast<unsigned long long>(first_data - bitmap_read),
+              static_cast<unsigned long long>(job.done_cycle - first_data));
 }
 
 }  // namespace tb
