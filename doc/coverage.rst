@@ -29,6 +29,7 @@ axi      ``dv/units/axi``      ``AXI_RUN_ARGS`` of its ``unit.mk``
 peel     ``dv/units/peel``     ``PEEL_RUN_ARGS`` of its ``unit.mk``
 xeng     ``dv/units/xeng``     ``XENG_RUN_ARGS`` of its ``unit.mk``
 edac     ``dv/units/edac``     seed ``EDAC_SEED`` of its ``unit.mk``
+gfinv    ``dv/units/gfinv``    ``GFINV_RUN_ARGS`` of its ``unit.mk``
 top      ``dv/top``            every line of ``tests.list``
 =======  ====================  ================================================
 

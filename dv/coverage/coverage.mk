@@ -15,7 +15,7 @@ COV_TIMEOUT ?= 480
 COV_TOOL    ?= verilator_coverage
 
 # Every testbench that builds with Verilator
-COV_SOURCES := axi peel xeng edac top
+COV_SOURCES := axi peel xeng edac gfinv top
 
 COV_FLAGS   := --coverage-line --coverage-user
 COV_DUMP    := $(COV_DIR)/pen_cov_dump.sv $(COV_DIR)/pen_cov_dump.cpp
@@ -65,6 +65,11 @@ $(COV_BUILD)/xeng/simv: $(XENG_DEPS)
 	$(VERILATOR) $(XENG_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
 	  $(XENG_RTL) -F dv/models/models.f $(XENG_DIR)/tb_xeng.sv $(XENG_CPP) -o ../simv
 
+$(COV_BUILD)/gfinv/simv: $(GFINV_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(GFINV_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
+	  $(GFINV_RTL) -F dv/models/models.f $(GFINV_DIR)/tb_gfinv.sv $(GFINV_CPP) -o ../simv
+
 $(COV_BUILD)/edac/simv: $(EDAC_RTL) $(EDAC_CPP) $(EDAC_DIR)/pen_edac_tb.sv $(COV_DUMP) \
     dv/models/pen_ram_flip.h dv/models/models.f $(wildcard dv/models/*.sv)
 	@mkdir -p $(@D)
@@ -92,6 +97,9 @@ cov-peel: $(COV_BUILD)/peel/simv
 
 cov-xeng: $(COV_BUILD)/xeng/simv
 	$(call COV_UNIT_RUN,xeng,$(XENG_RUN_ARGS))
+
+cov-gfinv: $(COV_BUILD)/gfinv/simv
+	$(call COV_UNIT_RUN,gfinv,$(GFINV_RUN_ARGS) +out=.)
 
 cov-edac: $(COV_BUILD)/edac/simv
 	$(call COV_UNIT_RUN,edac,+verilator+rand+reset+2 +verilator+seed+$(EDAC_SEED) \
