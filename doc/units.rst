@@ -551,18 +551,29 @@ over GF(2^8) (polynomial 0x11D) with a row transform X, pivoting over all r
 rows (the first unused row with a non-zero entry in the column), so that any
 table of an MDS code solves. A column without a pivot ends with ``ok`` clear.
 The inverse of a pivot comes from a fixed multiply chain or a table, never a
-divider, and rows are updated one a cycle.
+divider, and rows are updated one a cycle. Each row holds its e table entries
+and its row of X, 64 bytes at most, and X starts as the identity. The next
+pivot is found as the rows are written, so a column costs r cycles and a few
+for the scaling of its pivot row.
 
 It then builds the recovery matrix column by column for every received
 segment j in index order: the r table entries of column j are read and
 ``M[t][j] = Σ_i X[p_t][i] · H[i][j]`` is formed with 32 multipliers, one row
 i a cycle, where p_t is the pivot row of target t. Column j is stored as
 ``ceil(e / 4)`` words of four coefficients at address ``8 j + group`` of a
-SEC-DED two-port RAM of 2,048 words, target ``4 group + l`` in byte l.
-``o_done`` pulses when the last column is stored. An uncorrectable word, in
-the variable state, the table or the RAM, sets ``ecc_error``. ``o_res`` holds
-until the next ``i_start``, and ``pen_sched`` uses ``o_res.ok`` in the bitmap
-phase.
+SEC-DED two-port RAM of 2,048 words, target ``4 group + l`` in byte l. Bytes
+of targets at or above e are zero, and the words of erased segments are not
+written. ``o_done`` pulses when the last column is stored. An uncorrectable
+word in the variable state or the table sets ``ecc_error``. An uncorrectable
+word of the RAM is returned with ``ecc_error`` on ``o_m_rsp``, and
+``pen_sched`` fails the data phase. ``o_res`` holds until the next
+``i_start``, and ``pen_sched`` uses ``o_res.ok`` in the bitmap phase. An
+abort or an error ends the phase with ``ok`` clear once the reads in flight
+have returned.
+
+The variable state port is shared with ``pen_sched``, and the two never run
+at the same time. ``pen_top`` joins their requests by OR and gives the
+responses to both, and each takes only the responses of the reads it has out.
 
 Table word ``w`` of row i of a slot is at edge pool offset
 ``i · ceil(n / 2) + w`` from the slot's edge base and holds H[i][2w] in bits
@@ -699,6 +710,13 @@ commit (a COPY for every written erased segment, in index order) and its
 variable walks sit in ``pen_sched_rs``. In the bitmap phase of an RS job an
 erased variable counts as resolved when ``i_rs_ok`` is set.
 
+Without TRAILERS, the lanes of targets that are not written are not valid, a
+group without a valid lane is left out of the chain, and a column counts as
+zero when it is zero on the valid lanes. A stripe that no column feeds clears
+its target slots with a chain of SLOT operations with coefficient 0 and
+``load`` before its stores. The variable state of all n segments is read at
+the start of the data phase and again at the start of the commit.
+
 12.5 Commit and bitmap
 ----------------------
 
@@ -804,4 +822,6 @@ reorder buffer             pen_axi       256 × 129           1 read, 1 write
 =========================  ============  ==================  ===============
 
 The pivot rows and transforms of ``pen_dense`` (128 × 256 bits) are flops,
-as section 10 explains.
+as section 10 explains. The elimination rows of ``pen_gfinv`` (32 × 64 bytes)
+are flops too, because the recovery matrix build reads one column of X across
+every pivot row in each cycle.
