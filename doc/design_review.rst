@@ -14,7 +14,8 @@ working concrete cases through it. A second reading of the plan added the
 cases R1 to R6. Each finding is listed in the table below with its failing
 case, severity, the fix taken and the test or run that covers it. Test names
 refer to ``make test`` (unit targets ``test-axi``, ``test-peel``,
-``test-xeng``, ``test-model`` and the top-level list of ``test-top``).
+``test-xeng``, ``test-gfinv``, ``test-model`` and the top-level list of
+``test-top``).
 Where a finding is not covered yet, the table says so, and the gap is listed
 in the known issues.
 
@@ -36,7 +37,8 @@ in the known issues.
        in different banks.
      - ``test-xeng`` (RS-like chains, which counts four busy lanes every
        cycle). The RS
-       acceptance run waits for RS mode and is not covered yet.
+       acceptance run waits for the RS intake of pen_peel and is not covered
+       yet.
    * - DR2
      - A single-ported reorder buffer caps reads at half a beat a cycle, and
        IRA encode grows to about 590,000 cycles.
@@ -50,8 +52,10 @@ in the known issues.
      - high
      - Invert only V, build each column of M with 32 multipliers ahead of its
        use, four coefficients a word.
-     - Not covered yet: pen_gfinv is not built. The interface is fixed in the
-       unit specification.
+     - ``test-gfinv`` (recovery matrix of every table shape against the
+       model, galois check of the solutions, 9,718 cycles for 32 erasures of
+       RS (255, 223)). The RS acceptance run waits for the RS intake of
+       pen_peel.
    * - DR4
      - SLVERR on a read, or an uncorrectable buffer word, after a store burst
        was issued writes the bad beat, and commit gives it a valid trailer.
@@ -82,7 +86,8 @@ in the known issues.
        first two rows singular on those columns.
      - medium
      - pen_gfinv pivots over all n − k rows.
-     - ``test-model`` (root and systematic tables). The RTL waits for RS mode.
+     - ``test-model`` (root and systematic tables) and ``test-gfinv``
+       (erasures 0 and 230 of the systematic (255, 223) table).
    * - DR8
      - The scrubber invalidates slot 0 during a data phase, and a load into
        slot 1 at the same offsets rewrites rows still being read.

@@ -24,13 +24,17 @@ pen_dense)                  PARTIAL where maximum-likelihood decoding would
                             ``rank`` are always 0. Tests ``inactivation``,
                             ``back_to_back_inact``, ``partial`` and
                             ``accept_recovery`` fail.
-RS decoding (pen_gfinv and  RS profiles load, but a DECODE or ENCODE on one
-the RS program of           ends PARTIAL, writes nothing and lists every
-pen_sched)                  source segment as unrecovered. Test ``accept_rs``
+RS intake of pen_peel       ``pen_gfinv`` and the RS program of ``pen_sched``
+                            are built, but ``pen_peel`` runs its binary steps
+                            on an RS job instead of the intake alone, so an
+                            RS DECODE or ENCODE does not reach the inversion
+                            with a valid variable state. Test ``accept_rs``
                             fails.
 ABORT of a running job      The datapath has no abort input. An ABORT whose
                             target is running ends NOT_FOUND after the target
-                            completes. Test ``abort_running`` fails.
+                            completes. Test ``abort_running`` fails. The
+                            abort input of ``pen_gfinv`` is held low in
+                            ``pen_top`` until ``pen_jobq`` drives one.
 scrubber (pen_scrub)        ``SCRUB_INTERVAL`` is stored but has no effect.
                             Design review case R5 is not covered.
 ==========================  ===================================================
@@ -49,7 +53,8 @@ ira_encode           462,096 cycles               500,000       met
 ira_recovery         579 of 1,000 (57.9%)         99%           missed, needs
                                                                 inactivation
 rs_decode            no result                    150,000       not measured,
-                                                                RS not built
+                                                                needs the RS
+                                                                intake
 ===================  ===========================  ============  ==============
 
 The codeword error-rate table is printed by the reference model
@@ -92,8 +97,9 @@ The items below were measured or found by reasoning and are not yet fixed.
   properties that have no concurrent twin in the RTL.
 * The SRAM flip tests flip every word of a unit's RAMs at one moment, not one
   chosen word.
-* ``pen_codemem`` and ``pen_sched`` have no testbench of their own and are
-  tested at the top level only.
+* ``pen_codemem``, ``pen_sched`` and ``pen_sched_rs`` have no testbench of
+  their own and are tested at the top level only. The RS program has not yet
+  run at the top level, because of the missing RS intake.
 * Mutant 15 of ``dv/mutants/mutants.tsv`` is proved equivalent with eqy
   (``dv/mutants/equiv``) rather than killed by a test. Mutants 3, 4 and 16
   are killed by assertions that restate a pipeline rule of their module.
