@@ -33,8 +33,9 @@ RS intake of pen_peel       ``pen_gfinv`` and the RS program of ``pen_sched``
 ABORT of a running job      The datapath has no abort input. An ABORT whose
                             target is running ends NOT_FOUND after the target
                             completes. Test ``abort_running`` fails. The
-                            abort input of ``pen_gfinv`` is held low in
-                            ``pen_top`` until ``pen_jobq`` drives one.
+                            abort inputs of ``pen_gfinv`` and
+                            ``pen_sched_rs`` are held low until ``pen_jobq``
+                            and ``pen_sched`` drive one.
 scrubber (pen_scrub)        ``SCRUB_INTERVAL`` is stored but has no effect.
                             Design review case R5 is not covered.
 ==========================  ===================================================

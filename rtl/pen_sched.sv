@@ -707,6 +707,7 @@ module pen_sched
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_job          (i_job),
+      .i_abort        (1'b0),
       .i_start        (rs_start),
       .i_phase        (i_phase),
       .i_last_stripe  (last_stripe_r),

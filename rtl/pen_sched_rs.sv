@@ -14,6 +14,7 @@ module pen_sched_rs
     // The program reads the addresses, shape and flags of the job only
     input  job_t                  i_job,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                  i_abort,
     input  logic                  i_start,
     input  phase_e                i_phase,
     input  logic   [STRIPE_W-1:0] i_last_stripe,
@@ -57,6 +58,7 @@ module pen_sched_rs
   rs_state_e                                   state_nxt;
   phase_e                                      phase_r;
   logic                                        err_r;
+  logic                                        abort_r;
   logic                                        err_now;
   logic                                        stop;
   logic                                        encode;
@@ -160,7 +162,7 @@ module pen_sched_rs
   assign var_take = i_var_rsp_valid && (var_out_r != '0);
   assign m_take = i_m_rsp_valid && (m_out_r != '0);
   assign err_now = err_r || (var_take && i_var_rsp_ecc) || (m_take && i_m_rsp.ecc_error);
-  assign stop = err_now;
+  assign stop = err_now || abort_r;
   assign walk_end = (CNT_W'(wk_rsp_r) == i_job.n);
   assign column_in = m_take && (rsp_grp_r == last_grp);
 
@@ -258,13 +260,16 @@ module pen_sched_rs
       state_r <= RS_IDLE;
       phase_r <= PH_DATA;
       err_r   <= 1'b0;
+      abort_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       if (i_start) begin
         phase_r <= i_phase;
         err_r   <= 1'b0;
-      end else if (err_now) begin
-        err_r <= 1'b1;
+        abort_r <= 1'b0;
+      end else begin
+        err_r   <= err_r || err_now;
+        abort_r <= abort_r || (i_abort && (state_r != RS_IDLE));
       end
     end
   end
@@ -539,7 +544,7 @@ module pen_sched_rs
       default: begin
       end
     endcase
-    if (err_r && (state_r != RS_END)) begin
+    if ((err_r || abort_r) && (state_r != RS_END)) begin
       emit = 1'b0;
     end
   end
