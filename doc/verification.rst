@@ -217,7 +217,8 @@ The targets are those of the requirements, on the 150-cycle memory model with
 prints one ``MEASURE`` line each. The record's cycles field covers dispatch to
 record. The structure phase is not visible at the ports as such. For the
 decode, the cycles from the erasure bitmap read to the first segment read
-stand for it, and are printed on an ``ira_decode_phase`` line.
+stand for it, and are printed on an ``ira_decode_phase`` line, and on an
+``rs_decode_phase`` line for the RS decode.
 
 ===================  =============================================  ==========
 Measurement          Case                                           Target

@@ -355,8 +355,8 @@ module pen_gfinv
   // Table reads
   // ==========================================================================
 
-  // Load: row i, every erased column in target order. Build: every received
-  // segment in index order, rows 0 to n - k - 1.
+  // The load reads row by row, every erased column in target order. The build
+  // reads every received segment in index order, rows 0 to n - k - 1 each.
   assign is_pos = pos_r[is_tgt_r];
   assign is_skip = (state_r == GI_BUILD) && erased_r[is_seg_r];
   assign tab_room = (!tab_req_valid_r || i_tab_req_ready) && !tag_full;
