@@ -19,8 +19,14 @@ module pen_peel_chk
     input  logic [IDX_W-1:0] i_clr_index,
     // verilator lint_on UNUSEDSIGNAL
     input  logic             i_scan_valid,
+    input  logic             i_scan_read,
     input  logic [IDX_W-1:0] i_scan_index,
     output logic             o_scan_ready,
+
+    // check words read by the leftover pass
+    output logic                   o_read_valid,
+    output logic       [IDX_W-1:0] o_read_index,
+    output chk_state_t             o_read_state,
 
     // edges
     input  logic      i_edge_valid,
@@ -87,7 +93,7 @@ module pen_peel_chk
     rd_op    = '0;
     if (i_scan_valid && o_scan_ready) begin
       rd_issue        = 1'b1;
-      rd_op.op        = CHK_OP_SCAN;
+      rd_op.op        = i_scan_read ? CHK_OP_READ : CHK_OP_SCAN;
       rd_op.chk_index = i_scan_index;
     end else if (i_edge_valid && o_edge_ready) begin
       rd_issue = 1'b1;
@@ -169,15 +175,22 @@ module pen_peel_chk
     if (s2_valid_r) begin
       unique case (s2_op_r.op)
         CHK_OP_INC: begin
-          new_state.count = cur_state.count + 1'b1;
-          new_state.sum   = cur_state.sum ^ s2_op_r.var_index;
-          wr_en_nxt       = 1'b1;
+          new_state.count   = cur_state.count + 1'b1;
+          new_state.sum     = cur_state.sum ^ s2_op_r.var_index;
+          new_state.touched = 1'b1;
+          wr_en_nxt         = 1'b1;
         end
         CHK_OP_DEC: begin
           new_state.count = cur_state.count - 1'b1;
           new_state.sum   = cur_state.sum ^ s2_op_r.var_index;
           wr_en_nxt       = 1'b1;
           push_valid_nxt  = (cur_state.count == CNT_W'(2));
+        end
+        CHK_OP_PIVOT: begin
+          new_state.count = cur_state.count - 1'b1;
+          new_state.sum   = cur_state.sum ^ s2_op_r.var_index;
+          new_state.pivot = 1'b1;
+          wr_en_nxt       = 1'b1;
         end
         CHK_OP_SCAN: begin
           push_valid_nxt = (cur_state.count == CNT_W'(1));
@@ -211,6 +224,10 @@ module pen_peel_chk
     push_r <= '{var_index: new_state.sum, chk_index: s2_op_r.chk_index};
   end
 
+  assign o_read_valid = s2_valid_r && (s2_op_r.op == CHK_OP_READ);
+  assign o_read_index = s2_op_r.chk_index;
+  assign o_read_state = cur_state;
+
   assign o_push_valid = push_valid_r;
   assign o_push       = push_r;
   assign o_busy       = s1_valid_r || s2_valid_r || wr_en_r || push_valid_r;
@@ -232,7 +249,7 @@ module pen_peel_chk
 
   a_rmw_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rd_issue && rd_op.op != CHK_OP_SCAN |=> !rd_issue);
+    rd_issue && rd_op.op != CHK_OP_SCAN && rd_op.op != CHK_OP_READ |=> !rd_issue);
 
   a_build_only_inc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -240,6 +257,11 @@ module pen_peel_chk
 
   a_dec_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s2_valid_r && !ram_ue && s2_op_r.op == CHK_OP_DEC |-> cur_state.count != '0);
+    s2_valid_r && !ram_ue && (s2_op_r.op == CHK_OP_DEC || s2_op_r.op == CHK_OP_PIVOT)
+    |-> cur_state.count != '0);
+
+  a_pivot_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r && !ram_ue && s2_op_r.op == CHK_OP_PIVOT |-> cur_state.count == CNT_W'(1));
 
 endmodule

@@ -10,12 +10,16 @@ package pen_peel_pkg;
   typedef struct packed {
     logic [CNT_W-1:0] count;
     logic [IDX_W-1:0] sum;
+    logic             touched;  // the check has an erased variable
+    logic             pivot;    // the check resolved a variable
   } chk_state_t;
 
-  typedef enum logic [1:0] {
-    CHK_OP_INC  = 2'd0,
-    CHK_OP_DEC  = 2'd1,
-    CHK_OP_SCAN = 2'd2
+  typedef enum logic [2:0] {
+    CHK_OP_INC   = 3'd0,
+    CHK_OP_DEC   = 3'd1,
+    CHK_OP_SCAN  = 3'd2,
+    CHK_OP_PIVOT = 3'd3,  // decrement of the resolving check
+    CHK_OP_READ  = 3'd4
   } chk_op_e;
 
   // One edge applied to a check during build or peeling
@@ -30,6 +34,7 @@ package pen_peel_pkg;
     logic [IDX_W-1:0] var_index;
     logic [IDX_W-1:0] skip_chk;
     logic             peel;
+    logic             resolve;    // clear for the list of an inactivated variable
   } lk_tag_t;
 
   typedef enum logic [2:0] {
@@ -37,7 +42,38 @@ package pen_peel_pkg;
     ST_INTAKE = 3'd1,
     ST_SCAN   = 3'd2,
     ST_PEEL   = 3'd3,
-    ST_DRAIN  = 3'd4
+    ST_DRAIN  = 3'd4,
+    ST_CURSOR = 3'd5,
+    ST_INACT  = 3'd6,
+    ST_ELIM   = 3'd7
   } peel_state_e;
+
+  // Step of the elimination walks
+  typedef enum logic [2:0] {
+    EL_IDLE  = 3'd0,
+    EL_VEC   = 3'd1,
+    EL_LEFT  = 3'd2,
+    EL_SWEEP = 3'd3,
+    EL_FINAL = 3'd4,
+    EL_CUT   = 3'd5,
+    EL_WAIT  = 3'd6
+  } elim_step_e;
+
+  // Work item of the variable-state stage of the walks
+  typedef enum logic [2:0] {
+    VOP_TERM  = 3'd0,
+    VOP_STORE = 3'd1,
+    VOP_ROW   = 3'd2,
+    VOP_TEST  = 3'd3,
+    VOP_FINAL = 3'd4,
+    VOP_CUT   = 3'd5
+  } var_op_e;
+
+  typedef struct packed {
+    var_op_e          op;
+    logic [IDX_W-1:0] index;       // variable, or the check of VOP_ROW
+    logic             determined;  // VOP_FINAL
+    logic             pivot;       // VOP_FINAL
+  } var_item_t;
 
 endpackage

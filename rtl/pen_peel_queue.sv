@@ -124,7 +124,7 @@ module pen_peel_queue
                   && (q_head_r == q_tail_r) && !q_pop_s1_r && !q_pop_s2_r
                   && (pop_free != '0);
 
-  pen_peel_fifo #(
+  pen_fifo #(
       .WIDTH(REC_BITS),
       .DEPTH(FIFO_DEPTH)
   ) u_push_fifo (
@@ -136,13 +136,15 @@ module pen_peel_queue
       .i_pop  (push_pop),
       .o_valid(push_valid),
       .o_data (push_head),
+      .o_empty(),
+      .o_full (),
       .o_free (push_free)
   );
 
   assign pop_push = q_pop_s2_r || bypass;
   assign pop_in   = bypass ? i_push : q_word;
 
-  pen_peel_fifo #(
+  pen_fifo #(
       .WIDTH(REC_BITS),
       .DEPTH(FIFO_DEPTH)
   ) u_pop_fifo (
@@ -154,10 +156,12 @@ module pen_peel_queue
       .i_pop  (pop_valid && !i_err && i_pop_ready),
       .o_valid(pop_valid),
       .o_data (o_pop),
+      .o_empty(),
+      .o_full (),
       .o_free (pop_free)
   );
 
-  pen_peel_fifo #(
+  pen_fifo #(
       .WIDTH(REC_BITS),
       .DEPTH(FIFO_DEPTH)
   ) u_lk_fifo (
@@ -169,10 +173,12 @@ module pen_peel_queue
       .i_pop  (i_lk_pop),
       .o_valid(lk_valid),
       .o_data (o_lk),
+      .o_empty(),
+      .o_full (),
       .o_free (lk_free)
   );
 
-  pen_peel_fifo #(
+  pen_fifo #(
       .WIDTH(REC_BITS),
       .DEPTH(FIFO_DEPTH)
   ) u_rec_fifo (
@@ -184,6 +190,8 @@ module pen_peel_queue
       .i_pop  (rec_pop),
       .o_valid(rec_valid),
       .o_data (rec_head),
+      .o_empty(),
+      .o_full (),
       .o_free (rec_free)
   );
 
@@ -291,7 +299,8 @@ module pen_peel_queue
     end
   end
 
-  assign o_rec_req_ready = (i_state == ST_IDLE) && i_rst_n;
+  // The elimination walks read the record through the same port
+  assign o_rec_req_ready = ((i_state == ST_IDLE) || (i_state == ST_ELIM)) && i_rst_n;
   assign q_word = rec_t'(q_rdata);
   assign o_rec_rsp_valid = q_ext_s2_r && i_rst_n;
   assign o_rec_rsp = q_word;

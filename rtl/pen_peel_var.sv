@@ -25,9 +25,14 @@ module pen_peel_var
     input  rec_t           i_res,
     output logic           o_res_ready,
     input  logic           i_room,
+    input  logic           i_zero_vec,
     output logic           o_new_valid,
     output rec_t           o_new,
     output logic [REC_W:0] o_rec_len,
+
+    // record cut back to its first entries
+    input logic           i_cut_valid,
+    input logic [REC_W:0] i_cut_len,
 
     // data-phase reads
     input  logic                i_ext_valid,
@@ -151,7 +156,7 @@ module pen_peel_var
   // Resolve
   // ==========================================================================
 
-  // A popped entry whose variable is already resolved is a stale check. This
+  // A popped entry whose variable is already resolved or inactive is a stale check. This
   // also covers a variable queued by two checks before the edges of its first
   // resolution arrive. The entry is dropped and its check stays a leftover.
   always_comb begin
@@ -162,12 +167,12 @@ module pen_peel_var
     end
   end
 
-  assign resolve = s2_valid_r && !cur_state.resolved;
+  assign resolve = s2_valid_r && !cur_state.resolved && !cur_state.inactive;
 
   always_comb begin
     res_state           = cur_state;
     res_state.resolved  = 1'b1;
-    res_state.zero_vec  = 1'b1;
+    res_state.zero_vec  = i_zero_vec;
     res_state.rec_index = rec_len_r[REC_W-1:0];
   end
 
@@ -178,11 +183,14 @@ module pen_peel_var
       new_valid_r <= 1'b0;
       rec_len_r   <= '0;
     end else begin
-      wr_en_r     <= resolve;
-      fw_valid_r  <= !i_flush && (fw_valid_r || resolve);
+      wr_en_r <= resolve;
+      fw_valid_r  <= !i_flush && (resolve || (fw_valid_r
+                     && !(i_init_valid && (i_init_index == wr_index_r))));
       new_valid_r <= resolve;
       if (i_flush) begin
         rec_len_r <= '0;
+      end else if (i_cut_valid) begin
+        rec_len_r <= i_cut_len;
       end else if (resolve) begin
         rec_len_r <= rec_len_r + 1'b1;
       end
@@ -230,6 +238,9 @@ module pen_peel_var
 
   a_new_from_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) new_valid_r |-> $past(s2_valid_r));
+
+  a_cut_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cut_valid |-> !o_busy);
 
   a_resolve_erased :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r && !ram_ue |-> cur_state.erased);

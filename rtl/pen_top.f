@@ -24,11 +24,15 @@ pen_codemem_load.sv
 pen_codemem_lookup.sv
 pen_codemem.sv
 pen_dense.sv
-pen_peel_fifo.sv
 pen_peel_chk.sv
 pen_peel_var.sv
 pen_peel_queue.sv
+pen_peel_intake.sv
+pen_peel_lookup.sv
+pen_peel_cursor.sv
+pen_peel_elim.sv
 pen_peel.sv
+pen_inact.sv
 pen_sched_fifo.sv
 pen_sched_gen.sv
 pen_sched.sv

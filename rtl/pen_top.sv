@@ -123,12 +123,19 @@ module pen_top
   logic                                   row_rsp_valid;
   lk_rsp_t                                row_rsp;
   logic                                   row_rsp_ready;
+  logic                                   peel_row_req_valid;
+  lk_req_t                                peel_row_req;
+  logic                                   peel_row_rsp_ready;
+  logic                                   sched_row_req_valid;
+  lk_req_t                                sched_row_req;
+  logic                                   sched_row_rsp_ready;
 
   // coding job control
   job_t                                   job;
   logic                                   peel_start;
   logic                                   peel_done;
   peel_sum_t                              peel_sum;
+  logic                                   datapath_abort;
   logic                                   sched_start;
   phase_e                                 sched_phase;
   logic                                   sched_failed;
@@ -150,6 +157,32 @@ module pen_top
   vstate_t                                var_rsp;
   logic                                   var_rsp_ecc;
 
+  // coefficient vectors and dense elimination
+  logic                                   inact_cmd_valid;
+  inact_cmd_t                             inact_cmd;
+  logic                                   inact_cmd_ready;
+  logic                                   inact_idle;
+  logic                                   inact_err;
+  logic                                   dense_col_valid;
+  logic       [COL_W-1:0]                 dense_col;
+  logic       [IDX_W-1:0]                 dense_col_var;
+  logic                                   dense_row_valid;
+  gf2_vec_t                               dense_row;
+  logic       [IDX_W-1:0]                 dense_row_check;
+  logic                                   dense_row_ready;
+  logic                                   dense_test_valid;
+  gf2_vec_t                               dense_test_vec;
+  logic       [IDX_W-1:0]                 dense_test_tag;
+  logic                                   dense_test_ready;
+  logic                                   dense_res_valid;
+  dense_test_t                            dense_res;
+  logic       [INACT_W-1:0]               dense_rank;
+  logic                                   dense_idle;
+  logic                                   dq_valid;
+  logic       [COL_W-1:0]                 dq_index;
+  logic                                   dq_rsp_valid;
+  dense_info_t                            dq_rsp;
+
   // symbol operations
   logic                                   op_valid;
   xop_t                                   op;
@@ -163,8 +196,6 @@ module pen_top
   logic       [ECC_SRCS-1:0][ECC_CNT_W-1:0] ecc_ce;
   logic       [ECC_SRCS-1:0][ECC_CNT_W-1:0] ecc_ue;
 
-  assign ecc_ce[ECC_INACT] = '0;
-  assign ecc_ue[ECC_INACT] = '0;
   assign ecc_ce[ECC_GFINV] = '0;
   assign ecc_ue[ECC_GFINV] = '0;
 
@@ -347,6 +378,15 @@ module pen_top
   // Binary structure phase
   // ==========================================================================
 
+  // The abort of a running job is not raised to the datapath yet.
+  assign datapath_abort = 1'b0;
+
+  // Row lookups: only one of the structure and data phases runs at a time, and
+  // each keeps its valid and ready low while it is not running.
+  assign row_req_valid = peel_row_req_valid || sched_row_req_valid;
+  assign row_req       = peel_row_req_valid ? peel_row_req : sched_row_req;
+  assign row_rsp_ready = peel_row_rsp_ready || sched_row_rsp_ready;
+
   pen_peel #(
     .SEGS    (SEGS),
     .CHKS    (CHKS),
@@ -356,6 +396,7 @@ module pen_top
     .i_rst_n         (i_rst_n),
     .i_job           (job),
     .i_start         (peel_start),
+    .i_abort         (datapath_abort),
     .o_done          (peel_done),
     .o_sum           (peel_sum),
     .o_rd_req_valid  (rd_req_valid[RDP_ERAS]),
@@ -384,8 +425,80 @@ module pen_top
     .o_var_rsp_valid (var_rsp_valid),
     .o_var_rsp       (var_rsp),
     .o_var_rsp_ecc   (var_rsp_ecc),
+    .o_row_req_valid (peel_row_req_valid),
+    .o_row_req       (peel_row_req),
+    .i_row_req_ready (row_req_ready),
+    .i_row_rsp_valid (row_rsp_valid),
+    .i_row_rsp       (row_rsp),
+    .o_row_rsp_ready (peel_row_rsp_ready),
+    .o_cmd_valid     (inact_cmd_valid),
+    .o_cmd           (inact_cmd),
+    .i_cmd_ready     (inact_cmd_ready),
+    .i_inact_idle    (inact_idle),
+    .i_inact_err     (inact_err),
+    .o_col_valid     (dense_col_valid),
+    .o_col           (dense_col),
+    .o_col_var       (dense_col_var),
+    .i_rank          (dense_rank),
+    .i_test_valid    (dense_res_valid),
+    .i_test          (dense_res),
+    .o_dq_valid      (dq_valid),
+    .o_dq_index      (dq_index),
+    .i_dq_rsp_valid  (dq_rsp_valid),
+    .i_dq_rsp        (dq_rsp),
     .o_ecc_ce        (ecc_ce[ECC_PEEL]),
     .o_ecc_ue        (ecc_ue[ECC_PEEL])
+  );
+
+  // ==========================================================================
+  // Coefficient vectors and dense elimination
+  // ==========================================================================
+
+  pen_inact u_inact (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_start      (peel_start),
+    .i_cmd_valid  (inact_cmd_valid),
+    .i_cmd        (inact_cmd),
+    .o_cmd_ready  (inact_cmd_ready),
+    .o_row_valid  (dense_row_valid),
+    .o_row        (dense_row),
+    .o_row_check  (dense_row_check),
+    .i_row_ready  (dense_row_ready),
+    .o_test_valid (dense_test_valid),
+    .o_test_vec   (dense_test_vec),
+    .o_test_tag   (dense_test_tag),
+    .i_test_ready (dense_test_ready),
+    .i_dense_idle (dense_idle),
+    .o_idle       (inact_idle),
+    .o_err        (inact_err),
+    .o_ecc_ce     (ecc_ce[ECC_INACT]),
+    .o_ecc_ue     (ecc_ue[ECC_INACT])
+  );
+
+  pen_dense u_dense (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_start        (peel_start),
+    .i_col_valid    (dense_col_valid),
+    .i_col          (dense_col),
+    .i_col_var      (dense_col_var),
+    .i_row_valid    (dense_row_valid),
+    .i_row          (dense_row),
+    .i_row_check    (dense_row_check),
+    .o_row_ready    (dense_row_ready),
+    .i_test_valid   (dense_test_valid),
+    .i_test_vec     (dense_test_vec),
+    .i_test_tag     (dense_test_tag),
+    .o_test_ready   (dense_test_ready),
+    .o_test_valid   (dense_res_valid),
+    .o_test         (dense_res),
+    .o_rank         (dense_rank),
+    .o_idle         (dense_idle),
+    .i_dq_valid     (dq_valid),
+    .i_dq_index     (dq_index),
+    .o_dq_rsp_valid (dq_rsp_valid),
+    .o_dq_rsp       (dq_rsp)
   );
 
   // ==========================================================================
@@ -415,12 +528,12 @@ module pen_top
     .i_var_rsp_valid (var_rsp_valid),
     .i_var_rsp       (var_rsp),
     .i_var_rsp_ecc   (var_rsp_ecc),
-    .o_row_req_valid (row_req_valid),
-    .o_row_req       (row_req),
+    .o_row_req_valid (sched_row_req_valid),
+    .o_row_req       (sched_row_req),
     .i_row_req_ready (row_req_ready),
     .i_row_rsp_valid (row_rsp_valid),
     .i_row_rsp       (row_rsp),
-    .o_row_rsp_ready (row_rsp_ready),
+    .o_row_rsp_ready (sched_row_rsp_ready),
     .o_op_valid      (op_valid),
     .o_op            (op),
     .i_op_ready      (op_ready),

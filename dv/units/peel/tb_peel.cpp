@@ -1,17 +1,22 @@
 // ============================================================================
-// tb_peel.cpp : pen_peel testbench with an independent peeling model
+// tb_peel.cpp : pen_peel and pen_inact testbench against the reference model
 // ============================================================================
 
 #include <algorithm>
+#include <bitset>
 #include <cstdint>
 #include <cstdio>
+#include <cstring>
 #include <deque>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
 #include "Vtb_peel.h"
+#include "pen_model.h"
+#include "pen_model_int.h"
 #include "pen_ram_flip.h"
 #include "verilated.h"
 #ifdef PEEL_TRACE
@@ -21,24 +26,38 @@
 namespace {
 
 // ============================================================================
-// Codes and the reference peeling model
+// Codes
 // ============================================================================
 
 constexpr int OPC_DECODE = 2;
 constexpr int OPC_ENCODE = 3;
 constexpr int ERASED_MAX = 4096;
+constexpr int INACT_MAX = 128;
 constexpr int BEAT_BITS = 128;
+constexpr int CMD_UNIT = 0;
+constexpr int CMD_TERM = 1;
+constexpr int CMD_STORE = 2;
+constexpr int CMD_ROW = 3;
+constexpr int CMD_TEST = 4;
+
+using Vec = std::bitset<INACT_MAX>;
 
 struct Code {
   int n = 0;
   int k = 0;
   int m = 0;
+  bool rs = false;
   std::vector<std::vector<int>> cols;  // checks of each variable
   std::vector<std::vector<int>> rows;  // variables of each check
   int edges() const {
     int e = 0;
     for (const auto &c : cols) e += static_cast<int>(c.size());
     return e;
+  }
+  void build_rows() {
+    rows.assign(m, {});
+    for (int v = 0; v < n; ++v)
+      for (int c : cols[v]) rows[c].push_back(v);
   }
 };
 
@@ -85,42 +104,159 @@ Code make_ira(std::mt19937_64 &rng, int n, int k) {
   return code;
 }
 
+// Case file of dv/tests/cases through the reference model's reader
+Code load_case(const std::string &path) {
+  pen::Code pc = pen::Code::load(path);
+  Code code;
+  code.n = static_cast<int>(pc.n);
+  code.k = static_cast<int>(pc.k);
+  code.m = static_cast<int>(pc.m);
+  code.rs = pc.kind == pen::KIND_RS;
+  code.cols.resize(code.n);
+  if (!code.rs) {
+    for (int v = 0; v < code.n; ++v)
+      for (uint16_t c : pc.cols[v]) code.cols[v].push_back(c);
+  }
+  code.build_rows();
+  return code;
+}
+
+// Forced inactivations: hard variables 0 to h - 1 are erased, and check j of
+// the first h holds every hard variable except j. The ripple then stays empty
+// until h - 2 variables are inactive. Received variables fill the rest.
+Code make_forced(std::mt19937_64 &rng, int h, int extra) {
+  Code code;
+  code.n = h + extra;
+  code.m = h + 8;
+  code.k = code.n - code.m;
+  code.cols.resize(code.n);
+  for (int v = 0; v < h; ++v)
+    for (int c = 0; c < h; ++c)
+      if (c != v) code.cols[v].push_back(c);
+  for (int v = h; v < code.n; ++v) pick_checks(rng, code.m, 3, code.cols[v]);
+  code.build_rows();
+  return code;
+}
+
+pen::Code to_model(const Code &code) {
+  pen::Code pc;
+  pc.kind = pen::KIND_BINARY;
+  pc.n = code.n;
+  pc.k = code.k;
+  pc.m = code.m;
+  pc.cols.resize(code.n);
+  for (int v = 0; v < code.n; ++v)
+    for (int c : code.cols[v]) pc.cols[v].push_back(static_cast<uint16_t>(c));
+  pc.build_rows();
+  return pc;
+}
+
+// ============================================================================
+// Expected result from the reference model
+// ============================================================================
+
 struct Expect {
   int erased = 0;
   int resolved_count = 0;
+  int inactivations = 0;
+  int rank = 0;
+  int rec_first = 0;
+  int rec_len = 0;
+  int lookups = 0;  // column lookups after the build
+  bool cap_e = false;
+  bool cap_i = false;
+  bool stalled = false;
   std::vector<int> ordinal;
   std::vector<uint8_t> resolved;
+  std::vector<uint8_t> inactive;
+  std::vector<int> inactive_order;
 };
 
-// Sequential peeling to its fixpoint, written from the peeling rule alone
-Expect peel_model(const Code &code, const std::vector<uint8_t> &erased) {
+Expect expect_of(const Code &code, const std::vector<uint8_t> &erased) {
   Expect ex;
   ex.ordinal.assign(code.n, -1);
   ex.resolved.assign(code.n, 0);
+  ex.inactive.assign(code.n, 0);
   for (int v = 0; v < code.n; ++v)
     if (erased[v]) ex.ordinal[v] = ex.erased++;
-  std::vector<int> unknown(code.m, 0);
-  for (int c = 0; c < code.m; ++c)
-    for (int v : code.rows[c])
-      if (erased[v]) unknown[c]++;
-  std::deque<int> ripple;
-  for (int c = 0; c < code.m; ++c)
-    if (unknown[c] == 1) ripple.push_back(c);
-  while (!ripple.empty()) {
-    int c = ripple.front();
-    ripple.pop_front();
-    if (unknown[c] != 1) continue;
-    int target = -1;
-    for (int v : code.rows[c])
-      if (erased[v] && !ex.resolved[v]) target = v;
-    ex.resolved[target] = 1;
-    ex.resolved_count++;
-    for (int d : code.cols[target]) {
-      unknown[d]--;
-      if (unknown[d] == 1) ripple.push_back(d);
-    }
+  if (code.rs) return ex;
+
+  pen::Code pc = to_model(code);
+  pen::BinaryStructure b = pen::binary_structure(pc, erased);
+  pen::PeelRun run = pen::peel(pc, erased, !b.cap_erasures);
+  ex.cap_e = b.cap_erasures;
+  ex.cap_i = b.cap_inact;
+  ex.inactivations = static_cast<int>(b.inactivations);
+  ex.rank = static_cast<int>(b.rank);
+  ex.rec_len = static_cast<int>(b.peeled);
+  ex.rec_first = static_cast<int>(run.before_first_inact);
+  ex.lookups = static_cast<int>(run.record.size() + run.inactive.size());
+  for (int v = 0; v < code.n; ++v) {
+    ex.resolved[v] = b.state[v] == pen::VS_DETERMINED;
+    ex.resolved_count += ex.resolved[v];
   }
+  for (uint32_t v : run.inactive) {
+    ex.inactive[v] = 1;
+    ex.inactive_order.push_back(static_cast<int>(v));
+  }
+  ex.stalled = ex.cap_i || (ex.cap_e && ex.rec_len < ex.erased);
   return ex;
+}
+
+// ============================================================================
+// Dense elimination model, shadowing pen_dense
+// ============================================================================
+
+struct Dense {
+  int cols = 0;
+  int rank = 0;
+  std::vector<int> col_var = std::vector<int>(INACT_MAX, -1);
+  Vec pivot;
+  std::vector<Vec> rows = std::vector<Vec>(INACT_MAX);
+  std::deque<std::pair<int, bool>> results;  // expected test results in order
+  bool dq_pending = false;
+  int dq_index = 0;
+  bool order_fault = false;
+  std::string fault;
+
+  void start() {
+    cols = rank = 0;
+    pivot.reset();
+    results.clear();
+    dq_pending = false;
+    order_fault = false;
+    fault.clear();
+  }
+  Vec reduce(Vec x) const {
+    for (int c = 0; c < INACT_MAX; ++c)
+      if (pivot[c] && x[c]) x ^= rows[c];
+    return x;
+  }
+  void add_row(const Vec &row) {
+    Vec r = reduce(row);
+    if (r.none()) return;
+    int p = 0;
+    while (!r[p]) p++;
+    for (int c = 0; c < INACT_MAX; ++c)
+      if (pivot[c] && rows[c][p]) rows[c] ^= r;
+    rows[p] = r;
+    pivot[p] = true;
+    rank++;
+  }
+  Vec free_mask() const {
+    Vec f;
+    for (int c = 0; c < cols; ++c)
+      if (!pivot[c]) f[c] = true;
+    return f;
+  }
+  bool determined(int c) const { return pivot[c] && (rows[c] & free_mask()).none(); }
+};
+
+Vec wide_to_vec(const uint32_t *w) {
+  Vec v;
+  for (int i = 0; i < INACT_MAX; ++i)
+    if ((w[i / 32] >> (i % 32)) & 1) v[i] = true;
+  return v;
 }
 
 // ============================================================================
@@ -146,10 +282,14 @@ struct Job {
   int profile = 0;
   int err_beat = -1;     // bitmap beat answered with SLVERR
   int col_ecc_at = -1;   // lookup entry flagged uncorrectable
+  int row_ecc_at = -1;   // row list entry flagged uncorrectable
   int ecc_beat = -1;     // bitmap beat flagged uncorrectable
   int reset_after = -1;  // cycles after start at which reset is applied
+  int reset_in_elim = -1;  // cycles after the first TERM at which reset is applied
+  int abort_after = -1;    // cycles after start at which i_abort is raised
   int chk_flips = 0;     // bits flipped in every check word once peeling starts
   int var_flips = 0;     // the same in every variable word
+  int vec_flips = 0;     // the same in every coefficient word at the first TERM
   bool readback_flips = false;  // flips in the record and variable RAMs after done
   bool measure = false;
   bool crc_erase = false;        // a retry: segments that failed their CRC are erased
@@ -185,7 +325,10 @@ class Bench {
       top_->eval();
       if (top_->o_rd_req_valid || top_->o_col_req_valid || top_->o_rd_rsp_ready ||
           top_->o_col_rsp_ready || top_->o_done || top_->o_rec_req_ready ||
-          top_->o_var_req_ready || top_->o_rec_rsp_valid || top_->o_var_rsp_valid)
+          top_->o_var_req_ready || top_->o_rec_rsp_valid || top_->o_var_rsp_valid ||
+          top_->o_row_req_valid || top_->o_row_rsp_ready || top_->o_cmd_fire ||
+          top_->o_drow_fire || top_->o_dtest_fire || top_->o_dq_valid || top_->o_col_valid ||
+          top_->o_test_valid || top_->o_dq_rsp_valid)
         reset_fault_ = true;
       top_->i_clk = 1;
       top_->eval();
@@ -223,7 +366,7 @@ class Bench {
   uint64_t rd_addr_ = 0;
   std::vector<std::vector<uint32_t>> bitmap_;  // beats of four words
 
-  // lookup port model
+  // column lookup port model
   std::deque<std::pair<int, uint64_t>> col_queue_;  // variable, cycle its list is ready
   std::vector<int> col_list_;
   bool col_active_ = false;
@@ -234,6 +377,25 @@ class Bench {
   std::vector<uint8_t> fail_store_;
   size_t peel_req_index_ = 0;
   uint64_t first_peel_cycle_ = 0;
+
+  // row lookup port model
+  std::deque<std::pair<int, uint64_t>> row_queue_;
+  std::vector<int> row_list_;
+  bool row_active_ = false;
+  bool row_present_ = false;
+  int row_pos_ = 0;
+  int row_entries_ = 0;
+  int row_lookups_ = 0;
+
+  // dense model and command monitor
+  Dense dense_;
+  std::vector<uint8_t> written_;  // ordinals written in this phase
+  std::vector<std::pair<int, int>> col_regs_;
+  bool stale_read_ = false;
+  bool unit_fault_ = false;
+  int cmd_counts_[5] = {0, 0, 0, 0, 0};
+  uint64_t first_term_cycle_ = 0;
+  bool in_elim_ = false;
 
   // data-phase reader
   std::deque<int> rec_out_, var_out_;
@@ -253,18 +415,24 @@ class Bench {
     rd_active_ = rd_present_ = false;
     col_queue_.clear();
     col_active_ = col_present_ = false;
+    row_queue_.clear();
+    row_active_ = row_present_ = false;
     rec_out_.clear();
     var_out_.clear();
     rec_req_on_ = var_req_on_ = false;
+    dense_.start();
   }
 
   void idle_inputs() {
     top_->i_start = 0;
+    top_->i_abort = 0;
     top_->i_crc_fail_valid = 0;
     top_->i_rd_req_ready = 0;
     top_->i_rd_rsp_valid = 0;
     top_->i_col_req_ready = 0;
     top_->i_col_rsp_valid = 0;
+    top_->i_row_req_ready = 0;
+    top_->i_row_rsp_valid = 0;
     top_->i_rec_req_valid = 0;
     top_->i_var_req_valid = 0;
   }
@@ -275,18 +443,19 @@ class Bench {
   int req_rd_beats_ = 0;
   int req_col_index_ = 0;
   int req_col_slot_ = 0;
+  int req_row_index_ = 0;
+  int req_row_slot_ = 0;
   bool slot_fault_ = false;
   uint64_t ecc_ce_ = 0;
   uint64_t ecc_ue_ = 0;
+  uint64_t inact_ce_ = 0;
+  uint64_t inact_ue_ = 0;
 
-  void sample_requests() {
-    req_rd_addr_ = top_->o_rd_addr;
-    req_rd_beats_ = top_->o_rd_beats;
-    req_col_index_ = top_->o_col_index;
-    req_col_slot_ = top_->o_col_slot;
-  }
-  void update(const Job &job, bool rd_req_fire, bool rd_rsp_fire, bool col_req_fire,
-              bool col_rsp_fire, bool rec_fire, bool var_fire);
+  struct Fires {
+    bool rd_req, rd_rsp, col_req, col_rsp, row_req, row_rsp, rec, var, dq, col_reg, cmd;
+  };
+  void sample(const Job &job, Fires &f);
+  void update(const Job &job, const Fires &f);
   void tick(const Job &job);
   void readback(const Job &job, int rec_len, std::vector<std::pair<int, int>> &recs,
                 std::vector<uint32_t> &vars, std::vector<uint8_t> &rec_ecc,
@@ -348,6 +517,25 @@ void Bench::drive(const Job &job) {
     top_->i_col_ecc = (col_entries_ == job.col_ecc_at);
   }
 
+  top_->i_row_req_ready = row_queue_.size() < 6 && pct(kn.col_ready_pct);
+  if (!row_active_ && !row_queue_.empty() && cycle_ >= row_queue_.front().second) {
+    int c = row_queue_.front().first;
+    row_queue_.pop_front();
+    row_list_ = job.code->rows[c];
+    std::shuffle(row_list_.begin(), row_list_.end(), rng_);
+    row_active_ = true;
+    row_pos_ = 0;
+  }
+  if (row_active_ && !row_present_ && !pct(kn.col_gap_pct)) row_present_ = true;
+  top_->i_row_rsp_valid = row_present_;
+  if (row_present_) {
+    bool empty = row_list_.empty();
+    top_->i_row_index = empty ? 0x1555 : row_list_[row_pos_];
+    top_->i_row_empty = empty;
+    top_->i_row_last = empty || row_pos_ == static_cast<int>(row_list_.size()) - 1;
+    top_->i_row_ecc = (row_entries_ == job.row_ecc_at);
+  }
+
   if (!rec_req_on_ && rec_out_.size() < 4 && rec_next_ >= 0 && pct(kn.port_pct)) rec_req_on_ = true;
   if (!var_req_on_ && var_out_.size() < 4 && var_next_ >= 0 && pct(kn.port_pct)) var_req_on_ = true;
   top_->i_rec_req_valid = rec_req_on_;
@@ -356,9 +544,77 @@ void Bench::drive(const Job &job) {
   top_->i_var_req = var_next_ < 0 ? 0 : var_next_;
 }
 
-void Bench::update(const Job &job, bool rd_req_fire, bool rd_rsp_fire, bool col_req_fire,
-                   bool col_rsp_fire, bool rec_fire, bool var_fire) {
-  if (rd_req_fire) {
+void Bench::sample(const Job &job, Fires &f) {
+  f.rd_req = top_->o_rd_req_valid && top_->i_rd_req_ready;
+  f.rd_rsp = top_->i_rd_rsp_valid && top_->o_rd_rsp_ready;
+  f.col_req = top_->o_col_req_valid && top_->i_col_req_ready;
+  f.col_rsp = top_->i_col_rsp_valid && top_->o_col_rsp_ready;
+  f.row_req = top_->o_row_req_valid && top_->i_row_req_ready;
+  f.row_rsp = top_->i_row_rsp_valid && top_->o_row_rsp_ready;
+  f.rec = top_->i_rec_req_valid && top_->o_rec_req_ready;
+  f.var = top_->i_var_req_valid && top_->o_var_req_ready;
+  f.dq = top_->o_dq_valid;
+  f.col_reg = top_->o_col_valid;
+  f.cmd = top_->o_cmd_fire;
+  req_rd_addr_ = top_->o_rd_addr;
+  req_rd_beats_ = top_->o_rd_beats;
+  req_col_index_ = top_->o_col_index;
+  req_col_slot_ = top_->o_col_slot;
+  req_row_index_ = top_->o_row_index;
+  req_row_slot_ = top_->o_row_slot;
+  // pen_dense against the shadow model: rows, tests and queries
+  if (top_->o_test_valid) {
+    if (dense_.results.empty()) {
+      dense_.fault = "test result without a test";
+    } else {
+      auto want = dense_.results.front();
+      dense_.results.pop_front();
+      if (static_cast<int>(top_->o_test_tag) != want.first || static_cast<bool>(top_->o_test_determined) != want.second)
+        dense_.fault = "test result of variable " + std::to_string(want.first);
+    }
+  }
+  if (top_->o_drow_fire) dense_.add_row(wide_to_vec(top_->o_drow.data()));
+  if (top_->o_dtest_fire) {
+    Vec a = wide_to_vec(top_->o_dtest_vec.data());
+    dense_.results.push_back({static_cast<int>(top_->o_dtest_tag), dense_.reduce(a).none()});
+  }
+  if (top_->o_dq_rsp_valid) {
+    int c = dense_.dq_index;
+    if (!dense_.dq_pending) {
+      dense_.fault = "query response without a query";
+    } else if (static_cast<bool>(top_->o_dq_pivot) != static_cast<bool>(dense_.pivot[c]) ||
+               static_cast<bool>(top_->o_dq_determined) != dense_.determined(c) ||
+               static_cast<int>(top_->o_dq_var) != dense_.col_var[c]) {
+      dense_.fault = "query response of column " + std::to_string(c);
+    }
+  }
+  if (f.dq) dense_.dq_index = top_->o_dq_index;
+  if (f.col_reg) {
+    int col = top_->o_col, v = top_->o_col_var;
+    if (col != dense_.cols) dense_.order_fault = true;
+    dense_.col_var[col] = v;
+    dense_.cols = col + 1;
+    col_regs_.push_back({col, v});
+  }
+  if (f.cmd) {
+    int op = top_->o_cmd_op, ord = top_->o_cmd_ordinal;
+    if (op == CMD_UNIT && static_cast<int>(top_->o_cmd_column) != cmd_counts_[CMD_UNIT]) unit_fault_ = true;
+    if (op <= CMD_TEST) cmd_counts_[op]++;
+    if (op == CMD_UNIT || op == CMD_STORE) written_[ord] = 1;
+    if ((op == CMD_TERM || op == CMD_TEST) && !written_[ord]) stale_read_ = true;
+    if (op == CMD_TERM && !in_elim_) {
+      in_elim_ = true;
+      first_term_cycle_ = cycle_;
+    }
+  }
+  ecc_ce_ += top_->o_ecc_ce;
+  ecc_ue_ += top_->o_ecc_ue;
+  inact_ce_ += top_->o_inact_ce;
+  inact_ue_ += top_->o_inact_ue;
+}
+
+void Bench::update(const Job &job, const Fires &f) {
+  if (f.rd_req) {
     rd_active_ = true;
     rd_addr_ = req_rd_addr_;
     rd_beats_ = req_rd_beats_;
@@ -366,52 +622,57 @@ void Bench::update(const Job &job, bool rd_req_fire, bool rd_rsp_fire, bool col_
     rd_wait_ = job.knobs.rd_lat;
     rd_cmds_++;
   }
-  if (rd_rsp_fire) {
+  if (f.rd_rsp) {
     rd_present_ = false;
     if (++rd_sent_ == rd_beats_) rd_active_ = false;
   }
-  if (col_req_fire) {
+  if (f.col_req) {
     if (col_log_.size() == peel_req_index_) first_peel_cycle_ = cycle_;
     if (req_col_slot_ != job.profile || req_col_index_ >= job.code->n) slot_fault_ = true;
     col_queue_.push_back({std::min(req_col_index_, job.code->n - 1), cycle_ + job.knobs.col_lat});
     col_log_.push_back(req_col_index_);
   }
-  if (col_rsp_fire) {
+  if (f.col_rsp) {
     col_present_ = false;
     col_entries_++;
     if (col_list_.empty() || ++col_pos_ == static_cast<int>(col_list_.size())) col_active_ = false;
   }
-  if (rec_fire) {
+  if (f.row_req) {
+    if (req_row_slot_ != job.profile || req_row_index_ >= job.code->m) slot_fault_ = true;
+    row_queue_.push_back({std::min(req_row_index_, job.code->m - 1), cycle_ + job.knobs.col_lat});
+    row_lookups_++;
+  }
+  if (f.row_rsp) {
+    row_present_ = false;
+    row_entries_++;
+    if (row_list_.empty() || ++row_pos_ == static_cast<int>(row_list_.size())) row_active_ = false;
+  }
+  if (f.rec) {
     rec_out_.push_back(rec_next_);
     rec_req_on_ = false;
     rec_next_ = -1;
   }
-  if (var_fire) {
+  if (f.var) {
     var_out_.push_back(var_next_);
     var_req_on_ = false;
     var_next_ = -1;
   }
+
+  dense_.dq_pending = f.dq;
 }
 
 void Bench::tick(const Job &job) {
   drive(job);
   top_->i_clk = 0;
   top_->eval();
-  bool rd_req_fire = top_->o_rd_req_valid && top_->i_rd_req_ready;
-  bool rd_rsp_fire = top_->i_rd_rsp_valid && top_->o_rd_rsp_ready;
-  bool col_req_fire = top_->o_col_req_valid && top_->i_col_req_ready;
-  bool col_rsp_fire = top_->i_col_rsp_valid && top_->o_col_rsp_ready;
-  bool rec_fire = top_->i_rec_req_valid && top_->o_rec_req_ready;
-  bool var_fire = top_->i_var_req_valid && top_->o_var_req_ready;
-  sample_requests();
-  ecc_ce_ += top_->o_ecc_ce;
-  ecc_ue_ += top_->o_ecc_ue;
+  Fires f;
+  sample(job, f);
   top_->i_clk = 1;
   top_->eval();
   dump();
   ctx_->timeInc(1);
   cycle_++;
-  update(job, rd_req_fire, rd_rsp_fire, col_req_fire, col_rsp_fire, rec_fire, var_fire);
+  update(job, f);
 }
 
 // ============================================================================
@@ -448,15 +709,20 @@ bool Bench::run(const Job &job) {
     if (job.crc_erase && fail_store_[v]) erased_set[v] = 1;
     if (!job.crc_erase) fail_store_[v] = 0;
   }
-  Expect ex = peel_model(code, erased_set);
+  Expect ex = expect_of(code, erased_set);
 
   clear_models();
   rd_cmds_ = 0;
   slot_fault_ = false;
-  ecc_ce_ = ecc_ue_ = 0;
-  bool flipped = false;
-  col_entries_ = 0;
+  ecc_ce_ = ecc_ue_ = inact_ce_ = inact_ue_ = 0;
+  bool flipped = false, vec_flipped = false;
+  col_entries_ = row_entries_ = row_lookups_ = 0;
   col_log_.clear();
+  col_regs_.clear();
+  written_.assign(ERASED_MAX, 0);
+  stale_read_ = unit_fault_ = false;
+  std::fill(std::begin(cmd_counts_), std::end(cmd_counts_), 0);
+  in_elim_ = false;
   peel_req_index_ = static_cast<size_t>(ex.erased);
   first_peel_cycle_ = 0;
   rec_next_ = var_next_ = -1;
@@ -469,6 +735,7 @@ bool Bench::run(const Job &job) {
   top_->i_n = code.n;
   top_->i_k = code.k;
   top_->i_m = code.m;
+  top_->i_kind_rs = code.rs;
   top_->i_erasure_addr = job.erasure_addr;
   top_->i_seq = static_cast<uint16_t>(rng_());
   top_->i_crc_erase = job.crc_erase;
@@ -478,18 +745,27 @@ bool Bench::run(const Job &job) {
   uint64_t start = cycle_;
 
   // run to done
-  uint64_t limit = 20000 + 40ull * (code.n + code.m + code.edges());
+  uint64_t limit = 40000 + 60ull * (code.n + code.m + code.edges()) + 400ull * ex.inactivations * ex.inactivations;
   bool done = false;
   while (!done && cycle_ - start < limit) {
-    if (job.reset_after >= 0 && cycle_ - start == static_cast<uint64_t>(job.reset_after)) {
+    bool reset_now = job.reset_after >= 0 && cycle_ - start == static_cast<uint64_t>(job.reset_after);
+    reset_now |= job.reset_in_elim >= 0 && in_elim_ &&
+                 cycle_ - first_term_cycle_ == static_cast<uint64_t>(job.reset_in_elim);
+    if (reset_now) {
       reset(3);
       if (reset_fault_) {
         std::printf("FAIL %s: a valid or ready output was high in reset\n", job.name.c_str());
         return false;
       }
-      std::printf("     %s: reset %d cycles after start\n", job.name.c_str(), job.reset_after);
+      std::printf("     %s: reset %llu cycles after start%s\n", job.name.c_str(),
+                  static_cast<unsigned long long>(cycle_ - start), in_elim_ ? ", in the elimination steps" : "");
+      if (job.reset_in_elim >= 0 && !in_elim_) {
+        std::printf("FAIL %s: reset before the elimination steps\n", job.name.c_str());
+        return false;
+      }
       return true;
     }
+    top_->i_abort = job.abort_after >= 0 && cycle_ - start >= static_cast<uint64_t>(job.abort_after);
     tick(job);
     done = top_->o_done;
     if ((job.chk_flips || job.var_flips) && !flipped && col_log_.size() > peel_req_index_) {
@@ -497,6 +773,15 @@ bool Bench::run(const Job &job) {
       if (job.var_flips) flip_words("u_var.", code.n, job.var_flips);
       flipped = true;
     }
+    if (job.vec_flips && !vec_flipped && in_elim_) {
+      flip_words("u_vec_ram", std::min(ex.erased, ERASED_MAX), job.vec_flips);
+      vec_flipped = true;
+    }
+  }
+  top_->i_abort = 0;
+  if (job.reset_in_elim >= 0) {
+    std::printf("FAIL %s: the elimination steps were not reached for the reset\n", job.name.c_str());
+    return false;
   }
   if (!done) {
     std::printf("FAIL %s: watchdog, no done after %llu cycles\n", job.name.c_str(),
@@ -508,51 +793,89 @@ bool Bench::run(const Job &job) {
   int erased = top_->o_erased;
   int resolved = top_->o_resolved;
   int rec_len = top_->o_rec_len;
+  int rec_first = top_->o_rec_first;
+  int inact = top_->o_inactivations;
+  int rank = top_->o_sum_rank;
   bool stalled = top_->o_stalled;
   bool cap_e = top_->o_cap_erasures;
+  bool cap_i = top_->o_cap_inact;
   bool bus_error = top_->o_bus_error;
   bool ecc_error = top_->o_ecc_error;
-  if (top_->o_inactivations || top_->o_rank || top_->o_cap_inact) fail("inactivation fields not zero");
 
-  // every outstanding read and lookup must have been drained
+  // every outstanding read, lookup, command and test must have been drained
   for (int i = 0; i < 8; ++i) tick(job);
   if (rd_active_) fail("bitmap read not drained");
   if (slot_fault_) fail("lookup with a wrong slot or an index out of range");
-  if (col_active_ || !col_queue_.empty()) fail("lookups not drained");
-  if (top_->o_rd_req_valid || top_->o_col_req_valid) fail("request raised after done");
+  if (col_active_ || !col_queue_.empty()) fail("column lookups not drained");
+  if (row_active_ || !row_queue_.empty()) fail("row lookups not drained");
+  if (!dense_.results.empty() || !top_->o_dense_idle) fail("dense rows or tests not drained");
+  if (!dense_.fault.empty()) fail("pen_dense: " + dense_.fault);
+  if (top_->o_rd_req_valid || top_->o_col_req_valid || top_->o_row_req_valid || top_->o_dq_valid)
+    fail("request raised after done");
+  if (cmd_counts_[CMD_TERM] + cmd_counts_[CMD_UNIT] > 0 && top_->o_cmd_fire) fail("command after done");
+  if (stale_read_) fail("TERM or TEST of an ordinal not written in this phase");
+  if (unit_fault_ || dense_.order_fault) fail("column registration out of order");
 
+  bool aborted = job.abort_after >= 0;
   bool want_bus = job.err_beat >= 0;
   int flips = std::max(job.chk_flips, job.var_flips);
-  bool want_ecc = job.col_ecc_at >= 0 || job.ecc_beat >= 0 || flips >= 2;
+  bool want_ecc = job.col_ecc_at >= 0 || job.row_ecc_at >= 0 || job.ecc_beat >= 0 || flips >= 2 ||
+                  job.vec_flips >= 2;
   if (flips && !flipped) fail("peeling never started, no flips applied");
+  if (job.vec_flips && !vec_flipped) fail("elimination never started, no coefficient flips applied");
   if (flips == 1 && ecc_ce_ == 0) fail("corrected words not counted");
   if (flips >= 2 && ecc_ue_ == 0) fail("uncorrectable words not counted");
+  if (job.vec_flips == 1 && inact_ce_ == 0) fail("corrected coefficient words not counted");
+  if (job.vec_flips >= 2 && inact_ue_ == 0) fail("uncorrectable coefficient words not counted");
   if (flips == 0 && (ecc_ce_ || ecc_ue_)) fail("SEC-DED events without flips");
-  if (want_bus != bus_error) fail("bus_error " + std::to_string(bus_error));
-  if (want_ecc != ecc_error) fail("ecc_error " + std::to_string(ecc_error));
-  if (job.encode && rd_cmds_ != 0) fail("ENCODE read the erasure bitmap");
-  if (!job.encode && rd_cmds_ != 1) fail("bitmap reads: " + std::to_string(rd_cmds_));
+  if (job.vec_flips == 0 && (inact_ce_ || inact_ue_)) fail("coefficient SEC-DED events without flips");
+  if (aborted) {
+    if (bus_error || ecc_error) fail("error flag after an abort");
+  } else {
+    if (want_bus != bus_error) fail("bus_error " + std::to_string(bus_error));
+    if (want_ecc != ecc_error) fail("ecc_error " + std::to_string(ecc_error));
+  }
+  if (!aborted || rd_cmds_ > 0) {
+    if (job.encode && rd_cmds_ != 0) fail("ENCODE read the erasure bitmap");
+    if (!job.encode && rd_cmds_ != 1) fail("bitmap reads: " + std::to_string(rd_cmds_));
+  }
   if (!job.encode && rd_cmds_ == 1) {
     if (rd_addr_ != job.erasure_addr) fail("bitmap address");
     if (rd_beats_ != beats) fail("bitmap beats " + std::to_string(rd_beats_));
   }
 
-  if (!want_bus && !want_ecc) {
-    if (erased != ex.erased) fail("erased " + std::to_string(erased) + " expected " + std::to_string(ex.erased));
-    if (resolved != ex.resolved_count)
-      fail("resolved " + std::to_string(resolved) + " expected " + std::to_string(ex.resolved_count));
-    if (rec_len != ex.resolved_count) fail("rec_len " + std::to_string(rec_len));
-    if (stalled != (ex.resolved_count < ex.erased)) fail("stalled flag");
-    if (cap_e != (ex.erased > ERASED_MAX)) fail("cap_erasures flag");
+  if (!want_bus && !want_ecc && !aborted) {
+    auto num = [&](const char *what, int got, int want) {
+      if (got != want) fail(std::string(what) + " " + std::to_string(got) + " expected " + std::to_string(want));
+    };
+    num("erased", erased, ex.erased);
+    num("resolved", resolved, ex.resolved_count);
+    num("rec_len", rec_len, ex.rec_len);
+    num("rec_first", rec_first, ex.rec_first);
+    num("inactivations", inact, ex.inactivations);
+    num("rank", rank, ex.rank);
+    if (ex.inactivations > 0 && !ex.cap_i) num("rank of pen_dense", top_->o_rank, dense_.rank);
+    num("cap_erasures", cap_e, ex.cap_e);
+    num("cap_inact", cap_i, ex.cap_i);
+    num("stalled", stalled, ex.stalled);
+    if (code.rs) num("lookups", static_cast<int>(col_log_.size()) + row_lookups_, 0);
 
-    // lookup order: erased variables in index order, then the record order
+    // lookup order: erased variables in index order, then peeling and inactivation
     std::vector<int> build;
-    for (int v = 0; v < code.n; ++v)
+    for (int v = 0; v < code.n && !code.rs; ++v)
       if (erased_set[v]) build.push_back(v);
-    if (col_log_.size() != build.size() + static_cast<size_t>(rec_len)) {
-      fail("lookup count " + std::to_string(col_log_.size()));
+    if (col_log_.size() != build.size() + static_cast<size_t>(ex.lookups)) {
+      fail("column lookup count " + std::to_string(col_log_.size()));
     } else if (!std::equal(build.begin(), build.end(), col_log_.begin())) {
       fail("build lookups not the erased variables in index order");
+    }
+
+    // inactive columns in the model's order
+    if (static_cast<int>(col_regs_.size()) != ex.inactivations) {
+      fail("column registrations " + std::to_string(col_regs_.size()));
+    } else {
+      for (int j = 0; j < ex.inactivations; ++j)
+        if (col_regs_[j].second != ex.inactive_order[j]) fail("column " + std::to_string(j) + " variable");
     }
 
     // One corrected word in each RAM, and one uncorrectable variable word
@@ -580,36 +903,32 @@ bool Bench::run(const Job &job) {
       if (rec_ecc[i] != (i == bad_rec)) fail("uncorrectable flag on record " + std::to_string(i));
     for (int v = 0; v < code.n && !timeout; ++v)
       if (var_ecc[v] != (v == bad_var)) fail("uncorrectable flag on variable " + std::to_string(v));
-    if (bad_var >= 0) {
-      if (ecc_ce_ < 2 || ecc_ue_ != 2) fail("readback SEC-DED counts " + std::to_string(ecc_ce_) + " " + std::to_string(ecc_ue_));
-      vars[bad_var] = (erased_set[bad_var] << 31) | (ex.resolved[bad_var] << 30) | (ex.resolved[bad_var] << 28) |
-                      (erased_set[bad_var] ? ex.ordinal[bad_var] << 14 : 0);
-    }
+    if (bad_var >= 0 && (ecc_ce_ < 2 || ecc_ue_ != 2))
+      fail("readback SEC-DED counts " + std::to_string(ecc_ce_) + " " + std::to_string(ecc_ue_));
 
     if (!timeout) {
+      std::vector<int> column_of(code.n, -1);
+      for (const auto &cv : col_regs_) column_of[cv.second] = cv.first;
       std::vector<int> rec_of(code.n, -1);
       for (int v = 0; v < code.n; ++v) {
+        if (v == bad_var) continue;
         uint32_t w = vars[v];
         bool e = w >> 31, r = (w >> 30) & 1, in = (w >> 29) & 1, z = (w >> 28) & 1;
         int ord = (w >> 14) & 0x3fff, ri = w & 0x3fff;
-        if (v == bad_var) {
-          // value lost to the injected error: take the record index from the record
-          for (int i = 0; i < rec_len; ++i)
-            if (recs[i].first == v) ri = i;
-        }
-        if (bad_rec >= 0 && r && ri == bad_rec) {
-          // the record word was lost to the injected error
-          recs[bad_rec] = {v, -1};
-        }
         std::string tag = "var " + std::to_string(v) + ": ";
         if (e != static_cast<bool>(erased_set[v])) { fail(tag + "erased bit"); continue; }
-        if (in) fail(tag + "inactive set");
+        if (in != static_cast<bool>(ex.inactive[v])) fail(tag + "inactive " + std::to_string(in));
         if (r != static_cast<bool>(ex.resolved[v])) fail(tag + "resolved " + std::to_string(r));
         if (e && ord != ex.ordinal[v]) fail(tag + "ordinal " + std::to_string(ord));
-        if (r) {
-          if (!z) fail(tag + "zero_vec clear");
-          if (ri >= rec_len) fail(tag + "record index out of range");
-          else rec_of[v] = ri;
+        if (!e || code.rs) continue;
+        if (in) {
+          int j = column_of[v];
+          if (j >= 0 && !ex.cap_i && z != !dense_.pivot[j]) fail(tag + "zero_vec of an inactive variable");
+        } else if (ri < rec_len && (bad_rec == ri || recs[ri].first == v)) {
+          rec_of[v] = ri;
+          if (r && z != (ri < rec_first)) fail(tag + "zero_vec " + std::to_string(z));
+        } else if (r) {
+          fail(tag + "record index " + std::to_string(ri));
         }
       }
       for (int i = 0; i < rec_len; ++i) {
@@ -619,28 +938,24 @@ bool Bench::run(const Job &job) {
         if (v >= code.n || c >= code.m) { fail(tag + "index out of range"); continue; }
         const auto &row = code.rows[c];
         if (std::find(row.begin(), row.end(), v) == row.end()) fail(tag + "check does not hold the variable");
-        if (rec_of[v] != i) fail(tag + "variable state points elsewhere");
+        if (v != bad_var && rec_of[v] != i) fail(tag + "variable state points elsewhere");
         for (int u : row) {
-          if (u == v || !job.erased[u]) continue;
+          if (u == v || !erased_set[u] || ex.inactive[u] || u == bad_var) continue;
           if (rec_of[u] < 0 || rec_of[u] >= i) fail(tag + "variable " + std::to_string(u) + " not resolved earlier");
         }
-        if (col_log_.size() == build.size() + static_cast<size_t>(rec_len) &&
-            col_log_[build.size() + i] != v)
-          fail(tag + "peel lookup out of record order");
       }
     }
   }
 
-  if (job.measure && ex.resolved_count > 0) {
+  if (job.measure) {
     long peel_edges = 0;
     for (int v = 0; v < code.n; ++v)
-      if (ex.resolved[v]) peel_edges += static_cast<long>(code.cols[v].size()) - 1;
+      if (erased_set[v]) peel_edges += static_cast<long>(code.cols[v].size());
     uint64_t loop = start + phase_cycles - first_peel_cycle_;
-    std::printf("     %s: structure phase %llu cycles, %d build edges; peeling loop %llu cycles for %ld edges, "
-                "%.2f cycles per edge\n",
-                job.name.c_str(), static_cast<unsigned long long>(phase_cycles),
-                [&] { int e = 0; for (int v = 0; v < code.n; ++v) if (job.erased[v]) e += code.cols[v].size(); return e; }(),
-                static_cast<unsigned long long>(loop), peel_edges,
+    std::printf("     %s: structure phase %llu cycles for %d erased, %d inactivations, rank %d, "
+                "%d row lookups; peeling and elimination %llu cycles, %.2f cycles per erased edge\n",
+                job.name.c_str(), static_cast<unsigned long long>(phase_cycles), ex.erased, ex.inactivations,
+                ex.rank, row_lookups_, static_cast<unsigned long long>(loop),
                 peel_edges ? static_cast<double>(loop) / peel_edges : 0.0);
   }
 
@@ -649,9 +964,10 @@ bool Bench::run(const Job &job) {
     for (const auto &e : errors) std::printf("       %s\n", e.c_str());
     return false;
   }
-  std::printf("pass %s: n %d erased %d resolved %d%s%s%s%s, %llu cycles\n", job.name.c_str(), code.n, erased,
-              resolved, stalled ? " stalled" : "", cap_e ? " cap" : "", bus_error ? " bus_error" : "",
-              ecc_error ? " ecc_error" : "", static_cast<unsigned long long>(phase_cycles));
+  std::printf("pass %s: n %d erased %d resolved %d inact %d rank %d%s%s%s%s%s%s, %llu cycles\n", job.name.c_str(),
+              code.n, erased, resolved, inact, rank, stalled ? " stalled" : "", cap_e ? " cap_erasures" : "",
+              cap_i ? " cap_inact" : "", bus_error ? " bus_error" : "", ecc_error ? " ecc_error" : "",
+              aborted ? " aborted" : "", static_cast<unsigned long long>(phase_cycles));
   return true;
 }
 
@@ -698,7 +1014,10 @@ void Bench::readback(const Job &job, int rec_len, std::vector<std::pair<int, int
     dump();
     ctx_->timeInc(1);
     cycle_++;
-    update(job, false, false, false, false, rec_fire, var_fire);
+    Fires f{};
+    f.rec = rec_fire;
+    f.var = var_fire;
+    update(job, f);
   }
   timeout = stray || rec_got < rec_len || var_got < n;
   rec_next_ = var_next_ = -1;
@@ -717,6 +1036,8 @@ Knobs random_knobs(std::mt19937_64 &rng) {
   k.port_pct = r(30, 100);
   return k;
 }
+
+bool pct_rand(std::mt19937_64 &rng, int p) { return std::uniform_int_distribution<int>(0, 99)(rng) < p; }
 
 std::vector<uint8_t> random_erasures(std::mt19937_64 &rng, int n, double p) {
   std::bernoulli_distribution b(p);
@@ -737,6 +1058,13 @@ int main(int argc, char **argv) {
   Bench bench(SEED ^ 0x9e3779b97f4a7c15ull);
   bench.args(argc, argv);
   bench.reset(4);
+
+  const char *cases_arg = Verilated::commandArgsPlusMatch("cases=");
+  std::string cases = (cases_arg && *cases_arg) ? std::string(cases_arg).substr(7) : "";
+  if (cases.empty()) {
+    std::printf("FAIL no +cases= folder given\n");
+    return 1;
+  }
 
   int passed = 0, failed = 0;
   auto tally = [&](bool ok) { ok ? passed++ : failed++; };
@@ -761,6 +1089,17 @@ int main(int argc, char **argv) {
     return job;
   };
 
+  auto load = [&](const std::string &file) -> const Code * {
+    try {
+      codes.push_back(load_case(cases + "/" + file));
+    } catch (const std::exception &e) {
+      std::printf("FAIL case file: %s\n", e.what());
+      failed++;
+      return nullptr;
+    }
+    return &codes.back();
+  };
+
   // random decodes and encodes, back to back
   for (int i = 0; i < 120; ++i) {
     int n = r(32, 600);
@@ -770,6 +1109,21 @@ int main(int argc, char **argv) {
     bool encode = (i % 6) >= 4;
     std::string name = std::string(ira ? "ira" : "ldpc") + (encode ? "_encode_" : "_decode_") + std::to_string(i);
     tally(bench.run(base_job(name, codes.back(), encode, prob(rng))));
+  }
+
+  // the project's codes, up to beyond capacity
+  {
+    const char *files[] = {"ira_32_16.code",    "ira_128_64.code",  "ira_256_128.code", "ldpc_irr_96.code",
+                           "ldpc_irr_384.code", "ldpc_reg_64.code", "ldpc_reg_256.code"};
+    const double ps[] = {0.2, 0.35, 0.45, 0.5, 0.55, 0.7};
+    for (const char *f : files) {
+      const Code *code = load(f);
+      if (!code) continue;
+      for (double p : ps) {
+        std::string name = std::string(f).substr(0, std::string(f).find('.')) + "_p" + std::to_string(int(p * 100));
+        tally(bench.run(base_job(name, *code, false, p)));
+      }
+    }
   }
 
   // corner patterns
@@ -783,6 +1137,39 @@ int main(int argc, char **argv) {
     tally(bench.run(base_job("smallest_code", codes.back(), false, 0.3)));
     codes.push_back(make_ira(rng, 129, 64));
     tally(bench.run(base_job("bitmap_two_beats", codes.back(), false, 0.35)));
+  }
+
+  // rank-deficient patterns: every parity and some sources erased, so the
+  // erased columns exceed the checks
+  for (int i = 0; i < 4; ++i) {
+    codes.push_back(i % 2 ? make_ira(rng, r(100, 300), 60) : make_ldpc(rng, r(100, 300), 60));
+    const Code &code = codes.back();
+    Job job = base_job("rank_deficient_" + std::to_string(i), code, false, 0.0);
+    for (int v = 0; v < code.n; ++v) job.erased[v] = v >= code.k || pct_rand(rng, 20);
+    Expect ex = expect_of(code, job.erased);
+    if (ex.inactivations == 0 || ex.rank >= ex.inactivations) {
+      std::printf("FAIL %s: pattern is not rank deficient (inact %d rank %d)\n", job.name.c_str(),
+                  ex.inactivations, ex.rank);
+      failed++;
+      continue;
+    }
+    tally(bench.run(job));
+  }
+
+  // forced inactivations: exactly 128, and one more than the capacity
+  for (int hard : {130, 131, 40}) {
+    codes.push_back(make_forced(rng, hard, 60));
+    const Code &code = codes.back();
+    Job job = base_job("forced_inact_" + std::to_string(hard - 2), code, false, 0.0);
+    for (int v = 0; v < code.n; ++v) job.erased[v] = v < hard;
+    Expect ex = expect_of(code, job.erased);
+    int want = std::min(hard - 2, INACT_MAX);
+    if (ex.inactivations != want || ex.cap_i != (hard - 2 > INACT_MAX)) {
+      std::printf("FAIL %s: construction gives %d inactivations\n", job.name.c_str(), ex.inactivations);
+      failed++;
+      continue;
+    }
+    tally(bench.run(job));
   }
 
   // bitmap bus error and uncorrectable words
@@ -803,6 +1190,11 @@ int main(int argc, char **argv) {
     Job job = base_job("bitmap_ecc", codes.back(), false, 0.3);
     job.ecc_beat = 1;
     tally(bench.run(job));
+    codes.push_back(make_forced(rng, 50, 40));
+    Job row = base_job("row_lookup_ecc", codes.back(), false, 0.0);
+    for (int v = 0; v < codes.back().n; ++v) row.erased[v] = v < 50;
+    row.row_ecc_at = r(0, 60);
+    tally(bench.run(row));
   }
 
   // SEC-DED: corrected and uncorrectable check words in mid-peel, and
@@ -824,18 +1216,71 @@ int main(int argc, char **argv) {
     tally(bench.run(job));
   }
 
-  // reset in mid-phase, then a checked job
-  for (int i = 0; i < 4; ++i) {
-    codes.push_back(make_ira(rng, r(300, 600), 150));
+  // coefficient RAM: one flipped bit a word is corrected, two fail the phase
+  for (int bits = 1; bits <= 2; ++bits) {
+    codes.push_back(make_ldpc(rng, 400, 200));
+    Job job = base_job("coef_ram_flip" + std::to_string(bits), codes.back(), false, 0.48);
+    job.vec_flips = bits;
+    tally(bench.run(job));
+    Job next = base_job("after_coef_flip" + std::to_string(bits), codes.back(), false, 0.46);
+    tally(bench.run(next));
+  }
+
+  // back-to-back phases: a long elimination leaves vectors that the next
+  // phase must never read
+  {
+    codes.push_back(make_ldpc(rng, 600, 300));
+    const Code &code = codes.back();
+    tally(bench.run(base_job("stale_vectors_0", code, false, 0.52)));
+    tally(bench.run(base_job("stale_vectors_1", code, false, 0.30)));
+    tally(bench.run(base_job("stale_vectors_2", code, false, 0.47)));
+  }
+
+  // reset in mid-phase and in the elimination steps, then a checked job
+  for (int i = 0; i < 6; ++i) {
+    if (i < 3) {
+      codes.push_back(make_ira(rng, r(300, 600), 150));
+    } else {
+      int n = r(300, 500);
+      codes.push_back(make_ldpc(rng, n, n / 2));
+    }
     Job job = base_job("reset_mid_" + std::to_string(i), codes.back(), i % 2, 0.4);
-    job.reset_after = r(5, 1500);
+    if (i < 3) {
+      job.reset_after = r(5, 1500);
+    } else {
+      // a pattern that needs inactivation, so the elimination steps run
+      job.encode = false;
+      do {
+        job.erased = random_erasures(rng, codes.back().n, 0.47);
+      } while (expect_of(codes.back(), job.erased).inactivations < 4);
+      job.reset_in_elim = r(0, 60);
+    }
     bool ok = bench.run(job);
-    Job next = base_job("after_reset_" + std::to_string(i), codes.back(), false, 0.35);
+    Job next = base_job("after_reset_" + std::to_string(i), codes.back(), false, 0.45);
     ok = bench.run(next) && ok;
     tally(ok);
   }
 
-  // erasure capacity: ENCODE with more than 4,096 parity segments
+  // abort at random points, then a checked job
+  for (int i = 0; i < 4; ++i) {
+    codes.push_back(make_ldpc(rng, r(300, 500), 200));
+    Job job = base_job("abort_" + std::to_string(i), codes.back(), false, 0.47);
+    job.abort_after = r(2, 3000);
+    bool ok = bench.run(job);
+    Job next = base_job("after_abort_" + std::to_string(i), codes.back(), false, 0.45);
+    ok = bench.run(next) && ok;
+    tally(ok);
+  }
+
+  // RS profiles: intake only
+  for (const char *f : {"rs_15_11_sys.code", "rs_255_223_sys.code"}) {
+    const Code *code = load(f);
+    if (!code) continue;
+    tally(bench.run(base_job(std::string("rs_intake_") + f, *code, false, 0.1)));
+    tally(bench.run(base_job(std::string("rs_encode_") + f, *code, true, 0.0)));
+  }
+
+  // erasure capacity: more than 4,096 erased segments
   {
     codes.push_back(make_ira(rng, 9000, 4500));
     tally(bench.run(base_job("cap_encode_ira", codes.back(), true, 0.0)));
@@ -843,7 +1288,7 @@ int main(int argc, char **argv) {
     tally(bench.run(base_job("cap_decode_ldpc", codes.back(), false, 0.5)));
   }
 
-  // peeling rate with an ideal lookup port
+  // peeling rate with ideal ports
   {
     codes.push_back(make_ira(rng, 2048, 1024));
     Job job = base_job("rate_ira_2048_decode", codes.back(), false, 0.40);
@@ -859,6 +1304,23 @@ int main(int argc, char **argv) {
     enc.knobs = Knobs();
     enc.measure = true;
     tally(bench.run(enc));
+  }
+
+  // structure-phase cycles of the team code with ideal ports
+  {
+    const Code *code = load("ira_2048_1024.code");
+    if (code) {
+      for (double p : {0.40, 0.44}) {
+        Job job = base_job("team_code_p" + std::to_string(int(p * 100)), *code, false, p);
+        job.knobs = Knobs();
+        job.measure = true;
+        tally(bench.run(job));
+      }
+      Job enc = base_job("team_code_encode", *code, true, 0.0);
+      enc.knobs = Knobs();
+      enc.measure = true;
+      tally(bench.run(enc));
+    }
   }
 
   // CRC retries: failed segments are erased at the intake of later attempts

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_peel.sv : flat-port harness shell around pen_peel
+// tb_peel.sv : flat-port harness shell around pen_peel and pen_inact
 // ============================================================================
 
 module tb_peel
@@ -21,15 +21,18 @@ module tb_peel
     input  logic [ADDR_W-1:0] i_erasure_addr,
     input  logic [ SEQ_W-1:0] i_seq,
     input  logic              i_crc_erase,
+    input  logic              i_kind_rs,
     input  logic              i_start,
+    input  logic              i_abort,
     output logic              o_done,
 
     // summary
     output logic [  CNT_W-1:0] o_erased,
     output logic [  CNT_W-1:0] o_resolved,
     output logic [    REC_W:0] o_rec_len,
+    output logic [    REC_W:0] o_rec_first,
     output logic [INACT_W-1:0] o_inactivations,
-    output logic [INACT_W-1:0] o_rank,
+    output logic [INACT_W-1:0] o_sum_rank,
     output logic               o_cap_erasures,
     output logic               o_cap_inact,
     output logic               o_stalled,
@@ -84,18 +87,79 @@ module tb_peel
     output logic [REC_W-1:0] o_var_rec_index,
     output logic             o_var_rsp_ecc,
 
+    // row list lookups
+    output logic              o_row_req_valid,
+    output logic [PROF_W-1:0] o_row_slot,
+    output logic [ IDX_W-1:0] o_row_index,
+    input  logic              i_row_req_ready,
+    input  logic              i_row_rsp_valid,
+    input  logic [ IDX_W-1:0] i_row_index,
+    input  logic              i_row_last,
+    input  logic              i_row_empty,
+    input  logic              i_row_ecc,
+    output logic              o_row_rsp_ready,
+
+    // pen_dense, seen by the harness
+    output logic                 o_col_valid,
+    output logic [    COL_W-1:0] o_col,
+    output logic [    IDX_W-1:0] o_col_var,
+    output logic                 o_drow_fire,
+    output logic [INACT_MAX-1:0] o_drow,
+    output logic [    IDX_W-1:0] o_drow_check,
+    output logic                 o_dtest_fire,
+    output logic [INACT_MAX-1:0] o_dtest_vec,
+    output logic [    IDX_W-1:0] o_dtest_tag,
+    output logic                 o_dense_idle,
+    output logic [  INACT_W-1:0] o_rank,
+    output logic                 o_test_valid,
+    output logic [    IDX_W-1:0] o_test_tag,
+    output logic                 o_test_determined,
+    output logic                 o_dq_valid,
+    output logic [    COL_W-1:0] o_dq_index,
+    output logic                 o_dq_rsp_valid,
+    output logic                 o_dq_pivot,
+    output logic                 o_dq_determined,
+    output logic [    IDX_W-1:0] o_dq_var,
+
+    // commands to pen_inact, for the harness checks
+    output logic              o_cmd_fire,
+    output logic [       2:0] o_cmd_op,
+    output logic [IORD_W-1:0] o_cmd_ordinal,
+    output logic [ COL_W-1:0] o_cmd_column,
+    output logic [ IDX_W-1:0] o_cmd_tag,
+
     output logic [ECC_CNT_W-1:0] o_ecc_ce,
-    output logic [ECC_CNT_W-1:0] o_ecc_ue
+    output logic [ECC_CNT_W-1:0] o_ecc_ue,
+    output logic [ECC_CNT_W-1:0] o_inact_ce,
+    output logic [ECC_CNT_W-1:0] o_inact_ue
 );
 
-  job_t      job;
-  peel_sum_t sum;
-  rd_req_t   rd_req;
-  rd_rsp_t   rd_rsp;
-  lk_req_t   col_req;
-  lk_rsp_t   col_rsp;
-  rec_t      rec_rsp;
-  vstate_t   var_rsp;
+  job_t        job;
+  peel_sum_t   sum;
+  rd_req_t     rd_req;
+  rd_rsp_t     rd_rsp;
+  lk_req_t     col_req;
+  lk_rsp_t     col_rsp;
+  rec_t        rec_rsp;
+  vstate_t     var_rsp;
+  lk_req_t     row_req;
+  lk_rsp_t     row_rsp;
+
+  // pen_peel to pen_inact and pen_dense
+  logic        cmd_valid;
+  inact_cmd_t  cmd;
+  logic        cmd_ready;
+  logic        inact_idle;
+  logic        inact_err;
+  dense_test_t test;
+  dense_info_t dq_rsp;
+  logic        drow_valid;
+  logic        drow_ready;
+  logic        dtest_valid;
+  logic        dtest_ready;
+  logic        dense_idle;
+  logic        test_valid;
+  logic        dq_rsp_valid;
 
   // Fields the unit must not use are filled from the sequence number.
   always_comb begin
@@ -106,7 +170,7 @@ module tb_peel
     job.block_base   = {i_seq, i_seq, 8'h00};
     job.erasure_addr = i_erasure_addr;
     job.scratch_base = {i_seq, 24'h0};
-    job.kind         = KIND_BINARY;
+    job.kind         = i_kind_rs ? KIND_RS : KIND_BINARY;
     job.n            = i_n;
     job.k            = i_k;
     job.m            = i_m;
@@ -118,6 +182,12 @@ module tb_peel
           bus_error: i_rd_bus_error,
           ecc_error: i_rd_ecc_error,
           last: i_rd_last
+      };
+  assign row_rsp = '{
+          index: i_row_index,
+          last: i_row_last,
+          empty: i_row_empty,
+          ecc_error: i_row_ecc
       };
   assign col_rsp = '{
           index: i_col_index,
@@ -135,6 +205,7 @@ module tb_peel
       .i_rst_n         (i_rst_n),
       .i_job           (job),
       .i_start         (i_start),
+      .i_abort         (i_abort),
       .o_done          (o_done),
       .o_sum           (sum),
       .o_rd_req_valid  (o_rd_req_valid),
@@ -163,31 +234,119 @@ module tb_peel
       .o_var_rsp_valid (o_var_rsp_valid),
       .o_var_rsp       (var_rsp),
       .o_var_rsp_ecc   (o_var_rsp_ecc),
+      .o_row_req_valid (o_row_req_valid),
+      .o_row_req       (row_req),
+      .i_row_req_ready (i_row_req_ready),
+      .i_row_rsp_valid (i_row_rsp_valid),
+      .i_row_rsp       (row_rsp),
+      .o_row_rsp_ready (o_row_rsp_ready),
+      .o_cmd_valid     (cmd_valid),
+      .o_cmd           (cmd),
+      .i_cmd_ready     (cmd_ready),
+      .i_inact_idle    (inact_idle),
+      .i_inact_err     (inact_err),
+      .o_col_valid     (o_col_valid),
+      .o_col           (o_col),
+      .o_col_var       (o_col_var),
+      .i_rank          (o_rank),
+      .i_test_valid    (test_valid),
+      .i_test          (test),
+      .o_dq_valid      (o_dq_valid),
+      .o_dq_index      (o_dq_index),
+      .i_dq_rsp_valid  (dq_rsp_valid),
+      .i_dq_rsp        (dq_rsp),
       .o_ecc_ce        (o_ecc_ce),
       .o_ecc_ue        (o_ecc_ue)
   );
 
-  assign o_erased        = sum.erased;
-  assign o_resolved      = sum.resolved;
-  assign o_rec_len       = sum.rec_len;
-  assign o_inactivations = sum.inactivations;
-  assign o_rank          = sum.rank;
-  assign o_cap_erasures  = sum.cap_erasures;
-  assign o_cap_inact     = sum.cap_inact;
-  assign o_stalled       = sum.stalled;
-  assign o_bus_error     = sum.bus_error;
-  assign o_ecc_error     = sum.ecc_error;
-  assign o_rd_addr       = rd_req.addr;
-  assign o_rd_beats      = rd_req.beats;
-  assign o_col_slot      = col_req.slot;
-  assign o_col_index     = col_req.index;
-  assign o_rec_var       = rec_rsp.var_index;
-  assign o_rec_chk       = rec_rsp.chk_index;
-  assign o_var_erased    = var_rsp.erased;
-  assign o_var_resolved  = var_rsp.resolved;
-  assign o_var_inactive  = var_rsp.inactive;
-  assign o_var_zero_vec  = var_rsp.zero_vec;
-  assign o_var_ordinal   = var_rsp.ordinal;
-  assign o_var_rec_index = var_rsp.rec_index;
+  pen_inact u_inact (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (i_start),
+      .i_cmd_valid (cmd_valid),
+      .i_cmd       (cmd),
+      .o_cmd_ready (cmd_ready),
+      .o_row_valid (drow_valid),
+      .o_row       (o_drow),
+      .o_row_check (o_drow_check),
+      .i_row_ready (drow_ready),
+      .o_test_valid(dtest_valid),
+      .o_test_vec  (o_dtest_vec),
+      .o_test_tag  (o_dtest_tag),
+      .i_test_ready(dtest_ready),
+      .i_dense_idle(dense_idle),
+      .o_idle      (inact_idle),
+      .o_err       (inact_err),
+      .o_ecc_ce    (o_inact_ce),
+      .o_ecc_ue    (o_inact_ue)
+  );
+
+  pen_dense u_dense (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (i_start),
+      .i_col_valid   (o_col_valid),
+      .i_col         (o_col),
+      .i_col_var     (o_col_var),
+      .i_row_valid   (drow_valid),
+      .i_row         (o_drow),
+      .i_row_check   (o_drow_check),
+      .o_row_ready   (drow_ready),
+      .i_test_valid  (dtest_valid),
+      .i_test_vec    (o_dtest_vec),
+      .i_test_tag    (o_dtest_tag),
+      .o_test_ready  (dtest_ready),
+      .o_test_valid  (test_valid),
+      .o_test        (test),
+      .o_rank        (o_rank),
+      .o_idle        (dense_idle),
+      .i_dq_valid    (o_dq_valid),
+      .i_dq_index    (o_dq_index),
+      .o_dq_rsp_valid(dq_rsp_valid),
+      .o_dq_rsp      (dq_rsp)
+  );
+
+  assign o_drow_fire       = drow_valid && drow_ready;
+  assign o_dtest_fire      = dtest_valid && dtest_ready;
+  assign o_dense_idle      = dense_idle;
+  assign o_test_valid      = test_valid;
+  assign o_test_tag        = test.tag;
+  assign o_test_determined = test.determined;
+  assign o_dq_rsp_valid    = dq_rsp_valid;
+  assign o_dq_pivot        = dq_rsp.pivot;
+  assign o_dq_determined   = dq_rsp.determined;
+  assign o_dq_var          = dq_rsp.var_index;
+
+  assign o_cmd_fire        = cmd_valid && cmd_ready;
+  assign o_cmd_op          = cmd.op;
+  assign o_cmd_ordinal     = cmd.ordinal;
+  assign o_cmd_column      = cmd.column;
+  assign o_cmd_tag         = cmd.tag;
+
+  assign o_erased          = sum.erased;
+  assign o_resolved        = sum.resolved;
+  assign o_rec_len         = sum.rec_len;
+  assign o_rec_first       = sum.rec_first;
+  assign o_inactivations   = sum.inactivations;
+  assign o_sum_rank        = sum.rank;
+  assign o_cap_erasures    = sum.cap_erasures;
+  assign o_cap_inact       = sum.cap_inact;
+  assign o_stalled         = sum.stalled;
+  assign o_bus_error       = sum.bus_error;
+  assign o_ecc_error       = sum.ecc_error;
+  assign o_rd_addr         = rd_req.addr;
+  assign o_rd_beats        = rd_req.beats;
+  assign o_col_slot        = col_req.slot;
+  assign o_row_slot        = row_req.slot;
+  assign o_row_index       = row_req.index;
+  assign o_col_index       = col_req.index;
+  assign o_rec_var         = rec_rsp.var_index;
+  assign o_rec_chk         = rec_rsp.chk_index;
+  assign o_var_erased      = var_rsp.erased;
+  assign o_var_resolved    = var_rsp.resolved;
+  assign o_var_inactive    = var_rsp.inactive;
+  assign o_var_zero_vec    = var_rsp.zero_vec;
+  assign o_var_ordinal     = var_rsp.ordinal;
+  assign o_var_rec_index   = var_rsp.rec_index;
 
 endmodule

@@ -1,5 +1,5 @@
 # ============================================================================
-# unit.mk : pen_peel unit testbench and lint
+# unit.mk : pen_peel and pen_inact unit testbench and lint
 # ============================================================================
 
 PEEL_DIR   := dv/units/peel
@@ -16,22 +16,31 @@ PEEL_RTL := \
   rtl/pen_pkg.sv \
   rtl/pen_peel_pkg.sv \
   $(PEEL_RAM) \
-  rtl/pen_peel_fifo.sv \
+  rtl/pen_fifo.sv \
   rtl/pen_peel_chk.sv \
   rtl/pen_peel_var.sv \
   rtl/pen_peel_queue.sv \
-  rtl/pen_peel.sv
+  rtl/pen_peel_intake.sv \
+  rtl/pen_peel_lookup.sv \
+  rtl/pen_peel_cursor.sv \
+  rtl/pen_peel_elim.sv \
+  rtl/pen_peel.sv \
+  rtl/pen_inact.sv \
+  rtl/pen_dense.sv
 
-PEEL_CPP  := $(PEEL_DIR)/tb_peel.cpp dv/models/pen_ram_flip.cpp
+# The expected results come from the reference model, built into the harness
+PEEL_MODEL_CPP := $(addprefix $(abspath dv/model)/,pen_model.cpp pen_model_base.cpp pen_model_struct.cpp \
+  pen_model_dense.cpp)
+PEEL_CPP  := $(PEEL_DIR)/tb_peel.cpp dv/models/pen_ram_flip.cpp $(PEEL_MODEL_CPP)
 PEEL_DEPS := $(PEEL_RTL) $(PEEL_CPP) $(PEEL_DIR)/tb_peel.sv dv/models/pen_ram_flip.h \
-  dv/models/models.f $(wildcard dv/models/*.sv)
+  dv/model/pen_model.h dv/model/pen_model_int.h dv/models/models.f $(wildcard dv/models/*.sv)
 
 # pen_pkg holds parameters of units that this test does not build
 PEEL_FLAGS := --cc --exe --build -j 4 --assert -Wall -Wno-UNUSEDPARAM \
-  --x-assign unique --x-initial unique --top-module tb_peel \
-  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/models)"
+  --x-assign unique --x-initial unique --top-module tb_peel $(abspath lint/waivers.vlt) \
+  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/models) -I$(abspath dv/model)"
 
-PEEL_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11
+PEEL_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11 +cases=$(abspath dv/tests/cases)
 
 TEST_TARGETS += test-peel
 
@@ -55,6 +64,9 @@ test-peel-verilator: $(PEEL_BUILD)/vl/simv
 	cd $(PEEL_BUILD)/vl && ./simv $(PEEL_RUN_ARGS)
 
 lint-peel:
-	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM $(PEEL_RTL) -F dv/models/models.f \
-	  --top-module pen_peel
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM lint/waivers.vlt $(PEEL_RTL) \
+	  -F dv/models/models.f --top-module pen_peel
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM lint/waivers.vlt $(PEEL_RTL) \
+	  -F dv/models/models.f --top-module pen_inact
 	slang -q --top pen_peel $(PEEL_RTL) -F dv/models/models.f
+	slang -q --top pen_inact $(PEEL_RTL) -F dv/models/models.f

@@ -1,0 +1,302 @@
+// ============================================================================
+// pen_inact.sv : coefficient vectors over the inactive variables
+// ============================================================================
+
+module pen_inact
+  import pen_pkg::*;
+#(
+    parameter int unsigned DEPTH = ERASED_MAX
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_start,
+
+    // commands from pen_peel
+    input  logic       i_cmd_valid,
+    input  inact_cmd_t i_cmd,
+    output logic       o_cmd_ready,
+
+    // leftover rows to pen_dense
+    output logic                 o_row_valid,
+    output gf2_vec_t             o_row,
+    output logic     [IDX_W-1:0] o_row_check,
+    input  logic                 i_row_ready,
+
+    // vectors to test, to pen_dense
+    output logic                 o_test_valid,
+    output gf2_vec_t             o_test_vec,
+    output logic     [IDX_W-1:0] o_test_tag,
+    input  logic                 i_test_ready,
+
+    input  logic i_dense_idle,
+    output logic o_idle,
+    output logic o_err,
+
+    output logic [ECC_CNT_W-1:0] o_ecc_ce,
+    output logic [ECC_CNT_W-1:0] o_ecc_ue
+);
+
+  localparam int unsigned VEC_AW = $clog2(DEPTH);
+  localparam int unsigned TEST_DEPTH = 2;
+  localparam int unsigned TEST_CNT_W = $clog2(TEST_DEPTH + 1);
+  localparam int unsigned TEST_BITS = INACT_MAX + IDX_W;
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  // command execution
+  logic                      exec;
+  logic                      reads_clear;
+  logic                      term_issue;
+  logic                      test_issue;
+  logic     [           1:0] pend_r;
+  logic     [           1:0] pend_nxt;
+  logic     [TEST_CNT_W-1:0] test_pend_r;
+  logic     [TEST_CNT_W-1:0] test_pend_nxt;
+
+  // read pipeline
+  logic                      s1_term_r;
+  logic                      s1_test_r;
+  logic     [     IDX_W-1:0] s1_tag_r;
+  logic                      s2_term_r;
+  logic                      s2_test_r;
+  logic     [     IDX_W-1:0] s2_tag_r;
+
+  // RAM port
+  logic                      ram_req;
+  logic                      ram_we;
+  logic     [    VEC_AW-1:0] ram_addr;
+  gf2_vec_t                  ram_wdata;
+  logic                      ram_rvalid;
+  gf2_vec_t                  ram_rdata;
+  logic                      ram_ce;
+  logic                      ram_ue;
+
+  // accumulator and outputs
+  gf2_vec_t                  acc_r;
+  gf2_vec_t                  acc_nxt;
+  logic                      row_valid_r;
+  logic                      row_valid_nxt;
+  gf2_vec_t                  row_r;
+  logic     [     IDX_W-1:0] row_check_r;
+  logic                      test_push;
+  logic                      test_valid;
+  logic     [ TEST_BITS-1:0] test_head;
+  logic     [TEST_CNT_W-1:0] test_free;
+  logic                      err_r;
+
+  // ==========================================================================
+  // Command execution
+  // ==========================================================================
+
+  // A STORE or ROW takes the accumulator only after every TERM read before it
+  // has returned. A TERM issued after a STORE then reads the stored word.
+  assign reads_clear = (pend_r == '0);
+
+  always_comb begin
+    o_cmd_ready = 1'b0;
+    if (i_rst_n && i_cmd_valid) begin
+      unique case (i_cmd.op)
+        INACT_UNIT:  o_cmd_ready = 1'b1;
+        INACT_TERM:  o_cmd_ready = 1'b1;
+        INACT_STORE: o_cmd_ready = reads_clear;
+        INACT_ROW:   o_cmd_ready = reads_clear && !row_valid_r;
+        INACT_TEST:  o_cmd_ready = (test_free > test_pend_r);
+        default:     o_cmd_ready = 1'b1;
+      endcase
+    end
+  end
+
+  assign exec       = i_cmd_valid && o_cmd_ready;
+  assign term_issue = exec && (i_cmd.op == INACT_TERM);
+  assign test_issue = exec && (i_cmd.op == INACT_TEST);
+
+  always_comb begin
+    ram_req   = 1'b0;
+    ram_we    = 1'b0;
+    ram_addr  = VEC_AW'(i_cmd.ordinal);
+    ram_wdata = '0;
+    if (exec) begin
+      unique case (i_cmd.op)
+        INACT_UNIT: begin
+          ram_req   = 1'b1;
+          ram_we    = 1'b1;
+          ram_wdata = gf2_vec_t'(1) << i_cmd.column;
+        end
+        INACT_STORE: begin
+          ram_req   = 1'b1;
+          ram_we    = 1'b1;
+          ram_wdata = acc_r;
+        end
+        INACT_TERM, INACT_TEST: begin
+          ram_req = 1'b1;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  pen_ecc_sp #(
+      .DEPTH(DEPTH),
+      .WIDTH(INACT_MAX)
+  ) u_vec_ram (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_req   (ram_req),
+      .i_we    (ram_we),
+      .i_addr  (ram_addr),
+      .i_wdata (ram_wdata),
+      .o_rvalid(ram_rvalid),
+      .o_rdata (ram_rdata),
+      .o_ce    (ram_ce),
+      .o_ue    (ram_ue)
+  );
+
+  // ==========================================================================
+  // Read pipeline
+  // ==========================================================================
+
+  assign pend_nxt = pend_r + 2'(term_issue) - 2'(s2_term_r);
+  assign test_pend_nxt = test_pend_r + TEST_CNT_W'(test_issue) - TEST_CNT_W'(s2_test_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_term_r   <= 1'b0;
+      s1_test_r   <= 1'b0;
+      s2_term_r   <= 1'b0;
+      s2_test_r   <= 1'b0;
+      pend_r      <= '0;
+      test_pend_r <= '0;
+    end else begin
+      s1_term_r   <= term_issue;
+      s1_test_r   <= test_issue;
+      s2_term_r   <= s1_term_r;
+      s2_test_r   <= s1_test_r;
+      pend_r      <= pend_nxt;
+      test_pend_r <= test_pend_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_tag_r <= i_cmd.tag;
+    s2_tag_r <= s1_tag_r;
+  end
+
+  // ==========================================================================
+  // Accumulator and leftover rows
+  // ==========================================================================
+
+  // An uncorrectable word is left out of the sum. The phase fails on o_err.
+  always_comb begin
+    acc_nxt       = acc_r;
+    row_valid_nxt = row_valid_r && !i_row_ready;
+    if (s2_term_r && !ram_ue) begin
+      acc_nxt = acc_r ^ ram_rdata;
+    end
+    if (exec && (i_cmd.op == INACT_STORE)) begin
+      acc_nxt = '0;
+    end
+    if (exec && (i_cmd.op == INACT_ROW)) begin
+      acc_nxt       = '0;
+      row_valid_nxt = 1'b1;
+    end
+    if (i_start) begin
+      acc_nxt       = '0;
+      row_valid_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_r       <= '0;
+      row_valid_r <= 1'b0;
+      err_r       <= 1'b0;
+    end else begin
+      acc_r       <= acc_nxt;
+      row_valid_r <= row_valid_nxt;
+      if (i_start) begin
+        err_r <= 1'b0;
+      end else if (ram_rvalid && ram_ue) begin
+        err_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (exec && (i_cmd.op == INACT_ROW)) begin
+      row_r       <= acc_r;
+      row_check_r <= i_cmd.tag;
+    end
+  end
+
+  assign o_row_valid = row_valid_r && i_rst_n;
+  assign o_row       = row_r;
+  assign o_row_check = row_check_r;
+
+  // ==========================================================================
+  // Vectors to test
+  // ==========================================================================
+
+  assign test_push   = s2_test_r && !ram_ue;
+
+  pen_fifo #(
+      .WIDTH(TEST_BITS),
+      .DEPTH(TEST_DEPTH)
+  ) u_test_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_start),
+      .i_push (test_push),
+      .i_data ({ram_rdata, s2_tag_r}),
+      .i_pop  (test_valid && i_test_ready),
+      .o_valid(test_valid),
+      .o_data (test_head),
+      .o_empty(),
+      .o_full (),
+      .o_free (test_free)
+  );
+
+  assign o_test_valid = test_valid && i_rst_n;
+  assign o_test_vec = test_head[TEST_BITS-1:IDX_W];
+  assign o_test_tag = test_head[IDX_W-1:0];
+
+  // ==========================================================================
+  // Status and SEC-DED events
+  // ==========================================================================
+
+  assign o_idle = !i_cmd_valid && (pend_r == '0) && (test_pend_r == '0) && !row_valid_r
+                  && !test_valid && i_dense_idle;
+  assign o_err = err_r;
+  assign o_ecc_ce = ECC_CNT_W'(ram_rvalid && ram_ce);
+  assign o_ecc_ue = ECC_CNT_W'(ram_rvalid && ram_ue);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  a_cmd_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
+      i_cmd
+  ));
+
+  a_read_returns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_term_r || s2_test_r |-> ram_rvalid);
+
+  a_term_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_r <= 2'd2);
+
+  a_test_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) test_push |-> test_free != '0);
+
+  a_row_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_row_valid && !i_row_ready |=> o_row_valid && $stable(
+      o_row
+  ) && $stable(
+      o_row_check
+  ));
+
+endmodule
