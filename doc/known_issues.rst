@@ -17,13 +17,15 @@ but are not yet in ``pen_top``. Their top-level tests stay in
 ==========================  ===================================================
 Feature                     Effect and failing tests
 ==========================  ===================================================
-inactivation and dense      Peeling ends where inactivation would continue, so
-elimination (pen_inact,     the job writes the iterative result and ends
-pen_dense)                  PARTIAL where maximum-likelihood decoding would
-                            recover more. Record fields ``inactivations`` and
-                            ``rank`` are always 0. Tests ``inactivation``,
-                            ``back_to_back_inact``, ``partial`` and
-                            ``accept_recovery`` fail.
+dense step and pass 2 of    The structure phase inactivates, eliminates and
+the data phase (pen_sched)  reports ``inactivations`` and ``rank``, but the
+                            data phase does not use them yet. It writes each
+                            record entry from its pass-1 value, so a variable
+                            resolved after the first inactivation is written
+                            without the terms of the inactive variables, which
+                            is a wrong value, and inactive variables are not
+                            written. Tests ``inactivation`` and
+                            ``back_to_back_inact`` fail on wrong writes.
 RS decoding (pen_gfinv and  RS profiles load, but a DECODE or ENCODE on one
 the RS program of           ends PARTIAL, writes nothing and lists every
 pen_sched)                  source segment as unrecovered. Test ``accept_rs``
@@ -77,9 +79,18 @@ The items below were measured or found by reasoning and are not yet fixed.
   the reorder buffer holds the shared response bus until it takes the beat.
 * ``pen_xeng`` reads the trailer beat on every CRC fetch of a last stripe, not
   only on the first, so last stripes run at about 0.7 beat a cycle.
-* ``pen_peel`` resolves an IRA staircase at about 14.5 cycles an edge, because
+* ``pen_peel`` resolves an IRA staircase at about 15 cycles an edge, because
   each link waits for the previous one. The structure phase of the team
-  code's encode takes 20,972 cycles.
+  code's encode takes 21,476 cycles (``make test-peel``).
+* The resolving check of every resolution takes a read-modify-write slot of
+  the check pipeline to be marked as a pivot. Peeling therefore costs one
+  edge more a resolution, and the team code's decode at ε = 0.40 runs at
+  2.90 cycles a peeled edge where it ran at 2.14 (``make test-peel``). A
+  blind write of the known final word would halve that cost.
+* The leftover pass reads the check state of every check until the rank
+  equals the number of inactivations, so a rank-deficient phase reads all
+  m checks. The forced pattern with 128 inactivations, whose checks hold
+  129 erased variables each, takes 114,376 cycles (``make test-peel``).
 * ``pen_jobq`` dispatches a coding job only after the previous coding job's
   record is written.
 

@@ -296,7 +296,8 @@ rec_index   record entry that resolved it
 A check word holds the count of unresolved erased variables, the XOR of their
 indices, ``touched`` (the check has an erased variable) and ``pivot`` (the
 check resolved a variable). A check that is touched and not a pivot at the end
-of peeling is a leftover row.
+of peeling is a leftover row. The resolving check is marked as a pivot by the
+edge of its own variable's column list, which also takes its count to zero.
 
 8.2 Peeling and inactivation
 ----------------------------
@@ -322,13 +323,15 @@ On ``i_start`` a binary phase runs the steps below.
    state gets ``inactive``, ``pen_inact`` gets ``INACT_UNIT (ordinal, j)`` and
    ``pen_dense`` registers ``(j, v)``. Its whole column list is then
    decremented as for a resolution, and peeling continues. The candidate comes
-   from a cursor over the variable state that only moves forward, so the
-   search costs at most one read a variable over the whole phase.
+   from a cursor over the variable state that only moves forward and reads
+   one word a cycle. The search costs one read a variable over the whole
+   phase, plus at most two reads an inactivation that were issued past the
+   candidate and are read again later.
 
 ``o_sum.rec_first`` is the record length at the first inactivation (the
 record length when there is none). A phase without inactivation ends here
 with the iterative result, and ``stalled`` is set when erased variables are
-left unresolved.
+left unresolved. ``stalled`` is also set with ``cap_inact``.
 
 More than 4,096 erased variables sets ``cap_erasures`` and the phase runs
 without inactivation. When a 129th inactivation would be needed,

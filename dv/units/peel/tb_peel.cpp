@@ -948,14 +948,17 @@ bool Bench::run(const Job &job) {
   }
 
   if (job.measure) {
-    long peel_edges = 0;
-    for (int v = 0; v < code.n; ++v)
-      if (erased_set[v]) peel_edges += static_cast<long>(code.cols[v].size());
+    long build_edges = 0, peel_edges = 0;
+    for (int v = 0; v < code.n; ++v) {
+      if (erased_set[v]) build_edges += static_cast<long>(code.cols[v].size());
+      if (ex.resolved[v] && !ex.inactive[v]) peel_edges += static_cast<long>(code.cols[v].size()) - 1;
+    }
     uint64_t loop = start + phase_cycles - first_peel_cycle_;
-    std::printf("     %s: structure phase %llu cycles for %d erased, %d inactivations, rank %d, "
-                "%d row lookups; peeling and elimination %llu cycles, %.2f cycles per erased edge\n",
-                job.name.c_str(), static_cast<unsigned long long>(phase_cycles), ex.erased, ex.inactivations,
-                ex.rank, row_lookups_, static_cast<unsigned long long>(loop),
+    std::printf("     %s: structure phase %llu cycles, %ld build edges, %d inactivations, rank %d, "
+                "%d row lookups; %s %llu cycles for %ld edges, %.2f cycles per edge\n",
+                job.name.c_str(), static_cast<unsigned long long>(phase_cycles), build_edges, ex.inactivations,
+                ex.rank, row_lookups_, ex.inactivations ? "peeling and elimination" : "peeling loop",
+                static_cast<unsigned long long>(loop), peel_edges,
                 peel_edges ? static_cast<double>(loop) / peel_edges : 0.0);
   }
 
@@ -1316,6 +1319,14 @@ int main(int argc, char **argv) {
         job.measure = true;
         tally(bench.run(job));
       }
+      // a pattern at 0.44 that needs inactivation, for the elimination steps
+      Job inact = base_job("team_code_p44_inact", *code, false, 0.0);
+      do {
+        inact.erased = random_erasures(rng, code->n, 0.44);
+      } while (expect_of(*code, inact.erased).inactivations == 0);
+      inact.knobs = Knobs();
+      inact.measure = true;
+      tally(bench.run(inact));
       Job enc = base_job("team_code_encode", *code, true, 0.0);
       enc.knobs = Knobs();
       enc.measure = true;
