@@ -68,8 +68,9 @@ in the known issues.
        unformed value.
      - high
      - Free inactive variables are taken as zero in the data phase.
-     - ``test-model`` (rank-deficient cases). The RTL case waits for
-       inactivation (``test-top`` inactivation, a known failure).
+     - ``test-model`` (rank-deficient cases). The structure phase marks free
+       inactive variables (``test-peel`` rank_deficient). The data phase
+       waits for pass 2 (``test-top`` inactivation, a known failure).
    * - DR6
      - Two stores to one scratch slot on different IDs, in two attempts or in
        two passes, land in either order.
@@ -96,9 +97,10 @@ in the known issues.
        job's first inactivation.
      - medium
      - A zero-vector bit in the variable state.
-     - ``test-peel`` (back-to-back jobs from random RAM state) and ``test-top``
-       (back_to_back). The inactivation part is a known failure until
-       pen_inact is built.
+     - ``test-peel`` (stale_vectors: back-to-back phases, with every TERM
+       and TEST checked against the ordinals written in its own phase) and
+       ``test-top`` (back_to_back, and back_to_back_inact, a known failure
+       until the data phase runs pass 2).
    * - DR10
      - Eight 16-beat writes outstanding against a 150-cycle response give 0.77
        beat a cycle for commit.

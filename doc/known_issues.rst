@@ -24,8 +24,9 @@ the data phase (pen_sched)  reports ``inactivations`` and ``rank``, but the
                             resolved after the first inactivation is written
                             without the terms of the inactive variables, which
                             is a wrong value, and inactive variables are not
-                            written. Tests ``inactivation`` and
-                            ``back_to_back_inact`` fail on wrong writes.
+                            written. Tests ``inactivation``,
+                            ``back_to_back_inact`` and ``accept_recovery``
+                            fail on wrong writes.
 RS decoding (pen_gfinv and  RS profiles load, but a DECODE or ENCODE on one
 the RS program of           ends PARTIAL, writes nothing and lists every
 pen_sched)                  source segment as unrecovered. Test ``accept_rs``
@@ -48,8 +49,9 @@ Measurement          Result                       Target        Status
 ===================  ===========================  ============  ==============
 ira_decode           347,317 cycles               800,000       met
 ira_encode           462,096 cycles               500,000       met
-ira_recovery         579 of 1,000 (57.9%)         99%           missed, needs
-                                                                inactivation
+ira_recovery         579 of 1,000 (57.9%),        99%           missed, needs
+                     measured before                            pass 2 of the
+                     inactivation                               data phase
 rs_decode            no result                    150,000       not measured,
                                                                 RS not built
 ===================  ===========================  ============  ==============
