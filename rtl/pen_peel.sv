@@ -336,9 +336,6 @@ module pen_peel
           done_nxt  = 1'b1;
         end
       end
-      default: begin
-        state_nxt = ST_IDLE;
-      end
     endcase
   end
 

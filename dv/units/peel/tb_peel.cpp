@@ -287,6 +287,7 @@ struct Job {
   int reset_after = -1;  // cycles after start at which reset is applied
   int reset_in_elim = -1;  // cycles after the first TERM at which reset is applied
   int abort_after = -1;    // cycles after start at which i_abort is raised
+  int abort_in_elim = -1;  // cycles after the first TERM at which i_abort is raised
   int chk_flips = 0;     // bits flipped in every check word once peeling starts
   int var_flips = 0;     // the same in every variable word
   int vec_flips = 0;     // the same in every coefficient word at the first TERM
@@ -765,7 +766,9 @@ bool Bench::run(const Job &job) {
       }
       return true;
     }
-    top_->i_abort = job.abort_after >= 0 && cycle_ - start >= static_cast<uint64_t>(job.abort_after);
+    top_->i_abort = (job.abort_after >= 0 && cycle_ - start >= static_cast<uint64_t>(job.abort_after)) ||
+                    (job.abort_in_elim >= 0 && in_elim_ &&
+                     cycle_ - first_term_cycle_ >= static_cast<uint64_t>(job.abort_in_elim));
     tick(job);
     done = top_->o_done;
     if ((job.chk_flips || job.var_flips) && !flipped && col_log_.size() > peel_req_index_) {
@@ -816,7 +819,8 @@ bool Bench::run(const Job &job) {
   if (stale_read_) fail("TERM or TEST of an ordinal not written in this phase");
   if (unit_fault_ || dense_.order_fault) fail("column registration out of order");
 
-  bool aborted = job.abort_after >= 0;
+  bool aborted = job.abort_after >= 0 || job.abort_in_elim >= 0;
+  if (job.abort_in_elim >= 0 && !in_elim_) fail("the elimination steps were not reached for the abort");
   bool want_bus = job.err_beat >= 0;
   int flips = std::max(job.chk_flips, job.var_flips);
   bool want_ecc = job.col_ecc_at >= 0 || job.row_ecc_at >= 0 || job.ecc_beat >= 0 || flips >= 2 ||
@@ -1271,6 +1275,21 @@ int main(int argc, char **argv) {
     job.abort_after = r(2, 3000);
     bool ok = bench.run(job);
     Job next = base_job("after_abort_" + std::to_string(i), codes.back(), false, 0.45);
+    ok = bench.run(next) && ok;
+    tally(ok);
+  }
+
+  // abort in the elimination steps, then a checked job
+  for (int i = 0; i < 3; ++i) {
+    int n = r(300, 500);
+    codes.push_back(make_ldpc(rng, n, n / 2));
+    Job job = base_job("abort_elim_" + std::to_string(i), codes.back(), false, 0.0);
+    do {
+      job.erased = random_erasures(rng, codes.back().n, 0.47);
+    } while (expect_of(codes.back(), job.erased).inactivations < 4);
+    job.abort_in_elim = r(0, 200);
+    bool ok = bench.run(job);
+    Job next = base_job("after_abort_elim_" + std::to_string(i), codes.back(), false, 0.46);
     ok = bench.run(next) && ok;
     tally(ok);
   }
