@@ -17,7 +17,7 @@ GFINV_RTL := \
   rtl/pen_gfinv.sv
 
 GFINV_CPP  := $(GFINV_DIR)/tb_gfinv.cpp dv/models/pen_ram_flip.cpp \
-  dv/model/pen_model_base.cpp dv/model/pen_model_struct.cpp
+  dv/model/pen_model_base.cpp dv/model/pen_model_struct.cpp dv/model/pen_model_dense.cpp
 GFINV_DEPS := $(GFINV_RTL) $(GFINV_CPP) $(GFINV_DIR)/tb_gfinv.sv dv/models/pen_ram_flip.h \
   dv/model/pen_model.h dv/models/models.f $(wildcard dv/models/*.sv)
 
