@@ -51,10 +51,12 @@ ira_encode           462,096 cycles               500,000       met
 ira_recovery         579 of 1,000 (57.9%),        99%           missed, needs
                      measured before                            pass 2 of the
                      inactivation                               data phase
-rs_decode            no result                    150,000       not measured,
-                                                                needs the RS
-                                                                intake
+rs_decode            127,157 cycles               150,000       met
 ===================  ===========================  ============  ==============
+
+The rs_decode figure is the ``accept_rs`` line of ``make top-cycles``, run
+on its own as ``make top-run TEST=accept_rs SEED=1``. Its structure phase,
+from the erasure bitmap read to the first segment read, takes 10,350 cycles.
 
 The codeword error-rate table is printed by the reference model
 (``make model-cer``) and is not measured on the RTL.
@@ -106,8 +108,8 @@ The items below were measured or found by reasoning and are not yet fixed.
 * The SRAM flip tests flip every word of a unit's RAMs at one moment, not one
   chosen word.
 * ``pen_codemem``, ``pen_sched`` and ``pen_sched_rs`` have no testbench of
-  their own and are tested at the top level only. The RS program has not yet
-  run at the top level, because of the missing RS intake.
+  their own and are tested at the top level only. The RS program runs in
+  ``accept_rs`` only, until the broader RS tests are in the list.
 * Mutant 15 of ``dv/mutants/mutants.tsv`` is proved equivalent with eqy
   (``dv/mutants/equiv``) rather than killed by a test. Mutants 3, 4 and 16
   are killed by assertions that restate a pipeline rule of their module.

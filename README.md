@@ -53,6 +53,9 @@ Built and tested at the top level:
 * Profile loading with validation (bounds, overlaps, pointers, indices and
   the agreement of the two edge orders) into four slots of a shared
   65,536-edge pool. RS profiles load and validate.
+* RS DECODE and ENCODE with n up to 255 and up to 32 parity segments. The
+  erased columns of the table are inverted on chip, and every received
+  segment that a target needs is read once a stripe.
 * Binary DECODE and ENCODE by peeling, with segments of 16 bytes to 64 KiB,
   optional CRC-32 trailers (Proximity-1 polynomial), commit copies, restore
   parity and the unrecovered bitmap, including more than 4,096 erasures.
@@ -65,9 +68,7 @@ Built and tested at the top level:
 * ABORT of a queued job and of a completed one.
 
 Not yet built: inactivation with dense elimination (so decoding is
-iterative only), the RS intake of pen_peel (pen_gfinv and the RS program
-are built and tested at unit level), ABORT of a running job and the
-scrubber. [doc/known_issues.rst](doc/known_issues.rst) lists these with the
+iterative only), ABORT of a running job and the scrubber. [doc/known_issues.rst](doc/known_issues.rst) lists these with the
 tests that fail until they are built.
 
 ## Build and test
@@ -106,7 +107,7 @@ on the team's (2,048, 1,024) IRA code.
 | IRA decode, ε = 0.40, 1,024-byte segments | 347,317 cycles | under 800,000 | `make top-cycles` |
 | IRA encode, 1,024-byte segments | 462,096 cycles | under 500,000 | `make top-cycles` |
 | whole-block recovery at ε = 0.44 | 579 of 1,000 | at least 99% | `make top-cycles` (missed, needs inactivation) |
-| RS (255, 223), 32 erasures | not measured, needs the RS intake | under 150,000 | `make top-cycles` |
+| RS (255, 223), 32 erasures, 1,024-byte segments | 127,157 cycles | under 150,000 | `make top-cycles` (`accept_rs` line) |
 | RS inversion and recovery matrix, (255, 223), 32 erasures | 9,718 cycles | none | `make test-gfinv` |
 | sustained read rate, 16 reads, 150-cycle latency | 1.000 beat a cycle | at least 0.95 | `make test-axi` |
 | peeling rate, IRA decode at ε = 0.40 | 2.90 cycles a peeled edge, 2.00 counting the pivot edge of each resolution | one edge every two cycles | `make test-peel` |
