@@ -17,26 +17,16 @@ but are not yet in ``pen_top``. Their top-level tests stay in
 ==========================  ===================================================
 Feature                     Effect and failing tests
 ==========================  ===================================================
-inactivation and dense      Peeling ends where inactivation would continue, so
-elimination (pen_inact,     the job writes the iterative result and ends
-pen_dense)                  PARTIAL where maximum-likelihood decoding would
-                            recover more. Record fields ``inactivations`` and
-                            ``rank`` are always 0. Tests ``inactivation``,
-                            ``back_to_back_inact``, ``partial``,
-                            ``nothing_determined``, ``accept_recovery``,
-                            ``flip1_inact_coef`` and ``flip2_inact_coef``
-                            fail.
-RS decoding (pen_gfinv and  RS profiles load, but a DECODE or ENCODE on one
-the RS program of           ends PARTIAL, writes nothing and lists every
-pen_sched)                  source segment as unrecovered. Tests
-                            ``accept_rs``, ``flip1_gfinv_matrix`` and
-                            ``flip2_gfinv_matrix`` fail.
-abort inputs of pen_peel    Only ``pen_xeng`` takes ``datapath_abort``. A
-and pen_sched               stopped job finishes its structure phase before it
-                            stops, and in the data phase ``pen_sched`` still
-                            issues the rest of its program, which ``pen_xeng``
-                            drops. The outcome is correct but the stop takes
-                            longer than it needs to.
+dense step and pass 2 of    The structure phase inactivates, eliminates and
+the data phase (pen_sched)  reports ``inactivations`` and ``rank``, but the
+                            data phase does not use them yet. It writes each
+                            record entry from its pass-1 value, so a variable
+                            resolved after the first inactivation is written
+                            without the terms of the inactive variables, which
+                            is a wrong value, and inactive variables are not
+                            written. Tests ``inactivation``,
+                            ``back_to_back_inact`` and ``accept_recovery``
+                            fail on wrong writes.
 ==========================  ===================================================
 
 2 Targets
@@ -50,11 +40,15 @@ Measurement          Result                       Target        Status
 ===================  ===========================  ============  ==============
 ira_decode           347,317 cycles               800,000       met
 ira_encode           462,096 cycles               500,000       met
-ira_recovery         579 of 1,000 (57.9%)         99%           missed, needs
-                                                                inactivation
-rs_decode            no result                    150,000       not measured,
-                                                                RS not built
+ira_recovery         579 of 1,000 (57.9%),        99%           missed, needs
+                     measured before                            pass 2 of the
+                     inactivation                               data phase
+rs_decode            127,157 cycles               150,000       met
 ===================  ===========================  ============  ==============
+
+The rs_decode figure is the ``accept_rs`` line of ``make top-cycles``, run
+on its own as ``make top-run TEST=accept_rs SEED=1``. Its structure phase,
+from the erasure bitmap read to the first segment read, takes 10,350 cycles.
 
 The codeword error-rate table is printed by the reference model
 (``make model-cer``) and is not measured on the RTL.
@@ -83,9 +77,18 @@ The items below were measured or found by reasoning and are not yet fixed.
   data path is idle. A profile load takes correspondingly longer.
 * ``pen_xeng`` reads the trailer beat on every CRC fetch of a last stripe, not
   only on the first, so last stripes run at about 0.7 beat a cycle.
-* ``pen_peel`` resolves an IRA staircase at about 14.5 cycles an edge, because
+* ``pen_peel`` resolves an IRA staircase at about 15 cycles an edge, because
   each link waits for the previous one. The structure phase of the team
-  code's encode takes 20,972 cycles.
+  code's encode takes 21,476 cycles (``make test-peel``).
+* The resolving check of every resolution takes a read-modify-write slot of
+  the check pipeline to be marked as a pivot. Peeling therefore costs one
+  edge more a resolution, and the team code's decode at ε = 0.40 runs at
+  2.90 cycles a peeled edge where it ran at 2.14 (``make test-peel``). A
+  blind write of the known final word would halve that cost.
+* The leftover pass reads the check state of every check until the rank
+  equals the number of inactivations, so a rank-deficient phase reads all
+  m checks. The forced pattern with 128 inactivations, whose checks hold
+  129 erased variables each, takes 114,376 cycles (``make test-peel``).
 * ``pen_jobq`` dispatches a coding job only after the previous coding job's
   record is written.
 * The descriptor fetch has no read ID of its own. While the data path holds
@@ -124,8 +127,6 @@ The items below were measured or found by reasoning and are not yet fixed.
   not tested.
 * ``random_mix`` runs without erasure patterns that need inactivation and
   without RS jobs until those features are in ``pen_top``.
-* ``pen_codemem`` and ``pen_sched`` have no testbench of their own and are
-  tested at the top level only.
 * ``pen_fifo`` is proved at DEPTH 1 to 8 only, while it is instantiated at
   16 and 32 too.
 * The coverage exclusions of ``dv/coverage/exclusions.vlt`` are line ranges.
@@ -140,6 +141,8 @@ The items below were measured or found by reasoning and are not yet fixed.
   ranges of its own slot, which is invalid during the load, so this needs the
   lookups to hold the RAM for a whole load. No test reaches that case, and
   the mutant is neither killed nor proved equivalent.
+* ``pen_codemem``, ``pen_sched`` and ``pen_sched_rs`` have no testbench of
+  their own and are tested at the top level only.
 * Mutant 15 of ``dv/mutants/mutants.tsv`` is proved equivalent with eqy
   (``dv/mutants/equiv``) rather than killed by a test. Mutants 3, 4 and 16
   are killed by assertions that restate a pipeline rule of their module.

@@ -25,6 +25,9 @@ module pen_jobq_exec
     output logic                   o_peel_start,
     input  logic                   i_peel_done,
     input  peel_sum_t              i_peel_sum,
+    output logic                   o_gfinv_start,
+    input  logic                   i_gfinv_done,
+    input  gfinv_res_t             i_gfinv_res,
     output logic                   o_sched_start,
     output phase_e                 o_sched_phase,
     output logic                   o_sched_failed,
@@ -55,6 +58,8 @@ module pen_jobq_exec
   logic        [CNT_W-1:0] erased_nxt;
   logic                    peel_start_r;
   logic                    peel_start_nxt;
+  logic                    gfinv_start_r;
+  logic                    gfinv_start_nxt;
   logic                    sched_start_r;
   logic                    sched_start_nxt;
   phase_e                  sched_phase_r;
@@ -105,6 +110,7 @@ module pen_jobq_exec
     unknown_nxt     = unknown_r;
     erased_nxt      = erased_r;
     peel_start_nxt  = 1'b0;
+    gfinv_start_nxt = 1'b0;
     sched_start_nxt = 1'b0;
     sched_phase_nxt = sched_phase_r;
     done_nxt        = 1'b0;
@@ -138,17 +144,8 @@ module pen_jobq_exec
           failed_nxt            = 1'b0;
           unknown_nxt           = 1'b0;
           stop_nxt              = 1'b0;
-          if (i_prof.kind == KIND_BINARY) begin
-            peel_start_nxt = 1'b1;
-            state_nxt      = EX_PEEL;
-          end else begin
-            // No RS structure phase yet: nothing is determined and every
-            // source segment is listed, so the job ends PARTIAL.
-            unknown_nxt     = 1'b1;
-            sched_start_nxt = 1'b1;
-            sched_phase_nxt = PH_BITMAP;
-            state_nxt       = EX_BITMAP;
-          end
+          peel_start_nxt        = 1'b1;
+          state_nxt             = EX_PEEL;
         end
       end
 
@@ -180,8 +177,34 @@ module pen_jobq_exec
             sched_start_nxt = 1'b1;
             sched_phase_nxt = PH_BITMAP;
             state_nxt       = EX_BITMAP;
+          end else if (!binary) begin
+            gfinv_start_nxt = 1'b1;
+            state_nxt       = EX_GFINV;
           end else if (i_peel_sum.resolved == '0) begin
             // Nothing determined, so the data and commit phases have no work
+            sched_start_nxt = 1'b1;
+            sched_phase_nxt = PH_BITMAP;
+            state_nxt       = EX_BITMAP;
+          end else begin
+            state_nxt = EX_CHECK;
+          end
+        end
+      end
+
+      // RS inversion, the second step of an RS structure phase
+      EX_GFINV: begin
+        if (i_gfinv_done) begin
+          if (i_halt) begin
+            done_nxt  = 1'b1;
+            state_nxt = EX_IDLE;
+          end else if (stopping || i_gfinv_res.ecc_error) begin
+            outcome_nxt     = stopping ? stopping_outcome : OUT_ECC_ERROR;
+            failed_nxt      = 1'b1;
+            unknown_nxt     = 1'b1;
+            sched_start_nxt = 1'b1;
+            sched_phase_nxt = PH_BITMAP;
+            state_nxt       = EX_BITMAP;
+          end else if (!i_gfinv_res.ok) begin
             sched_start_nxt = 1'b1;
             sched_phase_nxt = PH_BITMAP;
             state_nxt       = EX_BITMAP;
@@ -343,6 +366,7 @@ module pen_jobq_exec
       unknown_r     <= 1'b0;
       erased_r      <= '0;
       peel_start_r  <= 1'b0;
+      gfinv_start_r <= 1'b0;
       sched_start_r <= 1'b0;
       sched_phase_r <= PH_DATA;
       done_r        <= 1'b0;
@@ -356,6 +380,7 @@ module pen_jobq_exec
       unknown_r     <= unknown_nxt;
       erased_r      <= erased_nxt;
       peel_start_r  <= peel_start_nxt;
+      gfinv_start_r <= gfinv_start_nxt;
       sched_start_r <= sched_start_nxt;
       sched_phase_r <= sched_phase_nxt;
       done_r        <= done_nxt;
@@ -375,7 +400,7 @@ module pen_jobq_exec
   // The bitmap phase is never stopped, because the data writes are over by then
   assign o_stoppable = (state_r != EX_IDLE) && (state_r != EX_BITMAP);
   assign o_abort = stop_r && ((state_r == EX_PEEL) || (state_r == EX_MARK) ||
-      (state_r == EX_DATA) || (state_r == EX_COMMIT));
+      (state_r == EX_GFINV) || (state_r == EX_DATA) || (state_r == EX_COMMIT));
 
   assign o_busy = (state_r != EX_IDLE);
   assign o_done = done_r;
@@ -383,6 +408,7 @@ module pen_jobq_exec
   assign o_res = res_r;
   assign o_job = job_r;
   assign o_peel_start = peel_start_r;
+  assign o_gfinv_start = gfinv_start_r;
   assign o_sched_start = sched_start_r;
   assign o_sched_phase = sched_phase_r;
   assign o_sched_failed = failed_r;
@@ -428,6 +454,17 @@ module pen_jobq_exec
 
   a_no_abort_in_bitmap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == EX_BITMAP |-> !o_abort);
+
+  a_gfinv_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_gfinv_done |-> (state_r == EX_GFINV) && !gfinv_start_r);
+
+  a_gfinv_rs_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == EX_GFINV |-> job_r.kind == KIND_RS);
+
+  a_gfinv_start_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gfinv_start_r |=> !gfinv_start_r);
 
   a_peel_start_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) peel_start_r |=> !peel_start_r);

@@ -2,6 +2,7 @@ pen_pkg.sv
 pen_peel_pkg.sv
 pen_sched_pkg.sv
 pen_jobq_pkg.sv
+pen_gfinv_pkg.sv
 pen_fifo.sv
 pen_secded_enc.sv
 pen_secded_dec.sv
@@ -25,14 +26,20 @@ pen_codemem_lookup.sv
 pen_scrub.sv
 pen_codemem.sv
 pen_dense.sv
-pen_peel_fifo.sv
 pen_peel_chk.sv
 pen_peel_var.sv
 pen_peel_queue.sv
+pen_peel_intake.sv
+pen_peel_lookup.sv
+pen_peel_cursor.sv
+pen_peel_elim.sv
 pen_peel.sv
+pen_inact.sv
 pen_sched_fifo.sv
 pen_sched_gen.sv
+pen_sched_rs.sv
 pen_sched.sv
+pen_gfinv.sv
 pen_xeng_crc128.sv
 pen_xeng_crc.sv
 pen_xeng_lane.sv
