@@ -248,9 +248,8 @@ Source  Name       RAMs
 6       SCRUB      background scrubber
 ======  =========  ==================================================
 
-Source 6 is reserved for the scrubber. Sources 4 to 6 are tied to zero in
-``pen_top`` until ``pen_inact``, ``pen_gfinv`` and the scrubber are built,
-so their counters read zero.
+Words read by the scrubber count under source 6, and words of the same RAMs
+read by the loader or a lookup under source 1.
 
 4 Rings
 =======

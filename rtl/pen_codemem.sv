@@ -58,7 +58,9 @@ module pen_codemem
     output tab_rsp_t o_tab_rsp,
 
     output logic [ECC_CNT_W-1:0] o_ecc_ce,
-    output logic [ECC_CNT_W-1:0] o_ecc_ue
+    output logic [ECC_CNT_W-1:0] o_ecc_ue,
+    output logic [ECC_CNT_W-1:0] o_scrub_ce,
+    output logic [ECC_CNT_W-1:0] o_scrub_ue
 );
 
   localparam int unsigned EDGE_ABITS = $clog2(EDGES);
@@ -473,8 +475,19 @@ module pen_codemem
   // SEC-DED events
   // ==========================================================================
 
-  assign o_ecc_ce = ECC_CNT_W'(ptr_ce) + ECC_CNT_W'(col_ce) + ECC_CNT_W'(row_ce);
-  assign o_ecc_ue = ECC_CNT_W'(ptr_ue) + ECC_CNT_W'(col_ue) + ECC_CNT_W'(row_ue);
+  // Words read by the scrubber count as a source of their own
+  logic scrub_ptr_rd;
+
+  assign scrub_ptr_rd = (ptr_owner_r[1] == OWN_SCRUB);
+
+  assign o_ecc_ce = ECC_CNT_W'(ptr_ce && !scrub_ptr_rd) + ECC_CNT_W'(col_ce && !scrub_col_rd_r[1])
+                    + ECC_CNT_W'(row_ce && !scrub_row_rd_r[1]);
+  assign o_ecc_ue = ECC_CNT_W'(ptr_ue && !scrub_ptr_rd) + ECC_CNT_W'(col_ue && !scrub_col_rd_r[1])
+                    + ECC_CNT_W'(row_ue && !scrub_row_rd_r[1]);
+  assign o_scrub_ce = ECC_CNT_W'(ptr_ce && scrub_ptr_rd) + ECC_CNT_W'(col_ce && scrub_col_rd_r[1])
+                      + ECC_CNT_W'(row_ce && scrub_row_rd_r[1]);
+  assign o_scrub_ue = ECC_CNT_W'(ptr_ue && scrub_ptr_rd) + ECC_CNT_W'(col_ue && scrub_col_rd_r[1])
+                      + ECC_CNT_W'(row_ue && scrub_row_rd_r[1]);
 
   // ==========================================================================
   // Assertions

@@ -216,8 +216,6 @@ module pen_top
   logic       [ECC_SRCS-1:0][ECC_CNT_W-1:0] ecc_ce;
   logic       [ECC_SRCS-1:0][ECC_CNT_W-1:0] ecc_ue;
 
-  assign ecc_ce[ECC_SCRUB] = '0;
-  assign ecc_ue[ECC_SCRUB] = '0;
 
   for (genvar slot = 0; slot < PROFILES; slot++) begin : g_prof_valid
     assign prof_valid[slot] = prof[slot].valid;
@@ -406,7 +404,9 @@ module pen_top
     .o_tab_rsp_valid (tab_rsp_valid),
     .o_tab_rsp       (tab_rsp),
     .o_ecc_ce        (ecc_ce[ECC_CODEMEM]),
-    .o_ecc_ue        (ecc_ue[ECC_CODEMEM])
+    .o_ecc_ue        (ecc_ue[ECC_CODEMEM]),
+    .o_scrub_ce      (ecc_ce[ECC_SCRUB]),
+    .o_scrub_ue      (ecc_ue[ECC_SCRUB])
   );
 
   // ==========================================================================
