@@ -62,9 +62,7 @@ pen_fifo          no entry lost, duplicated or          full, DEPTH      pdr    
                   ``o_free`` match the count
 pen_axi_rd_issue  an ID is granted only when free and   full             pdr     pass
                   goes out on AR only once while
-                  outstanding, and no side requester
-                  holds more than ``RD_SIDE_IDS``
-                  IDs. Each command is split
+                  outstanding. Each command is split
                   into bursts of 1 to 16 beats that
                   cover its beats once, in address
                   order, with ``last`` on the final
@@ -147,6 +145,11 @@ The following are not proved, or are proved only in part.
 * ``pen_fifo`` is instantiated at DEPTH 4, 8, 16 and 32. The proofs cover
   DEPTH 1 to 8, with 3 and 5 for depths that are not a power of two. DEPTH
   16 and 32 are not proved.
+* The limit of ``RD_SIDE_IDS`` IDs a side requester has no proof. A full
+  proof (``abc pdr``) of it passed once in about two minutes and then ran
+  out of the time limit twice, and a bounded check of 24 cycles also ran out
+  of it, on the shared build machine. The RTL assertion ``a_side_cap``
+  checks the limit in every simulation.
 * No property states that a requester holding its response ready low leaves
   the others' beats flowing. The read path harness only covers that case,
   and the unit testbench measures it (``rd_side_stalled`` and
@@ -218,7 +221,7 @@ pen_axi_wr         W beat order and data against its AW burst, and exactly
 ``make formal`` runs every task in parallel into ``build/formal``, prints one
 line a task with its status, and ends with ``N passed, M failed``. It fails
 when any task ends with a status other than PASS. On the 8-core build
-machine, shared with other jobs, ``make formal`` passed all 31 tasks in
-6 min 25 s, the longest being ``peel_fifo.d8`` at about 6 minutes. A single
+machine, shared with other jobs, ``make formal NPROC=3`` passed all 27 tasks
+in 7 min 54 s, the longest being ``fifo.d8`` at about 6 minutes. A single
 task runs as ``sby -f pen_<unit>.sby <task>`` in ``formal/``, with
 ``TMPDIR`` set to a short path.

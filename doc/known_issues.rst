@@ -98,6 +98,9 @@ The items below were measured or found by reasoning and are not yet fixed.
   tested at the top level only.
 * ``pen_fifo`` is proved at DEPTH 1 to 8 only, while it is instantiated at
   16 and 32 too.
+* The limit of ``RD_SIDE_IDS`` read IDs a side requester has no formal
+  proof, because the proof did not finish reliably within the time limit
+  (``doc/formal.rst``). It is checked by an RTL assertion in simulation.
 * The coverage exclusions of ``dv/coverage/exclusions.vlt`` are line ranges.
   An edit above a range moves the excluded lines until the range is updated.
 * The lcov branch figure of ``make coverage`` counts Verilator's coverage

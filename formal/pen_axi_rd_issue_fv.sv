@@ -179,27 +179,6 @@ module pen_axi_rd_issue_fv
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !arvalid || (owned_r[arid] && !issued_r[arid]));
 
-  // A side requester holds at most RD_SIDE_IDS IDs
-  logic [RD_PORTS-1:0][$clog2(IDS+1)-1:0] held;
-
-  always_comb begin
-    held = '0;
-    for (int i = 0; i < IDS; i++) begin
-      if (owned_r[i]) begin
-        held[owner_r[i]] = held[owner_r[i]] + 1'b1;
-      end
-    end
-  end
-
-  for (genvar p = 0; p < RD_PORTS; p++) begin : g_side
-    if (p != RDP_DATA) begin : g_cap
-      p_side_cap :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) held[p] <= ($clog2(
-          IDS + 1
-      ))'(RD_SIDE_IDS));
-    end
-  end
-
   // Split of each command: every beat once, in address order
   p_cmd_accept_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -331,7 +331,7 @@ module pen_axi_rob
   end
 
   // ==========================================================================
-  // Response queues, one a requester
+  // Response queue of each requester
   // ==========================================================================
 
   rd_rsp_t rsp_in;

@@ -95,10 +95,14 @@ The other checks are listed below. `.ci/run` runs the first four of them.
 `python3-venv` from Debian, and galois and reedsolo from PyPI in a virtual
 environment under `build/`), checks that Verilator, slang, Verible, sby and
 eqy are present, and runs lint, test, elab and mutants. It gives itself a
-fresh home folder when `HOME` is unset or empty. Coverage and formal proofs
-take longer and run outside CI, as `make coverage` and `make formal`.
-Coverage needs `lcov` (`apt-get install -y lcov`), whose `lcov` and `genhtml`
-read the report that `verilator_coverage` writes.
+fresh home folder when `HOME` is unset or empty. On the shared 8-core
+machine, with `NPROC=3` and `TOP_JOBS=2` rather than the defaults, `make
+test` took 11 min 46 s, `make lint` about one minute and `make elab` two
+seconds. The aim for the three at the default parallelism is ten minutes,
+which was not measured. Coverage and formal proofs take longer and run
+outside CI, as `make coverage` and `make formal`. Coverage needs `lcov`
+(`apt-get install -y lcov`), whose `lcov` and `genhtml` read the report that
+`verilator_coverage` writes.
 
 ## Measured results
 
@@ -116,7 +120,7 @@ on the team's (2,048, 1,024) IRA code.
 | data path read rate beside a loader taking one beat in eight | 0.888 beat a cycle, loader 0.111 | at least 0.95 of the bus time the loader leaves | `make test-axi` |
 | peeling rate, IRA decode at ε = 0.40 | 2.14 cycles an edge | one edge every two cycles | `make test-peel` |
 | line and branch coverage (lcov summary) | 98.1% and 98.6% | 90% | `make coverage` |
-| formal proofs at small sizes | 31 tasks passed, three of them bounded | every proof passes | `make formal` |
+| formal proofs at small sizes | 27 tasks passed, three of them bounded | every proof passes | `make formal` |
 | deliberate one-line RTL faults | 30 of 30 killed, 1 of them by an equivalence proof | none survives | `make mutants` |
 | worst estimated setup slack at 12.5 ns | +0.016 ns | no negative slack | `make synth` |
 | area of `pen_top` | 39.46 mm² (36.72 mm² SRAM) | none | `make synth` |
