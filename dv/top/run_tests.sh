@@ -11,6 +11,7 @@ logs=$4
 jobs=${5:-4}
 cases=${6:-dv/tests/cases}
 mkdir -p "$logs"
+rm -rf "$logs"/reedsolo_*
 
 [ -x "$bin" ] || { echo "missing testbench binary $bin"; echo "0 passed, 1 failed"; exit 1; }
 [ -f "$list" ] || { echo "missing test list $list"; echo "0 passed, 1 failed"; exit 1; }
@@ -20,7 +21,7 @@ run_one() {
   shift 2
   local log="$LOGS/${name}_${seed}.log"
   timeout 3600 "$BIN" +test="$name" +seed="$seed" +verilator+rand+reset+2 \
-    +verilator+seed+"$seed" +cases="$CASES" "$@" > "$log" 2>&1
+    +verilator+seed+"$seed" +cases="$CASES" +dump="$LOGS/reedsolo_${name}_${seed}" "$@" > "$log" 2>&1
   echo $? > "$log.rc"
 }
 export -f run_one
@@ -48,6 +49,19 @@ while read -r name seed rest; do
     grep -m 5 'FAIL' "$log" | sed 's/^/      /'
   fi
 done < "$list"
+
+# RS results of the model, dumped by the RS tests, decoded again by reedsolo
+for dir in "$logs"/reedsolo_*; do
+  [ -d "$dir" ] || continue
+  if python3 "$(dirname "$0")/../check/check_reedsolo.py" "$dir" > "$dir/check.log" 2>&1; then
+    passed=$((passed + 1))
+    echo "PASS  reedsolo ${dir##*/reedsolo_}"
+  else
+    failed=$((failed + 1))
+    echo "FAIL  reedsolo ${dir##*/reedsolo_}  (log $dir/check.log)"
+    grep -m 5 'FAIL' "$dir/check.log" | sed 's/^/      /'
+  fi
+done
 
 echo "$known_count known failures, not counted"
 echo "$passed passed, $failed failed"

@@ -66,6 +66,14 @@ const pen::Code& small_ldpc();
 const pen::Code& small_ira();
 void expect_outcome(const Job& job, uint8_t outcome);
 std::string& cases_dir();
+
+// Invariant 2 from memory: written segments hold the codeword, the others
+// are unchanged, and the unrecovered bitmap lists exactly the rest
+std::vector<uint8_t> block_image(Env& env, const Block& block);
+std::vector<uint32_t> expected_written(const Block& block, const pen::Descriptor& desc,
+                                       const std::vector<uint8_t>& erased);
+void check_recovered_set(Env& env, const Job& job, const Block& block, const std::vector<uint8_t>& before,
+                         bool unknown = false);
 const pen::Code& case_code(const std::string& name);
 
 }  // namespace tb
