@@ -22,12 +22,20 @@ elimination (pen_inact,     the job writes the iterative result and ends
 pen_dense)                  PARTIAL where maximum-likelihood decoding would
                             recover more. Record fields ``inactivations`` and
                             ``rank`` are always 0. Tests ``inactivation``,
-                            ``back_to_back_inact``, ``partial`` and
-                            ``accept_recovery`` fail.
+                            ``back_to_back_inact``, ``partial``,
+                            ``accept_recovery``, ``ml_deficient``,
+                            ``ml_free_dependent``, ``ml_inact_128``,
+                            ``ml_inact_129``, ``ml_crc_last_read``,
+                            ``ml_reset_dense``, ``ecc_single_inact`` and
+                            ``ecc_double_inact`` fail.
 RS decoding (pen_gfinv and  RS profiles load, but a DECODE or ENCODE on one
 the RS program of           ends PARTIAL, writes nothing and lists every
-pen_sched)                  source segment as unrecovered. Test ``accept_rs``
-                            fails.
+pen_sched)                  source segment as unrecovered, even with no
+                            erasure. Tests ``accept_rs``, ``rs_15_11``,
+                            ``rs_64_56``, ``rs_40_8``, ``rs_255_223``,
+                            ``rs_encode``, ``rs_crc_last_read``,
+                            ``rs_slverr_stream`` and ``rs_reset_inversion``
+                            fail.
 ABORT of a running job      The datapath has no abort input. An ABORT whose
                             target is running ends NOT_FOUND after the target
                             completes. Test ``abort_running`` fails.

@@ -168,11 +168,71 @@ reset_mid_decode       reset with reads and writes outstanding, APB access in
 abort_queued           ABORT of a queued job, its block is never read
 abort_done             ABORT of a completed and of an unknown job, NOT_FOUND
 abort_running          ABORT with 16 reads in flight
+ml_deficient           more erasures than parity on a (200, 100) code,
+                       rank deficient with a partly determined source set,
+                       with and without trailers and RESTORE_PARITY
+ml_free_dependent      directed case of a free inactive variable and two
+                       determined variables that depend on it
+ml_inact_128           128 inactivations, COMPLETE with rank 128
+ml_inact_129           129th inactivation: CAP_INACT, iterative result only
+ml_cap_erasures        DECODE of 4,198 erasures with RESTORE_PARITY and
+                       trailers, CAP_ERASURES with a partial result
+ml_crc_last_read       CRC failure on the trailer read last in a job that
+                       inactivates, retry with the larger erasure set
+ml_reset_dense         reset while a syndrome store of the dense step is
+                       outstanding, then a job with inactivations
+ecc_single_inact       single-bit flips in the coefficient RAM of
+                       ``pen_inact``: result unchanged, STAT_ECC_CE
+ecc_double_inact       double-bit flips there: ECC_ERROR, all k bits set,
+                       nothing written
+rs_15_11               0 to n − k + 1 erasures of RS (15, 11) among parity,
+                       sources or both, root and systematic tables, trailers
+                       and RESTORE_PARITY on some jobs, T = 272
+rs_64_56               the same for RS (64, 56)
+rs_40_8                the same for RS (40, 8)
+rs_255_223             the same for RS (255, 223), T = 32
+rs_encode              ENCODE of the four RS codes in both table forms
+rs_crc_last_read       CRC failure on the trailer read last, with one retry
+                       and with none
+rs_slverr_stream       SLVERR on stripe 2 of the middle received segment of
+                       RS (255, 223), T = 1,024
+rs_reset_inversion     reset 2,000 cycles after the erasure bitmap read of
+                       32 erasures, then a fresh RS job
 accept_decode          IRA decode at ε = 0.40, T = 1,024, trailers
 accept_encode          IRA encode, T = 1,024, trailers
 accept_recovery        whole-block recovery at ε = 0.44, T = 16
 accept_rs              RS (255, 223) with 32 erased 1,024-byte segments
 =====================  =======================================================
+
+3.1 Maximum-likelihood and RS tests
+-----------------------------------
+
+Every test of maximum-likelihood decoding compares ``inactivations`` and
+``rank`` of each record with the model. After the record, the test reads the
+block back. Every segment that the rank rule determines and the job must
+write holds its codeword value and trailer, every other segment is as it was
+before the job, and the unrecovered bitmap lists exactly the erased sources
+that were not written. After a failure an erased segment may hold its final
+value in part.
+
+The code ``inact_cap_448_256`` of ``dv/tests/cases`` is built by
+``dv/gen/gen_codes.py`` for the capacity tests. Erasing sources 1 to 136 and
+240 to 247 needs exactly 128 inactivations, and erasing source 0 as well
+needs a 129th. Both erased sets are of full rank.
+
+In RS tests, no beat of the block is read twice in an attempt, nothing
+outside a payload and its trailer beat is read, and a received segment is
+read whole exactly when its column of the model's recovery matrix is not
+zero for a computed target. A job with no erasures, or with more than
+n − k, reads nothing of the block. Each RS test writes four byte columns of
+every job, received and as the model completes them, to
+``build/top/logs/reedsolo_NAME_SEED``. ``make test-top`` then decodes them
+with reedsolo (``dv/check/check_reedsolo.py``) and counts one result a test.
+The packages of ``dv/requirements.txt`` must be installed for this, and a
+missing package fails the check.
+
+The SRAM flip tests cover ``pen_inact`` but not ``pen_dense``, because the
+pivot rows and transforms of ``pen_dense`` are flops and it has no RAM.
 
 4 Cover points
 ==============
@@ -195,16 +255,26 @@ load beside a running job, reload in place                multi_profile
 no erasures, no data reads                                no_erasures
 peeling stops, rank deficient, free inactive variable     partial,
                                                           inactivation
-129th inactivation and more than 4,096 erasures           accept_recovery,
-                                                          cap_erasures
-CRC failure on the last data-phase read                   crc_last_read
+exactly 128 inactivations, and the 129th                  ml_inact_128,
+                                                          ml_inact_129
+more than 4,096 erasures                                  cap_erasures,
+                                                          ml_cap_erasures
+more erasures than parity, rank deficient                 ml_deficient
+determined variable depending on a free inactive one      ml_free_dependent
+reset in the dense step and in the RS inversion           ml_reset_dense,
+                                                          rs_reset_inversion
+RS with 0, n − k and n − k + 1 erasures                   rs_15_11, rs_64_56,
+                                                          rs_40_8, rs_255_223
+CRC failure on the last data-phase read                   crc_last_read,
+                                                          ml_crc_last_read,
+                                                          rs_crc_last_read
 overlapping writes and reads held by the fence            commit_fence,
                                                           crc_retry_jitter
 error response on each requester                          desc_read_error,
                                                           record_write_error,
                                                           data_read_error
 abort with 16 reads in flight                             abort_running
-SEC-DED correction and detection in three units           ecc_*
+SEC-DED correction and detection in four units            ecc_*
 scrubber skips unwritten words and slots being loaded     not built (planned
                                                           scrub_unwritten)
 ========================================================  ====================
@@ -274,6 +344,18 @@ Where the specification leaves a choice, the testbench decides as follows.
 * Statistics and interrupt status are read 16 cycles after the record is
   seen, because the specification does not fix when a counter moves relative
   to the record's write response.
+* A received RS segment whose recovery-matrix column is zero for every
+  computed target may be skipped or read whole. The specification fetches a
+  segment whose column "is not all zero" and does not say whether targets
+  that are not computed count.
+* The reset of ``ml_reset_dense`` is applied while a store to a syndrome
+  slot (``erased + s``) of stripe 1 or later is outstanding. The reset of
+  ``rs_reset_inversion`` is applied 2,000 cycles after the erasure bitmap
+  read is accepted, while no segment has been read, which lies inside the
+  recovery matrix build of 32 erasures.
+* The coefficient RAM is flipped once the word of the last inactivated
+  ordinal changes, which is its ``INACT_UNIT`` write. The word address is
+  taken to be the ordinal.
 * After an ABORT of a running job or an uncorrectable SRAM word, the
   unrecovered bitmap is expected to list every erased source segment, since
   no segment counts as written. When the uncorrectable word stops the
