@@ -74,6 +74,9 @@ std::vector<uint32_t> expected_written(const Block& block, const pen::Descriptor
                                        const std::vector<uint8_t>& erased);
 void check_recovered_set(Env& env, const Job& job, const Block& block, const std::vector<uint8_t>& before,
                          bool unknown = false);
+
+// RS reads: each beat at most once an attempt, needed segments whole
+void check_rs_reads(Env& env, const Job& job, const Block& block, uint32_t attempts = 1);
 const pen::Code& case_code(const std::string& name);
 
 }  // namespace tb

@@ -605,6 +605,7 @@ TB_TEST(accept_rs) {
   Job& job = decode(host, 0, block, true);
   expect_outcome(job, pen::OUT_COMPLETE);
   host.wait_all(4000000);
+  check_rs_reads(env, job, block);
   measure("rs_decode", job, 150000);
 }
 

@@ -11,6 +11,70 @@
 
 namespace tb {
 
+// ============================================================================
+// Reads of the block
+// ============================================================================
+
+// Each beat of a received segment is read at most once an attempt, and a
+// segment with a non-zero coefficient for a computed target is read whole
+void check_rs_reads(Env& env, const Job& job, const Block& block, uint32_t attempts) {
+  Checker& c = checker();
+  const pen::Code& code = *block.code;
+  std::string who = "job " + std::to_string(job.seq);
+  uint64_t beats = block.bytes() / 16;
+  std::vector<uint32_t> count(beats, 0);
+  for (const ReadLog& read : env.axi.reads)
+    for (uint32_t b = 0; b < read.beats; b++) {
+      uint64_t addr = read.addr + 16ull * b;
+      if (addr >= block.base && addr < block.base + block.bytes()) count[(addr - block.base) / 16]++;
+    }
+
+  std::vector<uint8_t> must(code.n, 0), may(code.n, 0);
+  uint32_t e = static_cast<uint32_t>(std::count(block.erased.begin(), block.erased.end(), 1));
+  pen::RsStructure s = pen::rs_structure(code, block.erased);
+  if (e > 0 && s.determined) {
+    std::vector<uint32_t> written = expected_written(block, job.desc, block.erased);
+    for (size_t t = 0; t < s.erased.size(); t++) {
+      bool computed = block.trailers || std::binary_search(written.begin(), written.end(), s.erased[t]);
+      for (size_t j = 0; j < s.received.size(); j++) {
+        if (!s.recovery[t][j]) continue;
+        may[s.received[j]] = 1;
+        if (computed) must[s.received[j]] = 1;
+      }
+    }
+  }
+
+  bool clean = job.expect.outcome == pen::OUT_COMPLETE || job.expect.outcome == pen::OUT_PARTIAL;
+  uint32_t span = block.T / 16 + (block.trailers ? 1 : 0);
+  uint32_t stride = block.stride / 16;
+  uint32_t faults = 0;
+  for (uint32_t v = 0; v < code.n; v++) {
+    uint32_t lowest = ~0u, highest = 0;
+    bool outside = false;
+    for (uint32_t b = 0; b < stride; b++) {
+      uint32_t n = count[static_cast<uint64_t>(v) * stride + b];
+      if (b >= span) {
+        outside |= n > 0;
+        continue;
+      }
+      lowest = std::min(lowest, n);
+      highest = std::max(highest, n);
+    }
+    std::string why;
+    if (outside)
+      why = "was read outside its payload and trailer";
+    else if (highest > attempts)
+      why = "has a beat read " + std::to_string(highest) + " times";
+    else if (!may[v] && highest)
+      why = block.erased[v] ? "is erased and was read" : "was read, though no target needs it";
+    else if (clean && must[v] && !lowest)
+      why = "was not read whole";
+    else if (clean && attempts == 1 && highest && !lowest)
+      why = "was read in part";
+    if (!why.empty() && faults++ < 4) c.fail(who + ": segment " + std::to_string(v) + " " + why);
+  }
+}
+
 namespace {
 
 // ============================================================================
@@ -93,70 +157,6 @@ std::vector<uint8_t> rs_erasures(const pen::Code& code, uint32_t count, Placemen
     for (uint32_t i = in_parity + 1; i < count; i++) pick(0, code.k);
   }
   return erased;
-}
-
-// ============================================================================
-// Reads of the block
-// ============================================================================
-
-// Each beat of a received segment is read at most once an attempt, and a
-// segment with a non-zero coefficient for a computed target is read whole
-void check_rs_reads(Env& env, const Job& job, const Block& block, uint32_t attempts = 1) {
-  Checker& c = checker();
-  const pen::Code& code = *block.code;
-  std::string who = "job " + std::to_string(job.seq);
-  uint64_t beats = block.bytes() / 16;
-  std::vector<uint32_t> count(beats, 0);
-  for (const ReadLog& read : env.axi.reads)
-    for (uint32_t b = 0; b < read.beats; b++) {
-      uint64_t addr = read.addr + 16ull * b;
-      if (addr >= block.base && addr < block.base + block.bytes()) count[(addr - block.base) / 16]++;
-    }
-
-  std::vector<uint8_t> must(code.n, 0), may(code.n, 0);
-  uint32_t e = static_cast<uint32_t>(std::count(block.erased.begin(), block.erased.end(), 1));
-  pen::RsStructure s = pen::rs_structure(code, block.erased);
-  if (e > 0 && s.determined) {
-    std::vector<uint32_t> written = expected_written(block, job.desc, block.erased);
-    for (size_t t = 0; t < s.erased.size(); t++) {
-      bool computed = block.trailers || std::binary_search(written.begin(), written.end(), s.erased[t]);
-      for (size_t j = 0; j < s.received.size(); j++) {
-        if (!s.recovery[t][j]) continue;
-        may[s.received[j]] = 1;
-        if (computed) must[s.received[j]] = 1;
-      }
-    }
-  }
-
-  bool clean = job.expect.outcome == pen::OUT_COMPLETE || job.expect.outcome == pen::OUT_PARTIAL;
-  uint32_t span = block.T / 16 + (block.trailers ? 1 : 0);
-  uint32_t stride = block.stride / 16;
-  uint32_t faults = 0;
-  for (uint32_t v = 0; v < code.n; v++) {
-    uint32_t lowest = ~0u, highest = 0;
-    bool outside = false;
-    for (uint32_t b = 0; b < stride; b++) {
-      uint32_t n = count[static_cast<uint64_t>(v) * stride + b];
-      if (b >= span) {
-        outside |= n > 0;
-        continue;
-      }
-      lowest = std::min(lowest, n);
-      highest = std::max(highest, n);
-    }
-    std::string why;
-    if (outside)
-      why = "was read outside its payload and trailer";
-    else if (highest > attempts)
-      why = "has a beat read " + std::to_string(highest) + " times";
-    else if (!may[v] && highest)
-      why = block.erased[v] ? "is erased and was read" : "was read, though no target needs it";
-    else if (clean && must[v] && !lowest)
-      why = "was not read whole";
-    else if (clean && attempts == 1 && highest && !lowest)
-      why = "was read in part";
-    if (!why.empty() && faults++ < 4) c.fail(who + ": segment " + std::to_string(v) + " " + why);
-  }
 }
 
 // ============================================================================
