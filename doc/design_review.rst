@@ -68,8 +68,9 @@ in the known issues.
        unformed value.
      - high
      - Free inactive variables are taken as zero in the data phase.
-     - ``test-model`` (rank-deficient cases). The RTL case waits for
-       inactivation (``test-top`` inactivation, a known failure).
+     - ``test-model`` (rank-deficient cases) and ``test-top``
+       (ml_free_dependent, the directed case, a known failure until
+       pen_inact is in pen_top).
    * - DR6
      - Two stores to one scratch slot on different IDs, in two attempts or in
        two passes, land in either order.
@@ -82,7 +83,9 @@ in the known issues.
        first two rows singular on those columns.
      - medium
      - pen_gfinv pivots over all n − k rows.
-     - ``test-model`` (root and systematic tables). The RTL waits for RS mode.
+     - ``test-model`` (root and systematic tables) and ``test-top``
+       (rs_15_11, rs_64_56, rs_40_8 and rs_255_223 on both table forms with
+       parity erasures, known failures until RS mode is built).
    * - DR8
      - The scrubber invalidates slot 0 during a data phase, and a load into
        slot 1 at the same offsets rewrites rows still being read.

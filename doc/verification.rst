@@ -222,9 +222,9 @@ needs a 129th. Both erased sets are of full rank.
 
 In RS tests, no beat of the block is read twice in an attempt, nothing
 outside a payload and its trailer beat is read, and a received segment is
-read whole exactly when its column of the model's recovery matrix is not
-zero for a computed target. A job with no erasures, or with more than
-n − k, reads nothing of the block. Each RS test writes four byte columns of
+read whole when its column of the model's recovery matrix is not zero for a
+computed target. A segment whose column is all zero is not read, and a job
+with no erasures, or with more than n − k, reads nothing of the block. Each RS test writes four byte columns of
 every job, received and as the model completes them, to
 ``build/top/logs/reedsolo_NAME_SEED``. ``make test-top`` then decodes them
 with reedsolo (``dv/check/check_reedsolo.py``) and counts one result a test.
@@ -375,6 +375,11 @@ Run                                         Result
 ``make test`` (all targets)                 1,554 passed, 0 failed, of
                                             which ``test-top`` 49 passed
                                             with 6 known failures
+``make test-top TOP_JOBS=2``                58 passed (50 tests and 8
+                                            reedsolo checks), 0 failed,
+                                            23 known failures, with the
+                                            maximum-likelihood and RS
+                                            tests
 ``make top-cycles TOP_TOOL=verilator``      ira_decode 347,317 cycles,
                                             ira_encode 462,096 cycles,
                                             ira_recovery 579 of 1,000,
