@@ -23,11 +23,12 @@ pen_dense)                  PARTIAL where maximum-likelihood decoding would
                             recover more. Record fields ``inactivations`` and
                             ``rank`` are always 0. Tests ``inactivation``,
                             ``back_to_back_inact``, ``partial``,
-                            ``accept_recovery``, ``ml_deficient``,
-                            ``ml_free_dependent``, ``ml_inact_128``,
-                            ``ml_inact_129``, ``ml_crc_last_read``,
-                            ``ml_reset_dense``, ``ecc_single_inact`` and
-                            ``ecc_double_inact`` fail.
+                            ``nothing_determined``, ``accept_recovery``,
+                            ``ml_deficient``, ``ml_free_dependent``,
+                            ``ml_inact_128``, ``ml_inact_129``,
+                            ``ml_crc_last_read``, ``ml_reset_dense``,
+                            ``ecc_single_inact`` and ``ecc_double_inact``
+                            fail.
 RS decoding (pen_gfinv and  RS profiles load, but a DECODE or ENCODE on one
 the RS program of           ends PARTIAL, writes nothing and lists every
 pen_sched)                  source segment as unrecovered, even with no
@@ -36,11 +37,12 @@ pen_sched)                  source segment as unrecovered, even with no
                             ``rs_encode``, ``rs_crc_last_read``,
                             ``rs_slverr_stream`` and ``rs_reset_inversion``
                             fail.
-ABORT of a running job      The datapath has no abort input. An ABORT whose
-                            target is running ends NOT_FOUND after the target
-                            completes. Test ``abort_running`` fails.
-scrubber (pen_scrub)        ``SCRUB_INTERVAL`` is stored but has no effect.
-                            Design review case R5 is not covered.
+abort inputs of pen_peel    Only ``pen_xeng`` takes ``datapath_abort``. A
+and pen_sched               stopped job finishes its structure phase before it
+                            stops, and in the data phase ``pen_sched`` still
+                            issues the rest of its program, which ``pen_xeng``
+                            drops. The outcome is correct but the stop takes
+                            longer than it needs to.
 ==========================  ===================================================
 
 2 Targets
@@ -90,6 +92,15 @@ The items below were measured or found by reasoning and are not yet fixed.
   code's encode takes 20,972 cycles.
 * ``pen_jobq`` dispatches a coding job only after the previous coding job's
   record is written.
+* The descriptor fetch has no read ID of its own. While the data path holds
+  all 16 IDs and cannot take their beats, an ABORT is not read. In
+  ``abort_running`` the CRC state clear pass after reset holds the data
+  path, and the ABORT is read about 13,400 cycles after its doorbell.
+* The scrubber's events are counted in the ``ECC_CODEMEM`` source, together
+  with those of the jobs' lookups, so software cannot tell them apart.
+* The scrubber yields to the lookups and the loader only. The RS table port
+  of ``pen_codemem`` is not in this build, and it must also take priority
+  over the scrubber.
 
 4 Verification
 ==============
@@ -105,3 +116,7 @@ The items below were measured or found by reasoning and are not yet fixed.
 * Mutant 15 of ``dv/mutants/mutants.tsv`` is proved equivalent with eqy
   (``dv/mutants/equiv``) rather than killed by a test. Mutants 3, 4 and 16
   are killed by assertions that restate a pipeline rule of their module.
+* Mutant 34 is waived. It adds a prefix step that shifts a 128-bit vector by
+  128, so ``pen_dense`` is unchanged, but an eqy proof of the whole unit
+  (6,020 partitions) did not finish in 20 minutes. The line of mutant 33 is
+  no longer in ``pen_dense.sv``, and ``make mutants`` reports it as line gone.

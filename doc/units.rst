@@ -75,7 +75,12 @@ high. A push into a full FIFO is allowed only with a pop in the same cycle.
 ``pen_jobq`` raises ``o_abort`` while an ABORT whose target is the running
 coding job is being served, from the cycle the ABORT is fetched until the
 target's current phase reports ``done``. It is never raised during the bitmap
-phase. A unit that sees ``i_abort`` while running issues no further request,
+phase. The same stop is used when the scrubber invalidates the slot of the
+running job. ``pen_top`` carries it on the net ``datapath_abort`` to the
+``i_abort`` inputs of ``pen_peel``, ``pen_sched``, ``pen_gfinv`` and
+``pen_xeng``. Because ``o_abort`` stays high until the phase's ``done``, a
+unit that answers early must ignore it until its next ``i_start`` or first
+operation. A unit that sees ``i_abort`` while running issues no further request,
 lets every request it has issued complete, discards read data, and then
 answers with its ``done`` pulse as it would after an error, with no error
 flag. A unit that is idle ignores it.
@@ -119,7 +124,21 @@ bits.
 The scrubber (``pen_scrub``) walks the profile RAMs through spare cycles of
 their ports. It visits only the ranges of valid slots that are not being
 loaded, because RAM contents are random after power-up and an unwritten word
-would read as uncorrectable.
+would read as uncorrectable. A slot is invalid for the whole of its load, so
+the valid bit alone decides. It has the lowest priority on each of the three
+RAMs, below the lookups, the table port and the loader, and keeps one access
+in flight. A read is issued once ``SCRUB_INTERVAL`` cycles have passed since
+the previous read and the RAM is free. A corrected word is written back with
+new check bits. The write-back is dropped when a loader write to the same
+word was granted after the read, or the slot is no longer valid. An
+uncorrectable word in a slot that is still valid pulses ``o_slot_lost`` for
+the slot, which clears its valid bit and makes ``pen_jobq`` stop the running
+coding job on it with ECC_ERROR. The events of the scrubber's reads are
+counted in the ``ECC_CODEMEM`` source.
+
+The cursor steps over slots, pools and offsets one step a cycle. A pool that
+is empty for the slot's kind (row and pointer pools of an RS slot) or a slot
+that is not valid is passed over in one cycle.
 
 Each unit reports its SEC-DED events as ``o_ecc_ce`` and ``o_ecc_ue``, the
 number of its RAMs that returned a corrected or uncorrectable word in that
@@ -160,7 +179,8 @@ at once. A job found bad at fetch, or whose profile is invalid at dispatch,
 completes without running.
 
 ``o_slot_busy[s]`` is set while any context holds a queued or running job on
-slot s. The loader uses it to reserve the ranges of other slots.
+slot s that was posted before the running load. The loader uses it to
+reserve the ranges of other slots.
 
 5.3 Phases of a coding job
 --------------------------
@@ -192,8 +212,16 @@ bitmap phase.
    (erasure bitmap unreadable, structure phase failed or aborted).
 
 An ABORT of the running job raises ``o_abort`` (section 2.5) until the phase
-in progress answers ``done``. The job then skips to step 5 and completes with
-ABORTED. Segments already committed keep their correct values.
+in progress answers ``done``. The job then skips to step 5 with ``failed``,
+and with ``unknown`` when the phase was a structure phase, and completes with
+ABORTED. Segments already committed keep their correct values. A slot lost
+to the scrubber (``i_slot_lost``) stops the job in the same way, and it
+completes with ECC_ERROR. A stop is taken in any state but the bitmap phase,
+and the first one decides the outcome.
+
+An ABORT of the running load holds ``o_load_abort`` until the loader answers
+``done``. The loader stops issuing image reads and RAM writes, drains the
+reads it has issued, and answers with ABORTED. The slot stays invalid.
 
 5.4 Records
 -----------
@@ -212,9 +240,8 @@ halts the engine.
 Read ports 0 to 3 serve the descriptor fetch, the loader, the erasure bitmap
 and the data path. A read command names a 16-byte-aligned address and a
 number of beats (1 to 4,097). ``pen_axi`` splits it into bursts of at most 16
-beats that do not cross 4 KiB and returns the beats on ``o_rd_rsp`` in
-address order with ``last`` on the final beat. The response bus is shared and
-``o_rd_rsp_valid`` selects the port. Each beat carries ``bus_error`` for an
+beats that do not cross 4 KiB and returns the beats on the port's own
+``o_rd_rsp`` in address order with ``last`` on the final beat. Each beat carries ``bus_error`` for an
 error response and ``ecc_error`` for an uncorrectable reorder buffer word.
 
 Write ports 0 and 1 serve the records and the data path. A write command names
@@ -236,11 +263,27 @@ issue, so ``o_rready`` stays high. Free IDs are granted round-robin between
 requesters with a command pending. Each requester has an in-order list of its
 IDs, and beats are delivered from the head ID of each list, one beat a cycle
 in total. Writes use IDs 0 to 7, one per outstanding burst, with the address
-issued ahead of or with its first data beat. A requester that lowers ``rd_rsp_ready`` after its
-beat has been read from the buffer holds the shared response bus until it
-takes the beat, so requesters keep ``rd_rsp_ready`` high while they expect
-data. ``o_idle`` is high when nothing is outstanding or buffered. ``o_bus_err_cnt`` counts error responses seen in
+issued ahead of or with its first data beat. ``o_idle`` is high when nothing
+is outstanding or buffered. ``o_bus_err_cnt`` counts error responses seen in
 the cycle (a read burst counts once).
+
+6.3 Response independence
+-------------------------
+
+Each read requester has its own response port (``o_rd_rsp[p]`` with
+``o_rd_rsp_valid[p]``) fed by its own four-beat queue, a ``pen_fifo``. A beat
+is read from the reorder buffer only when its requester's queue has room for
+it and for every beat of that requester already read and not yet taken. A
+requester may therefore hold ``rd_rsp_ready`` low for any time. Its own beats
+wait in the reorder buffer, and the other requesters keep receiving theirs at
+the rate the bus delivers them.
+
+The descriptor fetch, the loader and the bitmap reader each hold at most
+``RD_SIDE_IDS`` (4) read IDs at a time, counting every ID from its grant to
+the delivery of its last beat. The data path has no such limit. A stalled
+side requester thus keeps at most four IDs, and the data path always has at
+least four (twelve beside one stalled requester), which at a latency of 150
+cycles still sustains one beat a cycle.
 
 7 Profile memory (pen_codemem)
 ==============================
@@ -259,6 +302,18 @@ with ``last`` (or ``empty``). Lists are returned in request order. After the
 pointer reads, a port gives one entry a cycle, and a new request may be taken
 while the previous list is being returned. Lookups have priority over loader
 writes. ``o_prof`` gives each slot's shape and validity.
+
+The ports below connect ``pen_codemem`` to the job queue and the register
+file for aborts and scrubbing.
+
+==================  ====  ================  ==================================
+Port                Dir   Type              Function
+==================  ====  ================  ==================================
+i_load_abort        in    logic             ``o_load_abort`` of ``pen_jobq``
+i_scrub_interval    in    [23:0]            ``SCRUB_INTERVAL``
+o_slot_lost         out   [PROFILES-1:0]    slot invalidated by the scrubber,
+                                            one-cycle pulse
+==================  ====  ================  ==================================
 
 A table port serves ``pen_gfinv``. A request ``tab_req_t {slot, offset}``
 reads the column-order edge RAM at the slot's edge base plus ``offset`` and
@@ -504,13 +559,21 @@ the check of the row is kept as the check of source ``rank``, and the rank
 increases. The rows stay in reduced row echelon form.
 
 A test vector a is reduced the same way, one a cycle, and is determined when
-the result is zero. Column c is free when c is below the number of registered
+the result is zero. Results leave in test order. A test is reduced against
+every row accepted in an earlier cycle, because no test is accepted while a
+row is in the unit. Column c is free when c is below the number of registered
 columns and not a pivot. The pivot of column c is determined when its pivot
 row has no free column. The query port answers index i with the pivot and
 determined bits, variable and transform of column i and the check of pivot
-source i, one cycle after the request, one request a cycle. Nothing of an
-earlier phase is used, because ``i_start`` clears the pivot bits, the rank and
-the column count.
+source i, one cycle after the request, one request a cycle. The variable of
+an unregistered column, the transform of a column that is not a pivot and the
+check of a source at or above the rank read as zero. Nothing of an earlier
+phase is used, because ``i_start`` clears the pivot bits, the rank and the
+column count.
+
+Columns must be registered in order from 0, before any row or test that uses
+them, and a row or test vector must have no bit at or above the number of
+registered columns. ``i_start`` is only given while ``o_idle`` is high.
 
 ==================  ====  ===============  ====================================
 Port                Dir   Type             Function

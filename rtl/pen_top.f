@@ -22,6 +22,7 @@ pen_axi_wr.sv
 pen_axi.sv
 pen_codemem_load.sv
 pen_codemem_lookup.sv
+pen_scrub.sv
 pen_codemem.sv
 pen_dense.sv
 pen_peel_fifo.sv
@@ -32,7 +33,6 @@ pen_peel.sv
 pen_sched_fifo.sv
 pen_sched_gen.sv
 pen_sched.sv
-pen_xeng_fifo.sv
 pen_xeng_crc128.sv
 pen_xeng_crc.sv
 pen_xeng_lane.sv

@@ -87,7 +87,7 @@ module pen_top
   rd_req_t    [RD_PORTS-1:0]              rd_req;
   logic       [RD_PORTS-1:0]              rd_req_ready;
   logic       [RD_PORTS-1:0]              rd_rsp_valid;
-  rd_rsp_t                                rd_rsp;
+  rd_rsp_t    [RD_PORTS-1:0]              rd_rsp;
   logic       [RD_PORTS-1:0]              rd_rsp_ready;
   logic       [WR_PORTS-1:0]              wr_req_valid;
   wr_req_t    [WR_PORTS-1:0]              wr_req;
@@ -106,7 +106,9 @@ module pen_top
   logic                                   load_ready;
   logic                                   load_done;
   outcome_e                               load_outcome;
+  logic                                   load_abort;
   logic       [PROFILES-1:0]              slot_busy;
+  logic       [PROFILES-1:0]              slot_lost;
   prof_info_t [PROFILES-1:0]              prof;
   logic       [PROFILES-1:0]              prof_valid;
 
@@ -126,6 +128,7 @@ module pen_top
 
   // coding job control
   job_t                                   job;
+  logic                                   datapath_abort;
   logic                                   peel_start;
   logic                                   peel_done;
   peel_sum_t                              peel_sum;
@@ -167,6 +170,8 @@ module pen_top
   assign ecc_ue[ECC_INACT] = '0;
   assign ecc_ce[ECC_GFINV] = '0;
   assign ecc_ue[ECC_GFINV] = '0;
+  assign ecc_ce[ECC_SCRUB] = '0;
+  assign ecc_ue[ECC_SCRUB] = '0;
 
   for (genvar slot = 0; slot < PROFILES; slot++) begin : g_prof_valid
     assign prof_valid[slot] = prof[slot].valid;
@@ -215,7 +220,7 @@ module pen_top
     .o_rd_req         (rd_req[RDP_DESC]),
     .i_rd_req_ready   (rd_req_ready[RDP_DESC]),
     .i_rd_rsp_valid   (rd_rsp_valid[RDP_DESC]),
-    .i_rd_rsp         (rd_rsp),
+    .i_rd_rsp         (rd_rsp[RDP_DESC]),
     .o_rd_rsp_ready   (rd_rsp_ready[RDP_DESC]),
     .o_wr_req_valid   (wr_req_valid[WRP_CPL]),
     .o_wr_req         (wr_req[WRP_CPL]),
@@ -230,9 +235,12 @@ module pen_top
     .i_load_ready     (load_ready),
     .i_load_done      (load_done),
     .i_load_outcome   (load_outcome),
+    .o_load_abort     (load_abort),
     .o_slot_busy      (slot_busy),
     .i_prof           (prof),
+    .i_slot_lost      (slot_lost),
     .o_job            (job),
+    .o_abort          (datapath_abort),
     .o_peel_start     (peel_start),
     .i_peel_done      (peel_done),
     .i_peel_sum       (peel_sum),
@@ -309,8 +317,9 @@ module pen_top
   // ==========================================================================
 
   pen_codemem #(
-    .EDGES (EDGES),
-    .PTRS  (PTRS)
+    .EDGES   (EDGES),
+    .PTRS    (PTRS),
+    .SCRUB_W (24)
   ) u_codemem (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
@@ -319,13 +328,16 @@ module pen_top
     .o_load_ready    (load_ready),
     .o_load_done     (load_done),
     .o_load_outcome  (load_outcome),
+    .i_load_abort    (load_abort),
     .i_slot_busy     (slot_busy),
     .o_prof          (prof),
+    .i_scrub_interval(scrub_interval),
+    .o_slot_lost     (slot_lost),
     .o_rd_req_valid  (rd_req_valid[RDP_LOAD]),
     .o_rd_req        (rd_req[RDP_LOAD]),
     .i_rd_req_ready  (rd_req_ready[RDP_LOAD]),
     .i_rd_rsp_valid  (rd_rsp_valid[RDP_LOAD]),
-    .i_rd_rsp        (rd_rsp),
+    .i_rd_rsp        (rd_rsp[RDP_LOAD]),
     .o_rd_rsp_ready  (rd_rsp_ready[RDP_LOAD]),
     .i_col_req_valid (col_req_valid),
     .i_col_req       (col_req),
@@ -362,7 +374,7 @@ module pen_top
     .o_rd_req        (rd_req[RDP_ERAS]),
     .i_rd_req_ready  (rd_req_ready[RDP_ERAS]),
     .i_rd_rsp_valid  (rd_rsp_valid[RDP_ERAS]),
-    .i_rd_rsp        (rd_rsp),
+    .i_rd_rsp        (rd_rsp[RDP_ERAS]),
     .o_rd_rsp_ready  (rd_rsp_ready[RDP_ERAS]),
     .i_crc_fail_valid(crc_fail_valid),
     .i_crc_fail_seg  (crc_fail_seg),
@@ -436,6 +448,7 @@ module pen_top
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_job           (job),
+    .i_abort         (datapath_abort),
     .i_op_valid      (op_valid),
     .i_op            (op),
     .o_op_ready      (op_ready),
@@ -447,7 +460,7 @@ module pen_top
     .o_rd_req        (rd_req[RDP_DATA]),
     .i_rd_req_ready  (rd_req_ready[RDP_DATA]),
     .i_rd_rsp_valid  (rd_rsp_valid[RDP_DATA]),
-    .i_rd_rsp        (rd_rsp),
+    .i_rd_rsp        (rd_rsp[RDP_DATA]),
     .o_rd_rsp_ready  (rd_rsp_ready[RDP_DATA]),
     .o_wr_req_valid  (wr_req_valid[WRP_DATA]),
     .o_wr_req        (wr_req[WRP_DATA]),
