@@ -399,7 +399,7 @@ Run                                         Result
 ``make test`` (all targets)                 1,554 passed, 0 failed, of
                                             which ``test-top`` 49 passed
                                             with 6 known failures
-``make test-top TOP_JOBS=2``                58 passed (50 tests and 8
+``make test-top TOP_JOBS=2``                66 passed (58 tests and 8
                                             reedsolo checks), 0 failed,
                                             23 known failures, with the
                                             maximum-likelihood and RS
