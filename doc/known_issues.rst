@@ -83,8 +83,10 @@ The items below were measured or found by reasoning and are not yet fixed.
 * ``pen_axi`` issues at most one read burst and one write burst every two
   cycles. This costs nothing for 16-beat bursts, but single-beat commands top
   out at half a beat a cycle.
-* A requester of ``pen_axi`` that lowers its response ready after a beat left
-  the reorder buffer holds the shared response bus until it takes the beat.
+* The descriptor fetch, the loader and the bitmap reader hold at most four
+  read IDs each (``RD_SIDE_IDS``), so each reads at most 64 beats per memory
+  round trip, about 0.37 beat a cycle at a 150-cycle latency, even when the
+  data path is idle. A profile load takes correspondingly longer.
 * ``pen_xeng`` reads the trailer beat on every CRC fetch of a last stripe, not
   only on the first, so last stripes run at about 0.7 beat a cycle.
 * ``pen_peel`` resolves an IRA staircase at about 14.5 cycles an edge, because
@@ -109,10 +111,41 @@ The items below were measured or found by reasoning and are not yet fixed.
   (11 and 10 cycles), ``pen_jobq`` has no proof, and the harness assertions of
   the proofs are not run in the simulator. ``doc/formal.rst`` lists the
   properties that have no concurrent twin in the RTL.
-* The SRAM flip tests flip every word of a unit's RAMs at one moment, not one
-  chosen word.
+* ``fetch_during_data`` fails. A descriptor posted while the data phase
+  holds 16 reads is read 13,088 cycles after its doorbell (seed 1), where
+  the round-robin grant of read IDs would allow a few hundred. An ABORT
+  posted with 16 reads in flight therefore acts long after it is posted.
+* ``flip2_peel_var_late`` fails. When an uncorrectable variable state word
+  is first read in the bitmap phase, the job ends with ECC_ERROR but its
+  unrecovered bitmap lists only the unreadable segment, not the erased
+  source segments that were written. No segment counts as written for a
+  failed job, so every erased source segment must be listed.
+* The ``ecc_*`` tests flip every word of a unit's RAMs at one moment. The
+  ``flip*`` tests flip one chosen word of each RAM. For the record, the
+  failed segments and the CRC state the choice rests on word layouts that
+  the unit specification implies but does not state
+  (``doc/verification.rst`` section 7.1).
+* Counter saturation and an event in the same cycle as a clearing write are
+  not tested.
+* ``random_mix`` runs without erasure patterns that need inactivation, RS
+  jobs and ABORTs of the running job until those features are in
+  ``pen_top``.
 * ``pen_codemem`` and ``pen_sched`` have no testbench of their own and are
   tested at the top level only.
+* ``pen_fifo`` is proved at DEPTH 1 to 8 only, while it is instantiated at
+  16 and 32 too.
+* The coverage exclusions of ``dv/coverage/exclusions.vlt`` are line ranges.
+  An edit above a range moves the excluded lines until the range is updated.
+* The lcov branch figure of ``make coverage`` counts Verilator's coverage
+  points per line and per parameter set of a module, not source branch arms
+  (``doc/coverage.rst``).
+* Mutant 37 of ``dv/mutants/mutants.tsv`` (``||`` to ``&&`` in the
+  write-back drop of ``pen_scrub``) survives ``scrub_single``, its test. The
+  terms it weakens matter only when a loader write reaches a word of a slot
+  that is valid again by the time of the write-back. A load writes only the
+  ranges of its own slot, which is invalid during the load, so this needs the
+  lookups to hold the RAM for a whole load. No test reaches that case, and
+  the mutant is neither killed nor proved equivalent.
 * Mutant 15 of ``dv/mutants/mutants.tsv`` is proved equivalent with eqy
   (``dv/mutants/equiv``) rather than killed by a test. Mutants 3, 4 and 16
   are killed by assertions that restate a pipeline rule of their module.
