@@ -203,28 +203,33 @@ reset_commit,          gated outputs low from the first reset cycle, every
 reset_record           register at its reset value, an access in the first
                        cycle after reset, PROFILE_INVALID on the old slot,
                        sequence numbers from 0 and a correct next job
-abort_bitmap,          ABORT of a running DECODE during the erasure bitmap
-abort_structure,       read, the structure phase, the data phase with 16
-abort_data,            reads in flight and the commit copies: target
-abort_commit           ABORTED in order, ABORT COMPLETE, bitmap of all k bits
+abort_bitmap,          ABORT of a running DECODE during a slowed erasure
+abort_commit           bitmap read and during the commit copies: target
+                       ABORTED in order, ABORT COMPLETE, bitmap of all k bits
                        before the data phase and of the erased source
                        segments after it, no segment read later than 200
                        cycles after the ABORT arrives, and the next job
                        reaches 16 reads in flight
-abort_load             ABORT of a running reload: slot invalid, a DECODE on
-                       it PROFILE_INVALID, reload and DECODE, next job at 16
-                       reads in flight
+abort_reload           ABORT of a running reload of a valid slot: slot
+                       invalid, a DECODE on it PROFILE_INVALID, reload and
+                       DECODE, next job at 16 reads in flight
 fetch_during_data      a descriptor posted while the data phase holds 16
-                       reads is read within four read latencies
+                       reads is read within four read latencies, right after
+                       reset and (``_warm``) once the CRC state clear pass
+                       has ended
 flip1_*, flip2_*       single and double flip of one chosen word of each RAM
                        (section 7.1): single corrected with the job as
                        predicted, STAT_ECC_CE and its interrupt, double
                        ECC_ERROR with STAT_ECC_UE, slot invalid only for
                        profile RAMs
-stats_counters         every statistics counter against the testbench tally
-                       after loads, DECODEs, an ENCODE, CRC, bus, SEC-DED and
-                       descriptor failures and a queued ABORT, clear by any
-                       write whatever its strobes, counting from zero after
+stats_sequence         every statistics counter against the testbench tally
+                       after loads, DECODEs with and without RESTORE_PARITY,
+                       a PARTIAL, an ENCODE, a CRC retry and a CRC_ERROR, a
+                       read and a bitmap write error, a corrected profile
+                       word, an uncorrectable variable state word and a
+                       queued ABORT, only those two SEC-DED sources counting,
+                       clear by any write whatever its strobes, counting
+                       from zero after
 random_mix             a stream of about 70 jobs over four slots: loads and
                        reloads, DECODE with and without RESTORE_PARITY,
                        ENCODE, queued ABORTs, bad descriptors, short scratch,
@@ -344,9 +349,9 @@ abort with 16 reads in flight                             abort_running,
                                                           abort_data_16
 no read ID or buffer region lost after an abort           abort_data_16,
                                                           abort_load_body,
-                                                          abort_data
+                                                          abort_reload
 reset in each job phase                                   reset_*
-abort in each job phase, of a running load                abort_*
+abort in each job phase, of a running load and reload     abort_*
 one chosen word of every RAM, single and double flip      flip1_*, flip2_*
 uncorrectable state word found in the bitmap phase        flip2_peel_var_late
 SEC-DED correction and detection in four units            ecc_*
@@ -450,11 +455,11 @@ Where the specification leaves a choice, the testbench decides as follows.
 * Counter saturation at 0xFFFFFFFF and an event in the same cycle as a
   clearing write are not tested, because neither can be reached or timed
   from the ports in a simulation of practical length.
-* ``random_mix`` leaves out erasure patterns that need inactivation, RS
-  jobs and ABORTs of the running job, which wait for ``pen_inact``,
-  ``pen_gfinv`` and the abort input of the datapath. The plusargs ``+ml=1``,
-  ``+rs=1`` and ``+abort_running=1`` add them, and ``+jobs=N`` sets the
-  stream length (60 steps by default).
+* ``random_mix`` leaves out erasure patterns that need inactivation and RS
+  jobs, which wait for ``pen_inact`` and ``pen_gfinv``. The plusargs
+  ``+ml=1`` and ``+rs=1`` add them, ``+abort_running=1`` adds ABORTs of the
+  running job (seed 5 of the list), and ``+jobs=N`` sets the stream length
+  (60 steps by default).
 
 7.1 Chosen SRAM words
 ---------------------
@@ -520,11 +525,8 @@ reported without failing it.
 ==========================================  ===============================
 Run                                         Result
 ==========================================  ===============================
-``make test-top TOP_JOBS=2``                56 passed, 0 failed, with 6
-                                            known failures, before
-                                            ``abort_structure_team`` was
-                                            added
-``make top-run TEST=abort_structure_team``  passed with seeds 1 and 2
+``make test-top TOP_JOBS=2``                57 passed, 0 failed, with 6
+                                            known failures
 ``make test-xeng``                          23 passed, 0 failed
 ``make test-axi``                           15 passed, 0 failed
 ``make test-peel``                          154 passed, 0 failed
@@ -614,9 +616,14 @@ Run                                      Result
                                          agree with galois
 ``make test-dense``, rate_rows           1.99 cycles a row over 200 rows (two
                                          in steady state), 1.00 cycle a test
-``make mutants``, rows 31 to 35          31, 32 and 35 killed by
-                                         ``test-dense``, 34 waived, 33 line
-                                         gone
+``dv/mutants/run.sh 31 32 33 35``        31, 32 and 35 killed by
+                                         ``test-dense``, 33 line gone (34 is
+                                         waived and not run)
+``make synth-pen_dense``                 12.5 ns met at the slow corner by
+                                         the layout estimate, 37,371 flops,
+                                         4.30 mm²
+``make synth-speed-pen_dense``           4.85 ns, limited by the determined
+                                         bit of the query port
 =======================================  =====================================
 
 ``pen_dense`` is not yet instantiated in ``pen_top``, so no top-level test
