@@ -5,3 +5,8 @@
 
 // Capacities of units not present in every build stay in the package
 lint_off -rule UNUSEDPARAM -file "*/rtl/pen_pkg.sv"
+
+// A unit leaves open the status outputs of pen_fifo that it does not need
+lint_off -rule PINCONNECTEMPTY -file "*rtl/*" -match "*'o_empty'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/*" -match "*'o_full'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/*" -match "*'o_free'*"

@@ -15,7 +15,7 @@ COV_TIMEOUT ?= 480
 LCOV_FLAGS  := --branch-coverage --quiet
 
 # Every testbench that builds with Verilator
-COV_SOURCES := axi peel xeng edac dense top
+COV_SOURCES := axi peel xeng edac dense gfinv top
 
 COV_FLAGS   := --coverage-line --coverage-user $(COV_DIR)/exclusions.vlt
 COV_DUMP    := $(COV_DIR)/pen_cov_dump.sv $(COV_DIR)/pen_cov_dump.cpp
@@ -89,6 +89,11 @@ $(COV_BUILD)/dense/simv: $(DENSE_DEPS)
 	$(VERILATOR) $(DENSE_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
 	  $(DENSE_RTL) $(DENSE_DIR)/tb_dense.sv $(DENSE_CPP) -o ../simv
 
+$(COV_BUILD)/gfinv/simv: $(GFINV_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(GFINV_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
+	  $(GFINV_RTL) -F dv/models/models.f $(GFINV_DIR)/tb_gfinv.sv $(GFINV_CPP) -o ../simv
+
 $(COV_BUILD)/edac/simv: $(EDAC_RTL) $(EDAC_CPP) $(EDAC_DIR)/pen_edac_tb.sv $(COV_DUMP) \
     $(COV_DIR)/exclusions.vlt \
     dv/models/pen_ram_flip.h dv/models/models.f $(wildcard dv/models/*.sv)
@@ -120,6 +125,9 @@ cov-xeng: $(COV_BUILD)/xeng/simv
 
 cov-dense: $(COV_BUILD)/dense/simv
 	$(call COV_UNIT_RUN,dense,$(DENSE_RUN_ARGS))
+
+cov-gfinv: $(COV_BUILD)/gfinv/simv
+	$(call COV_UNIT_RUN,gfinv,$(GFINV_RUN_ARGS) +out=.)
 
 cov-edac: $(COV_BUILD)/edac/simv
 	$(call COV_UNIT_RUN,edac,+verilator+rand+reset+2 +verilator+seed+$(EDAC_SEED) \
