@@ -29,17 +29,22 @@ void check_rs_reads(Env& env, const Job& job, const Block& block, uint32_t attem
       if (addr >= block.base && addr < block.base + block.bytes()) count[(addr - block.base) / 16]++;
     }
 
+  // Needed segments of the first attempt, and of the last one after a CRC retry
   std::vector<uint8_t> must(code.n, 0), may(code.n, 0);
-  uint32_t e = static_cast<uint32_t>(std::count(block.erased.begin(), block.erased.end(), 1));
-  pen::RsStructure s = pen::rs_structure(code, block.erased);
-  if (e > 0 && s.determined) {
-    std::vector<uint32_t> written = expected_written(block, job.desc, block.erased);
+  std::vector<uint8_t> last(code.n, 0);
+  for (uint32_t v : job.pred.erased) last[v] = 1;
+  const std::vector<uint8_t>* sets[] = {&block.erased, &last};
+  for (const std::vector<uint8_t>* erased : sets) {
+    if (erased == &last && attempts == 1) break;
+    pen::RsStructure s = pen::rs_structure(code, *erased);
+    if (s.erased.empty() || !s.determined) continue;
+    std::vector<uint32_t> written = expected_written(block, job.desc, *erased);
     for (size_t t = 0; t < s.erased.size(); t++) {
       bool computed = block.trailers || std::binary_search(written.begin(), written.end(), s.erased[t]);
       for (size_t j = 0; j < s.received.size(); j++) {
         if (!s.recovery[t][j]) continue;
         may[s.received[j]] = 1;
-        if (computed) must[s.received[j]] = 1;
+        if (computed && erased == &block.erased) must[s.received[j]] = 1;
       }
     }
   }
