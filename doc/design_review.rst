@@ -71,7 +71,8 @@ in the known issues.
      - Free inactive variables are taken as zero in the data phase.
      - ``test-model`` (rank-deficient cases). The structure phase marks free
        inactive variables (``test-peel`` rank_deficient). The data phase
-       waits for pass 2 (``test-top`` inactivation, a known failure).
+       waits for pass 2 (``test-top`` inactivation and ml_free_dependent, the
+       directed case, both known failures).
    * - DR6
      - Two stores to one scratch slot on different IDs, in two attempts or in
        two passes, land in either order.
@@ -84,8 +85,10 @@ in the known issues.
        first two rows singular on those columns.
      - medium
      - pen_gfinv pivots over all n − k rows.
-     - ``test-model`` (root and systematic tables) and ``test-gfinv``
-       (erasures 0 and 230 of the systematic (255, 223) table).
+     - ``test-model`` (root and systematic tables), ``test-gfinv``
+       (erasures 0 and 230 of the systematic (255, 223) table) and
+       ``test-top`` (rs_15_11, rs_64_56, rs_40_8 and rs_255_223 on both table
+       forms with parity erasures).
    * - DR8
      - The scrubber invalidates slot 0 during a data phase, and a load into
        slot 1 at the same offsets rewrites rows still being read.

@@ -72,6 +72,17 @@ uint32_t read_received(const Job& job, const Block& block, Rng& rng);
 std::vector<int> arrays_of(const std::string& unit);
 void flip_all(const std::vector<int>& arrays, int words, int bits, Rng& rng);
 std::string& cases_dir();
+
+// Invariant 2 from memory: written segments hold the codeword, the others
+// are unchanged, and the unrecovered bitmap lists exactly the rest
+std::vector<uint8_t> block_image(Env& env, const Block& block);
+std::vector<uint32_t> expected_written(const Block& block, const pen::Descriptor& desc,
+                                       const std::vector<uint8_t>& erased);
+void check_recovered_set(Env& env, const Job& job, const Block& block, const std::vector<uint8_t>& before,
+                         bool unknown = false);
+
+// RS reads: each beat at most once an attempt, needed segments whole
+void check_rs_reads(Env& env, const Job& job, const Block& block, uint32_t attempts = 1);
 const pen::Code& case_code(const std::string& name);
 
 }  // namespace tb
