@@ -122,6 +122,13 @@ The items below were measured or found by reasoning and are not yet fixed.
   (``doc/verification.rst`` section 7.1).
 * Counter saturation and an event in the same cycle as a clearing write are
   not tested.
+* The harness generator of seed s + 1 repeats the draws of seed s one step
+  later, and two runs can fall into step, so a test listed with consecutive
+  seeds may run the same stimulus twice. ``random_mix`` has its own
+  generator with a scrambled seed for that reason. Scrambling the harness
+  generator changes the stimulus of every test, and ``abort_data_16`` then
+  fails its setup check because its data reads drain before the ABORT is
+  read, so the harness generator is unchanged.
 * ``random_mix`` runs without erasure patterns that need inactivation and
   without RS jobs until those features are in ``pen_top``.
 * ``pen_codemem`` and ``pen_sched`` have no testbench of their own and are

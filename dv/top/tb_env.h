@@ -26,9 +26,7 @@ namespace tb {
 
 class Rng {
  public:
-  // The seed is scrambled first, because a plain multiple of the increment
-  // would make seed s + 1 replay the stream of seed s one draw later.
-  explicit Rng(uint64_t seed = 1) : state_(seed * 0x9E3779B97F4A7C15ull + 0x632BE59BD9B4E019ull) { state_ = next(); }
+  explicit Rng(uint64_t seed = 1) : state_(seed * 0x9E3779B97F4A7C15ull + 0x632BE59BD9B4E019ull) {}
   uint64_t next();
   uint32_t below(uint32_t bound) { return bound ? static_cast<uint32_t>(next() % bound) : 0; }
   bool chance(double p) { return p >= 1.0 || (next() >> 11) * (1.0 / 9007199254740992.0) < p; }

@@ -38,8 +38,8 @@ const std::vector<pen::Code>& binary_pool() {
 
 class Mix {
  public:
-  Mix(Env& env, Host& host, const MixOptions& options)
-      : env_(env), host_(host), options_(options), flipper_(env) {}
+  Mix(Env& env, Host& host, const MixOptions& options, uint64_t seed)
+      : env_(env), host_(host), options_(options), rng_(Rng(seed).next()), flipper_(env) {}
 
   void run();
 
@@ -47,6 +47,7 @@ class Mix {
   Env&              env_;
   Host&             host_;
   MixOptions        options_;
+  Rng               rng_;
   Flipper           flipper_;
   Blocks            blocks_;
   const pen::Code*  slot_code_[4] = {};
@@ -72,7 +73,7 @@ class Mix {
 
 uint32_t Mix::pick_slot(bool binary_only) {
   for (;;) {
-    uint32_t slot = env_.rng.below(4);
+    uint32_t slot = rng_.below(4);
     if (!binary_only || slot_code_[slot]->kind == pen::KIND_BINARY) return slot;
   }
 }
@@ -81,22 +82,22 @@ std::vector<uint8_t> Mix::draw_erasures(const pen::Code& code, bool encode) {
   if (encode) return parity_erased(code);
   uint32_t parity = code.n - code.k;
   if (code.kind == pen::KIND_RS) {
-    uint32_t count = env_.rng.below(parity + 3);
+    uint32_t count = rng_.below(parity + 3);
     std::vector<uint8_t> erased(code.n, 0);
     for (uint32_t placed = 0; placed < count;) {
-      uint32_t v = env_.rng.below(code.n);
+      uint32_t v = rng_.below(code.n);
       if (!erased[v]) erased[v] = 1, placed++;
     }
     return erased;
   }
 
   // none, some, or beyond the parity count
-  double shape = env_.rng.below(100) / 100.0;
-  uint32_t count = env_.rng.chance(0.1) ? 0 : static_cast<uint32_t>(shape * shape * (parity * 5 / 4));
+  double shape = rng_.below(100) / 100.0;
+  uint32_t count = rng_.chance(0.1) ? 0 : static_cast<uint32_t>(shape * shape * (parity * 5 / 4));
   for (int attempt = 0; attempt < 60; attempt++) {
     std::vector<uint8_t> erased(code.n, 0);
     for (uint32_t placed = 0; placed < count;) {
-      uint32_t v = env_.rng.below(code.n);
+      uint32_t v = rng_.below(code.n);
       if (!erased[v]) erased[v] = 1, placed++;
     }
     if (options_.ml) return erased;
@@ -109,20 +110,20 @@ std::vector<uint8_t> Mix::draw_erasures(const pen::Code& code, bool encode) {
 
 Block& Mix::make_block(const pen::Code& code, bool encode) {
   static const uint32_t sizes[] = {16, 32, 48, 64, 128, 256, 512, 1024, 2048};
-  uint32_t T = sizes[env_.rng.below(9)];
-  if (code.n <= 96 && env_.rng.chance(0.05)) T = 4096;
-  bool trailers = env_.rng.chance(0.5);
-  uint32_t stride = T + (trailers ? 16 : 0) + 16 * env_.rng.below(4);
+  uint32_t T = sizes[rng_.below(9)];
+  if (code.n <= 96 && rng_.chance(0.05)) T = 4096;
+  bool trailers = rng_.chance(0.5);
+  uint32_t stride = T + (trailers ? 16 : 0) + 16 * rng_.below(4);
   return blocks_.add(host_, code, T, stride, trailers, draw_erasures(code, encode));
 }
 
 pen::Descriptor Mix::coding_desc(uint8_t opcode, uint32_t slot, Block& block) {
   uint32_t erased = static_cast<uint32_t>(std::count(block.erased.begin(), block.erased.end(), 1));
   uint16_t scratch = static_cast<uint16_t>(erased + 130);
-  if (env_.rng.chance(0.05)) scratch = static_cast<uint16_t>(erased / 2);
-  pen::Descriptor desc = host_.coding(opcode, slot, block, scratch, opcode == pen::OP_DECODE && env_.rng.chance(0.3));
-  desc.retry_limit = static_cast<uint8_t>(env_.rng.below(4));
-  desc.irq = env_.rng.chance(0.5);
+  if (rng_.chance(0.05)) scratch = static_cast<uint16_t>(erased / 2);
+  pen::Descriptor desc = host_.coding(opcode, slot, block, scratch, opcode == pen::OP_DECODE && rng_.chance(0.3));
+  desc.retry_limit = static_cast<uint8_t>(rng_.below(4));
+  desc.irq = rng_.chance(0.5);
   return desc;
 }
 
@@ -164,7 +165,7 @@ void Mix::coding_job(uint8_t opcode) {
         received.push_back(range);
         break;
       }
-  uint32_t fault = env_.rng.below(100);
+  uint32_t fault = rng_.below(100);
   bool double_flip = false;
   bool bitmap_error = false;
   if (fault < 15 && block.trailers && !received.empty()) {
@@ -176,15 +177,15 @@ void Mix::coding_job(uint8_t opcode) {
     }
     pen::Model retry = host_.model;
     if (!options_.ml && needs_ml(retry.predict(desc, host_.next_seq, env_.axi.memory))) {
-      write_block(block, env_.axi.memory, env_.rng);
+      write_block(block, env_.axi.memory, rng_);
     } else {
       counts_[1]++;
     }
   } else if (fault < 23 && !received.empty()) {
-    const pen::Range& range = received[env_.rng.below(static_cast<uint32_t>(received.size()))];
+    const pen::Range& range = received[rng_.below(static_cast<uint32_t>(received.size()))];
     ErrorRule rule;
-    rule.range = {range.base + (range.size / 16 - 1) * 16 * env_.rng.below(2), 16};
-    rule.resp = env_.rng.chance(0.5) ? 2 : 3;
+    rule.range = {range.base + (range.size / 16 - 1) * 16 * rng_.below(2), 16};
+    rule.resp = rng_.chance(0.5) ? 2 : 3;
     env_.axi.errors.push_back(rule);
     host_.faults.read_errors = {rule.range};
     counts_[2]++;
@@ -209,14 +210,14 @@ void Mix::coding_job(uint8_t opcode) {
   auto cursor = std::make_shared<ReadCursor>(env_);
   pen::Range segments = block_range(block);
   if (double_flip) {
-    WordFlip& flip = flipper_.add(find_ram({"xeng", "g_lane[0]"}), 0, 2, env_.rng);
+    WordFlip& flip = flipper_.add(find_ram({"xeng", "g_lane[0]"}), 0, 2, rng_);
     flip.sticky = true;
     flip.start = [cursor, segments] { return cursor->seen(segments); };
     flip.stop = [&job] { return job.done; };
     expect_stopped(job, pen::OUT_ECC_ERROR);
     counts_[3]++;
-  } else if (env_.rng.chance(0.15)) {
-    WordFlip& flip = flipper_.add(find_ram({"axi", "rob"}), static_cast<int>(env_.rng.below(256)), 1, env_.rng);
+  } else if (rng_.chance(0.15)) {
+    WordFlip& flip = flipper_.add(find_ram({"axi", "rob"}), static_cast<int>(rng_.below(256)), 1, rng_);
     flip.sticky = true;
     flip.start = [cursor, segments] { return cursor->seen(segments); };
     flip.stop = [&job] { return job.done; };
@@ -233,13 +234,13 @@ void Mix::abort_queued() {
   // a long job ahead keeps the target queued when the ABORT is fetched
   Block& ahead = blocks_.add(host_, code, 2048, 2048, false, std::vector<uint8_t>(code.n, 0));
   ahead.erased[0] = 1;
-  write_block(ahead, env_.axi.memory, env_.rng);
+  write_block(ahead, env_.axi.memory, rng_);
   Block& block = make_block(code, false);
   decode(host_, slot, ahead, false, -1, false);
   Job& target = host_.post(coding_desc(pen::OP_DECODE, slot, block), false, &block);
   pen::Descriptor abort;
   abort.opcode = pen::OP_ABORT;
-  abort.tag = static_cast<uint16_t>(env_.rng.next());
+  abort.tag = static_cast<uint16_t>(rng_.next());
   abort.target_seq = target.seq;
   Job& job = host_.post(abort, true);
   expect_outcome(job, pen::OUT_COMPLETE);
@@ -253,7 +254,7 @@ void Mix::abort_running() {
   throttle(1);
   uint32_t slot = pick_slot(true);
   const pen::Code& code = *slot_code_[slot];
-  Block& block = blocks_.add(host_, code, 2048, 2064, true, peelable_erasures(code, code.n / 5, env_.rng));
+  Block& block = blocks_.add(host_, code, 2048, 2064, true, peelable_erasures(code, code.n / 5, rng_));
   Job& target = decode(host_, slot, block);
   ReadCursor data(env_);
   wait_until(env_, host_, [&] { return data.seen(block_range(block)) || target.done; }, 2000000,
@@ -288,13 +289,13 @@ void Mix::run() {
 
   for (uint32_t step = 0; step < options_.jobs; step++) {
     throttle(6);
-    uint32_t pick = env_.rng.below(100);
+    uint32_t pick = rng_.below(100);
     if (pick < 6) {
-      uint32_t slot = env_.rng.below(4);
+      uint32_t slot = rng_.below(4);
       if (options_.rs && slot == 3)
-        load(3, case_code(env_.rng.chance(0.5) ? "rs_40_8_sys" : "rs_15_11_sys"));
+        load(3, case_code(rng_.chance(0.5) ? "rs_40_8_sys" : "rs_15_11_sys"));
       else
-        load(slot, pool[env_.rng.below(static_cast<uint32_t>(pool.size()))]);
+        load(slot, pool[rng_.below(static_cast<uint32_t>(pool.size()))]);
     } else if (pick < 11) {
       abort_queued();
     } else if (pick < 14 && options_.abort_running) {
@@ -347,7 +348,10 @@ TB_TEST(random_mix) {
   options.rs = args.get("rs", 0) != 0;
   options.ml = args.get("ml", 0) != 0;
   options.abort_running = args.get("abort_running", 0) != 0;
-  Mix mix(env, host, options);
+  // The stream has its own generator with a scrambled seed, because the
+  // harness generator of seed s + 1 repeats the draws of seed s one step
+  // later, and two runs can fall into step.
+  Mix mix(env, host, options, args.seed);
   mix.run();
 }
 
