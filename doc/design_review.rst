@@ -14,7 +14,8 @@ working concrete cases through it. A second reading of the plan added the
 cases R1 to R6. Each finding is listed in the table below with its failing
 case, severity, the fix taken and the test or run that covers it. Test names
 refer to ``make test`` (unit targets ``test-axi``, ``test-peel``,
-``test-xeng``, ``test-model`` and the top-level list of ``test-top``).
+``test-xeng``, ``test-gfinv``, ``test-model`` and the top-level list of
+``test-top``).
 Where a finding is not covered yet, the table says so, and the gap is listed
 in the known issues.
 
@@ -35,9 +36,7 @@ in the known issues.
        cycle. Slot s is in bank s mod 4, and the targets of one operation lie
        in different banks.
      - ``test-xeng`` (RS-like chains, which counts four busy lanes every
-       cycle). The RS acceptance run ``accept_rs`` of ``test-top`` fails
-       until the work on ``pen_gfinv`` and the RS program of ``pen_sched``
-       is in ``pen_top``.
+       cycle) and ``test-top`` (accept_rs, 127,157 cycles).
    * - DR2
      - A single-ported reorder buffer caps reads at half a beat a cycle, and
        IRA encode grows to about 590,000 cycles.
@@ -51,10 +50,9 @@ in the known issues.
      - high
      - Invert only V, build each column of M with 32 multipliers ahead of its
        use, four coefficients a word.
-     - Not covered yet, because pen_gfinv is not in ``pen_top``. Its own
-       work carries the unit test. ``test-top`` runs ``accept_rs`` and the
-       recovery matrix flips ``flip1_gfinv_matrix`` and
-       ``flip2_gfinv_matrix``, known failures until then.
+     - ``test-gfinv`` (recovery matrix of every table shape against the
+       model, galois check of the solutions, 9,718 cycles for 32 erasures of
+       RS (255, 223)) and ``test-top`` (accept_rs).
    * - DR4
      - SLVERR on a read, or an uncorrectable buffer word, after a store burst
        was issued writes the bad beat, and commit gives it a valid trailer.
@@ -71,9 +69,9 @@ in the known issues.
        unformed value.
      - high
      - Free inactive variables are taken as zero in the data phase.
-     - ``test-model`` (rank-deficient cases). The RTL case waits for the work
-       on ``pen_inact`` and ``pen_dense`` (``test-top`` inactivation, a known
-       failure, and ``random_mix`` with ``+ml=1``).
+     - ``test-model`` (rank-deficient cases). The structure phase marks free
+       inactive variables (``test-peel`` rank_deficient). The data phase
+       waits for pass 2 (``test-top`` inactivation, a known failure).
    * - DR6
      - Two stores to one scratch slot on different IDs, in two attempts or in
        two passes, land in either order.
@@ -86,9 +84,8 @@ in the known issues.
        first two rows singular on those columns.
      - medium
      - pen_gfinv pivots over all n − k rows.
-     - ``test-model`` (root and systematic tables). The RTL case waits for
-       the work on ``pen_gfinv`` (``test-top`` accept_rs, and ``random_mix``
-       with ``+rs=1``).
+     - ``test-model`` (root and systematic tables) and ``test-gfinv``
+       (erasures 0 and 230 of the systematic (255, 223) table).
    * - DR8
      - The scrubber invalidates slot 0 during a data phase, and a load into
        slot 1 at the same offsets rewrites rows still being read.
@@ -102,10 +99,10 @@ in the known issues.
        job's first inactivation.
      - medium
      - A zero-vector bit in the variable state.
-     - ``test-peel`` (back-to-back jobs from random RAM state) and ``test-top``
-       (back_to_back). The inactivation part (back_to_back_inact,
-       flip1_inact_coef, flip2_inact_coef) is a known failure until pen_inact
-       is in ``pen_top``.
+     - ``test-peel`` (stale_vectors: back-to-back phases, with every TERM
+       and TEST checked against the ordinals written in its own phase) and
+       ``test-top`` (back_to_back, and back_to_back_inact, a known failure
+       until the data phase runs pass 2).
    * - DR10
      - Eight 16-beat writes outstanding against a 150-cycle response give 0.77
        beat a cycle for commit.

@@ -298,7 +298,8 @@ The targets are those of the requirements, on the 150-cycle memory model with
 prints one ``MEASURE`` line each. The record's cycles field covers dispatch to
 record. The structure phase is not visible at the ports as such. For the
 decode, the cycles from the erasure bitmap read to the first segment read
-stand for it, and are printed on an ``ira_decode_phase`` line.
+stand for it, and are printed on an ``ira_decode_phase`` line, and on an
+``rs_decode_phase`` line for the RS decode.
 
 ===================  =============================================  ==========
 Measurement          Case                                           Target
@@ -443,11 +444,8 @@ reported without failing it.
 ==========================================  ===============================
 Run                                         Result
 ==========================================  ===============================
-``make test-top TOP_JOBS=2``                56 passed, 0 failed, with 6
-                                            known failures, before
-                                            ``abort_structure_team`` was
-                                            added
-``make top-run TEST=abort_structure_team``  passed with seeds 1 and 2
+``make test-top TOP_JOBS=2``                57 passed, 0 failed, with 6
+                                            known failures
 ``make test-xeng``                          23 passed, 0 failed
 ``make test-axi``                           15 passed, 0 failed
 ``make test-peel``                          154 passed, 0 failed
@@ -537,9 +535,14 @@ Run                                      Result
                                          agree with galois
 ``make test-dense``, rate_rows           1.99 cycles a row over 200 rows (two
                                          in steady state), 1.00 cycle a test
-``make mutants``, rows 31 to 35          31, 32 and 35 killed by
-                                         ``test-dense``, 34 waived, 33 line
-                                         gone
+``dv/mutants/run.sh 31 32 33 35``        31, 32 and 35 killed by
+                                         ``test-dense``, 33 line gone (34 is
+                                         waived and not run)
+``make synth-pen_dense``                 12.5 ns met at the slow corner by
+                                         the layout estimate, 37,371 flops,
+                                         4.30 mm²
+``make synth-speed-pen_dense``           4.85 ns, limited by the determined
+                                         bit of the query port
 =======================================  =====================================
 
 ``pen_dense`` is not yet instantiated in ``pen_top``, so no top-level test

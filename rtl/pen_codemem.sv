@@ -50,8 +50,17 @@ module pen_codemem
     output lk_rsp_t o_row_rsp,
     input  logic    i_row_rsp_ready,
 
+    // RS table words
+    input  logic     i_tab_req_valid,
+    input  tab_req_t i_tab_req,
+    output logic     o_tab_req_ready,
+    output logic     o_tab_rsp_valid,
+    output tab_rsp_t o_tab_rsp,
+
     output logic [ECC_CNT_W-1:0] o_ecc_ce,
-    output logic [ECC_CNT_W-1:0] o_ecc_ue
+    output logic [ECC_CNT_W-1:0] o_ecc_ue,
+    output logic [ECC_CNT_W-1:0] o_scrub_ce,
+    output logic [ECC_CNT_W-1:0] o_scrub_ue
 );
 
   localparam int unsigned EDGE_ABITS = $clog2(EDGES);
@@ -115,6 +124,9 @@ module pen_codemem
   owner_e                      ptr_owner;
   owner_e     [           1:0] ptr_owner_r;
 
+  logic                        tab_gnt;
+  logic       [    EDGE_W-1:0] tab_addr;
+  logic       [           1:0] tab_read_r;
   logic                        col_ram_req;
   logic                        col_ram_we;
   logic       [EDGE_ABITS-1:0] col_ram_addr;
@@ -201,14 +213,19 @@ module pen_codemem
   // Edge RAMs, lookups first
   // ==========================================================================
 
-  assign load_col_gnt = load_col_req && !col_edge_req;
+  // The table port shares the lookups' priority over loader writes. It is
+  // never active with the column lookup, which goes first.
+  assign tab_gnt = i_tab_req_valid && !col_edge_req;
+  assign tab_addr = o_prof[i_tab_req.slot].edge_base + i_tab_req.offset;
+  assign load_col_gnt = load_col_req && !col_edge_req && !tab_gnt;
   assign load_row_gnt = load_row_req && !row_edge_req;
-  assign scrub_col_gnt = scrub_col_req && !col_edge_req && !load_col_req;
+  assign scrub_col_gnt = scrub_col_req && !col_edge_req && !tab_gnt && !load_col_req;
   assign scrub_row_gnt = scrub_row_req && !row_edge_req && !load_row_req;
 
-  assign col_ram_req = col_edge_req || load_col_req || scrub_col_req;
-  assign col_ram_we = !col_edge_req && (load_col_req || scrub_we);
+  assign col_ram_req = col_edge_req || tab_gnt || load_col_req || scrub_col_req;
+  assign col_ram_we = !col_edge_req && !tab_gnt && (load_col_req || scrub_we);
   assign col_ram_addr = EDGE_ABITS'(col_edge_req ? col_edge_addr :
+                                    tab_gnt      ? tab_addr :
                                     load_col_req ? load_edge_addr : scrub_addr);
   assign row_ram_req = row_edge_req || load_row_req || scrub_row_req;
   assign row_ram_we = !row_edge_req && (load_row_req || scrub_we);
@@ -241,6 +258,18 @@ module pen_codemem
       .o_ce    (col_ce),
       .o_ue    (col_ue)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tab_read_r <= '0;
+    end else begin
+      tab_read_r <= {tab_read_r[0], tab_gnt};
+    end
+  end
+
+  assign o_tab_req_ready = !col_edge_req && i_rst_n;
+  assign o_tab_rsp_valid = col_rvalid && tab_read_r[1];
+  assign o_tab_rsp       = '{data: col_rdata, ecc_error: col_ue};
 
   pen_ecc_sp #(
       .DEPTH(EDGES),
@@ -282,7 +311,7 @@ module pen_codemem
       .i_ptr_ue        (ptr_ue),
       .o_edge_req      (col_edge_req),
       .o_edge_addr     (col_edge_addr),
-      .i_edge_rvalid   (col_rvalid && !scrub_col_rd_r[1]),
+      .i_edge_rvalid   (col_rvalid && !scrub_col_rd_r[1] && !tab_read_r[1]),
       .i_edge_rdata    (col_rdata),
       .i_edge_ue       (col_ue),
       .o_bad_slot_valid(col_bad_valid),
@@ -446,8 +475,19 @@ module pen_codemem
   // SEC-DED events
   // ==========================================================================
 
-  assign o_ecc_ce = ECC_CNT_W'(ptr_ce) + ECC_CNT_W'(col_ce) + ECC_CNT_W'(row_ce);
-  assign o_ecc_ue = ECC_CNT_W'(ptr_ue) + ECC_CNT_W'(col_ue) + ECC_CNT_W'(row_ue);
+  // Words read by the scrubber count as a source of their own
+  logic scrub_ptr_rd;
+
+  assign scrub_ptr_rd = (ptr_owner_r[1] == OWN_SCRUB);
+
+  assign o_ecc_ce = ECC_CNT_W'(ptr_ce && !scrub_ptr_rd) + ECC_CNT_W'(col_ce && !scrub_col_rd_r[1])
+                    + ECC_CNT_W'(row_ce && !scrub_row_rd_r[1]);
+  assign o_ecc_ue = ECC_CNT_W'(ptr_ue && !scrub_ptr_rd) + ECC_CNT_W'(col_ue && !scrub_col_rd_r[1])
+                    + ECC_CNT_W'(row_ue && !scrub_row_rd_r[1]);
+  assign o_scrub_ce = ECC_CNT_W'(ptr_ce && scrub_ptr_rd) + ECC_CNT_W'(col_ce && scrub_col_rd_r[1])
+                      + ECC_CNT_W'(row_ce && scrub_row_rd_r[1]);
+  assign o_scrub_ue = ECC_CNT_W'(ptr_ue && scrub_ptr_rd) + ECC_CNT_W'(col_ue && scrub_col_rd_r[1])
+                      + ECC_CNT_W'(row_ue && scrub_row_rd_r[1]);
 
   // ==========================================================================
   // Assertions
@@ -466,9 +506,15 @@ module pen_codemem
 
   a_scrub_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(scrub_col_gnt && (col_edge_req || load_col_req)) &&
+      !(scrub_col_gnt && (col_edge_req || tab_gnt || load_col_req)) &&
       !(scrub_row_gnt && (row_edge_req || load_row_req)) &&
       !(scrub_ptr_gnt && (col_ptr_req || row_ptr_req || load_ptr_req)));
+
+  a_tab_lookup_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_tab_req_valid && col_edge_req));
+
+  a_tab_rsp_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tab_gnt |=> ##1 o_tab_rsp_valid);
 
   a_load_done_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_done |-> !$isunknown(

@@ -125,6 +125,12 @@ module pen_top
   logic                                   row_rsp_valid;
   lk_rsp_t                                row_rsp;
   logic                                   row_rsp_ready;
+  logic                                   peel_row_req_valid;
+  lk_req_t                                peel_row_req;
+  logic                                   peel_row_rsp_ready;
+  logic                                   sched_row_req_valid;
+  lk_req_t                                sched_row_req;
+  logic                                   sched_row_rsp_ready;
 
   // coding job control
   job_t                                   job;
@@ -138,6 +144,20 @@ module pen_top
   logic                                   sched_unknown;
   logic                                   sched_done;
   sched_res_t                             sched_res;
+  logic                                   gfinv_start;
+  logic                                   gfinv_done;
+  gfinv_res_t                             gfinv_res;
+
+  // RS table and recovery matrix
+  logic                                   tab_req_valid;
+  tab_req_t                               tab_req;
+  logic                                   tab_req_ready;
+  logic                                   tab_rsp_valid;
+  tab_rsp_t                               tab_rsp;
+  logic                                   m_req_valid;
+  gfm_req_t                               m_req;
+  logic                                   m_rsp_valid;
+  gfm_rsp_t                               m_rsp;
 
   // record and variable state reads of the data phase
   logic                                   rec_req_valid;
@@ -152,6 +172,36 @@ module pen_top
   logic                                   var_rsp_valid;
   vstate_t                                var_rsp;
   logic                                   var_rsp_ecc;
+  logic                                   sched_var_req_valid;
+  logic       [IDX_W-1:0]                 sched_var_req;
+  logic                                   gfinv_var_req_valid;
+  logic       [IDX_W-1:0]                 gfinv_var_req;
+
+  // coefficient vectors and dense elimination
+  logic                                   inact_cmd_valid;
+  inact_cmd_t                             inact_cmd;
+  logic                                   inact_cmd_ready;
+  logic                                   inact_idle;
+  logic                                   inact_err;
+  logic                                   dense_col_valid;
+  logic       [COL_W-1:0]                 dense_col;
+  logic       [IDX_W-1:0]                 dense_col_var;
+  logic                                   dense_row_valid;
+  gf2_vec_t                               dense_row;
+  logic       [IDX_W-1:0]                 dense_row_check;
+  logic                                   dense_row_ready;
+  logic                                   dense_test_valid;
+  gf2_vec_t                               dense_test_vec;
+  logic       [IDX_W-1:0]                 dense_test_tag;
+  logic                                   dense_test_ready;
+  logic                                   dense_res_valid;
+  dense_test_t                            dense_res;
+  logic       [INACT_W-1:0]               dense_rank;
+  logic                                   dense_idle;
+  logic                                   dq_valid;
+  logic       [COL_W-1:0]                 dq_index;
+  logic                                   dq_rsp_valid;
+  dense_info_t                            dq_rsp;
 
   // symbol operations
   logic                                   op_valid;
@@ -166,12 +216,6 @@ module pen_top
   logic       [ECC_SRCS-1:0][ECC_CNT_W-1:0] ecc_ce;
   logic       [ECC_SRCS-1:0][ECC_CNT_W-1:0] ecc_ue;
 
-  assign ecc_ce[ECC_INACT] = '0;
-  assign ecc_ue[ECC_INACT] = '0;
-  assign ecc_ce[ECC_GFINV] = '0;
-  assign ecc_ue[ECC_GFINV] = '0;
-  assign ecc_ce[ECC_SCRUB] = '0;
-  assign ecc_ue[ECC_SCRUB] = '0;
 
   for (genvar slot = 0; slot < PROFILES; slot++) begin : g_prof_valid
     assign prof_valid[slot] = prof[slot].valid;
@@ -244,6 +288,9 @@ module pen_top
     .o_peel_start     (peel_start),
     .i_peel_done      (peel_done),
     .i_peel_sum       (peel_sum),
+    .o_gfinv_start    (gfinv_start),
+    .i_gfinv_done     (gfinv_done),
+    .i_gfinv_res      (gfinv_res),
     .o_sched_start    (sched_start),
     .o_sched_phase    (sched_phase),
     .o_sched_failed   (sched_failed),
@@ -351,13 +398,26 @@ module pen_top
     .o_row_rsp_valid (row_rsp_valid),
     .o_row_rsp       (row_rsp),
     .i_row_rsp_ready (row_rsp_ready),
+    .i_tab_req_valid (tab_req_valid),
+    .i_tab_req       (tab_req),
+    .o_tab_req_ready (tab_req_ready),
+    .o_tab_rsp_valid (tab_rsp_valid),
+    .o_tab_rsp       (tab_rsp),
     .o_ecc_ce        (ecc_ce[ECC_CODEMEM]),
-    .o_ecc_ue        (ecc_ue[ECC_CODEMEM])
+    .o_ecc_ue        (ecc_ue[ECC_CODEMEM]),
+    .o_scrub_ce      (ecc_ce[ECC_SCRUB]),
+    .o_scrub_ue      (ecc_ue[ECC_SCRUB])
   );
 
   // ==========================================================================
   // Binary structure phase
   // ==========================================================================
+
+  // Row lookups: only one of the structure and data phases runs at a time, and
+  // each keeps its valid and ready low while it is not running.
+  assign row_req_valid = peel_row_req_valid || sched_row_req_valid;
+  assign row_req       = peel_row_req_valid ? peel_row_req : sched_row_req;
+  assign row_rsp_ready = peel_row_rsp_ready || sched_row_rsp_ready;
 
   pen_peel #(
     .SEGS    (SEGS),
@@ -368,6 +428,7 @@ module pen_top
     .i_rst_n         (i_rst_n),
     .i_job           (job),
     .i_start         (peel_start),
+    .i_abort         (datapath_abort),
     .o_done          (peel_done),
     .o_sum           (peel_sum),
     .o_rd_req_valid  (rd_req_valid[RDP_ERAS]),
@@ -396,8 +457,117 @@ module pen_top
     .o_var_rsp_valid (var_rsp_valid),
     .o_var_rsp       (var_rsp),
     .o_var_rsp_ecc   (var_rsp_ecc),
+    .o_row_req_valid (peel_row_req_valid),
+    .o_row_req       (peel_row_req),
+    .i_row_req_ready (row_req_ready),
+    .i_row_rsp_valid (row_rsp_valid),
+    .i_row_rsp       (row_rsp),
+    .o_row_rsp_ready (peel_row_rsp_ready),
+    .o_cmd_valid     (inact_cmd_valid),
+    .o_cmd           (inact_cmd),
+    .i_cmd_ready     (inact_cmd_ready),
+    .i_inact_idle    (inact_idle),
+    .i_inact_err     (inact_err),
+    .o_col_valid     (dense_col_valid),
+    .o_col           (dense_col),
+    .o_col_var       (dense_col_var),
+    .i_rank          (dense_rank),
+    .i_test_valid    (dense_res_valid),
+    .i_test          (dense_res),
+    .o_dq_valid      (dq_valid),
+    .o_dq_index      (dq_index),
+    .i_dq_rsp_valid  (dq_rsp_valid),
+    .i_dq_rsp        (dq_rsp),
     .o_ecc_ce        (ecc_ce[ECC_PEEL]),
     .o_ecc_ue        (ecc_ue[ECC_PEEL])
+  );
+
+  // ==========================================================================
+  // RS inversion
+  // ==========================================================================
+
+  // pen_gfinv and pen_sched share the variable state port and never run at
+  // the same time. Responses go to both, and each takes only those of the
+  // reads it has out.
+  assign var_req_valid = sched_var_req_valid || gfinv_var_req_valid;
+  assign var_req       = gfinv_var_req_valid ? gfinv_var_req : sched_var_req;
+
+  pen_gfinv u_gfinv (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_job           (job),
+    .i_abort         (datapath_abort),
+    .i_start         (gfinv_start),
+    .o_done          (gfinv_done),
+    .o_res           (gfinv_res),
+    .o_var_req_valid (gfinv_var_req_valid),
+    .o_var_req       (gfinv_var_req),
+    .i_var_req_ready (var_req_ready),
+    .i_var_rsp_valid (var_rsp_valid),
+    .i_var_rsp       (var_rsp),
+    .i_var_rsp_ecc   (var_rsp_ecc),
+    .o_tab_req_valid (tab_req_valid),
+    .o_tab_req       (tab_req),
+    .i_tab_req_ready (tab_req_ready),
+    .i_tab_rsp_valid (tab_rsp_valid),
+    .i_tab_rsp       (tab_rsp),
+    .i_m_req_valid   (m_req_valid),
+    .i_m_req         (m_req),
+    .o_m_rsp_valid   (m_rsp_valid),
+    .o_m_rsp         (m_rsp),
+    .o_ecc_ce        (ecc_ce[ECC_GFINV]),
+    .o_ecc_ue        (ecc_ue[ECC_GFINV])
+  );
+
+  // ==========================================================================
+  // Coefficient vectors and dense elimination
+  // ==========================================================================
+
+  pen_inact u_inact (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_start      (peel_start),
+    .i_cmd_valid  (inact_cmd_valid),
+    .i_cmd        (inact_cmd),
+    .o_cmd_ready  (inact_cmd_ready),
+    .o_row_valid  (dense_row_valid),
+    .o_row        (dense_row),
+    .o_row_check  (dense_row_check),
+    .i_row_ready  (dense_row_ready),
+    .o_test_valid (dense_test_valid),
+    .o_test_vec   (dense_test_vec),
+    .o_test_tag   (dense_test_tag),
+    .i_test_ready (dense_test_ready),
+    .i_dense_idle (dense_idle),
+    .o_idle       (inact_idle),
+    .o_err        (inact_err),
+    .o_ecc_ce     (ecc_ce[ECC_INACT]),
+    .o_ecc_ue     (ecc_ue[ECC_INACT])
+  );
+
+  pen_dense u_dense (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_start        (peel_start),
+    .i_col_valid    (dense_col_valid),
+    .i_col          (dense_col),
+    .i_col_var      (dense_col_var),
+    .i_row_valid    (dense_row_valid),
+    .i_row          (dense_row),
+    .i_row_check    (dense_row_check),
+    .o_row_ready    (dense_row_ready),
+    .i_test_valid   (dense_test_valid),
+    .i_test_vec     (dense_test_vec),
+    .i_test_tag     (dense_test_tag),
+    .o_test_ready   (dense_test_ready),
+    .o_test_valid   (dense_res_valid),
+    .o_test         (dense_res),
+    .o_rank         (dense_rank),
+    .o_idle         (dense_idle),
+    .i_dq_valid     (dq_valid),
+    .i_dq_index     (dq_index),
+    .o_dq_rsp_valid (dq_rsp_valid),
+    .o_dq_rsp       (dq_rsp)
   );
 
   // ==========================================================================
@@ -414,6 +584,7 @@ module pen_top
     .i_unknown       (sched_unknown),
     .o_done          (sched_done),
     .o_res           (sched_res),
+    .i_rs_ok         (gfinv_res.ok),
     .i_peel_sum      (peel_sum),
     .o_rec_req_valid (rec_req_valid),
     .o_rec_req       (rec_req),
@@ -421,18 +592,22 @@ module pen_top
     .i_rec_rsp_valid (rec_rsp_valid),
     .i_rec_rsp       (rec_rsp),
     .i_rec_rsp_ecc   (rec_rsp_ecc),
-    .o_var_req_valid (var_req_valid),
-    .o_var_req       (var_req),
+    .o_var_req_valid (sched_var_req_valid),
+    .o_var_req       (sched_var_req),
     .i_var_req_ready (var_req_ready),
     .i_var_rsp_valid (var_rsp_valid),
     .i_var_rsp       (var_rsp),
     .i_var_rsp_ecc   (var_rsp_ecc),
-    .o_row_req_valid (row_req_valid),
-    .o_row_req       (row_req),
+    .o_row_req_valid (sched_row_req_valid),
+    .o_row_req       (sched_row_req),
     .i_row_req_ready (row_req_ready),
     .i_row_rsp_valid (row_rsp_valid),
     .i_row_rsp       (row_rsp),
-    .o_row_rsp_ready (row_rsp_ready),
+    .o_row_rsp_ready (sched_row_rsp_ready),
+    .o_m_req_valid   (m_req_valid),
+    .o_m_req         (m_req),
+    .i_m_rsp_valid   (m_rsp_valid),
+    .i_m_rsp         (m_rsp),
     .o_op_valid      (op_valid),
     .o_op            (op),
     .i_op_ready      (op_ready),
@@ -473,5 +648,13 @@ module pen_top
     .o_ecc_ce        (ecc_ce[ECC_XENG]),
     .o_ecc_ue        (ecc_ue[ECC_XENG])
   );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  a_var_port_one_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(sched_var_req_valid && gfinv_var_req_valid));
 
 endmodule
