@@ -17,7 +17,8 @@ module pen_sched
     input  logic       i_unknown,
     output logic       o_done,
     output sched_res_t o_res,
-    // Only rec_len of the structure phase summary is needed
+    input  logic       i_abort,
+    // The walk bounds and the erased count are read from the summary
     /* verilator lint_off UNUSEDSIGNAL */
     input  peel_sum_t  i_peel_sum,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -37,6 +38,12 @@ module pen_sched
     input  logic                i_var_rsp_valid,
     input  vstate_t             i_var_rsp,
     input  logic                i_var_rsp_ecc,
+
+    // Elimination result queries
+    output logic                    o_dq_valid,
+    output logic        [COL_W-1:0] o_dq_index,
+    input  logic                    i_dq_rsp_valid,
+    input  dense_info_t             i_dq_rsp,
 
     // Row list lookups
     output logic    o_row_req_valid,
@@ -64,12 +71,15 @@ module pen_sched
   phase_e                      phase_r;
   logic                        failed_r;
   logic                        unknown_r;
-  logic         [     REC_W:0] rec_len_r;
   logic         [STRIPE_W-1:0] last_stripe_r;
   logic         [ BEATS_W-1:0] last_beats_r;
   logic         [ BEATS_W-1:0] seg_beats_r;
+  logic         [     REC_W:0] rec_first_r;
+  logic         [   IDX_W-1:0] erased_r;
   logic                        err_r;
   logic                        err_nxt;
+  logic                        abort_r;
+  logic                        stop;
   logic                        done_r;
   sched_res_t                  res_r;
   sched_res_t                  res_nxt;
@@ -79,60 +89,25 @@ module pen_sched
   logic         [ BEATS_W-1:0] job_beats;
   logic         [ BEATS_W-1:0] job_beats_less;
 
-  // record requester
-  logic                        rq_active_r;
-  logic                        rq_active_nxt;
-  logic         [   REC_W-1:0] rq_entry_r;
-  logic         [   REC_W-1:0] rq_entry_nxt;
-  logic         [STRIPE_W-1:0] rq_stripe_r;
-  logic         [STRIPE_W-1:0] rq_stripe_nxt;
-  logic                        rec_req_valid_r;
-  logic                        rec_req_valid_nxt;
-  logic         [   REC_W-1:0] rec_req_r;
-  logic         [   REC_W-1:0] rec_req_nxt;
-  logic         [CREDIT_W-1:0] rec_inflight_r;
-  logic         [CREDIT_W-1:0] rec_inflight_nxt;
-  logic                        rq_issue;
-  logic                        rq_last;
-
-  // record responses
-  rec_entry_t                  rec_fifo_in;
-  rec_entry_t                  rec_head;
-  logic                        rec_empty;
-  logic                        rec_full;
-
-  // entry walk
-  logic                        en_active_r;
-  logic                        en_active_nxt;
-  logic                        en_end_r;
-  logic                        en_end_nxt;
-  logic         [   REC_W-1:0] en_entry_r;
-  logic         [   REC_W-1:0] en_entry_nxt;
-  logic         [STRIPE_W-1:0] en_stripe_r;
-  logic         [STRIPE_W-1:0] en_stripe_nxt;
-  logic         [   IDX_W-1:0] en_var_r;
-  logic         [   IDX_W-1:0] en_var_nxt;
-  logic                        en_pop;
-  logic                        en_last;
-  logic                        row_req_valid_r;
-  logic                        row_req_valid_nxt;
-  lk_req_t                     row_req_r;
-  lk_req_t                     row_req_nxt;
-  logic                        row_free;
-
   // items
-  logic                        item_push;
-  item_t                       item_in;
   item_t                       item_head;
+  logic                        item_valid;
   logic                        item_pop;
-  logic                        item_empty;
-  logic                        item_full;
+  logic                        walk_idle;
 
   // token stage
   logic                        tk_members_r;
   logic                        tk_members_nxt;
+  logic                        tk_exclude_r;
+  logic                        tk_exclude_nxt;
+  logic                        tk_bits_r;
+  logic                        tk_bits_nxt;
+  gf2_vec_t                    tk_transform_r;
+  gf2_vec_t                    tk_transform_nxt;
   logic         [   IDX_W-1:0] tk_var_r;
   logic         [   IDX_W-1:0] tk_var_nxt;
+  gf2_vec_t                    transform_rest;
+  logic         [   COL_W-1:0] transform_low;
   logic                        var_req_valid_r;
   logic                        var_req_valid_nxt;
   logic         [   IDX_W-1:0] var_req_r;
@@ -140,6 +115,7 @@ module pen_sched
   logic         [CREDIT_W-1:0] var_inflight_r;
   logic         [CREDIT_W-1:0] var_inflight_nxt;
   logic                        var_ok;
+  logic                        head_read;
   logic                        var_issue;
   logic         [   IDX_W-1:0] var_index;
   logic                        member_read;
@@ -198,7 +174,10 @@ module pen_sched
     endcase
   end
 
-  // Uncorrectable words on any read port end the walk
+  // Uncorrectable words on any read port end the walk, and so does an abort
+  // seen while running
+  assign stop = err_r || abort_r;
+
   always_comb begin
     err_nxt = err_r;
     if ((i_rec_rsp_valid && i_rec_rsp_ecc) || (i_var_rsp_valid && i_var_rsp_ecc)
@@ -216,22 +195,27 @@ module pen_sched
       phase_r       <= PH_DATA;
       failed_r      <= 1'b0;
       unknown_r     <= 1'b0;
-      rec_len_r     <= '0;
       last_stripe_r <= '0;
       last_beats_r  <= '0;
       seg_beats_r   <= '0;
+      rec_first_r   <= '0;
+      erased_r      <= '0;
       err_r         <= 1'b0;
+      abort_r       <= 1'b0;
       done_r        <= 1'b0;
       res_r         <= '0;
     end else begin
       state_r <= state_nxt;
       err_r   <= err_nxt;
+      abort_r <= !i_start && (abort_r || (i_abort && state_r == SCHED_RUN));
       done_r  <= (state_r == SCHED_WAIT) && i_xdone;
       if (i_start) begin
         phase_r       <= i_phase;
         failed_r      <= i_failed;
         unknown_r     <= i_unknown || rs_job;
-        rec_len_r     <= i_peel_sum.rec_len;
+        rec_first_r   <= i_peel_sum.rec_first;
+        // syndrome slots are used only within capacity, with at most 4,096 erased
+        erased_r      <= IDX_W'(i_peel_sum.erased);
         last_stripe_r <= STRIPE_W'(job_beats_less >> STRIPE_BEAT_W);
         last_beats_r  <= BEATS_W'(job_beats_less[STRIPE_BEAT_W-1:0]) + BEATS_W'(1);
         seg_beats_r   <= job_beats;
@@ -260,224 +244,39 @@ module pen_sched
   // Handshake outputs are gated by the reset, because the registers behind
   // them only clear at the end of the first reset cycle.
   assign o_done = done_r && i_rst_n;
-  assign o_res = res_r;
+  assign o_res  = res_r;
 
   // ==========================================================================
-  // Record requester
+  // Record and elimination walks
   // ==========================================================================
 
-  assign rq_last  = ({1'b0, rq_entry_r} == rec_len_r - 1'b1)
-                    && (phase_r == PH_COMMIT || rq_stripe_r == last_stripe_r);
-  assign rq_issue = rq_active_r && !err_r && (!rec_req_valid_r || i_rec_req_ready)
-                    && (rec_inflight_r < CREDIT_W'(PORT_CREDITS));
-
-  always_comb begin
-    rq_active_nxt     = rq_active_r;
-    rq_entry_nxt      = rq_entry_r;
-    rq_stripe_nxt     = rq_stripe_r;
-    rec_req_valid_nxt = rec_req_valid_r && !i_rec_req_ready;
-    rec_req_nxt       = rec_req_r;
-
-    if (rq_issue) begin
-      rec_req_valid_nxt = 1'b1;
-      rec_req_nxt       = rq_entry_r;
-      if (rq_last) begin
-        rq_active_nxt = 1'b0;
-      end else if ({1'b0, rq_entry_r} == rec_len_r - 1'b1) begin
-        rq_entry_nxt  = '0;
-        rq_stripe_nxt = rq_stripe_r + 1'b1;
-      end else begin
-        rq_entry_nxt = rq_entry_r + 1'b1;
-      end
-    end
-    if (err_r) begin
-      rq_active_nxt = 1'b0;
-    end
-
-    if (i_start) begin
-      rq_active_nxt = walk_record && (i_peel_sum.rec_len != '0);
-      rq_entry_nxt  = '0;
-      rq_stripe_nxt = '0;
-    end
-  end
-
-  // Credits are returned when the walk takes the response
-  always_comb begin
-    rec_inflight_nxt = rec_inflight_r;
-    if (rq_issue && !en_pop) begin
-      rec_inflight_nxt = rec_inflight_r + 1'b1;
-    end else if (!rq_issue && en_pop) begin
-      rec_inflight_nxt = rec_inflight_r - 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rq_active_r     <= 1'b0;
-      rq_entry_r      <= '0;
-      rq_stripe_r     <= '0;
-      rec_req_valid_r <= 1'b0;
-      rec_req_r       <= '0;
-      rec_inflight_r  <= '0;
-    end else begin
-      rq_active_r     <= rq_active_nxt;
-      rq_entry_r      <= rq_entry_nxt;
-      rq_stripe_r     <= rq_stripe_nxt;
-      rec_req_valid_r <= rec_req_valid_nxt;
-      rec_req_r       <= rec_req_nxt;
-      rec_inflight_r  <= rec_inflight_nxt;
-    end
-  end
-
-  assign o_rec_req_valid = rec_req_valid_r && i_rst_n;
-  assign o_rec_req       = rec_req_r;
-
-  assign rec_fifo_in.ecc = i_rec_rsp_ecc;
-  assign rec_fifo_in.rec = i_rec_rsp;
-
-  pen_sched_fifo #(
-      .WIDTH($bits(rec_entry_t)),
-      .DEPTH(PORT_CREDITS)
-  ) u_rec_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (i_rec_rsp_valid),
-      .i_data (rec_fifo_in),
-      .i_pop  (en_pop),
-      .o_data (rec_head),
-      .o_empty(rec_empty),
-      .o_full (rec_full)
-  );
-
-  // ==========================================================================
-  // Entry walk
-  // ==========================================================================
-
-  assign row_free = !row_req_valid_r || i_row_req_ready;
-  assign en_last  = ({1'b0, en_entry_r} == rec_len_r - 1'b1)
-                    && (phase_r == PH_COMMIT || en_stripe_r == last_stripe_r);
-
-  always_comb begin
-    en_active_nxt     = en_active_r;
-    en_end_nxt        = en_end_r;
-    en_entry_nxt      = en_entry_r;
-    en_stripe_nxt     = en_stripe_r;
-    en_var_nxt        = en_var_r;
-    en_pop            = 1'b0;
-    item_push         = 1'b0;
-    item_in           = '0;
-    row_req_valid_nxt = row_req_valid_r && !i_row_req_ready;
-    row_req_nxt       = row_req_r;
-
-    if (en_active_r) begin
-      unique case (phase_r)
-
-        // record entries, with a row lookup in the data phase
-        PH_DATA, PH_COMMIT: begin
-          if (err_r || (!rec_empty && rec_head.ecc)) begin
-            en_pop = !rec_empty;
-            if (rec_inflight_r == '0) begin
-              en_active_nxt = 1'b0;
-              en_end_nxt    = 1'b1;
-            end
-          end else if (!rec_empty && !item_full && (phase_r == PH_COMMIT || row_free)) begin
-            en_pop            = 1'b1;
-            item_push         = 1'b1;
-            item_in.kind      = (phase_r == PH_DATA) ? ITEM_ENTRY : ITEM_VAR;
-            item_in.var_index = rec_head.rec.var_index;
-            item_in.entry     = en_entry_r;
-            item_in.stripe    = en_stripe_r;
-            if (phase_r == PH_DATA) begin
-              row_req_valid_nxt = 1'b1;
-              row_req_nxt.slot  = i_job.profile;
-              row_req_nxt.index = rec_head.rec.chk_index;
-            end
-            if (en_last) begin
-              en_active_nxt = 1'b0;
-              en_end_nxt    = 1'b1;
-            end else if ({1'b0, en_entry_r} == rec_len_r - 1'b1) begin
-              en_entry_nxt  = '0;
-              en_stripe_nxt = en_stripe_r + 1'b1;
-            end else begin
-              en_entry_nxt = en_entry_r + 1'b1;
-            end
-          end
-        end
-
-        // every variable in index order, also after an uncorrectable word,
-        // so that the whole bitmap is written
-        PH_BITMAP: begin
-          if (!item_full) begin
-            item_push         = 1'b1;
-            item_in.kind      = ITEM_VAR;
-            item_in.var_index = en_var_r;
-            if (en_var_r == IDX_W'(i_job.n - 1'b1)) begin
-              en_active_nxt = 1'b0;
-              en_end_nxt    = 1'b1;
-            end else begin
-              en_var_nxt = en_var_r + 1'b1;
-            end
-          end
-        end
-
-        default: begin
-        end
-      endcase
-    end else if (en_end_r && !item_full) begin
-      item_push    = 1'b1;
-      item_in.kind = ITEM_END;
-      en_end_nxt   = 1'b0;
-    end
-
-    if (i_start) begin
-      en_entry_nxt  = '0;
-      en_stripe_nxt = '0;
-      en_var_nxt    = '0;
-      if (i_phase == PH_BITMAP) begin
-        en_active_nxt = (i_job.n != '0);
-        en_end_nxt    = (i_job.n == '0);
-      end else begin
-        en_active_nxt = walk_record && (i_peel_sum.rec_len != '0);
-        en_end_nxt    = !(walk_record && (i_peel_sum.rec_len != '0));
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      en_active_r     <= 1'b0;
-      en_end_r        <= 1'b0;
-      en_entry_r      <= '0;
-      en_stripe_r     <= '0;
-      en_var_r        <= '0;
-      row_req_valid_r <= 1'b0;
-      row_req_r       <= '0;
-    end else begin
-      en_active_r     <= en_active_nxt;
-      en_end_r        <= en_end_nxt;
-      en_entry_r      <= en_entry_nxt;
-      en_stripe_r     <= en_stripe_nxt;
-      en_var_r        <= en_var_nxt;
-      row_req_valid_r <= row_req_valid_nxt;
-      row_req_r       <= row_req_nxt;
-    end
-  end
-
-  assign o_row_req_valid = row_req_valid_r && i_rst_n;
-  assign o_row_req       = row_req_r;
-
-  pen_sched_fifo #(
-      .WIDTH($bits(item_t)),
-      .DEPTH(ITEM_DEPTH)
-  ) u_item_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (item_push),
-      .i_data (item_in),
-      .i_pop  (item_pop),
-      .o_data (item_head),
-      .o_empty(item_empty),
-      .o_full (item_full)
+  pen_sched_walk u_walk (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_job          (i_job),
+      .i_peel_sum     (i_peel_sum),
+      .i_start        (i_start),
+      .i_phase        (i_phase),
+      .i_walk_record  (walk_record),
+      .i_stop         (stop),
+      .i_last_stripe  (last_stripe_r),
+      .o_rec_req_valid(o_rec_req_valid),
+      .o_rec_req      (o_rec_req),
+      .i_rec_req_ready(i_rec_req_ready),
+      .i_rec_rsp_valid(i_rec_rsp_valid),
+      .i_rec_rsp      (i_rec_rsp),
+      .i_rec_rsp_ecc  (i_rec_rsp_ecc),
+      .o_dq_valid     (o_dq_valid),
+      .o_dq_index     (o_dq_index),
+      .i_dq_rsp_valid (i_dq_rsp_valid),
+      .i_dq_rsp       (i_dq_rsp),
+      .o_row_req_valid(o_row_req_valid),
+      .o_row_req      (o_row_req),
+      .i_row_req_ready(i_row_req_ready),
+      .o_item_valid   (item_valid),
+      .o_item         (item_head),
+      .i_item_pop     (item_pop),
+      .o_idle         (walk_idle)
   );
 
   // ==========================================================================
@@ -486,21 +285,38 @@ module pen_sched
 
   // A row entry equal to the resolved variable, an empty list or a word with
   // an ECC error becomes a token without a vstate read, so the entry still
-  // ends on its last token.
-  assign var_ok      = (!var_req_valid_r || i_var_req_ready)
-                       && (var_inflight_r < CREDIT_W'(PORT_CREDITS));
-  assign member_read = !i_row_rsp.empty && !i_row_rsp.ecc_error && (i_row_rsp.index != tk_var_r);
+  // ends on its last token. After a stop the lists are still taken, without
+  // reads.
+  assign var_ok = (!var_req_valid_r || i_var_req_ready)
+                  && (var_inflight_r < CREDIT_W'(PORT_CREDITS));
+  assign head_read = !stop || (phase_r == PH_BITMAP);
+  assign member_read = !stop && !i_row_rsp.empty && !i_row_rsp.ecc_error
+                       && !(tk_exclude_r && (i_row_rsp.index == tk_var_r));
   assign o_row_rsp_ready = i_rst_n && tk_members_r && !tok_full && (!member_read || var_ok);
   assign row_take = i_row_rsp_valid && o_row_rsp_ready;
 
+  // Lowest pivot source left in the transform
   always_comb begin
-    tk_members_nxt = tk_members_r;
-    tk_var_nxt     = tk_var_r;
-    item_pop       = 1'b0;
-    tok_push       = 1'b0;
-    tok_in         = '0;
-    var_issue      = 1'b0;
-    var_index      = '0;
+    transform_rest = tk_transform_r & (tk_transform_r - 1'b1);
+    transform_low  = '0;
+    for (int source = INACT_MAX - 1; source >= 0; source--) begin
+      if (tk_transform_r[source]) begin
+        transform_low = COL_W'(source);
+      end
+    end
+  end
+
+  always_comb begin
+    tk_members_nxt   = tk_members_r;
+    tk_exclude_nxt   = tk_exclude_r;
+    tk_bits_nxt      = tk_bits_r;
+    tk_transform_nxt = tk_transform_r;
+    tk_var_nxt       = tk_var_r;
+    item_pop         = 1'b0;
+    tok_push         = 1'b0;
+    tok_in           = '0;
+    var_issue        = 1'b0;
+    var_index        = '0;
 
     if (tk_members_r) begin
       if (row_take) begin
@@ -516,7 +332,26 @@ module pen_sched
           tk_members_nxt = 1'b0;
         end
       end
-    end else if (!item_empty && !tok_full) begin
+
+    end else if (tk_bits_r) begin
+
+      // one syndrome a cycle, and a bare last token for an empty transform
+      if (!tok_full) begin
+        tok_push         = 1'b1;
+        tok_in.kind      = (tk_transform_r == '0) ? TOK_SKIP : TOK_SYND;
+        tok_in.last      = (transform_rest == '0);
+        tok_in.index     = IDX_W'(transform_low);
+        tk_transform_nxt = transform_rest;
+        if (transform_rest == '0) begin
+          tk_bits_nxt = 1'b0;
+        end
+      end
+
+    end else if (item_valid && !tok_full) begin
+      tok_in.walk   = item_head.walk;
+      tok_in.entry  = item_head.entry;
+      tok_in.stripe = item_head.stripe;
+      tok_in.index  = item_head.var_index;
       unique case (item_head.kind)
         ITEM_END: begin
           item_pop    = 1'b1;
@@ -525,45 +360,59 @@ module pen_sched
           tok_in.last = 1'b1;
         end
         ITEM_ENTRY: begin
-          if (var_ok) begin
+          // a syndrome has no variable of its own
+          if (item_head.walk == WALK_SYND) begin
             item_pop       = 1'b1;
             tok_push       = 1'b1;
             tok_in.kind    = TOK_HEAD;
-            tok_in.read    = 1'b1;
-            tok_in.index   = item_head.var_index;
-            tok_in.entry   = item_head.entry;
-            tok_in.stripe  = item_head.stripe;
-            var_issue      = 1'b1;
+            tk_members_nxt = 1'b1;
+            tk_exclude_nxt = 1'b0;
+          end else if (var_ok || !head_read) begin
+            item_pop       = 1'b1;
+            tok_push       = 1'b1;
+            tok_in.kind    = TOK_HEAD;
+            tok_in.read    = head_read;
+            var_issue      = head_read;
             var_index      = item_head.var_index;
             tk_members_nxt = 1'b1;
+            tk_exclude_nxt = 1'b1;
             tk_var_nxt     = item_head.var_index;
           end
         end
-        ITEM_VAR: begin
-          if (unknown_r && phase_r == PH_BITMAP) begin
-            item_pop     = 1'b1;
-            tok_push     = 1'b1;
-            tok_in.kind  = TOK_HEAD;
-            tok_in.last  = 1'b1;
-            tok_in.index = item_head.var_index;
-          end else if (var_ok) begin
-            item_pop     = 1'b1;
-            tok_push     = 1'b1;
-            tok_in.kind  = TOK_HEAD;
-            tok_in.read  = 1'b1;
-            tok_in.last  = 1'b1;
-            tok_in.index = item_head.var_index;
-            var_issue    = 1'b1;
-            var_index    = item_head.var_index;
+        ITEM_COL: begin
+          if (var_ok || !head_read) begin
+            item_pop         = 1'b1;
+            tok_push         = 1'b1;
+            tok_in.kind      = TOK_HEAD;
+            tok_in.read      = head_read;
+            var_issue        = head_read;
+            var_index        = item_head.var_index;
+            tk_bits_nxt      = 1'b1;
+            tk_transform_nxt = item_head.transform;
           end
         end
         default: begin
+          if (unknown_r && phase_r == PH_BITMAP) begin
+            item_pop    = 1'b1;
+            tok_push    = 1'b1;
+            tok_in.kind = TOK_HEAD;
+            tok_in.last = 1'b1;
+          end else if (var_ok || !head_read) begin
+            item_pop    = 1'b1;
+            tok_push    = 1'b1;
+            tok_in.kind = TOK_HEAD;
+            tok_in.read = head_read;
+            tok_in.last = 1'b1;
+            var_issue   = head_read;
+            var_index   = item_head.var_index;
+          end
         end
       endcase
     end
 
     if (i_start) begin
       tk_members_nxt = 1'b0;
+      tk_bits_nxt    = 1'b0;
     end
   end
 
@@ -586,12 +435,18 @@ module pen_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tk_members_r    <= 1'b0;
+      tk_exclude_r    <= 1'b0;
+      tk_bits_r       <= 1'b0;
+      tk_transform_r  <= '0;
       tk_var_r        <= '0;
       var_req_valid_r <= 1'b0;
       var_req_r       <= '0;
       var_inflight_r  <= '0;
     end else begin
       tk_members_r    <= tk_members_nxt;
+      tk_exclude_r    <= tk_exclude_nxt;
+      tk_bits_r       <= tk_bits_nxt;
+      tk_transform_r  <= tk_transform_nxt;
       tk_var_r        <= tk_var_nxt;
       var_req_valid_r <= var_req_valid_nxt;
       var_req_r       <= var_req_nxt;
@@ -602,35 +457,41 @@ module pen_sched
   assign o_var_req_valid = var_req_valid_r && i_rst_n;
   assign o_var_req       = var_req_r;
 
-  pen_sched_fifo #(
+  pen_fifo #(
       .WIDTH($bits(token_t)),
       .DEPTH(TOKEN_DEPTH)
   ) u_tok_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_push (tok_push),
       .i_data (tok_in),
       .i_pop  (tok_pop),
+      .o_valid(),
       .o_data (tok_head),
       .o_empty(tok_empty),
-      .o_full (tok_full)
+      .o_full (tok_full),
+      .o_free ()
   );
 
   assign var_fifo_in.ecc   = i_var_rsp_ecc;
   assign var_fifo_in.state = i_var_rsp;
 
-  pen_sched_fifo #(
+  pen_fifo #(
       .WIDTH($bits(var_entry_t)),
       .DEPTH(PORT_CREDITS)
   ) u_var_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_push (i_var_rsp_valid),
       .i_data (var_fifo_in),
       .i_pop  (var_pop),
+      .o_valid(),
       .o_data (var_head),
       .o_empty(var_empty),
-      .o_full (var_full)
+      .o_full (var_full),
+      .o_free ()
   );
 
   // ==========================================================================
@@ -645,10 +506,12 @@ module pen_sched
       .i_phase      (phase_r),
       .i_failed     (failed_r),
       .i_unknown    (unknown_r),
-      .i_err        (err_r),
+      .i_err        (stop),
       .i_last_stripe(last_stripe_r),
       .i_last_beats (last_beats_r),
       .i_seg_beats  (seg_beats_r),
+      .i_rec_first  (rec_first_r),
+      .i_erased     (erased_r),
       .i_tok_valid  (!tok_empty),
       .i_tok        (tok_head),
       .o_tok_pop    (tok_pop),
@@ -669,33 +532,23 @@ module pen_sched
   // ==========================================================================
 
   // Outstanding counts seen from the ports
-  logic [CREDIT_W:0] rec_outstanding_r;
   logic [CREDIT_W:0] var_outstanding_r;
   logic [CREDIT_W:0] row_lists_r;
-  logic              rec_accept;
   logic              var_accept;
   logic              row_accept;
   logic              row_list_end;
-  logic              rec_hold;
   logic              var_hold;
-  logic              row_hold;
 
-  assign rec_accept   = o_rec_req_valid && i_rec_req_ready;
   assign var_accept   = o_var_req_valid && i_var_req_ready;
   assign row_accept   = o_row_req_valid && i_row_req_ready;
-  assign rec_hold     = o_rec_req_valid && !i_rec_req_ready;
   assign var_hold     = o_var_req_valid && !i_var_req_ready;
-  assign row_hold     = o_row_req_valid && !i_row_req_ready;
   assign row_list_end = row_take && (i_row_rsp.last || i_row_rsp.empty);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rec_outstanding_r <= '0;
       var_outstanding_r <= '0;
       row_lists_r       <= '0;
     end else begin
-      rec_outstanding_r <= rec_outstanding_r + (CREDIT_W + 1)'(rec_accept)
-                           - (CREDIT_W + 1)'(i_rec_rsp_valid);
       var_outstanding_r <= var_outstanding_r + (CREDIT_W + 1)'(var_accept)
                            - (CREDIT_W + 1)'(i_var_rsp_valid);
       row_lists_r <= row_lists_r + (CREDIT_W + 1)'(row_accept) - (CREDIT_W + 1)'(row_list_end);
@@ -711,43 +564,19 @@ module pen_sched
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
 
-  a_rec_req_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_hold |=> o_rec_req_valid);
-
-  a_rec_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_hold |=> $stable(o_rec_req));
-
   a_var_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) var_hold |=> o_var_req_valid);
 
   a_var_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) var_hold |=> $stable(o_var_req));
 
-  a_row_req_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_hold |=> o_row_req_valid);
-
-  a_row_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_hold |=> $stable(o_row_req));
-
-  a_rec_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rec_inflight_r <= CREDIT_W'(PORT_CREDITS));
-
   a_var_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     var_inflight_r <= CREDIT_W'(PORT_CREDITS));
 
-  a_rec_outstanding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rec_outstanding_r <= (CREDIT_W + 1)'(PORT_CREDITS));
-
   a_var_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     var_outstanding_r <= (CREDIT_W + 1)'(PORT_CREDITS));
-
-  a_rec_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rec_rsp_valid |-> rec_outstanding_r != '0);
 
   a_var_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -758,18 +587,22 @@ module pen_sched
 
   a_requests_while_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rec_req_valid || o_var_req_valid || o_row_req_valid || o_op_valid
+    o_rec_req_valid || o_var_req_valid || o_row_req_valid || o_dq_valid || o_op_valid
     |-> state_r == SCHED_RUN);
 
   a_drained_at_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    end_accept |-> rec_inflight_r == '0 && var_inflight_r == '0 && row_lists_r == '0
-                   && item_empty && tok_empty && var_empty && !rec_req_valid_r);
-
-  a_rec_fifo_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_rsp_valid |-> !rec_full);
+    end_accept |-> walk_idle && var_inflight_r == '0 && row_lists_r == '0
+                   && !tk_members_r && !tk_bits_r && tok_empty && var_empty);
 
   a_var_fifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_var_rsp_valid |-> !var_full);
+
+  a_no_read_after_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stop && phase_r != PH_BITMAP |-> !var_issue);
+
+  a_no_query_after_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stop |=> !o_dq_valid);
 
 endmodule

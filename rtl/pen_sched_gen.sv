@@ -20,6 +20,8 @@ module pen_sched_gen
     input logic   [STRIPE_W-1:0] i_last_stripe,
     input logic   [ BEATS_W-1:0] i_last_beats,
     input logic   [ BEATS_W-1:0] i_seg_beats,
+    input logic   [     REC_W:0] i_rec_first,
+    input logic   [   IDX_W-1:0] i_erased,
 
     // Tokens and their variable states
     input  logic       i_tok_valid,
@@ -45,7 +47,9 @@ module pen_sched_gen
   // Declarations
   // ==========================================================================
 
-  // current record entry
+  // current record entry, syndrome or column
+  walk_e                    ent_walk_r;
+  walk_e                    ent_walk_nxt;
   logic      [   REC_W-1:0] ent_entry_r;
   logic      [   REC_W-1:0] ent_entry_nxt;
   logic      [STRIPE_W-1:0] ent_stripe_r;
@@ -92,17 +96,23 @@ module pen_sched_gen
   logic                     tok_ready;
   logic                     pop;
   logic                     bad;
-  // zero_vec only matters to pass 2
-  /* verilator lint_off UNUSEDSIGNAL */
   vstate_t                  state;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                     encode;
   logic                     parity_wanted;
   logic                     tok_source;
   logic                     tok_written;
-  base_sel_e                tok_home_base;
-  logic      [   IDX_W-1:0] tok_home_index;
+  base_sel_e                final_base;
+  logic      [   IDX_W-1:0] final_index;
+  base_sel_e                first_base;
+  logic      [   IDX_W-1:0] first_index;
+  base_sel_e                head_base;
+  logic      [   IDX_W-1:0] head_index;
+  base_sel_e                member_base;
+  logic      [   IDX_W-1:0] member_index;
+  logic      [   IDX_W-1:0] syndrome_index;
+  logic                     member_adds;
   logic      [     REC_W:0] distance;
+  logic                     near;
   logic                     resident;
   logic      [  SLOT_W-1:0] target_slot;
   logic      [  LANE_W-1:0] target_lane;
@@ -140,26 +150,83 @@ module pen_sched_gen
   assign tok_source    = (CNT_W'(i_tok.index) < i_job.k);
   assign tok_written   = state.erased && state.resolved && (tok_source || parity_wanted);
 
-  // Home of an erased variable
+  // Final home, and the pass-1 home of a variable with a non-zero
+  // coefficient vector, which keeps partial values out of the segments
   always_comb begin
     if (i_job.flags.trailers || !tok_written) begin
-      tok_home_base  = BASE_SCRATCH;
-      tok_home_index = IDX_W'(state.ordinal);
+      final_base  = BASE_SCRATCH;
+      final_index = IDX_W'(state.ordinal);
     end else begin
-      tok_home_base  = BASE_BLOCK;
-      tok_home_index = i_tok.index;
+      final_base  = BASE_BLOCK;
+      final_index = i_tok.index;
+    end
+    if (state.zero_vec) begin
+      first_base  = final_base;
+      first_index = final_index;
+    end else begin
+      first_base  = BASE_SCRATCH;
+      first_index = IDX_W'(state.ordinal);
     end
   end
 
-  // Slot p mod 64 still holds entry p while fewer than 64 entries followed it
-  assign distance = {1'b0, ent_entry_r} - {1'b0, state.rec_index};
-  assign resident = state.erased && !state.inactive && !distance[REC_W]
-                    && (distance[REC_W-1:SLOT_W] == '0) && (distance[SLOT_W-1:0] != '0);
+  // Syndrome of pivot source s in scratch slot erased + s
+  assign syndrome_index = i_erased + i_tok.index;
 
-  assign target_slot = ent_entry_r[SLOT_W-1:0];
-  assign target_lane = ent_entry_r[LANE_W-1:0];
-  assign last_stripe = (ent_stripe_r == i_last_stripe);
-  assign stripe_beats = last_stripe ? i_last_beats : BEATS_W'(STRIPE_BEATS);
+  // Target of the entry that a head token opens
+  always_comb begin
+    unique case (i_tok.walk)
+      WALK_PASS1: begin
+        head_base  = first_base;
+        head_index = first_index;
+      end
+      WALK_SYND: begin
+        head_base  = BASE_SCRATCH;
+        head_index = i_erased + IDX_W'(i_tok.entry);
+      end
+      default: begin
+        head_base  = final_base;
+        head_index = final_index;
+      end
+    endcase
+  end
+
+  // Slot p mod 64 still holds entry p while fewer than 64 entries followed
+  // it. Pass 2 trusts only the slots it wrote itself.
+  assign distance = {1'b0, ent_entry_r} - {1'b0, state.rec_index};
+  assign near     = !distance[REC_W] && (distance[REC_W-1:SLOT_W] == '0)
+                    && (distance[SLOT_W-1:0] != '0);
+  always_comb begin
+    unique case (ent_walk_r)
+      WALK_PASS1: resident = near;
+      WALK_PASS2: resident = near && ({1'b0, state.rec_index} >= i_rec_first);
+      default:    resident = 1'b0;
+    endcase
+  end
+
+  // Source of a member. Inactive variables count as zero in pass 1 and the
+  // dense step, and free ones in pass 2 too.
+  always_comb begin
+    member_adds  = 1'b1;
+    member_base  = final_base;
+    member_index = final_index;
+    if (i_tok.kind == TOK_SYND) begin
+      member_base  = BASE_SCRATCH;
+      member_index = syndrome_index;
+    end else if (!state.erased) begin
+      member_base  = BASE_BLOCK;
+      member_index = i_tok.index;
+    end else if (state.inactive) begin
+      member_adds = (ent_walk_r == WALK_PASS2) && !state.zero_vec;
+    end else if (ent_walk_r != WALK_PASS2) begin
+      member_base  = first_base;
+      member_index = first_index;
+    end
+  end
+
+  assign target_slot   = ent_entry_r[SLOT_W-1:0];
+  assign target_lane   = ent_entry_r[LANE_W-1:0];
+  assign last_stripe   = (ent_stripe_r == i_last_stripe);
+  assign stripe_beats  = last_stripe ? i_last_beats : BEATS_W'(STRIPE_BEATS);
   assign stripe_offset = OFFSET_W'({ent_stripe_r, STRIPE_SHIFT'(0)});
 
   // ==========================================================================
@@ -184,18 +251,14 @@ module pen_sched_gen
         op_acc.grp.coef[lane]  = GF_W'(1);
       end
     end
-    if (!state.erased) begin
-      op_acc.kind  = XOP_FETCH;
-      op_acc.base  = BASE_BLOCK;
-      op_acc.index = i_tok.index;
-      op_acc.crc   = i_job.flags.trailers;
-    end else if (resident) begin
+    if (i_tok.kind == TOK_MEMBER && state.erased && !state.inactive && resident) begin
       op_acc.kind     = XOP_SLOT;
       op_acc.src_slot = state.rec_index[SLOT_W-1:0];
     end else begin
       op_acc.kind  = XOP_FETCH;
-      op_acc.base  = tok_home_base;
-      op_acc.index = tok_home_index;
+      op_acc.base  = member_base;
+      op_acc.index = member_index;
+      op_acc.crc   = i_job.flags.trailers && (i_tok.kind == TOK_MEMBER) && !state.erased;
     end
 
     // clear the entry's slot when its check has no other variable
@@ -264,6 +327,7 @@ module pen_sched_gen
   // ==========================================================================
 
   always_comb begin
+    ent_walk_nxt       = ent_walk_r;
     ent_entry_nxt      = ent_entry_r;
     ent_stripe_nxt     = ent_stripe_r;
     ent_var_nxt        = ent_var_r;
@@ -293,14 +357,15 @@ module pen_sched_gen
           // data phase walk
           PH_DATA: begin
             if (i_tok.kind == TOK_HEAD) begin
+              ent_walk_nxt       = i_tok.walk;
               ent_entry_nxt      = i_tok.entry;
               ent_stripe_nxt     = i_tok.stripe;
               ent_var_nxt        = i_tok.index;
-              ent_home_base_nxt  = tok_home_base;
-              ent_home_index_nxt = tok_home_index;
+              ent_home_base_nxt  = head_base;
+              ent_home_index_nxt = head_index;
               ent_acc_nxt        = 1'b0;
             end else begin
-              if (i_tok.kind == TOK_MEMBER && !(state.erased && state.inactive)) begin
+              if ((i_tok.kind == TOK_SYND) || (i_tok.kind == TOK_MEMBER && member_adds)) begin
                 req_valid_nxt = !bad;
                 req_nxt       = op_acc;
                 ent_acc_nxt   = 1'b1;
@@ -366,6 +431,7 @@ module pen_sched_gen
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      ent_walk_r       <= WALK_PASS1;
       ent_entry_r      <= '0;
       ent_stripe_r     <= '0;
       ent_var_r        <= '0;
@@ -379,6 +445,7 @@ module pen_sched_gen
       unrecovered_r    <= '0;
       incomplete_r     <= 1'b0;
     end else begin
+      ent_walk_r       <= ent_walk_nxt;
       ent_entry_r      <= ent_entry_nxt;
       ent_stripe_r     <= ent_stripe_nxt;
       ent_var_r        <= ent_var_nxt;

@@ -12,6 +12,9 @@ package pen_sched_pkg;
 
   localparam int unsigned PORT_CREDITS = 4;  // outstanding record or vstate reads
   localparam int unsigned CREDIT_W = $clog2(PORT_CREDITS + 1);
+  localparam int unsigned DQ_CREDITS = 2;  // elimination queries not yet taken by the walk
+  localparam int unsigned DQ_CREDIT_W = $clog2(DQ_CREDITS + 1);
+  localparam int unsigned TAG_DEPTH = PORT_CREDITS + DQ_CREDITS;
   localparam int unsigned ITEM_DEPTH = 4;
   localparam int unsigned TOKEN_DEPTH = 8;
   localparam int unsigned OFFSET_W = 16;  // stripe or bitmap word offset
@@ -34,20 +37,43 @@ package pen_sched_pkg;
   } sched_state_e;
 
   // ==========================================================================
-  // Walk items, one a record entry or variable
+  // Walks of a stripe, in the order they run
   // ==========================================================================
 
   typedef enum logic [1:0] {
-    ITEM_ENTRY = 2'd0,  // data phase: record entry with its row list
-    ITEM_VAR   = 2'd1,  // commit or bitmap phase: one variable
-    ITEM_END   = 2'd2
+    WALK_PASS1 = 2'd0,  // record entries from 0, pass-1 values
+    WALK_SYND  = 2'd1,  // syndromes of the pivot sources
+    WALK_COL   = 2'd2,  // pivot columns from their transforms
+    WALK_PASS2 = 2'd3   // record entries from rec_first, final values
+  } walk_e;
+
+  localparam int unsigned WALKS = 4;
+
+  // Record read or elimination query in flight, in issue order
+  typedef struct packed {
+    walk_e               walk;
+    logic [REC_W-1:0]    index;   // record entry, pivot source or column
+    logic [STRIPE_W-1:0] stripe;
+  } req_tag_t;
+
+  // ==========================================================================
+  // Walk items, one a record entry, syndrome, column or variable
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    ITEM_ENTRY = 2'd0,  // data phase: record entry or syndrome with its row list
+    ITEM_COL   = 2'd1,  // data phase: pivot column with its transform
+    ITEM_VAR   = 2'd2,  // commit or bitmap phase: one variable
+    ITEM_END   = 2'd3
   } item_kind_e;
 
   typedef struct packed {
     item_kind_e          kind;
+    walk_e               walk;
     logic [IDX_W-1:0]    var_index;
-    logic [REC_W-1:0]    entry;
+    logic [REC_W-1:0]    entry;      // record entry, pivot source or column
     logic [STRIPE_W-1:0] stripe;
+    gf2_vec_t            transform;
   } item_t;
 
   // Record response as queued for the walk
@@ -66,19 +92,21 @@ package pen_sched_pkg;
   // Tokens, one a variable the generator looks at
   // ==========================================================================
 
-  typedef enum logic [1:0] {
-    TOK_HEAD   = 2'd0,  // the variable an entry resolves, or a commit or bitmap variable
-    TOK_MEMBER = 2'd1,  // another variable of the entry's check
-    TOK_SKIP   = 2'd2,  // list position without a variable to add
-    TOK_END    = 2'd3
+  typedef enum logic [2:0] {
+    TOK_HEAD   = 3'd0,  // the target of an entry, or a commit or bitmap variable
+    TOK_MEMBER = 3'd1,  // another variable of the entry's check
+    TOK_SKIP   = 3'd2,  // list position without a variable to add
+    TOK_SYND   = 3'd3,  // syndrome named by a column's transform
+    TOK_END    = 3'd4
   } token_kind_e;
 
   typedef struct packed {
     token_kind_e         kind;
+    walk_e               walk;
     logic                read;    // a vstate response belongs to this token
     logic                last;    // last token of its entry
     logic                ecc;
-    logic [IDX_W-1:0]    index;
+    logic [IDX_W-1:0]    index;   // variable, or pivot source of TOK_SYND
     logic [REC_W-1:0]    entry;
     logic [STRIPE_W-1:0] stripe;
   } token_t;

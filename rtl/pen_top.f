@@ -29,6 +29,7 @@ pen_peel_var.sv
 pen_peel_queue.sv
 pen_peel.sv
 pen_sched_fifo.sv
+pen_sched_walk.sv
 pen_sched_gen.sv
 pen_sched.sv
 pen_xeng_fifo.sv

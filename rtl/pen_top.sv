@@ -135,6 +135,15 @@ module pen_top
   logic                                   sched_unknown;
   logic                                   sched_done;
   sched_res_t                             sched_res;
+  logic                                   datapath_abort;
+
+  // elimination result queries
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                   dq_valid;
+  logic       [COL_W-1:0]                 dq_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                   dq_rsp_valid;
+  dense_info_t                            dq_rsp;
 
   // record and variable state reads of the data phase
   logic                                   rec_req_valid;
@@ -162,6 +171,13 @@ module pen_top
   // SEC-DED events
   logic       [ECC_SRCS-1:0][ECC_CNT_W-1:0] ecc_ce;
   logic       [ECC_SRCS-1:0][ECC_CNT_W-1:0] ecc_ue;
+
+  // Driven by the job queue once ABORT of a running job is built
+  assign datapath_abort = 1'b0;
+
+  // No column is registered while pen_dense is absent, so no query is made
+  assign dq_rsp_valid = 1'b0;
+  assign dq_rsp       = '0;
 
   assign ecc_ce[ECC_INACT] = '0;
   assign ecc_ue[ECC_INACT] = '0;
@@ -402,6 +418,7 @@ module pen_top
     .i_unknown       (sched_unknown),
     .o_done          (sched_done),
     .o_res           (sched_res),
+    .i_abort         (datapath_abort),
     .i_peel_sum      (peel_sum),
     .o_rec_req_valid (rec_req_valid),
     .o_rec_req       (rec_req),
@@ -415,6 +432,10 @@ module pen_top
     .i_var_rsp_valid (var_rsp_valid),
     .i_var_rsp       (var_rsp),
     .i_var_rsp_ecc   (var_rsp_ecc),
+    .o_dq_valid      (dq_valid),
+    .o_dq_index      (dq_index),
+    .i_dq_rsp_valid  (dq_rsp_valid),
+    .i_dq_rsp        (dq_rsp),
     .o_row_req_valid (row_req_valid),
     .o_row_req       (row_req),
     .i_row_req_ready (row_req_ready),
