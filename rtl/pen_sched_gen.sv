@@ -536,6 +536,41 @@ module pen_sched_gen
   assign o_unrecovered = unrecovered_r;
   assign o_incomplete  = incomplete_r;
 
+`ifndef SYNTHESIS
+  // ==========================================================================
+  // Beat counts (simulation only)
+  // ==========================================================================
+
+  // Memory beats that each walk fetches, printed at END with +sched_beats
+  longint unsigned beats_pass1;
+  longint unsigned beats_dense;
+  longint unsigned beats_pass2;
+  logic            fetch_made;
+
+  assign fetch_made = req_free && req_valid_nxt && (req_nxt.kind == XOP_FETCH);
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      beats_pass1 <= 0;
+      beats_dense <= 0;
+      beats_pass2 <= 0;
+    end else if (fetch_made) begin
+      unique case (ent_walk_r)
+        WALK_PASS1: beats_pass1 <= beats_pass1 + longint'(req_nxt.beats);
+        WALK_PASS2: beats_pass2 <= beats_pass2 + longint'(req_nxt.beats);
+        default:    beats_dense <= beats_dense + longint'(req_nxt.beats);
+      endcase
+    end
+    if (o_op_valid && i_op_ready && (o_op.kind == XOP_END) && (i_phase == PH_DATA)
+        && $test$plusargs(
+            "sched_beats"
+        )) begin
+      $display("MEASURE %-16s pass1=%0d dense=%0d pass2=%0d (beats fetched by the data phase)",
+               "data_beats", beats_pass1, beats_dense, beats_pass2);
+    end
+  end
+`endif
+
   // ==========================================================================
   // Assertions
   // ==========================================================================

@@ -42,7 +42,7 @@ TOP_FLAGS     := --cc --exe --build -j 8 --assert --top-module pen_top \
 # Targets
 # ============================================================================
 
-.PHONY: test-top top-build top-run top-cycles
+.PHONY: test-top top-build top-run top-cycles top-cer
 
 TEST_TARGETS += test-top
 
@@ -65,3 +65,9 @@ top-cycles: $(TOP_BIN)
 	$(TOP_ROOT)/dv/top/run_tests.sh $(TOP_BIN) $(TOP_ROOT)/dv/top/cycles.list $(TOP_KNOWN) \
 	  $(TOP_BUILD)/cycles $(TOP_JOBS) $(TOP_ROOT)/dv/tests/cases
 	@grep -h '^MEASURE' $(TOP_BUILD)/cycles/*.log || (echo "no measurement lines"; exit 1)
+
+# Codeword error rate against erasure probability, measured on the RTL
+top-cer: $(TOP_BIN)
+	$(TOP_ROOT)/dv/top/run_tests.sh $(TOP_BIN) $(TOP_ROOT)/dv/top/cer.list $(TOP_KNOWN) \
+	  $(TOP_BUILD)/cer $(TOP_JOBS) $(TOP_ROOT)/dv/tests/cases
+	@grep -h '^CER' $(TOP_BUILD)/cer/*.log || (echo "no CER lines"; exit 1)
