@@ -123,14 +123,14 @@ module pen_sched
   logic                        tok_push;
   token_t                      tok_in;
   token_t                      tok_head;
-  logic                        tok_empty;
+  logic                        tok_valid;
   logic                        tok_full;
   logic                        tok_pop;
 
   // variable state responses
   var_entry_t                  var_fifo_in;
   var_entry_t                  var_head;
-  logic                        var_empty;
+  logic                        var_valid;
   logic                        var_full;
   logic                        var_pop;
 
@@ -467,9 +467,9 @@ module pen_sched
       .i_push (tok_push),
       .i_data (tok_in),
       .i_pop  (tok_pop),
-      .o_valid(),
+      .o_valid(tok_valid),
       .o_data (tok_head),
-      .o_empty(tok_empty),
+      .o_empty(),
       .o_full (tok_full),
       .o_free ()
   );
@@ -487,9 +487,9 @@ module pen_sched
       .i_push (i_var_rsp_valid),
       .i_data (var_fifo_in),
       .i_pop  (var_pop),
-      .o_valid(),
+      .o_valid(var_valid),
       .o_data (var_head),
-      .o_empty(var_empty),
+      .o_empty(),
       .o_full (var_full),
       .o_free ()
   );
@@ -512,10 +512,10 @@ module pen_sched
       .i_seg_beats  (seg_beats_r),
       .i_rec_first  (rec_first_r),
       .i_erased     (erased_r),
-      .i_tok_valid  (!tok_empty),
+      .i_tok_valid  (tok_valid),
       .i_tok        (tok_head),
       .o_tok_pop    (tok_pop),
-      .i_var_valid  (!var_empty),
+      .i_var_valid  (var_valid),
       .i_var        (var_head),
       .o_var_pop    (var_pop),
       .o_op_valid   (o_op_valid),
@@ -593,7 +593,7 @@ module pen_sched
   a_drained_at_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     end_accept |-> walk_idle && var_inflight_r == '0 && row_lists_r == '0
-                   && !tk_members_r && !tk_bits_r && tok_empty && var_empty);
+                   && !tk_members_r && !tk_bits_r && !tok_valid && !var_valid);
 
   a_var_fifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_var_rsp_valid |-> !var_full);

@@ -91,6 +91,8 @@ module pen_sched_walk
   // elimination queries
   logic                          dq_issue;
   logic                          dq_valid_r;
+  logic                          dq_wait_r;
+  logic                          dq_take;
   logic        [      COL_W-1:0] dq_index_r;
   logic        [DQ_CREDIT_W-1:0] dq_inflight_r;
   // the determined bit is for the structure phase only
@@ -317,13 +319,19 @@ module pen_sched_walk
   // Elimination queries
   // ==========================================================================
 
+  // The response port is shared with the structure phase, so only the
+  // response in the cycle after a query of this walk is taken
+  assign dq_take = i_dq_rsp_valid && dq_wait_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dq_valid_r    <= 1'b0;
+      dq_wait_r     <= 1'b0;
       dq_index_r    <= '0;
       dq_inflight_r <= '0;
     end else begin
       dq_valid_r <= dq_issue;
+      dq_wait_r  <= dq_valid_r;
       if (dq_issue) begin
         dq_index_r <= COL_W'(sq_index_r);
       end
@@ -341,7 +349,7 @@ module pen_sched_walk
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(1'b0),
-      .i_push (i_dq_rsp_valid),
+      .i_push (dq_take),
       .i_data (i_dq_rsp),
       .i_pop  (dq_pop),
       .o_valid(dq_valid),
@@ -516,7 +524,7 @@ module pen_sched_walk
     dq_inflight_r <= DQ_CREDIT_W'(DQ_CREDITS));
 
   a_dq_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dq_rsp_valid |-> $past(o_dq_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dq_wait_r |-> i_dq_rsp_valid);
 
   a_dq_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
