@@ -683,6 +683,13 @@ The data phase costs one pass over the peeled edges, a second over the edges
 of entries from ``rec_first``, the edges of the pivot rows and the transform
 sums.
 
+The walks sit in ``pen_sched_walk``. It issues record reads and elimination
+queries in the order above, up to four record reads and two queries ahead,
+and keeps a tag of each in issue order, so that the responses of the two
+ports become one stream of entries. The response port of ``pen_dense`` is
+shared with ``pen_peel``, and ``pen_sched`` takes only the response in the
+cycle after one of its own queries.
+
 12.4 RS data phase
 ------------------
 

@@ -527,6 +527,26 @@ module pen_sched
       .o_incomplete (gen_incomplete)
   );
 
+`ifndef SYNTHESIS
+  // ==========================================================================
+  // Phase length (simulation only)
+  // ==========================================================================
+
+  longint unsigned phase_cycles;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      phase_cycles <= 1;
+    end else begin
+      phase_cycles <= phase_cycles + 1;
+    end
+    if (o_done && phase_r == PH_DATA && $test$plusargs("sched_beats")) begin
+      $display("MEASURE %-16s cycles=%0d (start to done of the data phase)", "data_phase",
+               phase_cycles);
+    end
+  end
+`endif
+
   // ==========================================================================
   // Assertions
   // ==========================================================================

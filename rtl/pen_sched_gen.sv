@@ -541,32 +541,61 @@ module pen_sched_gen
   // Beat counts (simulation only)
   // ==========================================================================
 
-  // Memory beats that each walk fetches, printed at END with +sched_beats
+  // Memory beats that each walk fetches, and the cycles in which the symbol
+  // engine holds an operation or waits for one, printed at END with
+  // +sched_beats
   longint unsigned beats_pass1;
   longint unsigned beats_dense;
   longint unsigned beats_pass2;
-  logic            fetch_made;
+  longint unsigned beats_slot;
+  longint unsigned beats_store;
+  longint unsigned cycles_held;
+  longint unsigned cycles_empty;
+  logic            op_made;
+  logic            running;
 
-  assign fetch_made = req_free && req_valid_nxt && (req_nxt.kind == XOP_FETCH);
+  assign op_made = req_free && req_valid_nxt;
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      beats_pass1 <= 0;
-      beats_dense <= 0;
-      beats_pass2 <= 0;
-    end else if (fetch_made) begin
-      unique case (ent_walk_r)
-        WALK_PASS1: beats_pass1 <= beats_pass1 + longint'(req_nxt.beats);
-        WALK_PASS2: beats_pass2 <= beats_pass2 + longint'(req_nxt.beats);
-        default:    beats_dense <= beats_dense + longint'(req_nxt.beats);
-      endcase
+      beats_pass1  <= 0;
+      beats_dense  <= 0;
+      beats_pass2  <= 0;
+      beats_slot   <= 0;
+      beats_store  <= 0;
+      cycles_held  <= 0;
+      cycles_empty <= 0;
+      running      <= 1'b1;
+    end else if (running) begin
+      if (op_made && req_nxt.kind == XOP_FETCH) begin
+        unique case (ent_walk_r)
+          WALK_PASS1: beats_pass1 <= beats_pass1 + longint'(req_nxt.beats);
+          WALK_PASS2: beats_pass2 <= beats_pass2 + longint'(req_nxt.beats);
+          default:    beats_dense <= beats_dense + longint'(req_nxt.beats);
+        endcase
+      end
+      if (op_made && req_nxt.kind == XOP_SLOT) begin
+        beats_slot <= beats_slot + longint'(req_nxt.beats);
+      end
+      if (op_made && req_nxt.kind == XOP_STORE) begin
+        beats_store <= beats_store + longint'(req_nxt.beats);
+      end
+      if (o_op_valid && !i_op_ready) begin
+        cycles_held <= cycles_held + 1;
+      end
+      if (!o_op_valid) begin
+        cycles_empty <= cycles_empty + 1;
+      end
     end
-    if (o_op_valid && i_op_ready && (o_op.kind == XOP_END) && (i_phase == PH_DATA)
-        && $test$plusargs(
-            "sched_beats"
-        )) begin
-      $display("MEASURE %-16s pass1=%0d dense=%0d pass2=%0d (beats fetched by the data phase)",
-               "data_beats", beats_pass1, beats_dense, beats_pass2);
+    if (o_op_valid && i_op_ready && (o_op.kind == XOP_END)) begin
+      running <= 1'b0;
+      if ((i_phase == PH_DATA) && $test$plusargs("sched_beats")) begin
+        $display("MEASURE %-16s pass1=%0d dense=%0d pass2=%0d (beats fetched by the data phase)",
+                 "data_beats", beats_pass1, beats_dense, beats_pass2);
+        $display("MEASURE %-16s slot=%0d store=%0d held=%0d empty=%0d %s", "data_ops", beats_slot,
+                 beats_store, cycles_held, cycles_empty,
+                 "(slot and store beats, cycles with an operation held or none offered)");
+      end
     end
   end
 `endif

@@ -504,18 +504,19 @@ void measure(const char* name, const Job& job, uint64_t target) {
 
 }  // namespace
 
+// +permille=N decodes at erasure probability N/1000 instead of the target's 0.40
 TB_TEST(accept_decode) {
-  (void)args;
   env.axi.config.write_latency = 150;
   bring_up(host);
   Blocks blocks;
   const pen::Code& code = case_code("ira_2048_1024");
   host.load_profile(0, code, 0, 0);
   host.wait_all();
-  Block& block = blocks.add(host, code, 1024, 1040, true, random_erasures(code.n, 0.40, env.rng));
+  long permille = args.get("permille", 400);
+  Block& block = blocks.add(host, code, 1024, 1040, true, random_erasures(code.n, permille / 1000.0, env.rng));
   Job& job = decode(host, 0, block);
   host.wait_all(4000000);
-  measure("ira_decode", job, 800000);
+  measure(permille == 400 ? "ira_decode" : ("ira_decode_" + std::to_string(permille)).c_str(), job, 800000);
 
   // phases as seen at the ports: erasure bitmap read, first segment read
   uint64_t bitmap_read = 0, first_data = 0;
