@@ -83,12 +83,13 @@ The items below were measured or found by reasoning and are not yet fixed.
   only on the first, so last stripes run at about 0.7 beat a cycle.
 * ``pen_peel`` resolves an IRA staircase at about 15 cycles an edge, because
   each link waits for the previous one. The structure phase of the team
-  code's encode takes 21,476 cycles (``make test-peel``).
+  code's encode takes 21,554 cycles (``make test-peel``).
 * The resolving check of every resolution takes a read-modify-write slot of
   the check pipeline to be marked as a pivot. Peeling therefore costs one
   edge more a resolution, and the team code's decode at ε = 0.40 runs at
   2.90 cycles a peeled edge where it ran at 2.14 (``make test-peel``). A
-  blind write of the known final word would halve that cost.
+  blind write of the known final word does not help, because the check RAM
+  alternates reads and write-backs, so the write still takes a read slot.
 * The leftover pass reads the check state of every check until the rank
   equals the number of inactivations, so a rank-deficient phase reads all
   m checks. The forced pattern with 128 inactivations, whose checks hold

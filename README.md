@@ -108,7 +108,7 @@ on the team's (2,048, 1,024) IRA code.
 | RS (255, 223), 32 erasures | not built | under 150,000 | `make top-cycles` |
 | sustained read rate, 16 reads, 150-cycle latency | 1.000 beat a cycle | at least 0.95 | `make test-axi` |
 | peeling rate, IRA decode at ε = 0.40 | 2.90 cycles a peeled edge, 2.00 counting the pivot edge of each resolution | one edge every two cycles | `make test-peel` |
-| structure phase of the team code, ε = 0.40 and 0.44 | 11,073 and 12,078 cycles, 15,527 for a 0.44 pattern with 6 inactivations | none | `make test-peel` |
+| structure phase of the team code, ε = 0.40 and 0.44 | 10,632 and 11,666 cycles, 15,030 for a 0.44 pattern with 4 inactivations | none | `make test-peel` |
 | line and branch coverage | 97.6% and 96.7% | 90% | `make coverage` |
 | formal proofs at small sizes | 31 tasks passed, three of them bounded | every proof passes | `make formal` |
 | deliberate one-line RTL faults | 30 of 30 killed, 1 of them by an equivalence proof | none survives | `make mutants` |
