@@ -276,7 +276,10 @@ segment), check state (one word a check), the ripple queue and record (one
 word an entry) and the failed-segment store (one bit a segment). The record
 holds ``rec_t`` entries ``(v, c)`` in the order variables were resolved. The
 queue and record sit in ``pen_peel_queue``, the check state in
-``pen_peel_chk`` and the variable state in ``pen_peel_var``.
+``pen_peel_chk`` and the variable state in ``pen_peel_var``. The intake and
+the failed-segment store are in ``pen_peel_intake``, the column lookups in
+``pen_peel_lookup``, the inactivation cursor in ``pen_peel_cursor`` and the
+elimination steps of section 8.3 in ``pen_peel_elim``.
 
 The bits of the variable state are listed below. At the end of the phase
 ``resolved`` means determined, for inactive variables too.
