@@ -302,9 +302,9 @@ Run                                         Result
 In ``make top-run TEST=accept_decode`` the erasure bitmap is read 10,170
 cycles before the first segment read, and the data phase then takes 337,457
 cycles to the record. In the model, all 200 patterns drawn at ε = 0.44
-recover the whole block, 82 of them with inactivation, so the recovery
-figure is expected to rise once ``pen_inact`` and ``pen_dense`` are in
-``pen_top``.
+recover the whole block, 82 of them with inactivation. ``pen_inact`` and
+``pen_dense`` are now in ``pen_top``, but the recovery figure waits for the
+dense step and pass 2 of the data phase, and has not been measured again.
 
 9 Dense elimination unit testbench
 ==================================
@@ -382,5 +382,85 @@ Run                                      Result
                                          bit of the query port
 =======================================  =====================================
 
-``pen_dense`` is not yet instantiated in ``pen_top``, so no top-level test
-and no formal proof covers it.
+``pen_dense`` is instantiated in ``pen_top`` and runs in the structure-phase
+testbench of section 10. No formal proof covers it.
+
+10 Structure-phase unit testbench
+=================================
+
+``make test-peel`` builds ``pen_peel`` with ``pen_inact`` and ``pen_dense``
+and drives them from a C++ harness (``dv/units/peel``) with models of the
+erasure bitmap read port and of the column and row lookup ports of
+``pen_codemem``. The expected results come from the reference model
+(``binary_structure`` and its peeling in ``dv/model/pen_model_struct.cpp``),
+which is built into the harness. Every run starts from random flop and RAM
+state with assertions on. Ports see random backpressure, latency and gaps.
+
+The harness checks the rules below after every phase that ends without an
+injected error or abort.
+
+==================  ==========================================================
+Check               Rule
+==================  ==========================================================
+summary             erased, resolved, ``rec_len``, ``rec_first``,
+                    inactivations, rank, ``cap_erasures``, ``cap_inact`` and
+                    ``stalled`` equal the model's
+variable state      erased, resolved, inactive and ordinal of every variable
+                    equal the model's, read back through the data-phase port.
+                    ``zero_vec`` is set for entries before ``rec_first``,
+                    clear after it, and set for an inactive variable exactly
+                    when its column is free
+record              every entry's check holds its variable, every other
+                    erased variable of the check is inactive or resolved at
+                    an earlier entry, and the variable state points back
+lookups             the build reads the erased variables' columns in index
+                    order, and the column lookup count matches the model's
+                    resolutions and inactivations
+columns             columns are registered in order, to the model's inactive
+                    variables, and each UNIT names its column
+vectors             every TERM and TEST reads an ordinal written by a UNIT
+                    or STORE of the same phase
+pen_dense           rank, test results and query responses equal a shadow
+                    elimination of the rows and tests seen at its ports
+drain               no request, lookup, command or test is left after done
+==================  ==========================================================
+
+The cases are listed below.
+
+=========================  ===================================================
+Case                       Content
+=========================  ===================================================
+ira_*, ldpc_*              120 random codes of 32 to 600 segments, DECODE at
+                           erasure probabilities 0.02 to 0.6 and ENCODE,
+                           back to back
+ira_*_p*, ldpc_*_p*        seven binary codes of ``dv/tests/cases`` (32 to 384
+                           segments) at 0.2 to 0.7
+rank_deficient_*           every parity and a fifth of the sources erased,
+                           rank below the inactivations
+forced_inact_*             checks that each hold all hard variables but one,
+                           giving exactly 38, 128 and 129 needed
+                           inactivations
+cap_*                      more than 4,096 erased segments
+coef_ram_flip*             one and two flipped bits in every coefficient word
+                           at the first TERM
+stale_vectors_*            phases back to back with fewer erasures after
+                           many inactivations
+reset_mid_*                reset during intake and peeling, and during the
+                           elimination steps, then a checked phase
+abort_*, abort_elim_*      ``i_abort`` at random points and in the
+                           elimination steps, then a checked phase
+rs_*                       RS profiles, intake only
+team_code_*                the team's (2,048, 1,024) IRA code at 0.40 and 0.44
+=========================  ===================================================
+
+The results of the committed RTL are given below.
+
+=======================================  =====================================
+Run                                      Result
+=======================================  =====================================
+``make test-peel``                       228 cases passed
+``make test-peel``, team_code_*          structure phase 10,632 cycles at
+                                         0.40 and 11,666 at 0.44, 15,030 for
+                                         a 0.44 pattern with 4 inactivations
+``dv/mutants/run.sh 36 37 38 39``        all four killed by ``test-peel``
+=======================================  =====================================
