@@ -276,7 +276,10 @@ segment), check state (one word a check), the ripple queue and record (one
 word an entry) and the failed-segment store (one bit a segment). The record
 holds ``rec_t`` entries ``(v, c)`` in the order variables were resolved. The
 queue and record sit in ``pen_peel_queue``, the check state in
-``pen_peel_chk`` and the variable state in ``pen_peel_var``.
+``pen_peel_chk`` and the variable state in ``pen_peel_var``. The intake and
+the failed-segment store are in ``pen_peel_intake``, the column lookups in
+``pen_peel_lookup``, the inactivation cursor in ``pen_peel_cursor`` and the
+elimination steps of section 8.3 in ``pen_peel_elim``.
 
 The bits of the variable state are listed below. At the end of the phase
 ``resolved`` means determined, for inactive variables too.
@@ -296,7 +299,8 @@ rec_index   record entry that resolved it
 A check word holds the count of unresolved erased variables, the XOR of their
 indices, ``touched`` (the check has an erased variable) and ``pivot`` (the
 check resolved a variable). A check that is touched and not a pivot at the end
-of peeling is a leftover row.
+of peeling is a leftover row. The resolving check is marked as a pivot by the
+edge of its own variable's column list, which also takes its count to zero.
 
 8.2 Peeling and inactivation
 ----------------------------
@@ -322,13 +326,15 @@ On ``i_start`` a binary phase runs the steps below.
    state gets ``inactive``, ``pen_inact`` gets ``INACT_UNIT (ordinal, j)`` and
    ``pen_dense`` registers ``(j, v)``. Its whole column list is then
    decremented as for a resolution, and peeling continues. The candidate comes
-   from a cursor over the variable state that only moves forward, so the
-   search costs at most one read a variable over the whole phase.
+   from a cursor over the variable state that only moves forward and reads
+   one word a cycle. The search costs one read a variable over the whole
+   phase, plus at most two reads an inactivation that were issued past the
+   candidate and are read again later.
 
 ``o_sum.rec_first`` is the record length at the first inactivation (the
 record length when there is none). A phase without inactivation ends here
 with the iterative result, and ``stalled`` is set when erased variables are
-left unresolved.
+left unresolved. ``stalled`` is also set with ``cap_inact``.
 
 More than 4,096 erased variables sets ``cap_erasures`` and the phase runs
 without inactivation. When a 129th inactivation would be needed,
@@ -504,13 +510,21 @@ the check of the row is kept as the check of source ``rank``, and the rank
 increases. The rows stay in reduced row echelon form.
 
 A test vector a is reduced the same way, one a cycle, and is determined when
-the result is zero. Column c is free when c is below the number of registered
-columns and not a pivot. The pivot of column c is determined when its pivot
-row has no free column. The query port answers index i with the pivot and
-determined bits, variable and transform of column i and the check of pivot
-source i, one cycle after the request, one request a cycle. Nothing of an
-earlier phase is used, because ``i_start`` clears the pivot bits, the rank and
-the column count.
+the result is zero. Results leave in test order. A test is reduced against
+every row accepted in an earlier cycle, because no test is accepted while a
+row waits for reduction. Column c is free when c is below the number of
+registered columns and not a pivot. The pivot of column c is determined when
+its pivot row has no free column. The query port answers index i with the
+pivot and determined bits, variable and transform of column i and the check of
+pivot source i, one cycle after the request, one request a cycle. The variable
+of an unregistered column, the transform of a column that is not a pivot and
+the check of a source at or above the rank read as zero. Nothing of an earlier
+phase is used, because ``i_start`` clears the pivot bits, the rank and the
+column count.
+
+Columns must be registered in order from 0, before any row or test that uses
+them, and a row or test vector must have no bit at or above the number of
+registered columns. ``i_start`` is only given while ``o_idle`` is high.
 
 ==================  ====  ===============  ====================================
 Port                Dir   Type             Function

@@ -302,6 +302,165 @@ Run                                         Result
 In ``make top-run TEST=accept_decode`` the erasure bitmap is read 10,170
 cycles before the first segment read, and the data phase then takes 337,457
 cycles to the record. In the model, all 200 patterns drawn at ε = 0.44
-recover the whole block, 82 of them with inactivation, so the recovery
-figure is expected to rise once ``pen_inact`` and ``pen_dense`` are in
-``pen_top``.
+recover the whole block, 82 of them with inactivation. ``pen_inact`` and
+``pen_dense`` are now in ``pen_top``, but the recovery figure waits for the
+dense step and pass 2 of the data phase, and has not been measured again.
+
+9 Dense elimination unit testbench
+==================================
+
+``make test-dense`` drives ``pen_dense`` alone from a C++ harness
+(``dv/units/dense``) and compares it with the model's dense elimination
+(``DenseElim`` in ``dv/model/pen_model_dense.cpp``), which the structure phase
+of the model uses as well. Every run starts from random flop state with
+assertions on. Rows and tests are offered with random gaps and hold their
+payload until accepted. Each system the harness runs is written to
+``build/dense/systems.txt``, and ``dv/check/check_dense.py`` checks the
+model's rank, its determined columns and every test result on it with galois.
+
+The harness checks the rules below in every case.
+
+==================  ==========================================================
+Check               Rule
+==================  ==========================================================
+rank                ``o_rank`` never falls within a phase and equals the
+                    model's rank at the end
+test results        in test order, one for each accepted test, with the
+                    model's result for the rows accepted in earlier cycles
+query               response exactly one cycle after each request, pivot and
+                    determined bits and variable as in the model, source
+                    check of each source below the rank, zero fields as
+                    section 10 of the unit specification gives them
+transform           the XOR of the accepted rows named by the transform
+                    equals the model's pivot row of the column
+idle                low in the cycle after a row or test is accepted, high
+                    before each ``i_start``
+reset               ready outputs low in every reset cycle, test and query
+                    valids low from the second
+==================  ==========================================================
+
+The cases are listed below.
+
+=========================  ===================================================
+Case                       Content
+=========================  ===================================================
+full_rank_*                128 columns, rank 128 from 150 and from 400 dense
+                           rows, and a staircase whose every insertion
+                           substitutes back into earlier pivot rows
+deficient_*                rows from a random subspace, rank below the column
+                           count, tests offered after, with and midway
+                           through the rows
+duplicates_and_zeros       repeated and all-zero rows among sparse ones
+sparse_*                   rows of one to six bits, like leftover checks
+columns_*                  0, 1, 2, 7, 64, 100 and 127 registered columns
+back_to_back_*             128-column phases followed by small ones with
+                           ``i_start`` and no reset
+contention_*               rows and tests offered together every cycle
+reset_mid_*, after_reset*  reset during the rows, a phase without
+                           ``i_start`` that registers a column in the first
+                           cycle after reset, then one with it
+rate_rows                  200 rows and 200 tests offered every cycle
+=========================  ===================================================
+
+The results of the committed RTL are given below.
+
+=======================================  =====================================
+Run                                      Result
+=======================================  =====================================
+``make test-dense``                      46 cases passed in simulation, 50
+                                         systems and 3,160 test vectors
+                                         agree with galois
+``make test-dense``, rate_rows           1.99 cycles a row over 200 rows (two
+                                         in steady state), 1.00 cycle a test
+``dv/mutants/run.sh 31 32 33 35``        31, 32 and 35 killed by
+                                         ``test-dense``, 33 line gone (34 is
+                                         waived and not run)
+``make synth-pen_dense``                 12.5 ns met at the slow corner by
+                                         the layout estimate, 37,371 flops,
+                                         4.31 mm²
+``make synth-speed-pen_dense``           5.07 ns, limited by the determined
+                                         bit of the query port
+=======================================  =====================================
+
+``pen_dense`` is instantiated in ``pen_top`` and runs in the structure-phase
+testbench of section 10. No formal proof covers it.
+
+10 Structure-phase unit testbench
+=================================
+
+``make test-peel`` builds ``pen_peel`` with ``pen_inact`` and ``pen_dense``
+and drives them from a C++ harness (``dv/units/peel``) with models of the
+erasure bitmap read port and of the column and row lookup ports of
+``pen_codemem``. The expected results come from the reference model
+(``binary_structure`` and its peeling in ``dv/model/pen_model_struct.cpp``),
+which is built into the harness. Every run starts from random flop and RAM
+state with assertions on. Ports see random backpressure, latency and gaps.
+
+The harness checks the rules below after every phase that ends without an
+injected error or abort.
+
+==================  ==========================================================
+Check               Rule
+==================  ==========================================================
+summary             erased, resolved, ``rec_len``, ``rec_first``,
+                    inactivations, rank, ``cap_erasures``, ``cap_inact`` and
+                    ``stalled`` equal the model's
+variable state      erased, resolved, inactive and ordinal of every variable
+                    equal the model's, read back through the data-phase port.
+                    ``zero_vec`` is set for entries before ``rec_first``,
+                    clear after it, and set for an inactive variable exactly
+                    when its column is free
+record              every entry's check holds its variable, every other
+                    erased variable of the check is inactive or resolved at
+                    an earlier entry, and the variable state points back
+lookups             the build reads the erased variables' columns in index
+                    order, and the column lookup count matches the model's
+                    resolutions and inactivations
+columns             columns are registered in order, to the model's inactive
+                    variables, and each UNIT names its column
+vectors             every TERM and TEST reads an ordinal written by a UNIT
+                    or STORE of the same phase
+pen_dense           rank, test results and query responses equal a shadow
+                    elimination of the rows and tests seen at its ports
+drain               no request, lookup, command or test is left after done
+==================  ==========================================================
+
+The cases are listed below.
+
+=========================  ===================================================
+Case                       Content
+=========================  ===================================================
+ira_*, ldpc_*              120 random codes of 32 to 600 segments, DECODE at
+                           erasure probabilities 0.02 to 0.6 and ENCODE,
+                           back to back
+ira_*_p*, ldpc_*_p*        seven binary codes of ``dv/tests/cases`` (32 to 384
+                           segments) at 0.2 to 0.7
+rank_deficient_*           every parity and a fifth of the sources erased,
+                           rank below the inactivations
+forced_inact_*             checks that each hold all hard variables but one,
+                           giving exactly 38, 128 and 129 needed
+                           inactivations
+cap_*                      more than 4,096 erased segments
+coef_ram_flip*             one and two flipped bits in every coefficient word
+                           at the first TERM
+stale_vectors_*            phases back to back with fewer erasures after
+                           many inactivations
+reset_mid_*                reset during intake and peeling, and during the
+                           elimination steps, then a checked phase
+abort_*, abort_elim_*      ``i_abort`` at random points and in the
+                           elimination steps, then a checked phase
+rs_*                       RS profiles, intake only
+team_code_*                the team's (2,048, 1,024) IRA code at 0.40 and 0.44
+=========================  ===================================================
+
+The results of the committed RTL are given below.
+
+=======================================  =====================================
+Run                                      Result
+=======================================  =====================================
+``make test-peel``                       228 cases passed
+``make test-peel``, team_code_*          structure phase 10,632 cycles at
+                                         0.40 and 11,666 at 0.44, 15,030 for
+                                         a 0.44 pattern with 4 inactivations
+``dv/mutants/run.sh 36 37 38 39``        all four killed by ``test-peel``
+=======================================  =====================================

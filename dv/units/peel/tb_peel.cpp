@@ -287,6 +287,7 @@ struct Job {
   int reset_after = -1;  // cycles after start at which reset is applied
   int reset_in_elim = -1;  // cycles after the first TERM at which reset is applied
   int abort_after = -1;    // cycles after start at which i_abort is raised
+  int abort_in_elim = -1;  // cycles after the first TERM at which i_abort is raised
   int chk_flips = 0;     // bits flipped in every check word once peeling starts
   int var_flips = 0;     // the same in every variable word
   int vec_flips = 0;     // the same in every coefficient word at the first TERM
@@ -765,7 +766,9 @@ bool Bench::run(const Job &job) {
       }
       return true;
     }
-    top_->i_abort = job.abort_after >= 0 && cycle_ - start >= static_cast<uint64_t>(job.abort_after);
+    top_->i_abort = (job.abort_after >= 0 && cycle_ - start >= static_cast<uint64_t>(job.abort_after)) ||
+                    (job.abort_in_elim >= 0 && in_elim_ &&
+                     cycle_ - first_term_cycle_ >= static_cast<uint64_t>(job.abort_in_elim));
     tick(job);
     done = top_->o_done;
     if ((job.chk_flips || job.var_flips) && !flipped && col_log_.size() > peel_req_index_) {
@@ -816,7 +819,8 @@ bool Bench::run(const Job &job) {
   if (stale_read_) fail("TERM or TEST of an ordinal not written in this phase");
   if (unit_fault_ || dense_.order_fault) fail("column registration out of order");
 
-  bool aborted = job.abort_after >= 0;
+  bool aborted = job.abort_after >= 0 || job.abort_in_elim >= 0;
+  if (job.abort_in_elim >= 0 && !in_elim_) fail("the elimination steps were not reached for the abort");
   bool want_bus = job.err_beat >= 0;
   int flips = std::max(job.chk_flips, job.var_flips);
   bool want_ecc = job.col_ecc_at >= 0 || job.row_ecc_at >= 0 || job.ecc_beat >= 0 || flips >= 2 ||
@@ -948,14 +952,17 @@ bool Bench::run(const Job &job) {
   }
 
   if (job.measure) {
-    long peel_edges = 0;
-    for (int v = 0; v < code.n; ++v)
-      if (erased_set[v]) peel_edges += static_cast<long>(code.cols[v].size());
+    long build_edges = 0, peel_edges = 0;
+    for (int v = 0; v < code.n; ++v) {
+      if (erased_set[v]) build_edges += static_cast<long>(code.cols[v].size());
+      if (ex.resolved[v] && !ex.inactive[v]) peel_edges += static_cast<long>(code.cols[v].size()) - 1;
+    }
     uint64_t loop = start + phase_cycles - first_peel_cycle_;
-    std::printf("     %s: structure phase %llu cycles for %d erased, %d inactivations, rank %d, "
-                "%d row lookups; peeling and elimination %llu cycles, %.2f cycles per erased edge\n",
-                job.name.c_str(), static_cast<unsigned long long>(phase_cycles), ex.erased, ex.inactivations,
-                ex.rank, row_lookups_, static_cast<unsigned long long>(loop),
+    std::printf("     %s: structure phase %llu cycles, %ld build edges, %d inactivations, rank %d, "
+                "%d row lookups; %s %llu cycles for %ld edges, %.2f cycles per edge\n",
+                job.name.c_str(), static_cast<unsigned long long>(phase_cycles), build_edges, ex.inactivations,
+                ex.rank, row_lookups_, ex.inactivations ? "peeling and elimination" : "peeling loop",
+                static_cast<unsigned long long>(loop), peel_edges,
                 peel_edges ? static_cast<double>(loop) / peel_edges : 0.0);
   }
 
@@ -1272,6 +1279,21 @@ int main(int argc, char **argv) {
     tally(ok);
   }
 
+  // abort in the elimination steps, then a checked job
+  for (int i = 0; i < 3; ++i) {
+    int n = r(300, 500);
+    codes.push_back(make_ldpc(rng, n, n / 2));
+    Job job = base_job("abort_elim_" + std::to_string(i), codes.back(), false, 0.0);
+    do {
+      job.erased = random_erasures(rng, codes.back().n, 0.47);
+    } while (expect_of(codes.back(), job.erased).inactivations < 4);
+    job.abort_in_elim = r(0, 200);
+    bool ok = bench.run(job);
+    Job next = base_job("after_abort_elim_" + std::to_string(i), codes.back(), false, 0.46);
+    ok = bench.run(next) && ok;
+    tally(ok);
+  }
+
   // RS profiles: intake only
   for (const char *f : {"rs_15_11_sys.code", "rs_255_223_sys.code"}) {
     const Code *code = load(f);
@@ -1316,6 +1338,14 @@ int main(int argc, char **argv) {
         job.measure = true;
         tally(bench.run(job));
       }
+      // a pattern at 0.44 that needs inactivation, for the elimination steps
+      Job inact = base_job("team_code_p44_inact", *code, false, 0.0);
+      do {
+        inact.erased = random_erasures(rng, code->n, 0.44);
+      } while (expect_of(*code, inact.erased).inactivations == 0);
+      inact.knobs = Knobs();
+      inact.measure = true;
+      tally(bench.run(inact));
       Job enc = base_job("team_code_encode", *code, true, 0.0);
       enc.knobs = Knobs();
       enc.measure = true;
