@@ -337,7 +337,10 @@ segment), check state (one word a check), the ripple queue and record (one
 word an entry) and the failed-segment store (one bit a segment). The record
 holds ``rec_t`` entries ``(v, c)`` in the order variables were resolved. The
 queue and record sit in ``pen_peel_queue``, the check state in
-``pen_peel_chk`` and the variable state in ``pen_peel_var``.
+``pen_peel_chk`` and the variable state in ``pen_peel_var``. The intake and
+the failed-segment store are in ``pen_peel_intake``, the column lookups in
+``pen_peel_lookup``, the inactivation cursor in ``pen_peel_cursor`` and the
+elimination steps of section 8.3 in ``pen_peel_elim``.
 
 The bits of the variable state are listed below. At the end of the phase
 ``resolved`` means determined, for inactive variables too.
@@ -774,6 +777,13 @@ otherwise. The slot is stored to F(v). An END closes the phase.
 The data phase costs one pass over the peeled edges, a second over the edges
 of entries from ``rec_first``, the edges of the pivot rows and the transform
 sums.
+
+The walks sit in ``pen_sched_walk``. It issues record reads and elimination
+queries in the order above, up to four record reads and two queries ahead,
+and keeps a tag of each in issue order, so that the responses of the two
+ports become one stream of entries. The response port of ``pen_dense`` is
+shared with ``pen_peel``, and ``pen_sched`` takes only the response in the
+cycle after one of its own queries.
 
 12.4 RS data phase
 ------------------

@@ -202,6 +202,10 @@ module pen_top
   logic       [COL_W-1:0]                 dq_index;
   logic                                   dq_rsp_valid;
   dense_info_t                            dq_rsp;
+  logic                                   peel_dq_valid;
+  logic       [COL_W-1:0]                 peel_dq_index;
+  logic                                   sched_dq_valid;
+  logic       [COL_W-1:0]                 sched_dq_index;
 
   // symbol operations
   logic                                   op_valid;
@@ -419,6 +423,10 @@ module pen_top
   assign row_req       = peel_row_req_valid ? peel_row_req : sched_row_req;
   assign row_rsp_ready = peel_row_rsp_ready || sched_row_rsp_ready;
 
+  // Elimination queries are joined the same way, and both see the responses
+  assign dq_valid = peel_dq_valid || sched_dq_valid;
+  assign dq_index = peel_dq_valid ? peel_dq_index : sched_dq_index;
+
   pen_peel #(
     .SEGS    (SEGS),
     .CHKS    (CHKS),
@@ -474,8 +482,8 @@ module pen_top
     .i_rank          (dense_rank),
     .i_test_valid    (dense_res_valid),
     .i_test          (dense_res),
-    .o_dq_valid      (dq_valid),
-    .o_dq_index      (dq_index),
+    .o_dq_valid      (peel_dq_valid),
+    .o_dq_index      (peel_dq_index),
     .i_dq_rsp_valid  (dq_rsp_valid),
     .i_dq_rsp        (dq_rsp),
     .o_ecc_ce        (ecc_ce[ECC_PEEL]),
@@ -585,6 +593,7 @@ module pen_top
     .o_done          (sched_done),
     .o_res           (sched_res),
     .i_rs_ok         (gfinv_res.ok),
+    .i_abort         (datapath_abort),
     .i_peel_sum      (peel_sum),
     .o_rec_req_valid (rec_req_valid),
     .o_rec_req       (rec_req),
@@ -598,6 +607,10 @@ module pen_top
     .i_var_rsp_valid (var_rsp_valid),
     .i_var_rsp       (var_rsp),
     .i_var_rsp_ecc   (var_rsp_ecc),
+    .o_dq_valid      (sched_dq_valid),
+    .o_dq_index      (sched_dq_index),
+    .i_dq_rsp_valid  (dq_rsp_valid),
+    .i_dq_rsp        (dq_rsp),
     .o_row_req_valid (sched_row_req_valid),
     .o_row_req       (sched_row_req),
     .i_row_req_ready (row_req_ready),
