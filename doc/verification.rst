@@ -183,7 +183,7 @@ nothing_determined     every segment erased: nothing determined, no segment
 abort_running          ABORT with 16 reads in flight, shortly after reset
 abort_structure_team   ABORT in the structure phase of the team code: no
                        segment read, every source bit listed
-abort_data_16          ABORT read while 16 data reads are in flight, then a
+abort_data_16          ABORT posted while 16 data reads are in flight, then a
                        job that has 16 reads in flight again
 abort_load_body        ABORT of a load while its body is read: ABORTED, slot
                        invalid, DECODE on it refused, reload and decode
