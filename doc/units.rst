@@ -826,6 +826,13 @@ Reads are issued ahead of execution, up to 16 in flight, so a FETCH costs one
 cycle a beat and a group. A SLOT whose source shares a bank with a target
 takes two cycles a beat.
 
+A chain whose every group is a clear (each valid lane has coefficient 0 and
+``load``) reads nothing. A FETCH chain of clears issues no memory read, a
+SLOT chain of clears reads no bank word, and the targets are written with
+zeros. In a chain with any other group the source is read and checked as
+usual. A FETCH chain issues its read when its first such group is accepted,
+and a FETCH with ``crc`` is always read.
+
 13.2 CRC
 --------
 

@@ -85,7 +85,7 @@ module pen_xeng
   logic               error;
 
   always_comb begin
-    in_reads    = i_op.kind == XOP_COPY || (i_op.kind == XOP_FETCH && !chained_r);
+    in_reads    = i_op.kind inside {XOP_COPY, XOP_FETCH};
     in_writes   = i_op.kind inside {XOP_STORE, XOP_COPY, XOP_BITMAP};
     in_rd_beats = i_op.beats + BEATS_W'(i_op.kind == XOP_FETCH && i_op.crc && i_op.last_stripe);
     in_wr_addr  = i_op.kind == XOP_COPY ? i_op.dest : i_op.addr;
@@ -112,7 +112,7 @@ module pen_xeng
     if (o_op_ready && i_op_valid) begin
       p0_op_r       <= i_op;
       p0_rd_check_r <= in_reads;
-      p0_crc_r      <= in_reads && i_op.kind == XOP_FETCH && i_op.crc;
+      p0_crc_r      <= i_op.kind == XOP_FETCH && i_op.crc && !chained_r;
       p0_rd_start_r <= {1'b0, i_op.addr};
       p0_rd_end_r   <= {1'b0, i_op.addr} + RANGE_W'({in_rd_beats, 4'b0000});
       p0_rd_beats_r <= in_rd_beats;
@@ -128,6 +128,8 @@ module pen_xeng
   // ==========================================================================
 
   logic fence_hit;
+  logic source_first;
+  logic rd_push;
   logic fence_full;
   logic fence_empty;
   logic fence_alloc;
@@ -144,7 +146,7 @@ module pen_xeng
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (phase_flush),
-      .i_rd_check  (p0_valid_r && p0_rd_check_r),
+      .i_rd_check  (p0_valid_r && rd_push),
       .i_rd_start  (p0_rd_start_r),
       .i_rd_end    (p0_rd_end_r),
       .i_wr_check  (p0_valid_r && p0_wr_check_r),
@@ -158,9 +160,13 @@ module pen_xeng
       .o_empty     (fence_empty)
   );
 
+  // A FETCH chain reads its source with the first group that applies it, and
+  // not at all when every group is a clear.
+  assign rd_push = p0_rd_check_r && (p0_op_r.kind == XOP_COPY || source_first);
+
   // After an error the program is only drained, so operations other than END
   // are dropped here without checks.
-  assign p0_accept = queue_room && !fence_hit && (!p0_rd_check_r || !rjob_full) &&
+  assign p0_accept = queue_room && !fence_hit && (!rd_push || !rjob_full) &&
       (!p0_wr_check_r || !fence_full) && (!p0_crc_r || crc_job_ready);
   assign p0_take = p0_valid_r && (error ? (p0_op_r.kind != XOP_END || queue_room) : p0_accept);
   assign fence_alloc = p0_take && !error && p0_wr_check_r;
@@ -168,7 +174,7 @@ module pen_xeng
   // CRC jobs enter at acceptance so that the state lookup runs ahead of the beats
   assign crc_job_push = p0_take && !error && p0_crc_r;
 
-  // a group that continues a chain shares the read of the chain head
+  // a group that continues a chain shares the CRC job of the chain head
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || phase_flush) begin
       end_seen_r <= 1'b0;
@@ -204,7 +210,7 @@ module pen_xeng
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(phase_flush || error),
-      .i_push (p0_take && !error && p0_rd_check_r),
+      .i_push (p0_take && !error && rd_push),
       .i_data ({p0_op_r.addr, p0_rd_beats_r}),
       .i_pop  (rjob_pop),
       .o_valid(),
@@ -297,6 +303,7 @@ module pen_xeng
       .i_push               (p0_take && (!error || p0_op_r.kind == XOP_END)),
       .i_push_op            (p0_op_r),
       .o_room               (queue_room),
+      .o_source_first       (source_first),
       .i_rd_rsp_valid       (i_rd_rsp_valid),
       .i_rd_rsp             (i_rd_rsp),
       .o_rd_rsp_ready       (o_rd_rsp_ready),
@@ -518,7 +525,7 @@ module pen_xeng
 
   a_read_not_fenced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    p0_take && !error && p0_rd_check_r |-> !fence_hit);
+    p0_take && !error && rd_push |-> !fence_hit);
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);

@@ -17,6 +17,7 @@ module pen_xeng_exec
     input  logic i_push,
     input  xop_t i_push_op,
     output logic o_room,
+    output logic o_source_first,
 
     // read data of FETCH and COPY, in issue order, counted by the operation
     input  logic    i_rd_rsp_valid,
@@ -87,6 +88,79 @@ module pen_xeng_exec
   assign o_room = count_r < (QPTR_W + 1)'(DEPTH);
 
   // ==========================================================================
+  // Source use of each chain
+  // ==========================================================================
+
+  // A group applies its source unless every valid lane loads coefficient 0.
+  // The read of a chain whose groups are all such clears is skipped, because
+  // its source may be a slot that was never written and reads as uncorrectable.
+  function automatic logic applies_source(input logic crc_fetch, input logic [LANES-1:0] valid,
+                                          input logic [LANES-1:0] load,
+                                          input logic [LANES-1:0][GF_W-1:0] coef);
+    logic applies;
+    applies = crc_fetch;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (valid[lane] && (!load[lane] || coef[lane] != '0)) begin
+        applies = 1'b1;
+      end
+    end
+    return applies;
+  endfunction
+
+  logic [ DEPTH-1:0] unit_source_r;
+  logic [ DEPTH-1:0] unit_decided_r;
+  logic              chain_open_r;
+  logic              chain_source_r;
+  logic [QPTR_W-1:0] chain_head_r;
+  logic              push_groups;
+  logic              push_source;
+  logic              push_new;
+
+  assign push_groups = i_push_op.kind inside {XOP_FETCH, XOP_SLOT};
+  assign push_source = !push_groups || applies_source(
+      i_push_op.kind == XOP_FETCH && i_push_op.crc,
+      i_push_op.grp.valid,
+      i_push_op.grp.load,
+      i_push_op.grp.coef
+  );
+  assign push_new = !chain_open_r || !push_groups;
+  assign o_source_first = push_groups && push_source && (push_new || !chain_source_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      chain_open_r   <= 1'b0;
+      chain_source_r <= 1'b0;
+      chain_head_r   <= '0;
+    end else if (i_push) begin
+      chain_open_r   <= push_groups && i_push_op.chain;
+      chain_source_r <= push_source || (!push_new && chain_source_r);
+      if (push_new) begin
+        chain_head_r <= tail_r;
+      end
+    end
+  end
+
+  // Flags of the unit that starts at each entry
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unit_source_r  <= '0;
+      unit_decided_r <= '0;
+    end else if (i_push) begin
+      if (push_new) begin
+        unit_source_r[tail_r]  <= push_source;
+        unit_decided_r[tail_r] <= push_source || !(push_groups && i_push_op.chain);
+      end else begin
+        if (push_source) begin
+          unit_source_r[chain_head_r] <= 1'b1;
+        end
+        if (push_source || !i_push_op.chain) begin
+          unit_decided_r[chain_head_r] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Sequencer state
   // ==========================================================================
 
@@ -111,6 +185,8 @@ module pen_xeng_exec
   xop_t               group_op;
   /* verilator lint_on UNUSEDSIGNAL */
   logic               group_present;
+  logic               head_source;
+  logic               head_decided;
   logic               rsp_bad;
   logic [       31:0] copy_crc_step;
   logic [BEATS_W-1:0] copy_pos;
@@ -122,6 +198,8 @@ module pen_xeng_exec
   assign head_op       = queue_r[head_r];
   assign group_op      = queue_r[head_r+group_r];
   assign group_present = count_r > (QPTR_W + 1)'(group_r);
+  assign head_source   = unit_source_r[head_r];
+  assign head_decided  = unit_decided_r[head_r];
   assign rsp_bad       = i_rd_rsp.bus_error || i_rd_rsp.ecc_error;
 
   pen_xeng_crc128 u_copy_crc (
@@ -173,7 +251,6 @@ module pen_xeng_exec
   logic  [ LANES-1:0][  GF_W-1:0] bank_coef;
   logic  [ LANES-1:0][WORD_W-1:0] bank_word;
   logic  [ LANES-1:0]             group_banks;
-  logic                           group_clear;
   logic  [BANK_W-1:0]             head_src_bank;
   logic                           end_of_beat;
   logic                           end_of_unit;
@@ -185,13 +262,9 @@ module pen_xeng_exec
 
   always_comb begin
     group_banks = '0;
-    group_clear = !group_op.chain;
     for (int lane = 0; lane < LANES; lane++) begin
       if (group_op.grp.valid[lane]) begin
         group_banks[group_op.grp.slot[lane][BANK_W-1:0]] = 1'b1;
-        if (!group_op.grp.load[lane] || group_op.grp.coef[lane] != '0) begin
-          group_clear = 1'b0;
-        end
       end
     end
   end
@@ -234,7 +307,14 @@ module pen_xeng_exec
     end else if (count_r != 0) begin
       unique case (head_op.kind)
         XOP_FETCH: begin
-          if (trailer_r) begin
+          if (!head_source) begin
+            // nothing was read for a chain of clears
+            if (head_decided && group_present) begin
+              step_fire = 1'b1;
+              step.data = '0;
+              step.bad  = 1'b0;
+            end
+          end else if (trailer_r) begin
             // trailer beat goes to the CRC check only
             o_rd_rsp_ready = i_crc_beat_ready;
             if (i_rd_rsp_valid && i_crc_beat_ready) begin
@@ -271,15 +351,13 @@ module pen_xeng_exec
         end
 
         XOP_SLOT: begin
-          if (group_present) begin
+          if (group_present && head_decided) begin
             step.target        = group_op.grp.valid;
             step.target_load   = group_op.grp.load;
             step.target_slot   = group_op.grp.slot;
             step.src_slot_used = 1'b1;
             step_fire          = 1'b1;
-            if (group_clear) begin
-              // A clear never reads its source, which may hold a word that was
-              // never written in this job and would read as uncorrectable.
+            if (!head_source) begin
               step.src           = SRC_BEAT;
               step.data          = '0;
               step.bad           = 1'b0;
@@ -611,6 +689,15 @@ module pen_xeng_exec
   assert property (@(posedge i_clk) disable iff (!i_rst_n) e1_r.valid |-> $past(
       count_r != 0 && !i_error
   ));
+
+  a_source_implies_decided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    count_r != 0 && head_source |-> head_decided);
+
+  a_clear_reads_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    step.valid && head_op.kind inside {XOP_FETCH, XOP_SLOT} && !head_source |->
+        !pop_rsp && step.src == SRC_BEAT && !step.src_slot_used && bank_read == '0);
 
   a_discard_only_on_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) discard |-> i_error);

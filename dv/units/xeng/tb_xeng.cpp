@@ -1251,6 +1251,94 @@ Result test_flip_slot(Harness& h, int bits) {
           ok, detail};
 }
 
+// Fills the words of a slot with random bits, as a RAM holds after power-up
+void scramble_slot(Harness& h, int slot) {
+  std::string lane = "g_lane[" + std::to_string(slot % LANES) + "].u_lane";
+  int bank = find_ram(lane.c_str());
+  for (int b = 0; b < STRIPE_BEATS; b++) {
+    for (int bit = 0; bit < pen_ram_width(bank); bit++) {
+      if (h.rng() & 1) pen_ram_flip(bank, STRIPE_BEATS * (slot / LANES) + b, bit);
+    }
+  }
+}
+
+// Clears right after reset from slots that were never written, and from a
+// stripe that answers SLVERR: nothing is read, nothing is reported and the
+// cleared slots store as zero. Reading the same sources with coefficient 1
+// then reports the errors that the clears avoided.
+Result test_clear_unwritten(Harness& h) {
+  h.begin(26);
+  for (int slot : {9, 14, 19}) scramble_slot(h, slot);
+  const uint64_t bad = SRC_BASE + 40 * 256;
+  h.slverr = [bad](uint64_t a) { return a >= bad && a < bad + 256; };
+
+  std::vector<Op> prog;
+  prog.push_back(make_slot(9, 16, one_lane(9, true, 0)));
+  prog.push_back(make_slot(14, 16, one_lane(1, true, 0)));
+  Group pair;
+  pair.valid = 3;
+  pair.load = 3;
+  pair.slot[0] = 2;
+  pair.slot[1] = 7;
+  Op slot_head = make_slot(19, 16, pair, true);
+  prog.push_back(slot_head);
+  prog.push_back(make_group(slot_head, one_lane(12, true, 0), false));
+  Op fetch_head = make_fetch(bad, 16, one_lane(4, true, 0), true);
+  prog.push_back(fetch_head);
+  prog.push_back(make_group(fetch_head, one_lane(17, true, 0), false));
+  const int cleared[] = {9, 1, 2, 7, 12, 4, 17};
+  for (int i = 0; i < 7; i++) prog.push_back(make_store(cleared[i], OUT_BASE + uint64_t(i) * 256, 16));
+  prog.push_back(make_end());
+
+  uint64_t reads_before = h.reads_issued;
+  std::string detail;
+  bool ok = h.run_phase(prog) && finish(h, detail);
+  if (ok && (h.res_bus_error || h.res_ecc_error || h.res_crc_error)) {
+    ok = false;
+    detail = "a clear reported an error";
+  }
+  if (ok && (h.ecc_ce != 0 || h.ecc_ue != 0)) {
+    ok = false;
+    detail = std::to_string(h.ecc_ce) + " corrected and " + std::to_string(h.ecc_ue) +
+             " uncorrectable words seen by clears";
+  }
+  if (ok && h.reads_issued != reads_before) {
+    ok = false;
+    detail = "a FETCH of clears issued a read";
+  }
+  if (ok && h.writes_presented != 7) {
+    ok = false;
+    detail = std::to_string(h.writes_presented) + " of 7 cleared slots stored";
+  }
+  for (int i = 0; ok && i < 7 * 256; i++) {
+    if (h.mem[OUT_BASE + uint64_t(i)] != 0) {
+      ok = false;
+      detail = "cleared slot " + std::to_string(cleared[i / 256]) + " stored a non-zero byte";
+    }
+  }
+
+  // the same sources applied with coefficient 1
+  if (ok) {
+    std::vector<Op> control{make_slot(14, 16, one_lane(5, true)), make_store(5, OUT_BASE, 16),
+                            make_end()};
+    h.writes_presented = 0;
+    ok = h.run_phase(control) && finish(h, detail);
+    if (ok && (!h.res_ecc_error || h.ecc_ue == 0 || h.writes_presented != 0)) {
+      ok = false;
+      detail = "test setup: the scrambled slot read without an uncorrectable word";
+    }
+  }
+  if (ok) {
+    std::vector<Op> control{make_fetch(bad, 16, one_lane(6, true)), make_end()};
+    ok = h.run_phase(control) && finish(h, detail);
+    if (ok && !h.res_bus_error) {
+      ok = false;
+      detail = "test setup: the SLVERR stripe read without an error";
+    }
+  }
+  return {"clears of unwritten slots after reset", ok, detail};
+}
+
 }  // namespace
 
 // ============================================================================
@@ -1285,6 +1373,7 @@ int main(int argc, char** argv) {
   results.push_back(test_flip_slot(h, 1));
   results.push_back(test_flip_slot(h, 2));
   results.push_back(test_flip_crc_state(h));
+  results.push_back(test_clear_unwritten(h));
 
   int passed = 0;
   int failed = 0;
