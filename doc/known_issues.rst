@@ -87,9 +87,10 @@ The items below were measured or found by reasoning and are not yet fixed.
 * ``pen_jobq`` dispatches a coding job only after the previous coding job's
   record is written.
 * The descriptor fetch has no read ID of its own. While the data path holds
-  all 16 IDs and cannot take their beats, an ABORT is not read. In
-  ``abort_running`` the CRC state clear pass after reset holds the data
-  path, and the ABORT is read about 13,400 cycles after its doorbell.
+  all 16 IDs, a descriptor or an ABORT is read only after the data path has
+  taken every beat of one of them.
+* The first CRC fetch after reset, and the first after every 255th data
+  phase, waits up to 16,384 cycles for the clear pass of the CRC state RAM.
 * The scrubber's events are counted in the ``ECC_CODEMEM`` source, together
   with those of the jobs' lookups, so software cannot tell them apart.
 * The scrubber yields to the lookups and the loader only. The RS table port
@@ -103,10 +104,6 @@ The items below were measured or found by reasoning and are not yet fixed.
   (11 and 10 cycles), ``pen_jobq`` has no proof, and the harness assertions of
   the proofs are not run in the simulator. ``doc/formal.rst`` lists the
   properties that have no concurrent twin in the RTL.
-* ``fetch_during_data`` fails. A descriptor posted while the data phase
-  holds 16 reads is read 13,088 cycles after its doorbell (seed 1), where
-  the round-robin grant of read IDs would allow a few hundred. An ABORT
-  posted with 16 reads in flight therefore acts long after it is posted.
 * ``flip2_peel_var_late`` fails. When an uncorrectable variable state word
   is first read in the bitmap phase, the job ends with ECC_ERROR but its
   unrecovered bitmap lists only the unreadable segment, not the erased

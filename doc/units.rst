@@ -839,8 +839,11 @@ and a FETCH with ``crc`` is always read.
 The CRC state RAM holds, per segment, the CRC register, the next stripe to be
 read and the epoch of the attempt that wrote it (49 bits). The epoch advances
 at every END, and a clear pass runs after reset and whenever the epoch wraps,
-so no state from an earlier attempt is ever used. A 128-bit parallel CRC step
-advances it one beat a cycle. A mismatch pulses ``o_crc_fail_valid`` for one
+so no state from an earlier attempt is ever used. A FETCH with ``crc`` is not
+accepted during the clear pass (one cycle a segment), because its reads would
+hold read IDs while their beats wait, and the descriptor fetch, the loader
+and the bitmap reader would get no ID until the pass ends. A 128-bit
+parallel CRC step advances it one beat a cycle. A mismatch pulses ``o_crc_fail_valid`` for one
 cycle with the segment in ``o_crc_fail_seg``, and ``pen_peel`` records it for
 the next structure phase. A commit copy computes the CRC of its payload on the
 way through and writes the trailer beat after it.

@@ -114,7 +114,6 @@ module pen_xeng_crc
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign o_job_ready  = !job_full;
   assign o_beat_ready = !beat_full;
 
   // ==========================================================================
@@ -181,6 +180,11 @@ module pen_xeng_crc
       end
     end
   end
+
+  // Jobs wait out the clear pass, which lasts SEGS cycles. A FETCH accepted
+  // meanwhile would hold its read IDs with its beats stalled here, and the
+  // other read requesters would get no ID until the pass ends.
+  assign o_job_ready = !job_full && !clearing_r;
 
   // ==========================================================================
   // Active job and lookahead
