@@ -156,9 +156,9 @@ in the known issues.
        are unknown. Only complete jobs count segments as written.
      - ``test-top`` (slverr_stripe3, desc_read_error, the flip2 tests, and
        abort_bitmap to abort_commit, which are known failures until the
-       datapath takes an abort). flip2_peel_var_late fails: an
-       uncorrectable variable state word found in the bitmap phase leaves
-       the written erased sources out of the bitmap.
+       datapath takes an abort). flip2_peel_var_late fails: after
+       an uncorrectable variable state word found in the bitmap phase, the
+       first bitmap pass still writes the beat that lists only that segment.
    * - R5
      - The scrubber reads never-written profile words after power-up and fails
        a good load.

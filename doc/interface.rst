@@ -447,11 +447,12 @@ and the engine writes its bits at k and above as zero.
 The unrecovered bitmap is written for every DECODE or ENCODE that was
 dispatched to the coding datapath, before its record. Bit i is set when source
 segment i was erased, or failed its CRC in any attempt, and is not counted as
-written (section 6.2). When the
-erasure set is not known, because the erasure bitmap could not be read or the
-structure phase failed or was stopped by an ABORT or the scrubber, all k bits
-are set. No bitmap is written for BAD_DESCRIPTOR, PROFILE_INVALID or a
-job aborted before dispatch.
+written (section 6.2). Bit i is also set when an uncorrectable SRAM word hides
+the state of source segment i from the engine. When the erasure set is not
+known, because the erasure bitmap could not be read or the structure phase
+failed or was stopped by an ABORT or the scrubber, all k bits are set. No
+bitmap is written for BAD_DESCRIPTOR, PROFILE_INVALID or a job aborted before
+dispatch.
 
 7.3 Scratch area
 ----------------

@@ -105,10 +105,11 @@ The items below were measured or found by reasoning and are not yet fixed.
   the proofs are not run in the simulator. ``doc/formal.rst`` lists the
   properties that have no concurrent twin in the RTL.
 * ``flip2_peel_var_late`` fails. When an uncorrectable variable state word
-  is first read in the bitmap phase, the job ends with ECC_ERROR but its
-  unrecovered bitmap lists only the unreadable segment, not the erased
-  source segments that were written. No segment counts as written for a
-  failed job, so every erased source segment must be listed.
+  is first read in the bitmap phase, the bitmap phase is run again with
+  ``failed``, and the record and the final bitmap are as specified. The first
+  pass has already written the bitmap beat that holds the unreadable word's
+  bit, listing only that segment, because ``pen_sched`` still writes bitmap
+  beats after an ECC error. The testbench rejects that write.
 * The ``ecc_*`` tests flip every word of a unit's RAMs at one moment. The
   ``flip*`` tests flip one chosen word of each RAM. For the record, the
   failed segments and the CRC state the choice rests on word layouts that

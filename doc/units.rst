@@ -212,7 +212,13 @@ bitmap phase.
 #. Commit phase (PH_COMMIT), only with TRAILERS.
 #. Bitmap phase (PH_BITMAP), then the record. A failed or aborted job runs it
    with ``failed`` set, or ``unknown`` when the erasure set is not known
-   (erasure bitmap unreadable, structure phase failed or aborted).
+   (erasure bitmap unreadable, structure phase failed or aborted). A bitmap
+   phase run without ``failed`` that reports an ECC error and no bus error is
+   run once more with ``failed``, because the first pass counted written
+   segments before the error failed the job. The second pass sets the bit of
+   every erased source and of every source whose variable state word cannot
+   be read, and the job ends with ECC_ERROR. The unreadable word is read, and
+   its event counted, once in each pass.
 
 An ABORT of the running job raises ``o_abort`` (section 2.5) until the phase
 in progress answers ``done``. The job then skips to step 5 with ``failed``,

@@ -301,7 +301,14 @@ module pen_jobq_exec
 
       // bitmap phase and outcome
       EX_BITMAP: begin
-        if (i_sched_done) begin
+        if (i_sched_done && i_sched_res.ecc_error && !i_sched_res.bus_error && !failed_r) begin
+          // The pass counted written segments before the error failed the
+          // job, so the bitmap is written again with no segment as written.
+          outcome_nxt     = OUT_ECC_ERROR;
+          failed_nxt      = 1'b1;
+          sched_start_nxt = 1'b1;
+          sched_phase_nxt = PH_BITMAP;
+        end else if (i_sched_done) begin
           res_nxt.unrecovered = i_sched_res.unrecovered;
           res_nxt.recovered   = i_sched_res.recovered;
           res_nxt.restored    = i_sched_res.restored;
