@@ -233,9 +233,9 @@ random_mix             a stream of about 70 jobs over four slots: loads and
                        4,096 with random strides, trailers with CRC
                        corruption and retry limits, SLVERR or DECERR on
                        reads and on bitmap writes, single flips in the
-                       reorder buffer, double flips in the symbol buffer,
-                       jitter and backpressure, and counters against the
-                       records at the end
+                       reorder buffer, double flips in the symbol buffer
+                       (T of 256 or more), jitter and backpressure, and
+                       counters against the records at the end
 accept_decode          IRA decode at ε = 0.40, T = 1,024, trailers
 accept_encode          IRA encode, T = 1,024, trailers
 accept_recovery        whole-block recovery at ε = 0.44, T = 16

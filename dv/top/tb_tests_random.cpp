@@ -197,7 +197,10 @@ void Mix::coding_job(uint8_t opcode) {
     bitmap_error = true;
     counts_[2]++;
   } else if (fault < 32 && code.kind == pen::KIND_BINARY && !plan.written.empty() &&
-             plan.record.outcome <= pen::OUT_PARTIAL && plan.crc_failed.empty()) {
+             plan.record.outcome <= pen::OUT_PARTIAL && plan.crc_failed.empty() && block.T >= 256) {
+    // A read that closely follows the last write of the flipped word is
+    // forwarded past the RAM. With short stripes every read can be, and the
+    // flip is never seen, so it is drawn only with a full first stripe.
     double_flip = true;
   }
 
