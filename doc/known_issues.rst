@@ -104,6 +104,10 @@ The items below were measured or found by reasoning and are not yet fixed.
   (11 and 10 cycles), ``pen_jobq`` has no proof, and the harness assertions of
   the proofs are not run in the simulator. ``doc/formal.rst`` lists the
   properties that have no concurrent twin in the RTL.
+* ``abort_data_16`` fails its setup check. The ABORT descriptor is read
+  when 9 data reads are still outstanding on the bus, and the test requires
+  15. A read ID is freed only when its last beat is delivered in order, and
+  by then several later bursts have already returned.
 * ``flip2_peel_var_late`` fails. When an uncorrectable variable state word
   is first read in the bitmap phase, the bitmap phase is run again with
   ``failed``, and the record and the final bitmap are as specified. The first

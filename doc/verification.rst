@@ -439,13 +439,12 @@ reported without failing it.
 ==========================================  ===============================
 Run                                         Result
 ==========================================  ===============================
-``make test-top TOP_JOBS=2``                56 passed, 0 failed, with 6
-                                            known failures, before
-                                            ``abort_structure_team`` was
-                                            added
+``make test-top TOP_JOBS=3``                99 passed, 1 failed
+                                            (``abort_data_16``), with 11
+                                            known failures
 ``make top-run TEST=abort_structure_team``  passed with seeds 1 and 2
-``make test-xeng``                          23 passed, 0 failed
-``make test-axi``                           15 passed, 0 failed
+``make test-xeng``                          24 passed, 0 failed
+``make test-axi``                           17 passed, 0 failed
 ``make test-peel``                          154 passed, 0 failed
 ``make test-edac``                          5 passed, 0 failed
 ``make top-cycles TOP_TOOL=verilator``      ira_decode 347,317 cycles,
@@ -456,9 +455,9 @@ Run                                         Result
 
 The ``top-cycles`` figures were measured before the abort and scrubber
 changes and ``make top-cycles`` was not run again. The ``accept_decode`` and
-``accept_encode`` runs of ``make test-top`` above printed the same two cycle
-counts. ``make test-model`` was not run on this RTL, whose changes leave
-the model untouched.
+``accept_encode`` runs of ``make test-top`` above printed 344,029 and 461,468
+cycles. ``make test-model`` was not run on this RTL, whose changes leave
+the model untouched. ``abort_data_16`` is listed in the known issues.
 
 In ``make top-run TEST=accept_decode`` the erasure bitmap is read 10,170
 cycles before the first segment read, and the data phase then takes 337,457
