@@ -156,9 +156,9 @@ in the known issues.
        are unknown. Only complete jobs count segments as written.
      - ``test-top`` (slverr_stripe3, desc_read_error, the flip2 tests,
        abort_bitmap, abort_structure_team, abort_data_16 and abort_commit).
-       flip2_peel_var_late fails: an uncorrectable variable state word found
-       in the bitmap phase leaves the written erased sources out of the
-       bitmap.
+       flip2_peel_var_late fails: after an uncorrectable variable state word
+       found in the bitmap phase, the first bitmap pass still writes the beat
+       that lists only that segment.
    * - R5
      - The scrubber reads never-written profile words after power-up and fails
        a good load.

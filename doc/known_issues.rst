@@ -97,9 +97,10 @@ The items below were measured or found by reasoning and are not yet fixed.
 * ``pen_jobq`` dispatches a coding job only after the previous coding job's
   record is written.
 * The descriptor fetch has no read ID of its own. While the data path holds
-  all 16 IDs and cannot take their beats, an ABORT is not read. In
-  ``abort_running`` the CRC state clear pass after reset holds the data
-  path, and the ABORT is read about 13,400 cycles after its doorbell.
+  all 16 IDs, a descriptor or an ABORT is read only after the data path has
+  taken every beat of one of them.
+* The first CRC fetch after reset, and the first after every 255th data
+  phase, waits up to 16,384 cycles for the clear pass of the CRC state RAM.
 * The scrubber's events are counted in the ``ECC_CODEMEM`` source, together
   with those of the jobs' lookups, so software cannot tell them apart.
 * The scrubber yields to the lookups and the loader only. The RS table port
@@ -118,11 +119,16 @@ The items below were measured or found by reasoning and are not yet fixed.
   ``fetch_during_data_warm``, which starts after the CRC state clear pass,
   sees 332 cycles. The bound of four read latencies is the testbench's, as
   the specification gives none.
+* ``abort_data_16`` fails its setup check. The ABORT descriptor is read
+  when 9 data reads are still outstanding on the bus, and the test requires
+  15. A read ID is freed only when its last beat is delivered in order, and
+  by then several later bursts have already returned.
 * ``flip2_peel_var_late`` fails. When an uncorrectable variable state word
-  is first read in the bitmap phase, the job ends with ECC_ERROR but its
-  unrecovered bitmap lists only the unreadable segment, not the erased
-  source segments that were written. No segment counts as written for a
-  failed job, so every erased source segment must be listed.
+  is first read in the bitmap phase, the bitmap phase is run again with
+  ``failed``, and the record and the final bitmap are as specified. The first
+  pass has already written the bitmap beat that holds the unreadable word's
+  bit, listing only that segment, because ``pen_sched`` still writes bitmap
+  beats after an ECC error. The testbench rejects that write.
 * The ``ecc_*`` tests flip every word of a unit's RAMs at one moment. The
   ``flip*`` tests flip one chosen word of each RAM. For the record, the
   failed segments and the CRC state the choice rests on word layouts that

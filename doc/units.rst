@@ -212,7 +212,13 @@ bitmap phase.
 #. Commit phase (PH_COMMIT), only with TRAILERS.
 #. Bitmap phase (PH_BITMAP), then the record. A failed or aborted job runs it
    with ``failed`` set, or ``unknown`` when the erasure set is not known
-   (erasure bitmap unreadable, structure phase failed or aborted).
+   (erasure bitmap unreadable, structure phase failed or aborted). A bitmap
+   phase run without ``failed`` that reports an ECC error and no bus error is
+   run once more with ``failed``, because the first pass counted written
+   segments before the error failed the job. The second pass sets the bit of
+   every erased source and of every source whose variable state word cannot
+   be read, and the job ends with ECC_ERROR. The unreadable word is read, and
+   its event counted, once in each pass.
 
 An ABORT of the running job raises ``o_abort`` (section 2.5) until the phase
 in progress answers ``done``. The job then skips to step 5 with ``failed``,
@@ -857,14 +863,24 @@ Reads are issued ahead of execution, up to 16 in flight, so a FETCH costs one
 cycle a beat and a group. A SLOT whose source shares a bank with a target
 takes two cycles a beat.
 
+A chain whose every group is a clear (each valid lane has coefficient 0 and
+``load``) reads nothing. A FETCH chain of clears issues no memory read, a
+SLOT chain of clears reads no bank word, and the targets are written with
+zeros. In a chain with any other group the source is read and checked as
+usual. A FETCH chain issues its read when its first such group is accepted,
+and a FETCH with ``crc`` is always read.
+
 13.2 CRC
 --------
 
 The CRC state RAM holds, per segment, the CRC register, the next stripe to be
 read and the epoch of the attempt that wrote it (49 bits). The epoch advances
 at every END, and a clear pass runs after reset and whenever the epoch wraps,
-so no state from an earlier attempt is ever used. A 128-bit parallel CRC step
-advances it one beat a cycle. A mismatch pulses ``o_crc_fail_valid`` for one
+so no state from an earlier attempt is ever used. A FETCH with ``crc`` is not
+accepted during the clear pass (one cycle a segment), because its reads would
+hold read IDs while their beats wait, and the descriptor fetch, the loader
+and the bitmap reader would get no ID until the pass ends. A 128-bit
+parallel CRC step advances it one beat a cycle. A mismatch pulses ``o_crc_fail_valid`` for one
 cycle with the segment in ``o_crc_fail_seg``, and ``pen_peel`` records it for
 the next structure phase. A commit copy computes the CRC of its payload on the
 way through and writes the trailer beat after it.

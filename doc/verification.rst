@@ -540,9 +540,9 @@ Run                                         Result
 
 The ``top-cycles`` figures were measured before the abort and scrubber
 changes and ``make top-cycles`` was not run again. The ``accept_decode`` and
-``accept_encode`` runs of ``make test-top`` above printed the same two cycle
-counts. ``make test-model`` was not run on this RTL, whose changes leave
-the model untouched.
+``accept_encode`` runs of ``make test-top`` above printed 344,029 and 461,468
+cycles. ``make test-model`` was not run on this RTL, whose changes leave
+the model untouched. ``abort_data_16`` is listed in the known issues.
 
 In ``make top-run TEST=accept_decode`` the erasure bitmap is read 10,170
 cycles before the first segment read, and the data phase then takes 337,457
