@@ -109,7 +109,7 @@ module pen_gfinv
   logic         [                 GF_W-1:0]               tab_byte;
 
   // elimination
-  mat_row_t                                               mat_r           [RS_R_MAX];
+  mat_row_t     [             RS_R_MAX-1:0]               mat_r;
   logic         [             RS_R_MAX-1:0]               used_r;
   logic         [             RS_R_MAX-1:0][   ROW_W-1:0] pivot_r;
   logic         [                ROW_W-1:0]               col_r;
