@@ -178,6 +178,8 @@ module pen_regs
   logic [          31:0]             status_word;
   logic [          31:0]             cq_head_word;
   logic [     STATS-1:0]             stat_hit;
+  logic [     STATS-1:0]             stat_sel_r;
+  logic [     STATS-1:0]             stat_clear;
   logic [          31:0]             stat_word;
 
   assign access = i_psel && i_penable && ready_r && i_rst_n;
@@ -193,6 +195,20 @@ module pen_regs
   end
 
   assign stat_reg = |stat_hit;
+
+  // The counter select is decoded from the address of the previous cycle,
+  // which APB holds from the setup phase, so the clear does not pass through
+  // the address compare and the write checks. A counter address never fails
+  // a write, so wr_access alone qualifies the clear.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stat_sel_r <= '0;
+    end else begin
+      stat_sel_r <= stat_hit;
+    end
+  end
+
+  assign stat_clear = wr_access ? stat_sel_r : '0;
 
   assign status_word = {
     20'd0,
@@ -392,14 +408,18 @@ module pen_regs
     end
   end
 
-  // A write clears a counter and keeps the events of that cycle
+  // A write clears a counter and keeps the events of that cycle. The clear
+  // selects after the adder so that the APB strobes do not enter its carry
+  // chain.
   always_comb begin
     for (int stat = 0; stat < STATS; stat++) begin
       logic [  STAT_W:0] sum;
-      logic [STAT_W-1:0] base;
-      base = (write_ok && stat_hit[stat]) ? '0 : stat_r[stat];
-      sum = {1'b0, base} + (STAT_W + 1)'(stat_inc[stat]);
-      stat_nxt[stat] = sum[STAT_W] ? '1 : sum[STAT_W-1:0];
+      sum = {1'b0, stat_r[stat]} + (STAT_W + 1)'(stat_inc[stat]);
+      if (stat_clear[stat]) begin
+        stat_nxt[stat] = STAT_W'(stat_inc[stat]);
+      end else begin
+        stat_nxt[stat] = sum[STAT_W] ? '1 : sum[STAT_W-1:0];
+      end
     end
   end
 
@@ -515,8 +535,15 @@ module pen_regs
   for (genvar stat = 0; stat < STATS; stat++) begin : g_stat_assert
     a_stat_saturates :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (&stat_r[stat]) && !(write_ok && stat_hit[stat]) |=> &stat_r[stat]);
+      (&stat_r[stat]) && !stat_clear[stat] |=> &stat_r[stat]);
   end
+
+  // registered counter select
+  a_stat_sel_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> stat_sel_r == stat_hit);
+
+  a_stat_write_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_access && stat_reg |-> write_ok);
 
   // APB requester keeps the transfer stable through its access phase
   a_apb_setup :

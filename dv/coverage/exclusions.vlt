@@ -21,7 +21,7 @@ coverage_off -file "*rtl/pen_ram_sp.sv" -lines 201-205
 coverage_off -file "*rtl/pen_ram_tp.sv" -lines 84-100
 coverage_off -file "*rtl/pen_ram_tp.sv" -lines 131-133
 coverage_off -file "*rtl/pen_ram_tp.sv" -lines 233-237
-coverage_off -file "*rtl/pen_regs.sv" -lines 479-529
+coverage_off -file "*rtl/pen_regs.sv" -lines 499-556
 
 // ============================================================================
 // Functions run only at elaboration
