@@ -58,14 +58,17 @@ The codeword error-rate table is printed by the reference model
 
 The items below were measured or found by reasoning and are not yet fixed.
 
-* ``make synth`` meets 12.5 ns by the synthesis tool's layout estimate
-  (worst slack +0.016 ns at ``pen_top``), but the netlist as written, without
-  layout buffering, misses by up to 4.7 ns. The deepest paths are the
-  segment address multiply of ``pen_sched_gen``, the fence compare into
-  ``pen_xeng``'s operation ready, the ring arithmetic of ``pen_jobq_fetch``,
-  the RS table size of ``pen_codemem_load`` and the 4 KiB split of
-  ``pen_axi``. Place and route, hold timing, equivalence of the netlist and
-  gate-level simulation have not been run.
+* ``make synth`` meets 12.5 ns by the layout estimate of synthesis, but the
+  netlist as written, before layout sizing and buffering, misses by up to
+  4.6 ns on adders built as ripple chains to save area. ``make synth-speed``
+  reaches 10.26 ns for ``pen_top``, and its netlist meets 12.5 ns with
+  0.189 ns to spare on the segment address multiply of ``pen_sched_gen``.
+* In the build of ``pen_codemem`` alone for speed, the netlist misses
+  12.5 ns by 0.158 ns on the 40-bit image address of ``pen_codemem_load``
+  (``cmd_r`` to ``req_addr_r``). The same path meets 12.5 ns in the build
+  of ``pen_top`` for speed, and the layout estimate meets it in both.
+* Place and route, hold timing, equivalence of the netlist and gate-level
+  simulation have not been run.
 * The 8192 × 32 SRAM macro read takes about 9.4 ns at the slow corner, which
   leaves about 2 ns for the wrapper's row select and setup.
 * ``pen_axi`` issues at most one read burst and one write burst every two

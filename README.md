@@ -119,8 +119,8 @@ on the team's (2,048, 1,024) IRA code.
 | line and branch coverage (lcov summary) | 98.1% and 98.6% | 90% | `make coverage` |
 | formal proofs at small sizes | 31 tasks passed, three of them bounded | every proof passes | `make formal` |
 | deliberate one-line RTL faults | 30 of 30 killed, 1 of them by an equivalence proof | none survives | `make mutants` |
-| worst estimated setup slack at 12.5 ns | +0.016 ns | no negative slack | `make synth` |
-| area of `pen_top` | 39.46 mm² (36.72 mm² SRAM) | none | `make synth` |
+| worst estimated setup slack at 12.5 ns | +0.069 ns | no negative slack | `make synth` |
+| area of `pen_top` | 48.97 mm² (41.13 mm² SRAM) | none | `make synth` |
 
 The codeword error rate of the IRA code against erasure probability, for
 iterative and maximum-likelihood decoding beside the Singleton bound, is
