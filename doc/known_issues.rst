@@ -25,8 +25,8 @@ the data phase (pen_sched)  reports ``inactivations`` and ``rank``, but the
                             without the terms of the inactive variables, which
                             is a wrong value, and inactive variables are not
                             written. Tests ``inactivation``,
-                            ``back_to_back_inact`` and ``accept_recovery``
-                            fail on wrong writes.
+                            ``back_to_back_inact``, ``accept_recovery`` and
+                            ``flip1_inact_coef`` fail on wrong writes.
 ==========================  ===================================================
 
 2 Targets
@@ -132,8 +132,12 @@ The items below were measured or found by reasoning and are not yet fixed.
   generator changes the stimulus of every test, and ``abort_data_16`` then
   fails its setup check because its data reads drain before the ABORT is
   read, so the harness generator is unchanged.
-* ``random_mix`` runs without erasure patterns that need inactivation and
-  without RS jobs until those features are in ``pen_top``.
+* ``random_mix`` runs without erasure patterns that need inactivation until
+  the data phase runs pass 2, and without RS jobs. With ``+rs=1`` (seeds 6
+  and 7) an RS DECODE given SLVERR on a beat of a received segment that the
+  model reads ends COMPLETE instead of BUS_ERROR, because the engine never
+  reads that beat. Which of the model and the engine follows section 12.4 of
+  the unit specification has not been settled.
 * ``pen_fifo`` is proved at DEPTH 1 to 8 only, while it is instantiated at
   16 and 32 too.
 * The coverage exclusions of ``dv/coverage/exclusions.vlt`` are line ranges.

@@ -374,8 +374,8 @@ Where the specification leaves a choice, the testbench decides as follows.
 * Counter saturation at 0xFFFFFFFF and an event in the same cycle as a
   clearing write are not tested, because neither can be reached or timed
   from the ports in a simulation of practical length.
-* ``random_mix`` leaves out erasure patterns that need inactivation and RS
-  jobs, which wait for ``pen_inact`` and ``pen_gfinv``. The plusargs
+* ``random_mix`` leaves out erasure patterns that need inactivation, which
+  wait for pass 2 of the data phase, and RS jobs (section 8). The plusargs
   ``+ml=1`` and ``+rs=1`` add them, ``+abort_running=1`` adds ABORTs of the
   running job (seed 5 of the list), and ``+jobs=N`` sets the stream length
   (60 steps by default).

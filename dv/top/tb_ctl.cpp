@@ -150,6 +150,40 @@ std::vector<uint32_t> row_pointers(const pen::Code& code) {
   return pointers;
 }
 
+Block& rs_block(Host& host, Blocks& blocks, const pen::Code& code, uint32_t T, uint32_t stride, bool trailers,
+                const std::vector<uint8_t>& erased) {
+  blocks.list.emplace_back();
+  Block& block = blocks.list.back();
+  block.code = &code;
+  block.T = T;
+  block.stride = stride;
+  block.trailers = trailers;
+  block.base = host.alloc.take(static_cast<uint64_t>(code.n) * stride + 4096);
+  std::vector<uint8_t> parity(code.n, 0);
+  for (uint32_t j = code.k; j < code.n; j++) parity[j] = 1;
+  pen::RsStructure enc = pen::rs_structure(code, parity);
+  if (!enc.determined) throw TestAbort("test setup: RS parity not determined");
+  block.data.assign(code.n, std::vector<uint8_t>(T, 0));
+  for (uint32_t v = 0; v < code.k; v++)
+    for (auto& byte : block.data[v]) byte = static_cast<uint8_t>(host.env.rng.next());
+  for (size_t e = 0; e < enc.erased.size(); e++)
+    for (size_t r = 0; r < enc.received.size(); r++)
+      for (uint32_t b = 0; b < T; b++)
+        block.data[enc.erased[e]][b] ^= pen::gf_mul(enc.recovery[e][r], block.data[enc.received[r]][b]);
+  block.erased = erased;
+  write_block(block, host.env.axi.memory, host.env.rng);
+  return block;
+}
+
+std::vector<uint8_t> random_count(uint32_t n, uint32_t count, Rng& rng) {
+  std::vector<uint8_t> erased(n, 0);
+  for (uint32_t placed = 0; placed < count && placed < n;) {
+    uint32_t v = rng.below(n);
+    if (!erased[v]) erased[v] = 1, placed++;
+  }
+  return erased;
+}
+
 void check_full_read_depth(Env& env, Host& host, Blocks& blocks, uint32_t slot, const pen::Code& code) {
   Block& block = blocks.add(host, code, 4096, 4112, false, peelable_erasures(code, code.n / 5, env.rng));
   env.axi.max_reads_seen = 0;

@@ -87,6 +87,12 @@ void expect_stopped_unknown(Job& job, uint8_t outcome);
 std::vector<uint32_t> column_pointers(const pen::Code& code);
 std::vector<uint32_t> row_pointers(const pen::Code& code);
 
+// Systematic RS codeword of an RS profile, parity from the model's recovery
+// matrix, written to memory with the given erasures
+Block& rs_block(Host& host, Blocks& blocks, const pen::Code& code, uint32_t T, uint32_t stride, bool trailers,
+                const std::vector<uint8_t>& erased);
+std::vector<uint8_t> random_count(uint32_t n, uint32_t count, Rng& rng);
+
 // A decode of large segments that must reach 16 reads in flight
 void check_full_read_depth(Env& env, Host& host, Blocks& blocks, uint32_t slot, const pen::Code& code);
 

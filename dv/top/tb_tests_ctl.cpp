@@ -337,34 +337,6 @@ uint32_t first_erased(const Block& block, uint32_t below) {
   throw TestAbort("test setup: no erased segment");
 }
 
-// Systematic RS codeword of an RS case code with the given erasures
-Block& rs_block(Host& host, Blocks& blocks, const pen::Code& code, uint32_t T, uint32_t erasures) {
-  blocks.list.emplace_back();
-  Block& block = blocks.list.back();
-  block.code = &code;
-  block.T = T;
-  block.stride = T;
-  block.base = host.alloc.take(static_cast<uint64_t>(code.n) * T + 4096);
-  std::vector<uint8_t> parity(code.n, 0);
-  for (uint32_t j = code.k; j < code.n; j++) parity[j] = 1;
-  pen::RsStructure enc = pen::rs_structure(code, parity);
-  if (!enc.determined) throw TestAbort("test setup: RS parity not determined");
-  block.data.assign(code.n, std::vector<uint8_t>(T, 0));
-  for (uint32_t v = 0; v < code.k; v++)
-    for (auto& byte : block.data[v]) byte = static_cast<uint8_t>(host.env.rng.next());
-  for (size_t e = 0; e < enc.erased.size(); e++)
-    for (size_t r = 0; r < enc.received.size(); r++)
-      for (uint32_t b = 0; b < T; b++)
-        block.data[enc.erased[e]][b] ^= pen::gf_mul(enc.recovery[e][r], block.data[enc.received[r]][b]);
-  block.erased.assign(code.n, 0);
-  for (uint32_t placed = 0; placed < erasures;) {
-    uint32_t v = host.env.rng.below(code.n);
-    if (!block.erased[v]) block.erased[v] = 1, placed++;
-  }
-  write_block(block, host.env.axi.memory, host.env.rng);
-  return block;
-}
-
 // Erasures that need inactivation and leave full rank, and the first variable
 // inactivated, which is the lowest erased variable left by plain peeling
 std::vector<uint8_t> inactivating_erasures(const pen::Code& code, Rng& rng, uint32_t& first) {
@@ -401,7 +373,7 @@ void flip_case(Env& env, Host& host, Ram ram, int bits) {
   uint32_t first_inactive = 0;
   Block* block = nullptr;
   if (ram == RAM_GFINV_MATRIX)
-    block = &rs_block(host, blocks, rs, 1024, 6);
+    block = &rs_block(host, blocks, rs, 1024, 1024, false, random_count(rs.n, 6, env.rng));
   else if (ram == RAM_INACT_COEF)
     block = &blocks.add(host, dense, 256, 256, false, inactivating_erasures(dense, env.rng, first_inactive));
   else

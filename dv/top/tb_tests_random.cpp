@@ -81,15 +81,7 @@ uint32_t Mix::pick_slot(bool binary_only) {
 std::vector<uint8_t> Mix::draw_erasures(const pen::Code& code, bool encode) {
   if (encode) return parity_erased(code);
   uint32_t parity = code.n - code.k;
-  if (code.kind == pen::KIND_RS) {
-    uint32_t count = rng_.below(parity + 3);
-    std::vector<uint8_t> erased(code.n, 0);
-    for (uint32_t placed = 0; placed < count;) {
-      uint32_t v = rng_.below(code.n);
-      if (!erased[v]) erased[v] = 1, placed++;
-    }
-    return erased;
-  }
+  if (code.kind == pen::KIND_RS) return random_count(code.n, rng_.below(parity + 3), rng_);
 
   // none, some, or beyond the parity count
   double shape = rng_.below(100) / 100.0;
@@ -114,6 +106,7 @@ Block& Mix::make_block(const pen::Code& code, bool encode) {
   if (code.n <= 96 && rng_.chance(0.05)) T = 4096;
   bool trailers = rng_.chance(0.5);
   uint32_t stride = T + (trailers ? 16 : 0) + 16 * rng_.below(4);
+  if (code.kind == pen::KIND_RS) return rs_block(host_, blocks_, code, T, stride, trailers, draw_erasures(code, encode));
   return blocks_.add(host_, code, T, stride, trailers, draw_erasures(code, encode));
 }
 
@@ -168,6 +161,7 @@ void Mix::coding_job(uint8_t opcode) {
   uint32_t fault = rng_.below(100);
   bool double_flip = false;
   bool bitmap_error = false;
+  size_t read_rule = SIZE_MAX;
   if (fault < 15 && block.trailers && !received.empty()) {
     for (uint32_t v = 0; v < code.n; v++) {
       if (block.erased[v] || !received.front().overlaps({block.segment(v), block.T})) continue;
@@ -188,6 +182,7 @@ void Mix::coding_job(uint8_t opcode) {
     rule.resp = rng_.chance(0.5) ? 2 : 3;
     env_.axi.errors.push_back(rule);
     host_.faults.read_errors = {rule.range};
+    read_rule = env_.axi.errors.size() - 1;
     counts_[2]++;
   } else if (fault < 27 && plan.has_bitmap) {
     ErrorRule rule;
@@ -207,6 +202,13 @@ void Mix::coding_job(uint8_t opcode) {
 
   // a bitmap beat with an error response is not applied to memory
   if (bitmap_error) job.check_bitmap = false;
+  if (read_rule != SIZE_MAX)
+    job.on_done = [this, read_rule](Job& done) {
+      const ErrorRule& rule = env_.axi.errors[read_rule];
+      if (!rule.injected)
+        checker().note("job " + std::to_string(done.seq) + ": no read of " + hex(rule.range.base) +
+                       ", which the model reads, " + pen::outcome_name(done.record.outcome));
+    };
   auto cursor = std::make_shared<ReadCursor>(env_);
   pen::Range segments = block_range(block);
   if (double_flip) {
