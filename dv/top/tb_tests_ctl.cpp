@@ -372,9 +372,12 @@ void flip_case(Env& env, Host& host, Ram ram, int bits) {
   bool trailers = ram == RAM_PEEL_FAILED || ram == RAM_XENG_CRC;
   uint32_t first_inactive = 0;
   Block* block = nullptr;
-  if (ram == RAM_GFINV_MATRIX)
-    block = &rs_block(host, blocks, rs, 1024, 1024, false, random_count(rs.n, 6, env.rng));
-  else if (ram == RAM_INACT_COEF)
+  if (ram == RAM_GFINV_MATRIX) {
+    // a source segment must be erased, or the job reads nothing
+    std::vector<uint8_t> erased = random_count(rs.n, 5, env.rng);
+    erased[env.rng.below(rs.k)] = 1;
+    block = &rs_block(host, blocks, rs, 1024, 1024, false, erased);
+  } else if (ram == RAM_INACT_COEF)
     block = &blocks.add(host, dense, 256, 256, false, inactivating_erasures(dense, env.rng, first_inactive));
   else
     block = &blocks.add(host, code, ram == RAM_PEEL_VAR_LATE ? 256 : 1024, trailers ? 1040 : 1024, trailers,
@@ -491,6 +494,10 @@ void flip_case(Env& env, Host& host, Ram ram, int bits) {
   host.wait_all();
   env.run(16);
 
+  std::string erased;
+  for (uint32_t v = 0; v < used.n; v++)
+    if (block->erased[v]) erased += " " + std::to_string(v);
+  c.note("erased" + erased + ", " + std::to_string(host.segment_reads(*block)) + " segment reads");
   c.check(flip.applied > 0, "test setup: the flip was never applied");
   c.note("flip applied " + std::to_string(flip.applied) + " times");
   uint32_t corrected = env.apb_read(R_STAT_ECC_CE);
