@@ -108,6 +108,10 @@ The items below were measured or found by reasoning and are not yet fixed.
   (11 and 10 cycles), ``pen_jobq`` has no proof, and the harness assertions of
   the proofs are not run in the simulator. ``doc/formal.rst`` lists the
   properties that have no concurrent twin in the RTL.
+* ``abort_data_16`` fails its setup check since RS mode and the structure
+  phase with inactivation were merged: the data reads drain before the
+  ABORT descriptor is read, so the case of an ABORT with 16 reads in flight
+  is not reached in that test.
 * ``fetch_during_data`` fails for the fetch weakness of section 3. Its
   descriptor is read 13,212 cycles after the doorbell (seed 1), while
   ``fetch_during_data_warm``, which starts after the CRC state clear pass,

@@ -446,11 +446,10 @@ Run                                         Result
 ==========================================  ===============================
 ``make test-top TOP_JOBS=2``                57 passed, 0 failed, with 6
                                             known failures
-``make test-top TOP_JOBS=2``, with the      102 passed, 3 failed, with 6
-tests of ``tb_tests_ctl.cpp`` and           known failures, in 16 min 34 s
-``tb_tests_random.cpp``                     on a shared machine
-``make top-run TEST=flip1_gfinv_matrix``    passed after its erasures were
-and ``flip2_gfinv_matrix``                  made to include a source segment
+``make test-top TOP_JOBS=2``, with the      104 passed, 1 failed
+tests of ``tb_tests_ctl.cpp`` and           (``abort_data_16``), with 6
+``tb_tests_random.cpp``                     known failures, in 16 min 51 s
+                                            on a shared machine
 ``make test-xeng``                          23 passed, 0 failed
 ``make test-axi``                           15 passed, 0 failed
 ``make test-peel``                          154 passed, 0 failed
@@ -465,11 +464,9 @@ The ``top-cycles`` figures were measured before the abort and scrubber
 changes and ``make top-cycles`` was not run again. The ``accept_decode`` and
 ``accept_encode`` runs of ``make test-top`` above printed the same two cycle
 counts. ``make test-model`` was not run on this RTL, whose changes leave
-the model untouched. In the second ``make test-top`` run, ``abort_data_16``
-failed its setup check (the data reads drained before the ABORT was read),
-and the two recovery matrix flips failed because every erased segment was a
-parity segment, so the job read nothing. The whole list was not run again
-after that fix.
+the model untouched. ``abort_data_16`` fails its setup check (the data
+reads drain before the ABORT is read) since RS mode and the structure phase
+with inactivation were merged.
 
 In ``make top-run TEST=accept_decode`` the erasure bitmap is read 10,170
 cycles before the first segment read, and the data phase then takes 337,457
