@@ -31,6 +31,8 @@ the data phase (pen_sched)  reports ``inactivations`` and ``rank``, but the
                             ``ecc_single_inact`` fail on wrong writes, with
                             records as the model predicts. ``ml_reset_dense``
                             fails because no syndrome store is issued.
+                            ``back_to_back_inact``, ``accept_recovery`` and
+                            ``flip1_inact_coef`` fail on wrong writes.
 ==========================  ===================================================
 
 2 Targets
@@ -117,6 +119,10 @@ The items below were measured or found by reasoning and are not yet fixed.
   (11 and 10 cycles), ``pen_jobq`` has no proof, and the harness assertions of
   the proofs are not run in the simulator. ``doc/formal.rst`` lists the
   properties that have no concurrent twin in the RTL.
+* ``abort_data_16`` fails its setup check since RS mode and the structure
+  phase with inactivation were merged: the data reads drain before the
+  ABORT descriptor is read, so the case of an ABORT with 16 reads in flight
+  is not reached in that test.
 * ``fetch_during_data`` fails for the fetch weakness of section 3. Its
   descriptor is read 13,212 cycles after the doorbell (seed 1), while
   ``fetch_during_data_warm``, which starts after the CRC state clear pass,
@@ -146,8 +152,12 @@ The items below were measured or found by reasoning and are not yet fixed.
   generator changes the stimulus of every test, and ``abort_data_16`` then
   fails its setup check because its data reads drain before the ABORT is
   read, so the harness generator is unchanged.
-* ``random_mix`` runs without erasure patterns that need inactivation and
-  without RS jobs until those features are in ``pen_top``.
+* ``random_mix`` runs without erasure patterns that need inactivation until
+  the data phase runs pass 2, and without RS jobs. With ``+rs=1`` (seeds 6
+  and 7) an RS DECODE given SLVERR on a beat of a received segment that the
+  model reads ends COMPLETE instead of BUS_ERROR, because the engine never
+  reads that beat. Which of the model and the engine follows section 12.4 of
+  the unit specification has not been settled.
 * ``pen_fifo`` is proved at DEPTH 1 to 8 only, while it is instantiated at
   16 and 32 too.
 * The limit of ``RD_SIDE_IDS`` read IDs a side requester has no formal

@@ -456,8 +456,8 @@ Where the specification leaves a choice, the testbench decides as follows.
 * Counter saturation at 0xFFFFFFFF and an event in the same cycle as a
   clearing write are not tested, because neither can be reached or timed
   from the ports in a simulation of practical length.
-* ``random_mix`` leaves out erasure patterns that need inactivation and RS
-  jobs, which wait for ``pen_inact`` and ``pen_gfinv``. The plusargs
+* ``random_mix`` leaves out erasure patterns that need inactivation, which
+  wait for pass 2 of the data phase, and RS jobs (section 8). The plusargs
   ``+ml=1`` and ``+rs=1`` add them, ``+abort_running=1`` adds ABORTs of the
   running job (seed 5 of the list), and ``+jobs=N`` sets the stream length
   (60 steps by default).
@@ -528,6 +528,10 @@ Run                                         Result
 ==========================================  ===============================
 ``make test-top TOP_JOBS=2``                57 passed, 0 failed, with 6
                                             known failures
+``make test-top TOP_JOBS=2``, with the      104 passed, 1 failed
+tests of ``tb_tests_ctl.cpp`` and           (``abort_data_16``), with 6
+``tb_tests_random.cpp``                     known failures, in 16 min 51 s
+                                            on a shared machine
 ``make test-xeng``                          23 passed, 0 failed
 ``make test-axi``                           15 passed, 0 failed
 ``make test-peel``                          154 passed, 0 failed
@@ -540,9 +544,11 @@ Run                                         Result
 
 The ``top-cycles`` figures were measured before the abort and scrubber
 changes and ``make top-cycles`` was not run again. The ``accept_decode`` and
-``accept_encode`` runs of ``make test-top`` above printed 344,029 and 461,468
-cycles. ``make test-model`` was not run on this RTL, whose changes leave
-the model untouched. ``abort_data_16`` is listed in the known issues.
+``accept_encode`` runs of ``make test-top`` above printed the same two cycle
+counts. ``make test-model`` was not run on this RTL, whose changes leave
+the model untouched. ``abort_data_16`` fails its setup check (the data
+reads drain before the ABORT is read) since RS mode and the structure phase
+with inactivation were merged.
 
 In ``make top-run TEST=accept_decode`` the erasure bitmap is read 10,170
 cycles before the first segment read, and the data phase then takes 337,457
