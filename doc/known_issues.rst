@@ -174,7 +174,8 @@ The items below were measured or found by reasoning and are not yet fixed.
   that is valid again by the time of the write-back. A load writes only the
   ranges of its own slot, which is invalid during the load, so this needs the
   lookups to hold the RAM for a whole load. No test reaches that case, and
-  the mutant is neither killed nor proved equivalent.
+  the mutant is neither killed nor proved equivalent, so it is waived in the
+  table. With mutant 34 this makes two waivers.
 * ``pen_codemem``, ``pen_sched`` and ``pen_sched_rs`` have no testbench of
   their own and are tested at the top level only.
 * Mutant 15 of ``dv/mutants/mutants.tsv`` is proved equivalent with eqy
