@@ -17,23 +17,16 @@ but are not yet in ``pen_top``. Their top-level tests stay in
 ==========================  ===================================================
 Feature                     Effect and failing tests
 ==========================  ===================================================
-dense step and pass 2 of    The structure phase inactivates, eliminates and
-the data phase (pen_sched)  reports ``inactivations`` and ``rank``, but the
-                            data phase does not use them yet. It writes each
-                            record entry from its pass-1 value, so a variable
-                            resolved after the first inactivation is written
-                            without the terms of the inactive variables, which
-                            is a wrong value, and inactive variables are not
-                            written. Tests ``inactivation``,
-                            ``back_to_back_inact`` and ``accept_recovery``
-                            fail on wrong writes.
 RS decoding (pen_gfinv and  RS profiles load, but a DECODE or ENCODE on one
 the RS program of           ends PARTIAL, writes nothing and lists every
 pen_sched)                  source segment as unrecovered. Test ``accept_rs``
                             fails.
-ABORT of a running job      The datapath has no abort input. An ABORT whose
-                            target is running ends NOT_FOUND after the target
-                            completes. Test ``abort_running`` fails.
+ABORT of a running job      ``pen_peel`` and ``pen_sched`` take ``i_abort``,
+                            but ``pen_jobq`` does not drive it yet
+                            (``datapath_abort`` of ``pen_top`` is held low). An
+                            ABORT whose target is running ends NOT_FOUND after
+                            the target completes. Test ``abort_running``
+                            fails.
 scrubber (pen_scrub)        ``SCRUB_INTERVAL`` is stored but has no effect.
                             Design review case R5 is not covered.
 ==========================  ===================================================
@@ -41,23 +34,22 @@ scrubber (pen_scrub)        ``SCRUB_INTERVAL`` is stored but has no effect.
 2 Targets
 =========
 
-The acceptance figures below were measured with ``make top-cycles``. The
-requirements' targets are unchanged.
+The acceptance figures below were measured with ``make top-cycles``, built
+with ``TOP_TOOL=verilator``. The requirements' targets are unchanged.
 
 ===================  ===========================  ============  ==============
 Measurement          Result                       Target        Status
 ===================  ===========================  ============  ==============
-ira_decode           347,317 cycles               800,000       met
-ira_encode           462,096 cycles               500,000       met
-ira_recovery         579 of 1,000 (57.9%),        99%           missed, needs
-                     measured before                            pass 2 of the
-                     inactivation                               data phase
+ira_decode           348,372 cycles               800,000       met
+ira_encode           463,224 cycles               500,000       met
+ira_recovery         996 of 1,000 (99.6%)         99%           met
 rs_decode            no result                    150,000       not measured,
                                                                 RS not built
 ===================  ===========================  ============  ==============
 
-The codeword error-rate table is printed by the reference model
-(``make model-cer``) and is not measured on the RTL.
+The codeword error rate is measured on the RTL by ``make top-cer`` with
+30 patterns a point, which resolves a rate no finer than 1 in 30. The
+reference model gives the same table with more patterns (``make model-cer``).
 
 3 Implementation
 ================
@@ -96,6 +88,12 @@ The items below were measured or found by reasoning and are not yet fixed.
   129 erased variables each, takes 114,376 cycles (``make test-peel``).
 * ``pen_jobq`` dispatches a coding job only after the previous coding job's
   record is written.
+* The binary data phase executes one beat of one operation a cycle in
+  ``pen_xeng``. The team code's encode spends 131,008 of its 363,774
+  data-phase cycles on slot and store beats beside its 227,392 fetched beats,
+  so it runs at 63% of the memory-bound rate. Pass 2 fetches every received
+  member again for the entries from ``rec_first``. The 0.44 pattern of the
+  measured results fetched 101,568 beats in pass 2 against 217,024 in pass 1.
 
 4 Verification
 ==============
@@ -107,7 +105,11 @@ The items below were measured or found by reasoning and are not yet fixed.
 * The SRAM flip tests flip every word of a unit's RAMs at one moment, not one
   chosen word.
 * ``pen_codemem`` and ``pen_sched`` have no testbench of their own and are
-  tested at the top level only.
+  tested at the top level only. The abort path of ``pen_sched`` has not been
+  run, because ``datapath_abort`` is held low.
+* ``pen_sched`` no longer uses ``pen_sched_fifo``, so mutant 27, which is
+  drawn in that file, cannot be killed. The line of mutant 28 is no longer
+  in ``pen_sched_gen.sv``.
 * Mutant 15 of ``dv/mutants/mutants.tsv`` is proved equivalent with eqy
   (``dv/mutants/equiv``) rather than killed by a test. Mutants 3, 4 and 16
   are killed by assertions that restate a pipeline rule of their module.

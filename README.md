@@ -57,6 +57,9 @@ Built and tested at the top level:
 * Binary DECODE and ENCODE by peeling, with segments of 16 bytes to 64 KiB,
   optional CRC-32 trailers (Proximity-1 polynomial), commit copies, restore
   parity and the unrecovered bitmap, including more than 4,096 erasures.
+* Maximum-likelihood decoding by inactivation and dense elimination, with a
+  data phase of two passes over the peeled edges and a dense step between
+  them, including rank-deficient blocks with partial recovery.
 * CRC re-decode: a segment that fails its CRC becomes an erasure and the
   block is decoded again, up to the retry limit.
 * AXI4 master with 16 reads and 8 writes outstanding, reordering by ID,
@@ -65,8 +68,7 @@ Built and tested at the top level:
   mapping for IHP SG13G2, and the address fence of the symbol engine.
 * ABORT of a queued job and of a completed one.
 
-Not yet built: inactivation with dense elimination (so decoding is
-iterative only), RS decoding, ABORT of a running job and the scrubber. [doc/known_issues.rst](doc/known_issues.rst) lists these with the
+Not yet built: RS decoding, ABORT of a running job and the scrubber. [doc/known_issues.rst](doc/known_issues.rst) lists these with the
 tests that fail until they are built.
 
 ## Build and test
@@ -98,13 +100,16 @@ took under ten.
 ## Measured results
 
 The figures below were measured on the RTL with the 150-cycle memory model,
-on the team's (2,048, 1,024) IRA code.
+on the team's (2,048, 1,024) IRA code. `make top-cycles` and `make top-cer`
+were built with `TOP_TOOL=verilator`, because the 1,000-pattern run is long
+in the simulator.
 
 | Measurement | Result | Target | Measured by |
 |---|---|---|---|
-| IRA decode, ε = 0.40, 1,024-byte segments | 347,317 cycles | under 800,000 | `make top-cycles` |
-| IRA encode, 1,024-byte segments | 462,096 cycles | under 500,000 | `make top-cycles` |
-| whole-block recovery at ε = 0.44 | 579 of 1,000 | at least 99% | `make top-cycles` (missed, needs inactivation) |
+| IRA decode, ε = 0.40, 1,024-byte segments | 348,372 cycles | under 800,000 | `make top-cycles` |
+| data-phase beats of that decode: pass 1, dense step, pass 2 | 213,888, 0 and 0 | none | `make top-cycles` |
+| IRA encode, 1,024-byte segments | 463,224 cycles | under 500,000 | `make top-cycles` |
+| whole-block recovery at ε = 0.44 | 996 of 1,000 | at least 99% | `make top-cycles` |
 | RS (255, 223), 32 erasures | not built | under 150,000 | `make top-cycles` |
 | sustained read rate, 16 reads, 150-cycle latency | 1.000 beat a cycle | at least 0.95 | `make test-axi` |
 | peeling rate, IRA decode at ε = 0.40 | 2.90 cycles a peeled edge, 2.00 counting the pivot edge of each resolution | one edge every two cycles | `make test-peel` |
@@ -115,10 +120,43 @@ on the team's (2,048, 1,024) IRA code.
 | worst estimated setup slack at 12.5 ns | +0.016 ns | no negative slack | `make synth` |
 | area of `pen_top` | 39.46 mm² (36.72 mm² SRAM) | none | `make synth` |
 
-The codeword error rate of the IRA code against erasure probability, for
-iterative and maximum-likelihood decoding beside the Singleton bound, is
-printed by the reference model (`make model-cer`). It is not yet measured on
-the RTL, because the RTL decodes iteratively only.
+The decode pattern at ε = 0.40 needs no inactivation, so its dense step and
+pass 2 fetch nothing. A pattern at ε = 0.44 with 6 inactivations
+(`make top-run TEST=accept_decode ARGS="+permille=440 +sched_beats"`) fetched
+217,024, 3,456 and 101,568 beats in the three parts and took 561,518 cycles.
+The beat counts are made in simulation only, from the FETCH operations that
+the scheduler issues.
+
+The encode is bound by the symbol engine, which executes one beat of one
+operation a cycle. Its data phase took 363,774 of the 463,224 cycles. In that
+phase the engine ran 227,392 fetched beats, 65,472 slot beats (each parity
+segment takes its predecessor from the symbol buffer) and 65,536 stored beats,
+358,400 beats in all, and the scheduler had no operation ready in only 33
+cycles. The memory-bound minimum of the same phase is its 227,392 read beats.
+The rest of the job is the structure phase, the bitmap and, because the test
+uses trailers, the commit copies of 1,024 segments of 65 beats.
+
+The codeword error rate of the IRA code against erasure probability is
+measured on the RTL by `make top-cer`, from the records of DECODE jobs with
+RESTORE_PARITY on 16-byte segments. A pattern counts as an iterative failure
+when its record reports an inactivation or is not COMPLETE, and as an ML
+failure when it is not COMPLETE. Every record is also checked against the
+reference model. The run below has 30 patterns a point, with seed 1.
+
+| ε | iterative | ML | Singleton bound | inactivations (mean) |
+|---|---|---|---|---|
+| 0.30 | 0.0000 | 0.0000 | 3.81e-80 | 0.0 |
+| 0.35 | 0.0000 | 0.0000 | 2.34e-44 | 0.0 |
+| 0.38 | 0.0000 | 0.0000 | 1.14e-28 | 0.0 |
+| 0.40 | 0.0000 | 0.0000 | 2.44e-20 | 0.0 |
+| 0.42 | 0.0667 | 0.0000 | 1.33e-13 | 0.8 |
+| 0.44 | 0.3333 | 0.0000 | 2.21e-08 | 1.9 |
+| 0.46 | 0.8333 | 0.0667 | 1.32e-04 | 13.5 |
+| 0.48 | 0.9667 | 0.6000 | 3.34e-02 | 38.5 |
+| 0.50 | 1.0000 | 0.9667 | 4.91e-01 | 63.3 |
+
+The reference model prints the same table with more patterns a point
+(`make model-cer`).
 
 ## Documents
 
