@@ -174,3 +174,98 @@ in the known issues.
        rest of the burst is sent with zero strobes before the job fails with
        ECC_ERROR.
      - ``test-xeng`` (double bit flip in a gathered COPY beat).
+
+2 Review of the changed plan
+============================
+
+The plan was changed when inactivation, dense elimination and RS mode were
+specified at the unit level: ``pen_dense`` holds its pivot rows in flops and
+reduces a row in one step, coefficient vectors are formed in a pass after
+peeling, the data phase gained pass-1 homes, a dense step and pass 2, the RS
+structure phase became the erasure intake followed by ``pen_gfinv``, and the
+datapath takes an abort. That plan was reviewed the same way, by a reviewer
+who had no part in it and read only the requirements and the plan. The cases
+A1 to A9 it found are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - A1
+     - Checks {0, 1, 8} and {0, 1, 2, 9} with 0, 1 and 2 erased. Variable 0
+       is inactivated, 1 is resolved with vector e0 and 2 with vector 0. With
+       rank 0, variable 1 is not determined and loses its resolved bit, so a
+       data phase that classes members by that bit leaves it out of the sum
+       of 2 and writes 2 wrong.
+     - high
+     - Members are classed by their erased and inactive bits only, and a
+       peeled variable is taken from its pass-1 home whether or not it is
+       determined (unit specification 12.3).
+     - ``test-top`` (review_undetermined_member, ml_deficient,
+       ml_free_dependent).
+   * - A2
+     - The sweep starts while the last leftover row still waits to enter
+       ``pen_dense``, so a test is reduced without that row and a determined
+       variable is listed as unrecovered.
+     - medium
+     - The rank is read, and the sweep started, only once ``pen_inact`` and
+       ``pen_dense`` are idle, and a TEST waits for every earlier ROW.
+     - ``test-peel`` (rank-deficient patterns against the model).
+   * - A3
+     - A record entry whose other variables are all inactive clears its slot
+       with a SLOT from the slot itself. After reset the slot holds random
+       bits, reads as uncorrectable and fails a good job.
+     - medium
+     - A chain whose every group has coefficient 0 and ``load`` reads no
+       source.
+     - ``test-xeng`` (clears of never-written slots after reset),
+       ``test-top`` (review_zero_clear_after_reset).
+   * - A4
+     - Retry limit 0, source 5 erased and peeled, received segment 7 failing
+       its CRC. The last structure phase resolves 5 and 7, and a bitmap phase
+       that follows the resolved bits counts them as recovered although
+       nothing was written.
+     - medium
+     - With ``failed`` no erased variable counts as written, so every erased
+       or failed source bit is set and the counts are 0.
+     - ``test-top`` (review_failed_bitmap, crc_last_read, scratch_small).
+   * - A5
+     - An ABORT with 16 reads in flight. Without an END, ``pen_xeng`` never
+       answers, and a ``pen_sched`` that answers first loses the bitmap beats.
+     - medium
+     - ``pen_sched`` ends its program with an END at the next operation
+       boundary and answers after ``pen_xeng``.
+     - ``test-top`` (abort_data_16, abort_running).
+   * - A6
+     - An ABORT fetched while no phase runs (scratch check, between
+       attempts, record write) holds ``o_abort`` with no phase to answer it.
+     - medium
+     - ``o_abort`` is raised only in a structure, data or commit phase. A stop
+       between phases skips to the bitmap phase, and a job already in its
+       bitmap phase counts as completed, so the ABORT ends NOT_FOUND.
+     - ``test-top`` (abort_bitmap, abort_commit, review_abort_record).
+   * - A7
+     - A DECODE without RESTORE_PARITY that lost only parity segments needs
+       ``erased`` scratch slots and runs a data phase that writes nothing.
+     - low
+     - None yet. The rule of the interface specification (e + r slots) is
+       kept and the cost is listed in the known issues.
+     - ``test-top`` (review_parity_only).
+   * - A8
+     - The rule that skips the data phase when nothing is determined read
+       ``resolved`` 0 for RS jobs, whose ``resolved`` is always 0.
+     - low
+     - The rule names ``resolved`` for binary jobs and ``ok`` for RS jobs.
+     - ``test-top`` (accept_rs, and rs_15_11 to rs_255_223, which run
+       n − k + 1 erasures).
+   * - A9
+     - ``o_job`` was said to be stable for the whole job, although
+       ``attempt`` and ``crc_erase`` change between attempts.
+     - low
+     - It is stable within a phase.
+     - Specification only.

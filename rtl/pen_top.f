@@ -35,7 +35,6 @@ pen_peel_cursor.sv
 pen_peel_elim.sv
 pen_peel.sv
 pen_inact.sv
-pen_sched_fifo.sv
 pen_sched_walk.sv
 pen_sched_gen.sv
 pen_sched_rs.sv
