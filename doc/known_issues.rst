@@ -25,12 +25,8 @@ the data phase (pen_sched)  reports ``inactivations`` and ``rank``, but the
                             without the terms of the inactive variables, which
                             is a wrong value, and inactive variables are not
                             written. Tests ``inactivation``,
-                            ``back_to_back_inact``, ``accept_recovery``,
-                            ``ml_deficient``, ``ml_free_dependent``,
-                            ``ml_inact_128``, ``ml_crc_last_read`` and
-                            ``ecc_single_inact`` fail on wrong writes, with
-                            records as the model predicts. ``ml_reset_dense``
-                            fails because no syndrome store is issued.
+                            ``back_to_back_inact`` and ``accept_recovery``
+                            fail on wrong writes.
 ==========================  ===================================================
 
 2 Targets

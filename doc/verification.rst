@@ -296,7 +296,9 @@ In RS tests, no beat of the block is read twice in an attempt, nothing
 outside a payload and its trailer beat is read, and a received segment is
 read whole when its column of the model's recovery matrix is not zero for a
 computed target. A segment whose column is all zero is not read, and a job
-with no erasures, or with more than n − k, reads nothing of the block. Each RS test writes four byte columns of
+with no erasures, or with more than n − k, reads nothing of the block. After
+a CRC retry the recovery matrices of both erased sets are taken, and a beat
+may be read once an attempt. Each RS test writes four byte columns of
 every job, received and as the model completes them, to
 ``build/top/logs/reedsolo_NAME_SEED``. ``make test-top`` then decodes them
 with reedsolo (``dv/check/check_reedsolo.py``) and counts one result a test.
