@@ -530,14 +530,11 @@ Run                                         Result
 ==========================================  ===============================
 ``make test-top TOP_JOBS=2``                57 passed, 0 failed, with 6
                                             known failures
-``make top-run TEST=ml_*, rs_*``            the 19 runs of the maximum-
-                                            likelihood and RS tests in
-                                            ``tests.list`` and accept_rs
-                                            passed, and reedsolo agreed
-                                            with the model on all 98
-                                            dumped cases, on the two-pass
-                                            data phase, before a full
-                                            ``make test-top``
+``make test-top TOP_JOBS=2``                134 passed (126 tests and 8
+                                            reedsolo checks), 1 failed
+                                            (abort_data_16), 2 known
+                                            failures, on the two-pass data
+                                            phase
 ``make test-xeng``                          23 passed, 0 failed
 ``make test-axi``                           15 passed, 0 failed
 ``make test-peel``                          154 passed, 0 failed
