@@ -296,7 +296,9 @@ In RS tests, no beat of the block is read twice in an attempt, nothing
 outside a payload and its trailer beat is read, and a received segment is
 read whole when its column of the model's recovery matrix is not zero for a
 computed target. A segment whose column is all zero is not read, and a job
-with no erasures, or with more than n − k, reads nothing of the block. Each RS test writes four byte columns of
+with no erasures, or with more than n − k, reads nothing of the block. After
+a CRC retry the recovery matrices of both erased sets are taken, and a beat
+may be read once an attempt. Each RS test writes four byte columns of
 every job, received and as the model completes them, to
 ``build/top/logs/reedsolo_NAME_SEED``. ``make test-top`` then decodes them
 with reedsolo (``dv/check/check_reedsolo.py``) and counts one result a test.
@@ -528,10 +530,11 @@ Run                                         Result
 ==========================================  ===============================
 ``make test-top TOP_JOBS=2``                57 passed, 0 failed, with 6
                                             known failures
-``make test-top TOP_JOBS=2``, with the      104 passed, 1 failed
-tests of ``tb_tests_ctl.cpp`` and           (``abort_data_16``), with 6
-``tb_tests_random.cpp``                     known failures, in 16 min 51 s
-                                            on a shared machine
+``make test-top TOP_JOBS=2``                134 passed (126 tests and 8
+                                            reedsolo checks), 1 failed
+                                            (abort_data_16), 2 known
+                                            failures, on the two-pass data
+                                            phase
 ``make test-xeng``                          23 passed, 0 failed
 ``make test-axi``                           15 passed, 0 failed
 ``make test-peel``                          154 passed, 0 failed
