@@ -461,8 +461,10 @@ The scratch area is a work area of ``scratch slots`` slots, slot j at
 the job and leaves its contents undefined. A binary job needs e + r slots, and
 an RS job needs e slots with TRAILERS and none without, where e is the number
 of erased segments in the attempt and r the rank of the leftover rows. A job
-needing more slots than given ends with SCRATCH_TOO_SMALL before its data
-phase, having written nothing but its bitmap. The scratch area must not
+whose structure phase determines no erased segment has no data phase and
+needs no slots. A job needing more slots than given ends with
+SCRATCH_TOO_SMALL before its data phase, having written nothing but its
+bitmap. The scratch area must not
 overlap the block or either bitmap.
 
 7.4 Profile image

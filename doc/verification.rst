@@ -490,8 +490,8 @@ late                                           segment has its      sources
                                                write issued,
                                                T = 256
 check state         c as above                 sticky, erasure      all k
-                                               bitmap read to first
-                                               segment read
+                                               bitmap read to
+                                               first segment read
 queue and record    0 (record entry 0)         first segment read,  erased
                                                T = 1,024            sources
 failed segments     a segment other than the   first segment read   all k

@@ -421,6 +421,12 @@ Prediction Model::predict_coding(const Descriptor& desc, const MemView& mem, con
       if (state[i] == VS_DETERMINED) p.determined.push_back(i);
     }
 
+    // Nothing determined: no data phase, no scratch
+    if (p.determined.empty()) {
+      need = 0;
+      read_segments.clear();
+    }
+
     // Scratch check
     if (need > desc.scratch_slots) {
       finish_failed(OUT_SCRATCH_TOO_SMALL, erased);
