@@ -113,168 +113,185 @@ Each test is a named function of the harness, run as
 ``simv +test=NAME +seed=N``. The tests and what each checks beyond section 2
 are listed in the table below.
 
-=====================  =======================================================
-Test                   Checks
-=====================  =======================================================
-reg_reset              ID in the first cycle after reset, reset value of
-                       every register, ``sw/pen_regs.h`` offsets, fields and
-                       reset values against the interface specification
-reg_access             byte strobes, read-only and unmapped addresses, ring
-                       size limits, ring writes refused while enabled, index
-                       reset on ring writes, W1C and WC registers
-enable_idle            STATUS.IDLE and BUSY through enable and disable
-stats_counters         every statistics counter after a known sequence (one
-                       job of each outcome but PARTIAL, a CRC retry, a bus
-                       error, corrected words in the profile memory and an
-                       uncorrectable word in the symbol engine) against the
-                       sums of the predicted records, per-source SEC-DED
-                       counters against their totals, clear of one counter
-load_profile           LOAD_PROFILE of a small binary code, PROFILE_VALID
-decode_small           three peelable DECODEs of a (64, 32) code, no trailers
-decode_small_trailers  the same with trailers and backpressure
-encode_small           ENCODE of a (64, 32) IRA code with and without trailers
-no_erasures            DECODE with no erasures reads nothing of the block
-ring_wrap              40 jobs through rings of 16 entries, records by phase
-                       bit and interrupt
-cq_full                completion ring full: 15 records, CQ_HEAD stops,
-                       eight contexts held, recovery on release
-bad_descriptor         every rule of the descriptor check, STAT_FAILED
-profile_invalid        job on an empty slot, each image rule, pool conflicts
-multi_profile          four slots, a reload beside a running job on another
-                       slot, a reload in place followed by a DECODE
-segment_sizes          T of 16, 256, 1,024, 4,096 and 65,536 with strides
-                       whose stripes cross 4 KiB
-restore_parity         RESTORE_PARITY on and off, with and without trailers
-partial                erasure patterns that stop peeling, PARTIAL
-inactivation           patterns that need inactivation, full rank and rank
-                       deficient (a free inactive variable)
-back_to_back           six DECODEs on one profile
-back_to_back_inact     five DECODEs with inactivations after each other
-scratch_small          SCRATCH_TOO_SMALL with one slot short, COMPLETE with
-                       exactly enough
-team_code              ENCODE and DECODE of the (2,048, 1,024) IRA code
-cap_erasures           ENCODE beyond 4,096 parity segments that peels and one
-                       that does not, DECODE beyond 4,096 erasures
-desc_read_error        descriptor read error gives BUS_ERROR with opcode 0
-                       and tag 0, the next job runs
-record_write_error     ring error, interrupt, CQ_HEAD held, recovery by
-                       disable and enable
-data_read_error        SLVERR, and DECERR with trailers, on a read that feeds
-                       a store
-slverr_stripe3         SLVERR in stripe 3 without trailers, T = 1,024
-crc_last_read          CRC failure on the trailer read last, with one retry
-                       and with none (CRC_ERROR)
-crc_retry_jitter       CRC retries with write-response jitter of 300 cycles
-commit_fence           one erased segment, T = 256, trailers, 600-cycle write
-                       responses, so the commit copy meets its own store
-judge_selfcheck        one read of a received segment is silently corrupted,
-                       and the write checks must report the wrong segment
-cq_cross_4k            completion ring at 0x10, records crossing 4 KiB
-ecc_single_*           single-bit flips in profile, peel and symbol-engine
-                       RAMs: result unchanged, STAT_ECC_CE and its interrupt
-ecc_double_*           double-bit flips: ECC_ERROR, STAT_ECC_UE, profile slot
-                       invalidated for a profile RAM
-reset_mid_decode       reset with reads and writes outstanding, APB access in
-                       the first cycle after, fresh job completes
-abort_queued           ABORT of a queued job, its block is never read
-abort_done             ABORT of a completed and of an unknown job, NOT_FOUND
-nothing_determined     every segment erased: nothing determined, no segment
-                       read, PARTIAL with every source bit listed
-abort_running          ABORT with 16 reads in flight, shortly after reset
-abort_structure_team   ABORT in the structure phase of the team code: no
-                       segment read, every source bit listed
-abort_data_16          ABORT posted while 16 data reads are in flight, then a
-                       job that has 16 reads in flight again
-abort_load_body        ABORT of a load while its body is read: ABORTED, slot
-                       invalid, DECODE on it refused, reload and decode
-scrub_single           single-bit flips in every word of a valid slot are
-                       corrected in the RAM and counted once each
-scrub_unwritten        scrubbing from power-up, during a large load and with
-                       double-bit flips just outside the valid ranges: no
-                       SEC-DED event
-scrub_double           double-bit flip found by the scrubber in a data phase:
-                       ECC_ERROR, an overlapping load is refused while the
-                       job runs and accepted once it has completed
-reset_load,            reset during a profile load, the erasure bitmap read,
-reset_bitmap,          the structure phase, the data phase with 16 reads in
-reset_structure,       flight, the commit copies and the record write, with
-reset_data,            an APB write and all AXI inputs driven during reset:
-reset_commit,          gated outputs low from the first reset cycle, every
-reset_record           register at its reset value, an access in the first
-                       cycle after reset, PROFILE_INVALID on the old slot,
-                       sequence numbers from 0 and a correct next job
-abort_bitmap,          ABORT of a running DECODE during a slowed erasure
-abort_commit           bitmap read and during the commit copies: target
-                       ABORTED in order, ABORT COMPLETE, bitmap of all k bits
-                       before the data phase and of the erased source
-                       segments after it, no segment read later than 200
-                       cycles after the ABORT arrives, and the next job
-                       reaches 16 reads in flight
-abort_reload           ABORT of a running reload of a valid slot: slot
-                       invalid, a DECODE on it PROFILE_INVALID, reload and
-                       DECODE, next job at 16 reads in flight
-fetch_during_data      a descriptor posted while the data phase holds 16
-                       reads is read within four read latencies, right after
-                       reset and (``_warm``) once the CRC state clear pass
-                       has ended
-flip1_*, flip2_*       single and double flip of one chosen word of each RAM
-                       (section 7.1): single corrected with the job as
-                       predicted, STAT_ECC_CE and its interrupt, double
-                       ECC_ERROR with STAT_ECC_UE, slot invalid only for
-                       profile RAMs
-stats_sequence         every statistics counter against the testbench tally
-                       after loads, DECODEs with and without RESTORE_PARITY,
-                       a PARTIAL, an ENCODE, a CRC retry and a CRC_ERROR, a
-                       read and a bitmap write error, a corrected profile
-                       word, an uncorrectable variable state word and a
-                       queued ABORT, only those two SEC-DED sources counting,
-                       clear by any write whatever its strobes, counting
-                       from zero after
-random_mix             a stream of about 70 jobs over four slots: loads and
-                       reloads, DECODE with and without RESTORE_PARITY,
-                       ENCODE, queued ABORTs, bad descriptors, short scratch,
-                       0 to 5/4 of the parity count erased, T from 16 to
-                       4,096 with random strides, trailers with CRC
-                       corruption and retry limits, SLVERR or DECERR on
-                       reads and on bitmap writes, single flips in the
-                       reorder buffer, double flips in the symbol buffer,
-                       jitter and backpressure, and counters against the
-                       records at the end
-ml_deficient           more erasures than parity on a (200, 100) code,
-                       rank deficient with a partly determined source set,
-                       with and without trailers and RESTORE_PARITY
-ml_free_dependent      directed case of a free inactive variable and two
-                       determined variables that depend on it
-ml_inact_128           128 inactivations, COMPLETE with rank 128
-ml_inact_129           129th inactivation: CAP_INACT, iterative result only
-ml_cap_erasures        DECODE of 4,198 erasures with RESTORE_PARITY and
-                       trailers, CAP_ERASURES with a partial result
-ml_crc_last_read       CRC failure on the trailer read last in a job that
-                       inactivates, retry with the larger erasure set
-ml_reset_dense         reset while a syndrome store of the dense step is
-                       outstanding, then a job with inactivations
-ecc_single_inact       single-bit flips in the coefficient RAM of
-                       ``pen_inact``: result unchanged, STAT_ECC_CE
-ecc_double_inact       double-bit flips there: ECC_ERROR, all k bits set,
-                       nothing written
-rs_15_11               0 to n − k + 1 erasures of RS (15, 11) among parity,
-                       sources or both, root and systematic tables, trailers
-                       and RESTORE_PARITY on some jobs, T = 272
-rs_64_56               the same for RS (64, 56)
-rs_40_8                the same for RS (40, 8)
-rs_255_223             the same for RS (255, 223), T = 32
-rs_encode              ENCODE of the four RS codes in both table forms
-rs_crc_last_read       CRC failure on the trailer read last, with one retry
-                       and with none
-rs_slverr_stream       SLVERR on stripe 2 of the middle received segment of
-                       RS (255, 223), T = 1,024
-rs_reset_inversion     reset 2,000 cycles after the erasure bitmap read of
-                       32 erasures, then a fresh RS job
-accept_decode          IRA decode at ε = 0.40, T = 1,024, trailers
-accept_encode          IRA encode, T = 1,024, trailers
-accept_recovery        whole-block recovery at ε = 0.44, T = 16
-accept_rs              RS (255, 223) with 32 erased 1,024-byte segments
-=====================  =======================================================
+==============================  =======================================================
+Test                            Checks
+==============================  =======================================================
+reg_reset                       ID in the first cycle after reset, reset value of
+                                every register, ``sw/pen_regs.h`` offsets, fields and
+                                reset values against the interface specification
+reg_access                      byte strobes, read-only and unmapped addresses, ring
+                                size limits, ring writes refused while enabled, index
+                                reset on ring writes, W1C and WC registers
+enable_idle                     STATUS.IDLE and BUSY through enable and disable
+stats_counters                  every statistics counter after a known sequence (one
+                                job of each outcome but PARTIAL, a CRC retry, a bus
+                                error, corrected words in the profile memory and an
+                                uncorrectable word in the symbol engine) against the
+                                sums of the predicted records, per-source SEC-DED
+                                counters against their totals, clear of one counter
+load_profile                    LOAD_PROFILE of a small binary code, PROFILE_VALID
+decode_small                    three peelable DECODEs of a (64, 32) code, no trailers
+decode_small_trailers           the same with trailers and backpressure
+encode_small                    ENCODE of a (64, 32) IRA code with and without trailers
+no_erasures                     DECODE with no erasures reads nothing of the block
+ring_wrap                       40 jobs through rings of 16 entries, records by phase
+                                bit and interrupt
+cq_full                         completion ring full: 15 records, CQ_HEAD stops,
+                                eight contexts held, recovery on release
+bad_descriptor                  every rule of the descriptor check, STAT_FAILED
+profile_invalid                 job on an empty slot, each image rule, pool conflicts
+multi_profile                   four slots, a reload beside a running job on another
+                                slot, a reload in place followed by a DECODE
+segment_sizes                   T of 16, 256, 1,024, 4,096 and 65,536 with strides
+                                whose stripes cross 4 KiB
+restore_parity                  RESTORE_PARITY on and off, with and without trailers
+partial                         erasure patterns that stop peeling, PARTIAL
+inactivation                    patterns that need inactivation, full rank and rank
+                                deficient (a free inactive variable)
+back_to_back                    six DECODEs on one profile
+back_to_back_inact              five DECODEs with inactivations after each other
+scratch_small                   SCRATCH_TOO_SMALL with one slot short, COMPLETE with
+                                exactly enough
+team_code                       ENCODE and DECODE of the (2,048, 1,024) IRA code
+cap_erasures                    ENCODE beyond 4,096 parity segments that peels and one
+                                that does not, DECODE beyond 4,096 erasures
+desc_read_error                 descriptor read error gives BUS_ERROR with opcode 0
+                                and tag 0, the next job runs
+record_write_error              ring error, interrupt, CQ_HEAD held, recovery by
+                                disable and enable
+data_read_error                 SLVERR, and DECERR with trailers, on a read that feeds
+                                a store
+slverr_stripe3                  SLVERR in stripe 3 without trailers, T = 1,024
+crc_last_read                   CRC failure on the trailer read last, with one retry
+                                and with none (CRC_ERROR)
+crc_retry_jitter                CRC retries with write-response jitter of 300 cycles
+commit_fence                    one erased segment, T = 256, trailers, 600-cycle write
+                                responses, so the commit copy meets its own store
+judge_selfcheck                 one read of a received segment is silently corrupted,
+                                and the write checks must report the wrong segment
+cq_cross_4k                     completion ring at 0x10, records crossing 4 KiB
+ecc_single_*                    single-bit flips in profile, peel and symbol-engine
+                                RAMs: result unchanged, STAT_ECC_CE and its interrupt
+ecc_double_*                    double-bit flips: ECC_ERROR, STAT_ECC_UE, profile slot
+                                invalidated for a profile RAM
+reset_mid_decode                reset with reads and writes outstanding, APB access in
+                                the first cycle after, fresh job completes
+abort_queued                    ABORT of a queued job, its block is never read
+abort_done                      ABORT of a completed and of an unknown job, NOT_FOUND
+nothing_determined              every segment erased: nothing determined, no segment
+                                read, PARTIAL with every source bit listed
+abort_running                   ABORT with 16 reads in flight, shortly after reset
+abort_structure_team            ABORT in the structure phase of the team code: no
+                                segment read, every source bit listed
+abort_data_16                   ABORT posted while 16 data reads are in flight, then a
+                                job that has 16 reads in flight again
+abort_load_body                 ABORT of a load while its body is read: ABORTED, slot
+                                invalid, DECODE on it refused, reload and decode
+scrub_single                    single-bit flips in every word of a valid slot are
+                                corrected in the RAM and counted once each
+scrub_unwritten                 scrubbing from power-up, during a large load and with
+                                double-bit flips just outside the valid ranges: no
+                                SEC-DED event
+scrub_double                    double-bit flip found by the scrubber in a data phase:
+                                ECC_ERROR, an overlapping load is refused while the
+                                job runs and accepted once it has completed
+reset_load,                     reset during a profile load, the erasure bitmap read,
+reset_bitmap,                   the structure phase, the data phase with 16 reads in
+reset_structure,                flight, the commit copies and the record write, with
+reset_data,                     an APB write and all AXI inputs driven during reset:
+reset_commit,                   gated outputs low from the first reset cycle, every
+reset_record                    register at its reset value, an access in the first
+                                cycle after reset, PROFILE_INVALID on the old slot,
+                                sequence numbers from 0 and a correct next job
+abort_bitmap,                   ABORT of a running DECODE during a slowed erasure
+abort_commit                    bitmap read and during the commit copies: target
+                                ABORTED in order, ABORT COMPLETE, bitmap of all k bits
+                                before the data phase and of the erased source
+                                segments after it, no segment read later than 200
+                                cycles after the ABORT arrives, and the next job
+                                reaches 16 reads in flight
+abort_reload                    ABORT of a running reload of a valid slot: slot
+                                invalid, a DECODE on it PROFILE_INVALID, reload and
+                                DECODE, next job at 16 reads in flight
+fetch_during_data               a descriptor posted while the data phase holds 16
+                                reads is read within four read latencies, right after
+                                reset and (``_warm``) once the CRC state clear pass
+                                has ended
+flip1_*, flip2_*                single and double flip of one chosen word of each RAM
+                                (section 7.1): single corrected with the job as
+                                predicted, STAT_ECC_CE and its interrupt, double
+                                ECC_ERROR with STAT_ECC_UE, slot invalid only for
+                                profile RAMs
+stats_sequence                  every statistics counter against the testbench tally
+                                after loads, DECODEs with and without RESTORE_PARITY,
+                                a PARTIAL, an ENCODE, a CRC retry and a CRC_ERROR, a
+                                read and a bitmap write error, a corrected profile
+                                word, an uncorrectable variable state word and a
+                                queued ABORT, only those two SEC-DED sources counting,
+                                clear by any write whatever its strobes, counting
+                                from zero after
+random_mix                      a stream of about 70 jobs over four slots: loads and
+                                reloads, DECODE with and without RESTORE_PARITY,
+                                ENCODE, queued ABORTs, bad descriptors, short scratch,
+                                0 to 5/4 of the parity count erased, T from 16 to
+                                4,096 with random strides, trailers with CRC
+                                corruption and retry limits, SLVERR or DECERR on
+                                reads and on bitmap writes, single flips in the
+                                reorder buffer, double flips in the symbol buffer,
+                                jitter and backpressure, and counters against the
+                                records at the end
+ml_deficient                    more erasures than parity on a (200, 100) code,
+                                rank deficient with a partly determined source set,
+                                with and without trailers and RESTORE_PARITY
+ml_free_dependent               directed case of a free inactive variable and two
+                                determined variables that depend on it
+ml_inact_128                    128 inactivations, COMPLETE with rank 128
+ml_inact_129                    129th inactivation: CAP_INACT, iterative result only
+ml_cap_erasures                 DECODE of 4,198 erasures with RESTORE_PARITY and
+                                trailers, CAP_ERASURES with a partial result
+ml_crc_last_read                CRC failure on the trailer read last in a job that
+                                inactivates, retry with the larger erasure set
+ml_reset_dense                  reset while a syndrome store of the dense step is
+                                outstanding, then a job with inactivations
+ecc_single_inact                single-bit flips in the coefficient RAM of
+                                ``pen_inact``: result unchanged, STAT_ECC_CE
+ecc_double_inact                double-bit flips there: ECC_ERROR, all k bits set,
+                                nothing written
+rs_15_11                        0 to n − k + 1 erasures of RS (15, 11) among parity,
+                                sources or both, root and systematic tables, trailers
+                                and RESTORE_PARITY on some jobs, T = 272
+rs_64_56                        the same for RS (64, 56)
+rs_40_8                         the same for RS (40, 8)
+rs_255_223                      the same for RS (255, 223), T = 32
+rs_encode                       ENCODE of the four RS codes in both table forms
+rs_crc_last_read                CRC failure on the trailer read last, with one retry
+                                and with none
+rs_slverr_stream                SLVERR on stripe 2 of the middle received segment of
+                                RS (255, 223), T = 1,024
+rs_reset_inversion              reset 2,000 cycles after the erasure bitmap read of
+                                32 erasures, then a fresh RS job
+review_undetermined_member      directed (32, 16) codes in which a peeled variable
+                                that is not determined feeds a later determined
+                                entry, or the syndrome of a leftover row, with and
+                                without trailers
+review_zero_clear_after_reset   first coding job from power-up RAM contents, with a
+                                record entry whose other variables are all
+                                inactive: PARTIAL, no SEC-DED count or interrupt
+review_failed_bitmap            CRC failure of source 7 on the last data read with
+                                retry limit 0: CRC_ERROR, block unchanged, bitmap
+                                lists 5 and 7. SCRATCH_TOO_SMALL with erased
+                                sources, with and without trailers
+review_abort_record             ABORT fetched while write responses of the target's
+                                bitmap, then of its record, are held: NOT_FOUND,
+                                and the next DECODE completes
+review_parity_only              DECODE of parity-only erasures without
+                                RESTORE_PARITY: SCRATCH_TOO_SMALL with 0 slots,
+                                COMPLETE with e + r slots, nothing written
+accept_decode                   IRA decode at ε = 0.40, T = 1,024, trailers
+accept_encode                   IRA encode, T = 1,024, trailers
+accept_recovery                 whole-block recovery at ε = 0.44, T = 16
+accept_rs                       RS (255, 223) with 32 erased 1,024-byte segments
+==============================  =======================================================
 
 3.1 Maximum-likelihood and RS tests
 -----------------------------------
@@ -305,6 +322,32 @@ missing package fails the check.
 
 The SRAM flip tests cover ``pen_inact`` but not ``pen_dense``, because the
 pivot rows and transforms of ``pen_dense`` are flops and it has no RAM.
+
+3.2 Directed record and scratch tests
+-------------------------------------
+
+The directed tests of this section build (32, 16) IRA codes whose first two checks are
+given whole, and remove the erased variables from every other check. Before
+the job is posted, each test checks that the model gives the intended
+inactivations, rank and determined set, and a test that cannot set up its
+case fails. The lowest erased variable is inactivated first when the ripple
+is empty.
+
+The directed codes are listed in the table below.
+
+=============================  ============================  ========  =====  ====  ==========
+Test                           First two checks              Erased    Inact  Rank  Determined
+=============================  ============================  ========  =====  ====  ==========
+review_undetermined_member     {0,1,8,16} {0,1,2,9,16,17}    0, 1, 2   1      0     2
+review_undetermined_member     {1,2,8,16} {0,1,2,9,16,17}    0, 1, 2   2      1     0
+review_zero_clear_after_reset  {0,16} {0,2,9,16,17}          0, 2, 16  1      0     2
+review_failed_bitmap           {5,7,16} {3,16,17}            5, 16     0      0     5, 16
+=============================  ============================  ========  =====  ====  ==========
+
+``review_failed_bitmap`` first decodes a clean copy and fails unless source 7
+holds the trailer read last. ``review_abort_record`` holds every write
+response (``b_valid`` 0) from the moment the target's bitmap or record write
+is seen until 300 cycles after the ABORT descriptor is read.
 
 4 Cover points
 ==============
