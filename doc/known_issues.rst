@@ -118,6 +118,13 @@ The items below were measured or found by reasoning and are not yet fixed.
   ``fetch_during_data_warm``, which starts after the CRC state clear pass,
   sees 332 cycles. The bound of four read latencies is the testbench's, as
   the specification gives none.
+* ``review_scratch_undetermined`` fails. A DECODE with every segment erased
+  and 0 scratch slots ends PARTIAL, where the model predicts
+  SCRATCH_TOO_SMALL. Section 7.3 of the interface specification asks e + r
+  slots of every binary job, while section 5.3 of the unit specification
+  skips the scratch check when no erased variable is determined, and the
+  design follows the unit specification. The two specifications disagree
+  and must be brought into line before the test or the design is changed.
 * ``flip2_peel_var_late`` fails. When an uncorrectable variable state word
   is first read in the bitmap phase, the job ends with ECC_ERROR but its
   unrecovered bitmap lists only the unreadable segment, not the erased
