@@ -288,8 +288,8 @@ review_parity_only              DECODE of parity-only erasures without
                                 RESTORE_PARITY: SCRATCH_TOO_SMALL with 0 slots,
                                 COMPLETE with e + r slots, nothing written
 review_scratch_undetermined     DECODE with every segment erased and 0 scratch
-                                slots: SCRATCH_TOO_SMALL, nothing written, all k
-                                bits set
+                                slots: nothing determined, so PARTIAL with no
+                                segment read or written and all k bits set
 accept_decode                   IRA decode at ε = 0.40, T = 1,024, trailers
 accept_encode                   IRA encode, T = 1,024, trailers
 accept_recovery                 whole-block recovery at ε = 0.44, T = 16

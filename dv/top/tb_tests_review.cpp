@@ -333,8 +333,8 @@ TB_TEST(review_parity_only) {
   }
 }
 
-// Every segment erased, so nothing is determined. The scratch rule asks for
-// e + r slots of every binary job, so 0 slots end SCRATCH_TOO_SMALL.
+// Every segment erased, so nothing is determined. Such a job has no data
+// phase and needs no scratch, so 0 slots end PARTIAL with every source listed.
 TB_TEST(review_scratch_undetermined) {
   (void)args;
   bring_up(host);
@@ -344,9 +344,10 @@ TB_TEST(review_scratch_undetermined) {
   Block& block = blocks.add(host, code, 128, 128, false, std::vector<uint8_t>(code.n, 1));
   std::vector<uint8_t> before = block_image(env, block);
   Job& job = decode(host, 0, block, false, 0);
-  expect_outcome(job, pen::OUT_SCRATCH_TOO_SMALL);
+  expect_outcome(job, pen::OUT_PARTIAL);
   host.wait_all();
   expect_untouched(env, job, block, before);
+  checker().check(host.segment_reads(block) == 0, "segments read although nothing was determined");
   std::vector<uint32_t> sources;
   for (uint32_t v = 0; v < code.k; v++) sources.push_back(v);
   expect_bitmap(env, job, sources);
