@@ -69,10 +69,9 @@ in the known issues.
        unformed value.
      - high
      - Free inactive variables are taken as zero in the data phase.
-     - ``test-model`` (rank-deficient cases). The structure phase marks free
-       inactive variables (``test-peel`` rank_deficient). The data phase
-       waits for pass 2 (``test-top`` inactivation and ml_free_dependent, the
-       directed case, both known failures).
+     - ``test-model`` (rank-deficient cases), ``test-peel``
+       (rank_deficient) and ``test-top`` (ml_free_dependent, the directed
+       case, inactivation and ml_deficient).
    * - DR6
      - Two stores to one scratch slot on different IDs, in two attempts or in
        two passes, land in either order.
@@ -104,8 +103,8 @@ in the known issues.
      - A zero-vector bit in the variable state.
      - ``test-peel`` (stale_vectors: back-to-back phases, with every TERM
        and TEST checked against the ordinals written in its own phase) and
-       ``test-top`` (back_to_back, and back_to_back_inact, a known failure
-       until the data phase runs pass 2).
+       ``test-top`` (back_to_back, back_to_back_inact, and ecc_single_inact
+       from random RAM state after reset).
    * - DR10
      - Eight 16-beat writes outstanding against a 150-cycle response give 0.77
        beat a cycle for commit.
@@ -117,7 +116,8 @@ in the known issues.
        single-port RAM.
      - medium
      - The rate is stated as one edge every two cycles, with forwarding.
-     - ``test-peel`` reports cycles per edge (2.14 for the team code at 0.40).
+     - ``test-peel`` reports cycles per edge (2.00 for the team code at 0.40,
+       2.90 a peeled edge with the pivot edge of each resolution).
    * - DR12
      - An ENCODE of a code with more than 4,096 parity segments whose parity
        part does not peel encodes nothing.
