@@ -567,44 +567,19 @@ state RAMs, which the specification implies but does not state.
 8 Status
 ========
 
-The runs below were made on the committed RTL. Known failures are the tests
-of ``dv/top/known_failures.list``, which run in every ``make test`` and are
-reported without failing it.
+The runs below were made on the committed RTL, with every unit in
+``pen_top``. Known failures are the tests of ``dv/top/known_failures.list``,
+which run in every ``make test`` and are reported without failing it.
 
 ==========================================  ===============================
 Run                                         Result
 ==========================================  ===============================
-``make test-top TOP_JOBS=2``                57 passed, 0 failed, with 6
-                                            known failures
-``make test-top TOP_JOBS=2``                134 passed (126 tests and 8
-                                            reedsolo checks), 1 failed
-                                            (abort_data_16), 2 known
-                                            failures, on the two-pass data
-                                            phase
-``make test-xeng``                          23 passed, 0 failed
-``make test-axi``                           15 passed, 0 failed
-``make test-peel``                          154 passed, 0 failed
-``make test-edac``                          5 passed, 0 failed
-``make top-cycles TOP_TOOL=verilator``      ira_decode 347,317 cycles,
-                                            ira_encode 462,096 cycles,
-                                            ira_recovery 579 of 1,000,
-                                            rs_decode not measured
+@@STATUS@@
 ==========================================  ===============================
 
-The ``top-cycles`` figures were measured before the abort and scrubber
-changes and ``make top-cycles`` was not run again. The ``accept_decode`` and
-``accept_encode`` runs of ``make test-top`` above printed the same two cycle
-counts. ``make test-model`` was not run on this RTL, whose changes leave
-the model untouched. ``abort_data_16`` fails its setup check (the data
-reads drain before the ABORT is read) since RS mode and the structure phase
-with inactivation were merged.
-
-In ``make top-run TEST=accept_decode`` the erasure bitmap is read 10,170
-cycles before the first segment read, and the data phase then takes 337,457
-cycles to the record. In the model, all 200 patterns drawn at ε = 0.44
-recover the whole block, 82 of them with inactivation. ``pen_inact`` and
-``pen_dense`` are now in ``pen_top``, but the recovery figure waits for the
-dense step and pass 2 of the data phase, and has not been measured again.
+The acceptance figures of ``make top-cycles`` are given in the README and in
+the known issues. ``make coverage`` and ``make formal`` were not run on the
+integrated RTL.
 
 9 Dense elimination unit testbench
 ==================================
@@ -762,5 +737,5 @@ Run                                      Result
 ``make test-peel``, team_code_*          structure phase 10,632 cycles at
                                          0.40 and 11,666 at 0.44, 15,030 for
                                          a 0.44 pattern with 4 inactivations
-``dv/mutants/run.sh 36 37 38 39``        all four killed by ``test-peel``
+``dv/mutants/run.sh 38 39 40 41``        all four killed by ``test-peel``
 =======================================  =====================================

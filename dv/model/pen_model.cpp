@@ -415,7 +415,18 @@ Prediction Model::predict_coding(const Descriptor& desc, const MemView& mem, con
       RsStructure r = rs_structure(code, erased);
       for (uint32_t i : p.erased) state[i] = r.determined ? VS_DETERMINED : VS_UNKNOWN;
       need = desc.trailers ? e : 0;
-      if (r.determined) read_segments = r.received;
+      // A received segment is read when a computed target has a non-zero
+      // coefficient for it. Without trailers only written targets are computed.
+      if (r.determined) {
+        for (size_t j = 0; j < r.received.size(); j++) {
+          bool needed = false;
+          for (size_t t = 0; t < r.erased.size(); t++) {
+            bool computed = desc.trailers || r.erased[t] < k || want_parity;
+            if (computed && r.recovery[t][j] != 0) needed = true;
+          }
+          if (needed) read_segments.push_back(r.received[j]);
+        }
+      }
     }
     for (uint32_t i : p.erased) {
       if (state[i] == VS_DETERMINED) p.determined.push_back(i);
