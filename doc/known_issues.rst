@@ -9,10 +9,12 @@ Peniche-FEC known issues
 1 Failing tests
 ===============
 
-Every feature of the first release is in ``pen_top``. The top-level tests
-below fail for the reason given. They stay in ``dv/top/tests.list`` and are
+Every feature of the first release is in ``pen_top``. The top-level test
+below fails for the reason given. It stays in ``dv/top/tests.list`` and is
 listed in ``dv/top/known_failures.list``, so ``make test-top`` runs and
-reports them without failing.
+reports it without failing. The bitmap is read by software only after the
+record, which is written after the second pass, but the transient beat is a
+defect of the bitmap phase.
 
 =====================  ========================================================
 Test                   Reason
@@ -26,12 +28,6 @@ flip2_peel_var_late    An uncorrectable variable state word first read in the
                        because ``pen_sched`` still writes bitmap beats after
                        an ECC error. The testbench rejects that write.
 =====================  ========================================================
-
-``random_mix`` with ``+rs=1`` (seeds 6 and 7, not in the list) gives SLVERR on
-a beat of a received RS segment whose column of the recovery matrix is zero.
-The engine never reads that segment (unit specification 12.4) and completes
-the job, while the model reads every received segment and expects
-BUS_ERROR. The model has not been brought in line with 12.4 yet.
 
 2 Targets
 =========

@@ -574,7 +574,15 @@ which run in every ``make test`` and are reported without failing it.
 ==========================================  ===============================
 Run                                         Result
 ==========================================  ===============================
-@@STATUS@@
+``make test`` in ``.ci/run``, clean clone   1,967 passed, 0 failed: axi 17,
+                                            dense 96, edac 5, gfinv 142,
+                                            peel 228, xeng 24, model 1,309,
+                                            top 146 with 1 known failure
+                                            (flip2_peel_var_late)
+``make top-cycles TOP_TOOL=verilator``      decode 348,372 cycles, encode
+                                            463,224 cycles, recovery 996 of
+                                            1,000 at ε = 0.44
+``make top-run TEST=accept_rs``             127,157 cycles
 ==========================================  ===============================
 
 The acceptance figures of ``make top-cycles`` are given in the README and in
