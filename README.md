@@ -118,11 +118,13 @@ The other checks are listed below. `.ci/run` runs the first four of them.
 `python3-venv` from Debian, and galois and reedsolo from PyPI in a virtual
 environment under `build/`), checks that Verilator, slang, Verible, sby and
 eqy are present, and runs lint, test, elab and mutants. It gives itself a
-fresh home folder when `HOME` is unset or empty. On a clean clone with an empty `HOME`, on the 8-core machine, lint, test
-and elab took about nine minutes together. Coverage and
-formal proofs take longer and run outside CI, as `make coverage` and
-`make formal`. Coverage needs `lcov` (`apt-get install -y lcov`), whose
-`lcov` and `genhtml` read the report that `verilator_coverage` writes.
+fresh home folder when `HOME` is unset or empty. On a clean clone with an
+empty `HOME`, on the 8-core machine, lint, test and elab took about nine
+minutes together, and the whole `.ci/run` with the mutants 21 minutes.
+Coverage and formal proofs take longer and run outside CI, as `make
+coverage` and `make formal`. Coverage needs `lcov` (`apt-get install -y
+lcov`), whose `lcov` and `genhtml` read the report that `verilator_coverage`
+writes.
 
 ## Measured results
 
@@ -147,10 +149,13 @@ and `make top-cer` were built with `TOP_TOOL=verilator`, because the
 | worst estimated setup slack at 12.5 ns | +0.069 ns | no negative slack | `make synth` |
 | area of `pen_top` | 48.97 mm² (41.13 mm² SRAM) | none | `make synth` |
 
-Coverage, formal proofs and the mutant run were last measured on parts of
-the design before the final integration (line and branch coverage 98.1% and
-98.6% by `make coverage`, 27 formal tasks by `make formal`), and are not
-claimed for the final RTL. @@MUTANTS@@
+`make mutants` on the integrated RTL killed 40 of the 45 deliberate test
+bugs of `dv/mutants/mutants.tsv` (one of them by an equivalence proof). Two
+are waived with their reasons and the lines of three are gone
+([doc/known_issues.rst](doc/known_issues.rst)). Coverage and formal proofs were
+last measured before the final integration (line and branch coverage 98.1%
+and 98.6% by `make coverage`, 27 formal tasks by `make formal`) and are not
+claimed for the final RTL.
 
 The decode pattern at ε = 0.40 needs no inactivation, so its dense step and
 pass 2 fetch nothing. A pattern at ε = 0.44 with 6 inactivations
