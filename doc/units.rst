@@ -873,17 +873,73 @@ and a FETCH with ``crc`` is always read.
 13.2 CRC
 --------
 
-The CRC state RAM holds, per segment, the CRC register, the next stripe to be
-read and the epoch of the attempt that wrote it (49 bits). The epoch advances
-at every END, and a clear pass runs after reset and whenever the epoch wraps,
-so no state from an earlier attempt is ever used. A FETCH with ``crc`` is not
-accepted during the clear pass (one cycle a segment), because its reads would
-hold read IDs while their beats wait, and the descriptor fetch, the loader
-and the bitmap reader would get no ID until the pass ends. A 128-bit
-parallel CRC step advances it one beat a cycle. A mismatch pulses ``o_crc_fail_valid`` for one
-cycle with the segment in ``o_crc_fail_seg``, and ``pen_peel`` records it for
-the next structure phase. A commit copy computes the CRC of its payload on the
-way through and writes the trailer beat after it.
+A FETCH with ``crc`` is checked in two steps. Its stripe claim is made when
+it is accepted, so that the length of its read is known before the read is
+issued, and its CRC is advanced as its beats arrive. Only the head of a chain
+claims and checks.
+
+The claim reads the segment's word of the stripe-state RAM. A word is current
+when its epoch equals the engine's epoch, and a word that is not current reads
+as next stripe 0. The FETCH is the first read of its stripe in the attempt when
+the next stripe equals ``stripe``, and the word is then written with the
+engine's epoch and ``stripe + 1``. The first read of a last stripe reads
+``beats + 1`` beats, the trailer beat following the payload, and every other
+read of it reads ``beats``. The trailer beat of a segment is therefore read at
+most once an attempt. A FETCH with ``crc`` holds the intake register for three
+cycles while its claim is made, and the next claim is read after the write of
+the previous one, so no forwarding is needed.
+
+The first reads then enter the check in program order, and later reads pass
+their beats through it unchecked. The CRC starts at 0xFFFFFFFF on stripe 0,
+and a later stripe continues from the CRC-value RAM, where the first read of
+the previous stripe left it, or directly from that read when it is the job just
+before. A 128-bit parallel CRC step advances the CRC one beat a cycle. The
+first read of a last stripe compares the CRC with the trailer beat instead of
+writing it back. A mismatch pulses ``o_crc_fail_valid`` for one cycle with the
+segment in ``o_crc_fail_seg``, and ``pen_peel`` records it for the next
+structure phase. A commit copy computes the CRC of its payload on the way
+through and writes the trailer beat after it.
+
+The epoch has ``EPOCH_W = $clog2(SEGS + 1)`` bits (15 at 16,384 segments). It
+advances at every END and skips 0, so it comes back to a value after
+``2^EPOCH_W − 1`` attempts (32,767). A sweep pointer walks the stripe-state
+RAM, one word a step, and writes each word with epoch 0. It steps in every
+cycle the port is free while the attempt has written no stripe-state word,
+and in the cycle of every END, when the engine is drained. It therefore passes
+every word at least once in every ``SEGS`` attempts, and a word written in an
+attempt is cleared long before the epoch returns to that attempt's value. No
+clear pass is ever waited for at the wrap. In practice the sweep covers the
+whole RAM between two data phases.
+
+The stripe-state RAM holds unknown words after reset. Until its pointer has
+passed the whole RAM once, the sweep steps in every free cycle, because every
+claim of that time lies below the pointer, and the claim of a segment at or
+above the pointer waits. The wait is not taken in the block, because the
+structure phase before every data phase writes the variable state of each of
+the job's n segments, at most one a cycle, while the sweep runs one word a
+cycle from reset and meets no other access before the first data phase. The
+CRC-value RAM is never cleared, because a word is only read for a stripe whose
+previous stripe was first read, and written, in the same attempt.
+
+The two words are listed below. The SEC-DED check bits of the wrapper are
+stored above the data bits. A corrected word is used as corrected. An
+uncorrectable stripe-state word makes the FETCH a later read that reads no
+trailer, an uncorrectable word of either RAM sets ``ecc_error`` for the phase,
+and the sweep later overwrites the stripe-state word.
+
+=============  =========  ============  ==============================================
+RAM            Bits       Field         Content
+=============  =========  ============  ==============================================
+stripe state   23:9       epoch         attempt that wrote the word, 0 for none
+stripe state   8:0        next_stripe   first stripe not yet read in that attempt
+stripe state   29:24      check         SEC-DED check bits
+CRC value      31:0       crc           CRC register after the stripe last read first
+CRC value      38:32      check         SEC-DED check bits
+=============  =========  ============  ==============================================
+
+Word v of each RAM belongs to segment v. The bit positions of ``epoch`` are
+those at 16,384 segments. At a smaller ``SEGS`` the epoch is narrower and the
+check bits move down with it.
 
 13.3 Writes and fence
 ---------------------
@@ -893,7 +949,9 @@ checked, before presenting the write command, and re-checks each beat as it
 is sent. An uncorrectable beat found while sending completes the burst with
 zero strobes and fails the job with ECC_ERROR. Every read or write address
 range is compared with every earlier STORE and COPY target from the moment the
-operation is accepted until its write response, and waits while they overlap.
+operation is accepted until its write response, and waits while they overlap. The
+range of a FETCH with ``crc`` and ``last_stripe`` includes the trailer beat,
+whether the claim reads it or not.
 
 13.4 Errors
 -----------
@@ -926,7 +984,8 @@ failed segments            pen_peel      16,384 × 1          1
 coefficient vectors        pen_inact     4,096 × 128         1
 recovery matrix            pen_gfinv     2,048 × 32          1 read, 1 write
 symbol buffer              pen_xeng      4 × 256 × 128       1 read, 1 write
-CRC state                  pen_xeng      16,384 × 49         1
+stripe state               pen_xeng      16,384 × 24         1
+CRC value                  pen_xeng      16,384 × 32         1
 reorder buffer             pen_axi       256 × 129           1 read, 1 write
 =========================  ============  ==================  ===============
 

@@ -41,6 +41,7 @@ pen_sched_rs.sv
 pen_sched.sv
 pen_gfinv.sv
 pen_xeng_crc128.sv
+pen_xeng_claim.sv
 pen_xeng_crc.sv
 pen_xeng_lane.sv
 pen_xeng_fence.sv

@@ -80,6 +80,19 @@ module pen_xeng
   logic [ ADDR_W-1:0] in_wr_addr;
   logic               p0_accept;
   logic               p0_take;
+  logic               p0_claimed;
+  logic               p0_first;
+  logic               claim_pending_r;
+  logic               claim_done_r;
+  logic               claim_first_r;
+  logic               claim_issue;
+  logic               claim_ready;
+  logic               claim_result;
+  logic               claim_first;
+  logic               claim_ce;
+  logic               claim_ue;
+  xop_t               push_op;
+  logic [BEATS_W-1:0] push_rd_beats;
   logic               end_seen_r;
   logic               chained_r;
   logic               error;
@@ -165,14 +178,71 @@ module pen_xeng
   assign rd_push = p0_rd_check_r && (p0_op_r.kind == XOP_COPY || source_first);
 
   // After an error the program is only drained, so operations other than END
-  // are dropped here without checks.
+  // are dropped here without checks, once any claim in flight has returned.
   assign p0_accept = queue_room && !fence_hit && (!rd_push || !rjob_full) &&
-      (!p0_wr_check_r || !fence_full) && (!p0_crc_r || crc_job_ready);
-  assign p0_take = p0_valid_r && (error ? (p0_op_r.kind != XOP_END || queue_room) : p0_accept);
+      (!p0_wr_check_r || !fence_full) && (!p0_crc_r || (crc_job_ready && p0_claimed));
+  assign p0_take = p0_valid_r &&
+      (error ? !claim_pending_r && (p0_op_r.kind != XOP_END || queue_room) : p0_accept);
   assign fence_alloc = p0_take && !error && p0_wr_check_r;
 
   // CRC jobs enter at acceptance so that the state lookup runs ahead of the beats
   assign crc_job_push = p0_take && !error && p0_crc_r;
+
+  // ==========================================================================
+  // Stripe claim of a FETCH with crc
+  // ==========================================================================
+
+  assign claim_issue = p0_valid_r && p0_crc_r && !claim_pending_r && !claim_done_r && !error;
+
+  pen_xeng_claim #(
+      .SEGS(SEGS)
+  ) u_claim (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_lookup_valid (claim_issue),
+      .i_lookup_seg   (p0_op_r.seg),
+      .i_lookup_stripe(p0_op_r.stripe),
+      .o_lookup_ready (claim_ready),
+      .o_result_valid (claim_result),
+      .o_result_first (claim_first),
+      .i_phase_end    (phase_flush),
+      .o_ecc_ce       (claim_ce),
+      .o_ecc_ue       (claim_ue)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claim_pending_r <= 1'b0;
+      claim_done_r    <= 1'b0;
+    end else if (o_op_ready && i_op_valid) begin
+      claim_pending_r <= 1'b0;
+      claim_done_r    <= 1'b0;
+    end else if (claim_issue && claim_ready) begin
+      claim_pending_r <= 1'b1;
+    end else if (claim_result) begin
+      claim_pending_r <= 1'b0;
+      claim_done_r    <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (claim_result) begin
+      claim_first_r <= claim_first;
+    end
+  end
+
+  assign p0_claimed = claim_done_r || claim_result;
+  assign p0_first   = claim_done_r ? claim_first_r : claim_first;
+
+  // Only the first read of a last stripe carries the trailer beat
+  always_comb begin
+    push_op       = p0_op_r;
+    push_rd_beats = p0_rd_beats_r;
+    if (p0_crc_r && p0_op_r.last_stripe && !p0_first) begin
+      push_op.last_stripe = 1'b0;
+      push_rd_beats       = p0_rd_beats_r - 1'b1;
+    end
+  end
 
   // a group that continues a chain shares the CRC job of the chain head
   always_ff @(posedge i_clk) begin
@@ -211,7 +281,7 @@ module pen_xeng
       .i_rst_n(i_rst_n),
       .i_flush(phase_flush || error),
       .i_push (p0_take && !error && rd_push),
-      .i_data ({p0_op_r.addr, p0_rd_beats_r}),
+      .i_data ({p0_op_r.addr, push_rd_beats}),
       .i_pop  (rjob_pop),
       .o_valid(),
       .o_data ({rjob_addr, rjob_beats}),
@@ -301,7 +371,7 @@ module pen_xeng
       .i_error              (error),
       .i_trailers           (i_job.flags.trailers),
       .i_push               (p0_take && (!error || p0_op_r.kind == XOP_END)),
-      .i_push_op            (p0_op_r),
+      .i_push_op            (push_op),
       .o_room               (queue_room),
       .o_source_first       (source_first),
       .i_rd_rsp_valid       (i_rd_rsp_valid),
@@ -338,24 +408,24 @@ module pen_xeng
       .SEGS(SEGS),
       .JOBS(QUEUE_DEPTH)
   ) u_crc (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_job_valid (crc_job_push),
-      .i_job_seg   (p0_op_r.seg),
-      .i_job_stripe(p0_op_r.stripe),
-      .i_job_beats (p0_op_r.beats),
-      .i_job_last  (p0_op_r.last_stripe),
-      .o_job_ready (crc_job_ready),
-      .i_beat_valid(crc_beat_valid),
-      .i_beat_data (i_rd_rsp.data),
-      .o_beat_ready(crc_beat_ready),
-      .i_phase_end (phase_flush),
-      .i_abort     (error),
-      .o_idle      (crc_idle),
-      .o_fail      (crc_fail),
-      .o_fail_seg  (crc_fail_seg),
-      .o_ecc_ce    (crc_ce),
-      .o_ecc_ue    (crc_ue)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_job_valid  (crc_job_push),
+      .i_job_seg    (p0_op_r.seg),
+      .i_job_stripe (p0_op_r.stripe),
+      .i_job_beats  (p0_op_r.beats),
+      .i_job_first  (p0_first),
+      .i_job_trailer(push_op.last_stripe),
+      .o_job_ready  (crc_job_ready),
+      .i_beat_valid (crc_beat_valid),
+      .i_beat_data  (i_rd_rsp.data),
+      .o_beat_ready (crc_beat_ready),
+      .i_abort      (error),
+      .o_idle       (crc_idle),
+      .o_fail       (crc_fail),
+      .o_fail_seg   (crc_fail_seg),
+      .o_ecc_ce     (crc_ce),
+      .o_ecc_ue     (crc_ue)
   );
 
   // ==========================================================================
@@ -427,7 +497,7 @@ module pen_xeng
         bus_error_r <= 1'b1;
       end
       if ((i_rd_rsp_valid && o_rd_rsp_ready && i_rd_rsp.ecc_error) || exec_ue != 0 || crc_ue ||
-          gather_ue) begin
+          claim_ue || gather_ue) begin
         ecc_error_r <= 1'b1;
       end
       if (crc_fail) begin
@@ -485,8 +555,10 @@ module pen_xeng
   // SEC-DED events
   // ==========================================================================
 
-  assign o_ecc_ce = ECC_CNT_W'(exec_ce) + ECC_CNT_W'(crc_ce) + ECC_CNT_W'(gather_ce);
-  assign o_ecc_ue = ECC_CNT_W'(exec_ue) + ECC_CNT_W'(crc_ue) + ECC_CNT_W'(gather_ue);
+  assign o_ecc_ce = ECC_CNT_W'(exec_ce) + ECC_CNT_W'(crc_ce) + ECC_CNT_W'(claim_ce) +
+      ECC_CNT_W'(gather_ce);
+  assign o_ecc_ue = ECC_CNT_W'(exec_ue) + ECC_CNT_W'(crc_ue) + ECC_CNT_W'(claim_ue) +
+      ECC_CNT_W'(gather_ue);
 
   // ==========================================================================
   // Assertions
@@ -529,6 +601,9 @@ module pen_xeng
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+
+  a_claim_before_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) crc_job_push |-> p0_claimed);
 
   a_no_read_after_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -4,12 +4,14 @@
 
 #include <verilated.h>
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -102,8 +104,18 @@ struct RefModel {
   };
   std::vector<CrcState> crc_state;
   int crc_failures = 0;
+  std::map<int, int> trailer_reads;  // by segment, over the attempt
+  uint64_t read_beats = 0;
 
   explicit RefModel(const std::vector<uint8_t>& image) : mem(image), crc_state(64) {}
+
+  // a new data phase starts every segment again from stripe 0
+  void new_attempt() {
+    crc_state.assign(crc_state.size(), CrcState{});
+    crc_failures = 0;
+    trailer_reads.clear();
+    read_beats = 0;
+  }
 
   void apply(const Beat& src, const Group& g, int b) {
     for (int l = 0; l < LANES; l++) {
@@ -129,6 +141,7 @@ struct RefModel {
       Beat src = head.kind == FETCH ? read(head.addr + uint64_t(b) * BEAT) : slot[head.src_slot][b];
       for (const Op& op : chain) apply(src, op.grp, b);
     }
+    if (head.kind == FETCH) read_beats += uint64_t(head.beats);
     if (head.kind == FETCH && head.crc) {
       CrcState& st = crc_state[head.seg];
       if (st.next == head.stripe) {
@@ -137,6 +150,8 @@ struct RefModel {
         st.crc = crc;
         st.next = head.stripe + 1;
         if (head.last_stripe) {
+          trailer_reads[head.seg]++;
+          read_beats++;
           const uint8_t* t = &mem[head.addr + uint64_t(head.beats) * BEAT];
           uint32_t stored = uint32_t(t[0]) << 24 | uint32_t(t[1]) << 16 | uint32_t(t[2]) << 8 | t[3];
           if (stored != crc) crc_failures++;
@@ -249,6 +264,12 @@ struct Harness {
   std::vector<int> crc_fail_segs;
   uint64_t writes_presented = 0;
   uint64_t reads_issued = 0;
+  std::map<uint64_t, int> beat_reads;  // read commands covering each beat
+  uint64_t first_req_cycle = 0;
+  uint64_t last_req_cycle = 0;
+  uint64_t req_beats = 0;
+  bool log_rsp = false;
+  std::vector<std::pair<uint64_t, uint64_t>> rsp_log;  // cycle and address of each beat
   uint64_t ecc_ce = 0;
   uint64_t ecc_ue = 0;
 
@@ -276,6 +297,10 @@ struct Harness {
     first_rsp_cycle = 0;
     last_rsp_cycle = 0;
     violations = 0;
+    beat_reads.clear();
+    req_beats = 0;
+    log_rsp = false;
+    rsp_log.clear();
     crc_fail_segs.clear();
     notes.clear();
     writes_presented = 0;
@@ -428,6 +453,10 @@ struct Harness {
         if (r.overlaps(w)) violation("read overlaps an outstanding write");
       }
       if (rd_beats < 1 || rd_beats > 16) violation("read command length");
+      for (int b = 0; b < rd_beats; b++) beat_reads[rd_addr + uint64_t(b) * BEAT]++;
+      if (req_beats == 0) first_req_cycle = cycle;
+      last_req_cycle = cycle;
+      req_beats += uint64_t(rd_beats);
       uint64_t due = cycle + READ_LATENCY + rng() % LATENCY_JITTER;
       reads.push_back({rd_addr, rd_beats, 0, due});
     }
@@ -435,6 +464,7 @@ struct Harness {
       if (rsp_beats == 0) first_rsp_cycle = cycle;
       last_rsp_cycle = cycle;
       rsp_beats++;
+      if (log_rsp) rsp_log.push_back({cycle, reads.front().addr + uint64_t(reads.front().sent) * BEAT});
       if (++reads.front().sent == reads.front().beats) reads.pop_front();
     }
     if (wr_req_fire) {
@@ -1082,7 +1112,7 @@ Result test_flip_crc_state(Harness& h) {
   h.ops.push_back(fetch(0, 0));
   h.ops.push_back(fetch(1, 0));
   for (int i = 0; i < 600; i++) h.step();
-  int state = find_ram("u_crc.u_state_ram");
+  int state = find_ram("u_crc.u_value_ram");
   pen_ram_flip(state, 0, 9);
   for (const Op& op : {fetch(0, 1), fetch(1, 1), make_end()}) h.ops.push_back(op);
   std::string detail;
@@ -1339,6 +1369,322 @@ Result test_clear_unwritten(Harness& h) {
   return {"clears of unwritten slots after reset", ok, detail};
 }
 
+// ============================================================================
+// Stripe claims, trailer reads and the epoch
+// ============================================================================
+
+constexpr int TB_SEGS = 64;              // SEGS of tb_xeng
+constexpr int EPOCH_PERIOD = 127;        // 2^$clog2(TB_SEGS + 1) - 1 attempts
+constexpr int PAYLOAD = 40;              // three stripes of 16, 16 and 8 beats
+constexpr int STRIPES = 3;
+
+uint64_t seg_base(int seg) { return SEG_BASE + uint64_t(seg) * (PAYLOAD + 1) * BEAT; }
+
+Op crc_fetch(int seg, int stripe, const Group& g, bool chain = false) {
+  Op op = make_fetch(seg_base(seg) + uint64_t(stripe) * 256, stripe == STRIPES - 1 ? 8 : 16, g, chain);
+  op.crc = true;
+  op.seg = seg;
+  op.stripe = stripe;
+  op.last_stripe = stripe == STRIPES - 1;
+  return op;
+}
+
+// Every stripe of every segment read `reps` times in a shuffled order, the
+// stripes of a segment in increasing order, with chained groups on some reads
+// and plain fetches in between. Slot s collects segment s.
+std::vector<Op> claim_program(Harness& h, int segs, int reps) {
+  std::vector<Op> prog;
+  for (int stripe = 0; stripe < STRIPES; stripe++) {
+    std::vector<int> order;
+    for (int rep = 0; rep < reps; rep++)
+      for (int s = 0; s < segs; s++) order.push_back(s);
+    std::shuffle(order.begin(), order.end(), h.rng);
+    std::vector<bool> loaded(size_t(segs), false);
+    for (int s : order) {
+      bool load = !loaded[size_t(s)];
+      loaded[size_t(s)] = true;
+      if (h.rng() % 3 == 0) {
+        Op head = crc_fetch(s, stripe, one_lane(s, load), true);
+        prog.push_back(head);
+        prog.push_back(make_group(head, one_lane(32 + s % 4, true, 3), false));
+      } else {
+        prog.push_back(crc_fetch(s, stripe, one_lane(s, load)));
+      }
+      if (h.rng() % 4 == 0) prog.push_back(make_fetch(SRC_BASE + (h.rng() % 64) * 256, 16, one_lane(40, true)));
+    }
+    for (int s = 0; s < segs; s++) {
+      int beats = stripe == STRIPES - 1 ? 8 : 16;
+      prog.push_back(make_store(s, OUT_BASE + uint64_t(s) * 1024 + uint64_t(stripe) * 256, beats));
+    }
+  }
+  prog.push_back(make_end());
+  return prog;
+}
+
+// Checks one attempt's reads against the model: the trailer beat of a
+// segment once, every payload beat once a FETCH, nothing else
+bool check_reads(Harness& h, const RefModel& ref, int segs, int reps, std::string& detail) {
+  for (int s = 0; s < segs; s++) {
+    uint64_t trailer = seg_base(s) + uint64_t(PAYLOAD) * BEAT;
+    int expected = ref.trailer_reads.count(s) ? ref.trailer_reads.at(s) : 0;
+    if (expected != 1) {
+      detail = "model: segment " + std::to_string(s) + " trailer read " + std::to_string(expected) + " times";
+      return false;
+    }
+    int seen = h.beat_reads.count(trailer) ? h.beat_reads.at(trailer) : 0;
+    if (seen != expected) {
+      detail = "segment " + std::to_string(s) + " trailer beat read " + std::to_string(seen) + " times";
+      return false;
+    }
+    for (int b = 0; b < PAYLOAD; b++) {
+      uint64_t a = seg_base(s) + uint64_t(b) * BEAT;
+      int got = h.beat_reads.count(a) ? h.beat_reads.at(a) : 0;
+      if (got != reps) {
+        detail = "segment " + std::to_string(s) + " beat " + std::to_string(b) + " read " + std::to_string(got) +
+                 " times, expected " + std::to_string(reps);
+        return false;
+      }
+    }
+  }
+  if (h.req_beats != ref.read_beats) {
+    detail = std::to_string(h.req_beats) + " beats read, model " + std::to_string(ref.read_beats);
+    return false;
+  }
+  return true;
+}
+
+// The trailer beat is read once per segment and attempt, over two attempts,
+// with one corrupted trailer found in both
+Result test_trailer_once(Harness& h, int reps) {
+  h.begin(30 + uint64_t(reps));
+  const int segs = 12;
+  const int corrupt = 5;
+  write_segments(h.mem, segs, PAYLOAD, corrupt);
+  h.top->i_trailers = 1;
+  RefModel ref(h.mem);
+  ref.trailers = true;
+  std::string detail;
+  bool ok = true;
+  for (int attempt = 0; attempt < 2 && ok; attempt++) {
+    std::vector<Op> prog = claim_program(h, segs, reps);
+    ref.new_attempt();
+    ref.run_program(prog);
+    h.beat_reads.clear();
+    h.req_beats = 0;
+    h.crc_fail_segs.clear();
+    ok = h.run_phase(prog) && finish(h, detail) && compare_memory(h, ref, detail) &&
+         check_reads(h, ref, segs, reps, detail);
+    if (ok && (ref.crc_failures != 1 || h.res_crc_failures != 1 || h.crc_fail_segs != std::vector<int>{corrupt})) {
+      ok = false;
+      detail = "crc_failures " + std::to_string(h.res_crc_failures) + ", model " +
+               std::to_string(ref.crc_failures) + ", segments reported " + std::to_string(h.crc_fail_segs.size());
+    }
+    if (!ok) detail = "attempt " + std::to_string(attempt + 1) + ": " + detail;
+  }
+  return {"trailer beat read once per segment and attempt, " + std::to_string(reps) + " reads a stripe", ok,
+          detail};
+}
+
+// Stripe 0 of every segment, then its last stripe three times, in one
+// attempt: read beats a cycle over the stretch of last stripes
+Result test_last_stripe_rate(Harness& h, double& rate) {
+  h.begin(33);
+  h.ready_pct = 100;
+  h.op_gap_pct = 0;
+  const int segs = 48;
+  write_segments(h.mem, segs, 32, -1);
+  h.top->i_trailers = 1;
+  RefModel ref(h.mem);
+  ref.trailers = true;
+  auto fetch = [](int s, int stripe) {
+    Op op = make_fetch(SEG_BASE + uint64_t(s) * 33 * BEAT + uint64_t(stripe) * 256, 16, one_lane(s % SLOTS, true));
+    op.crc = true;
+    op.seg = s;
+    op.stripe = stripe;
+    op.last_stripe = stripe == 1;
+    return op;
+  };
+  std::vector<Op> prog;
+  for (int s = 0; s < segs; s++) prog.push_back(fetch(s, 0));
+  for (int rep = 0; rep < 3; rep++)
+    for (int s = 0; s < segs; s++) prog.push_back(fetch(s, 1));
+  prog.push_back(make_end());
+  ref.run_program(prog);
+  h.log_rsp = true;
+  std::string detail;
+  bool ok = h.run_phase(prog) && finish(h, detail);
+  h.log_rsp = false;
+
+  size_t from = 0;
+  while (from < h.rsp_log.size() && (h.rsp_log[from].second - SEG_BASE) % (33 * BEAT) < 256) from++;
+  if (ok && from == h.rsp_log.size()) {
+    ok = false;
+    detail = "no last stripe was read";
+  }
+  if (ok) {
+    uint64_t span = h.rsp_log.back().first - h.rsp_log[from].first + 1;
+    rate = double(h.rsp_log.size() - from) / double(span);
+  }
+  for (int s = 0; ok && s < segs; s++) {
+    uint64_t trailer = SEG_BASE + uint64_t(s) * 33 * BEAT + 32 * BEAT;
+    int seen = h.beat_reads.count(trailer) ? h.beat_reads.at(trailer) : 0;
+    if (seen != 1 || ref.trailer_reads[s] != 1) {
+      ok = false;
+      detail = "segment " + std::to_string(s) + " trailer beat read " + std::to_string(seen) + " times";
+    }
+  }
+  if (ok && h.req_beats != ref.read_beats) {
+    ok = false;
+    detail = std::to_string(h.req_beats) + " beats read, model " + std::to_string(ref.read_beats);
+  }
+  if (ok && (h.res_crc_failures != 0 || h.res_crc_error)) {
+    ok = false;
+    detail = "CRC failure reported on clean segments";
+  }
+  return {"last stripes read three times each", ok, detail};
+}
+
+// Cycles from the first operation offered to the last read request of a
+// phase that fits in the read credits, so that memory latency plays no part
+uint64_t timed_phase(Harness& h, const std::vector<Op>& prog, bool& ok) {
+  h.req_beats = 0;
+  uint64_t start = h.cycle;
+  ok = h.run_phase(prog);
+  return h.last_req_cycle - start;
+}
+
+// The epoch wraps every 127 attempts at 64 segments. Phases run back to back
+// across two wraps, each with the same claims and one corrupted trailer, and
+// every phase must issue its reads on the same cycles: no clear pass is
+// waited for. The same holds for the first phase after reset once the
+// structure phase's n cycles have passed.
+Result test_epoch_no_wait(Harness& h) {
+  h.begin(34);
+  h.ready_pct = 100;
+  h.op_gap_pct = 0;
+  const int segs = 5;
+  write_segments(h.mem, segs, PAYLOAD, 2);
+  h.top->i_trailers = 1;
+  std::vector<Op> prog;
+  for (int stripe = 0; stripe < STRIPES; stripe++)
+    for (int s = 0; s < segs; s++) prog.push_back(crc_fetch(s, stripe, one_lane(s, true)));
+  prog.push_back(make_end());
+
+  // the first attempt after reset, after a structure phase's worth of cycles
+  for (int i = 0; i < TB_SEGS; i++) h.step();
+  std::string detail;
+  bool ok = true;
+  uint64_t reference = timed_phase(h, prog, ok);
+  uint64_t low = reference, high = reference;
+  int phases = 1;
+  for (; phases < 2 * EPOCH_PERIOD + 20 && ok; phases++) {
+    uint64_t cycles = timed_phase(h, prog, ok);
+    low = std::min(low, cycles);
+    high = std::max(high, cycles);
+    if (ok && (h.res_crc_failures != 1 || h.res_ecc_error)) {
+      ok = false;
+      detail = "phase " + std::to_string(phases) + ": crc_failures " + std::to_string(h.res_crc_failures);
+    }
+  }
+  ok = ok && finish(h, detail);
+  if (ok && (low != reference || high != reference)) {
+    ok = false;
+    detail = "first-offer to last-request cycles ranged " + std::to_string(low) + " to " + std::to_string(high) +
+             ", first phase " + std::to_string(reference);
+  }
+  h.notes.clear();
+  return {"claims across two epoch wraps, " + std::to_string(phases) + " phases of " + std::to_string(reference) +
+              " cycles to the last read",
+          ok, detail};
+}
+
+// Reset with claims in flight, then at once a phase on the same segments:
+// the first sweep after reset is waited for, and the results hold
+Result test_reset_claims(Harness& h) {
+  h.begin(35);
+  const int segs = 10;
+  write_segments(h.mem, segs, PAYLOAD, 7);
+  h.top->i_trailers = 1;
+  std::vector<Op> first = claim_program(h, segs, 2);
+  for (const Op& op : first) h.ops.push_back(op);
+  for (int i = 0; i < 900; i++) h.step();
+  h.reset(2);
+  RefModel ref(h.mem);
+  ref.trailers = true;
+  std::vector<Op> prog = claim_program(h, segs, 2);
+  ref.run_program(prog);
+  h.beat_reads.clear();
+  h.req_beats = 0;
+  h.crc_fail_segs.clear();
+  std::string detail;
+  bool ok = h.run_phase(prog) && finish(h, detail) && compare_memory(h, ref, detail) &&
+            check_reads(h, ref, segs, 2, detail);
+  if (ok && (h.res_crc_failures != 1 || h.crc_fail_segs != std::vector<int>{7})) {
+    ok = false;
+    detail = "crc_failures " + std::to_string(h.res_crc_failures);
+  }
+  return {"reset with claims in flight, then a phase at once", ok, detail};
+}
+
+// One or two flipped bits in the stripe-state word of segment 0 between its
+// claims of stripes 0 and 1. The epoch field starts at bit 9, so one flip
+// there makes the word look stale if it is not corrected.
+Result test_flip_stripe_state(Harness& h, int bits) {
+  h.begin(36 + uint64_t(bits));
+  write_segments(h.mem, 2, PAYLOAD, -1);
+  h.top->i_trailers = 1;
+  RefModel ref(h.mem);
+  ref.trailers = true;
+  std::vector<Op> prog;
+  for (int stripe = 0; stripe < STRIPES; stripe++)
+    for (int s = 0; s < 2; s++) prog.push_back(crc_fetch(s, stripe, one_lane(s, true)));
+  prog.push_back(make_end());
+  ref.run_program(prog);
+  for (int i = 0; i < 2; i++) h.ops.push_back(prog[size_t(i)]);
+  for (int i = 0; i < 600; i++) h.step();
+  int state = find_ram("u_claim.u_stripe_ram");
+  pen_ram_flip(state, 0, 9);
+  if (bits == 2) pen_ram_flip(state, 0, 1);
+  for (size_t i = 2; i < prog.size(); i++) h.ops.push_back(prog[i]);
+  std::string detail;
+  bool ok = h.wait_done() && finish(h, detail);
+  if (bits == 1) {
+    ok = ok && check_reads(h, ref, 2, 1, detail);
+    if (ok && (h.res_crc_failures != 0 || h.res_ecc_error || h.ecc_ce == 0)) {
+      ok = false;
+      detail = "a corrected stripe-state word changed the result or was not counted";
+    }
+  } else if (ok && (!h.res_ecc_error || h.ecc_ue == 0)) {
+    ok = false;
+    detail = "ecc_error or the uncorrectable count not reported";
+  }
+  return {std::string(bits == 1 ? "single" : "double") + " bit flip in the stripe state", ok, detail};
+}
+
+// Two flipped bits in the CRC-value word of segment 0 fail the phase
+Result test_flip_crc_value_double(Harness& h) {
+  h.begin(38);
+  write_segments(h.mem, 2, PAYLOAD, -1);
+  h.top->i_trailers = 1;
+  std::vector<Op> prog;
+  for (int stripe = 0; stripe < STRIPES; stripe++)
+    for (int s = 0; s < 2; s++) prog.push_back(crc_fetch(s, stripe, one_lane(s, true)));
+  prog.push_back(make_end());
+  for (int i = 0; i < 2; i++) h.ops.push_back(prog[size_t(i)]);
+  for (int i = 0; i < 600; i++) h.step();
+  int value = find_ram("u_crc.u_value_ram");
+  pen_ram_flip(value, 0, 4);
+  pen_ram_flip(value, 0, 20);
+  for (size_t i = 2; i < prog.size(); i++) h.ops.push_back(prog[i]);
+  std::string detail;
+  bool ok = h.wait_done() && finish(h, detail);
+  if (ok && (!h.res_ecc_error || h.ecc_ue == 0)) {
+    ok = false;
+    detail = "ecc_error or the uncorrectable count not reported";
+  }
+  return {"double bit flip in the CRC value", ok, detail};
+}
+
 }  // namespace
 
 // ============================================================================
@@ -1374,6 +1720,15 @@ int main(int argc, char** argv) {
   results.push_back(test_flip_slot(h, 2));
   results.push_back(test_flip_crc_state(h));
   results.push_back(test_clear_unwritten(h));
+  double last_stripe_rate = 0.0;
+  results.push_back(test_trailer_once(h, 3));
+  results.push_back(test_trailer_once(h, 1));
+  results.push_back(test_last_stripe_rate(h, last_stripe_rate));
+  results.push_back(test_epoch_no_wait(h));
+  results.push_back(test_reset_claims(h));
+  results.push_back(test_flip_stripe_state(h, 1));
+  results.push_back(test_flip_stripe_state(h, 2));
+  results.push_back(test_flip_crc_value_double(h));
 
   int passed = 0;
   int failed = 0;
@@ -1383,7 +1738,8 @@ int main(int argc, char** argv) {
     (r.pass ? passed : failed)++;
   }
   std::printf("lane utilization in the RS-like stretch: %.3f of 4 lanes every cycle\n", lane_util);
-  std::printf("FETCH beats a cycle: %.3f, with CRC check %.3f\n", fetch_rate, fetch_crc_rate);
+  std::printf("FETCH beats a cycle: %.3f, with CRC check %.3f, last stripes read three times %.3f\n", fetch_rate,
+              fetch_crc_rate, last_stripe_rate);
 #if VM_COVERAGE
   h.ctx->coveragep()->write("coverage.dat");
 #endif

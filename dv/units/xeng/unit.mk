@@ -18,6 +18,7 @@ XENG_RTL := \
   rtl/pen_xeng_crc128.sv \
   rtl/pen_xeng_lane.sv \
   rtl/pen_xeng_fence.sv \
+  rtl/pen_xeng_claim.sv \
   rtl/pen_xeng_crc.sv \
   rtl/pen_xeng_gather.sv \
   rtl/pen_xeng_exec.sv \
