@@ -949,9 +949,9 @@ checked, before presenting the write command, and re-checks each beat as it
 is sent. An uncorrectable beat found while sending completes the burst with
 zero strobes and fails the job with ECC_ERROR. Every read or write address
 range is compared with every earlier STORE and COPY target from the moment the
-operation is accepted until its write response, and waits while they overlap. The
-range of a FETCH with ``crc`` and ``last_stripe`` includes the trailer beat,
-whether the claim reads it or not.
+operation is accepted until its write response, and waits while they overlap.
+The range of a FETCH with ``crc`` and ``last_stripe`` includes the trailer
+beat, whether the claim reads it or not.
 
 13.4 Errors
 -----------

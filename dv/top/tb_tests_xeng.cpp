@@ -1,0 +1,140 @@
+// ============================================================================
+// tb_tests_xeng.cpp : trailer reads and CRC-state timing of the symbol engine
+// ============================================================================
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <string>
+#include <vector>
+
+#include "tb_tests.h"
+
+namespace tb {
+
+namespace {
+
+// Reads of each received segment's trailer beat in the whole log
+std::vector<uint32_t> trailer_reads(Env& env, const Block& block) {
+  std::vector<uint32_t> count(block.code->n, 0);
+  for (const ReadLog& read : env.axi.reads) {
+    uint64_t end = read.addr + 16ull * read.beats;
+    for (uint32_t v = 0; v < block.code->n; v++) {
+      uint64_t trailer = block.segment(v) + block.T;
+      if (trailer >= read.addr && trailer < end) count[v]++;
+    }
+  }
+  return count;
+}
+
+// Received segments whose last payload beat was read at all
+std::vector<uint8_t> last_stripe_read(Env& env, const Block& block) {
+  std::vector<uint8_t> seen(block.code->n, 0);
+  for (const ReadLog& read : env.axi.reads) {
+    uint64_t end = read.addr + 16ull * read.beats;
+    for (uint32_t v = 0; v < block.code->n; v++) {
+      uint64_t last = block.segment(v) + block.T - 16;
+      if (last >= read.addr && last < end) seen[v] = 1;
+    }
+  }
+  return seen;
+}
+
+// Every trailer beat is read at most once an attempt, and exactly once in a
+// single-attempt job for a segment whose last stripe was read
+void check_trailer_reads(Env& env, const Job& job, const Block& block) {
+  Checker& c = checker();
+  std::vector<uint32_t> count = trailer_reads(env, block);
+  std::vector<uint8_t> seen = last_stripe_read(env, block);
+  uint32_t attempts = job.record.attempts;
+  uint32_t most = 0, segments = 0;
+  for (uint32_t v = 0; v < block.code->n; v++) {
+    most = std::max(most, count[v]);
+    segments += seen[v];
+    if (block.erased[v]) continue;
+    c.check(count[v] <= attempts, "segment " + std::to_string(v) + " trailer beat read " + std::to_string(count[v]) +
+                                      " times in " + std::to_string(attempts) + " attempts");
+    if (attempts == 1 && seen[v])
+      c.check(count[v] == 1, "segment " + std::to_string(v) + " last stripe read without its trailer beat");
+  }
+  c.check(segments > 0, "test setup: no last stripe was read");
+  c.note(std::to_string(segments) + " segments read, at most " + std::to_string(most) + " trailer reads each in " +
+         std::to_string(attempts) + " attempts");
+}
+
+void corrupt(Env& env, const Block& block, uint32_t v) {
+  uint64_t at = block.segment(v) + block.T;
+  env.axi.memory.write(at, static_cast<uint8_t>(env.axi.memory.read(at) ^ 0x5A));
+}
+
+}  // namespace
+
+// Peeling decode with trailers, every received segment read by many checks
+TB_TEST(xeng_trailer_once) {
+  (void)args;
+  bring_up(host);
+  Blocks blocks;
+  static pen::Code code = make_code(SHAPE_IRA, 128, 64, 211);
+  host.load_profile(0, code, 0, 0);
+  host.wait_all();
+  Block& block = blocks.add(host, code, 1024, 1040, true, peelable_erasures(code, 24, env.rng));
+  Job& job = decode(host, 0, block);
+  expect_outcome(job, pen::OUT_COMPLETE);
+  host.wait_all();
+  check_trailer_reads(env, job, block);
+}
+
+// Two attempts after a CRC failure: at most one trailer read an attempt
+TB_TEST(xeng_trailer_retry) {
+  (void)args;
+  bring_up(host);
+  Blocks blocks;
+  static pen::Code code = make_code(SHAPE_IRA, 128, 64, 212);
+  host.load_profile(0, code, 0, 0);
+  host.wait_all();
+  std::vector<uint8_t> erased = peelable_erasures(code, 16, env.rng);
+  Block& block = blocks.add(host, code, 1024, 1040, true, erased);
+  uint32_t victim = 0;
+  while (erased[victim]) victim++;
+  corrupt(env, block, victim);
+  pen::Descriptor desc = host.coding(pen::OP_DECODE, 0, block, 200);
+  desc.retry_limit = 2;
+  Job& job = host.post(desc, true, &block);
+  checker().check(!job.pred.crc_failed.empty(), "test setup: model sees no CRC failure");
+  host.wait_all();
+  checker().check(job.record.attempts == 2, "expected two attempts, the record has " +
+                                                std::to_string(job.record.attempts));
+  check_trailer_reads(env, job, block);
+}
+
+// The first trailer job after reset takes as long as the same job run later
+TB_TEST(xeng_first_after_reset) {
+  (void)args;
+  bring_up(host);
+  Blocks blocks;
+  static pen::Code code = make_code(SHAPE_IRA, 64, 32, 213);
+  host.load_profile(0, code, 0, 0);
+  host.wait_all();
+  std::vector<uint8_t> erased = peelable_erasures(code, 8, env.rng);
+  Block& first = blocks.add(host, code, 256, 272, true, erased);
+  Job& early = decode(host, 0, first);
+  expect_outcome(early, pen::OUT_COMPLETE);
+  host.wait_all();
+  uint64_t early_cycles = early.record.cycles;
+
+  // well past any clear of the CRC state
+  env.run(20000);
+  Block& second = blocks.add(host, code, 256, 272, true, erased);
+  Job& late = decode(host, 0, second);
+  expect_outcome(late, pen::OUT_COMPLETE);
+  host.wait_all();
+  uint64_t late_cycles = late.record.cycles;
+
+  // ordinary variation is the read jitter of a few reads in series
+  uint64_t slack = 4 * env.axi.config.read_jitter + 200;
+  checker().note("job cycles " + std::to_string(early_cycles) + " after reset, " + std::to_string(late_cycles) +
+                 " later, allowed difference " + std::to_string(slack));
+  checker().check(early_cycles <= late_cycles + slack, "the first trailer job after reset ran longer");
+}
+
+}  // namespace tb
