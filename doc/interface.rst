@@ -551,6 +551,13 @@ once ``STATUS.IDLE`` is set, clears ``STATUS.RING_ERROR``. CQ_HEAD then still
 points at the record that failed, and fetch resumes at SQ_HEAD. Software
 recovers the discarded jobs from the sequence numbers.
 
+The data phase keeps per-segment CRC state in SRAM words that outlive the
+attempt that wrote them. An uncorrectable word there fails the job that reads
+it with ECC_ERROR and is then rewritten, so it fails no later job. A word left
+by an earlier attempt may instead be overwritten before any job reads it, and a
+flip in it is then neither counted in the XENG counters nor reported. Which of
+the two happens to a flip in such a word is left free.
+
 An uncorrectable word in a profile slot's RAM, found by a job or by the
 scrubber, invalidates the slot and fails every running job on it with
 ECC_ERROR. A job stopped by the scrubber drains as an aborted job does

@@ -891,9 +891,16 @@ the previous one, so no forwarding is needed.
 
 The first reads then enter the check in program order, and later reads pass
 their beats through it unchecked. The CRC starts at 0xFFFFFFFF on stripe 0,
-and a later stripe continues from the CRC-value RAM, where the first read of
-the previous stripe left it, or directly from that read when it is the job just
-before. A 128-bit parallel CRC step advances the CRC one beat a cycle. The
+and a later stripe continues from the CRC that the first read of the previous
+stripe left. When that read is the job just before, its CRC is taken directly.
+Otherwise it is read from the CRC-value RAM, which a first read that is not of
+a last stripe writes in the cycle after its last beat. A job's CRC-value read
+is issued no earlier than the cycle after the job before it has started, and a
+write takes the port ahead of any read, so the read follows the write of every
+job except the one just before. This holds however short the jobs between the
+two reads are, as in an RS (3, 2) job with T = 272, where the second segment's
+one-beat last stripe follows its stripe 0 by two jobs and two beats. A 128-bit
+parallel CRC step advances the CRC one beat a cycle. The
 first read of a last stripe compares the CRC with the trailer beat instead of
 writing it back. A mismatch pulses ``o_crc_fail_valid`` for one cycle with the
 segment in ``o_crc_fail_seg``, and ``pen_peel`` records it for the next
@@ -907,9 +914,11 @@ RAM, one word a step, and writes each word with epoch 0. It steps in every
 cycle the port is free while the attempt has written no stripe-state word,
 and in the cycle of every END, when the engine is drained. It therefore passes
 every word at least once in every ``SEGS`` attempts, and a word written in an
-attempt is cleared long before the epoch returns to that attempt's value. No
-clear pass is ever waited for at the wrap. In practice the sweep covers the
-whole RAM between two data phases.
+attempt is cleared before the epoch returns to that attempt's value. No clear
+pass is ever waited for at the wrap. How far the sweep gets between two data
+phases depends on the free cycles between them, which can be far fewer than
+``SEGS``, so a word left by an earlier attempt can still be there when the
+next attempt claims its segment.
 
 The stripe-state RAM holds unknown words after reset. Until its pointer has
 passed the whole RAM once, the sweep steps in every free cycle, because every
@@ -922,10 +931,7 @@ CRC-value RAM is never cleared, because a word is only read for a stripe whose
 previous stripe was first read, and written, in the same attempt.
 
 The two words are listed below. The SEC-DED check bits of the wrapper are
-stored above the data bits. A corrected word is used as corrected. An
-uncorrectable stripe-state word makes the FETCH a later read that reads no
-trailer, an uncorrectable word of either RAM sets ``ecc_error`` for the phase,
-and the sweep later overwrites the stripe-state word.
+stored above the data bits.
 
 =============  =========  ============  ==============================================
 RAM            Bits       Field         Content
@@ -940,6 +946,24 @@ CRC value      38:32      check         SEC-DED check bits
 Word v of each RAM belongs to segment v. The bit positions of ``epoch`` are
 those at 16,384 segments. At a smaller ``SEGS`` the epoch is narrower and the
 check bits move down with it.
+
+A corrected word of either RAM is used as corrected, and an uncorrectable word
+of either RAM sets ``ecc_error`` for the phase. An uncorrectable stripe-state
+word makes the FETCH a later read that reads no trailer, and the claim writes
+the word back as stale (epoch 0, next stripe 0) in the cycle it would have
+written a claim. The flip therefore fails only the attempt whose claim met it,
+and the next claim of the segment, in any later attempt, finds a clean word.
+
+A flip in a stale stripe-state word, one that the current attempt has not
+written, has one of two outcomes. If a claim of the segment reads the word
+first, that attempt ends with ``ecc_error`` and one uncorrectable word is
+counted. If the sweep reaches the word first, it is overwritten without being
+read, and the flip is neither counted nor reported. Which one happens depends
+on how many free cycles the sweep has had and is left free. A flip in a word
+that the current attempt has written is always found by the next claim of that
+segment in the attempt, because the sweep is stopped then. A CRC-value word is
+written before every read of it in an attempt, so only a flip made between that
+write and the read is found.
 
 13.3 Writes and fence
 ---------------------
@@ -960,7 +984,13 @@ A beat with ``bus_error`` or ``ecc_error`` poisons every slot it is applied
 to. A poisoned slot is never stored. After the first error ``pen_xeng``
 issues no further request of the phase, drains its reads, and at END reports
 the error in ``o_res`` with ``o_done``. ``o_done`` follows END once every
-read has returned and every write has its response.
+read has returned, the CRC check holds no job, and every write has its
+response. Without an error, the last job of the check is the compare of the
+last trailer beat, which can trail the read data by several cycles, because a
+first read of a later stripe may wait for its CRC-value read while up to 8
+beats queue in front of the check. A failure found by that compare pulses
+``o_crc_fail_valid`` at least one cycle before ``o_done`` and is counted in
+the ``o_res`` given with it.
 
 ``i_abort`` acts as an error without an error flag: no further request is
 issued, the operations up to END are taken and dropped, and ``o_done``

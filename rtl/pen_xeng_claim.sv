@@ -80,6 +80,7 @@ module pen_xeng_claim
   logic [  NEXT_W-1:0] stored_next;
   logic                first;
   logic                claim_write;
+  logic                repair_write;
 
   // Until the first sweep after reset has passed a word, the word is unknown
   assign o_lookup_ready = !pending_r && (!first_pass_r || i_lookup_seg < IDX_W'(sweep_addr_r));
@@ -88,6 +89,10 @@ module pen_xeng_claim
   assign stored_next = ram_rdata.epoch == epoch_r ? ram_rdata.next_stripe : '0;
   assign first = ram_rvalid && !ram_ue && stored_next == NEXT_W'(look_stripe_r);
   assign claim_write = first;
+
+  // An uncorrectable word is written back as stale, so that it fails only the
+  // attempt whose claim met it and not every later one until the sweep passes
+  assign repair_write = ram_rvalid && ram_ue;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -118,7 +123,8 @@ module pen_xeng_claim
   logic written_r;
   logic sweep_write;
 
-  assign sweep_write = !lookup_issue && !claim_write && (first_pass_r || !written_r || i_phase_end);
+  assign sweep_write = !lookup_issue && !claim_write && !repair_write &&
+      (first_pass_r || !written_r || i_phase_end);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -143,7 +149,7 @@ module pen_xeng_claim
   end
 
   // ==========================================================================
-  // RAM port: lookup, then claim write, then sweep
+  // RAM port: lookup, then claim or repair write, then sweep
   // ==========================================================================
 
   always_comb begin
@@ -159,6 +165,10 @@ module pen_xeng_claim
       ram_we    = 1'b1;
       ram_addr  = look_seg_r;
       ram_wdata = '{epoch: epoch_r, next_stripe: NEXT_W'(look_stripe_r) + 1'b1};
+    end else if (repair_write) begin
+      ram_req  = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = look_seg_r;
     end else if (sweep_write) begin
       ram_req = 1'b1;
       ram_we  = 1'b1;
@@ -176,7 +186,11 @@ module pen_xeng_claim
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_issue |-> !pending_r);
 
   a_no_lookup_at_claim :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(lookup_issue && claim_write));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(lookup_issue && (claim_write || repair_write)));
+
+  a_claim_or_repair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(claim_write && repair_write));
 
   a_rvalid_for_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_rvalid |-> pending_r);
@@ -190,6 +204,6 @@ module pen_xeng_claim
 
   a_first_pass_below :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    claim_write && first_pass_r |-> look_seg_r < sweep_addr_r);
+    (claim_write || repair_write) && first_pass_r |-> look_seg_r < sweep_addr_r);
 
 endmodule

@@ -104,6 +104,7 @@ struct RefModel {
   };
   std::vector<CrcState> crc_state;
   int crc_failures = 0;
+  std::vector<int> failed_segs;      // in program order
   std::map<int, int> trailer_reads;  // by segment, over the attempt
   uint64_t read_beats = 0;
 
@@ -113,6 +114,7 @@ struct RefModel {
   void new_attempt() {
     crc_state.assign(crc_state.size(), CrcState{});
     crc_failures = 0;
+    failed_segs.clear();
     trailer_reads.clear();
     read_beats = 0;
   }
@@ -154,7 +156,10 @@ struct RefModel {
           read_beats++;
           const uint8_t* t = &mem[head.addr + uint64_t(head.beats) * BEAT];
           uint32_t stored = uint32_t(t[0]) << 24 | uint32_t(t[1]) << 16 | uint32_t(t[2]) << 8 | t[3];
-          if (stored != crc) crc_failures++;
+          if (stored != crc) {
+            crc_failures++;
+            failed_segs.push_back(head.seg);
+          }
         }
       }
     }
@@ -262,6 +267,8 @@ struct Harness {
   bool res_bus_error = false;
   bool res_ecc_error = false;
   std::vector<int> crc_fail_segs;
+  std::vector<uint64_t> crc_fail_cycles;
+  uint64_t done_cycle = 0;
   uint64_t writes_presented = 0;
   uint64_t reads_issued = 0;
   std::map<uint64_t, int> beat_reads;  // read commands covering each beat
@@ -302,6 +309,7 @@ struct Harness {
     log_rsp = false;
     rsp_log.clear();
     crc_fail_segs.clear();
+    crc_fail_cycles.clear();
     notes.clear();
     writes_presented = 0;
     ecc_ce = 0;
@@ -434,9 +442,13 @@ struct Harness {
 
     ecc_ce += top->o_ecc_ce;
     ecc_ue += top->o_ecc_ue;
-    if (top->o_crc_fail_valid) crc_fail_segs.push_back(static_cast<int>(top->o_crc_fail_seg));
+    if (top->o_crc_fail_valid) {
+      crc_fail_segs.push_back(static_cast<int>(top->o_crc_fail_seg));
+      crc_fail_cycles.push_back(cycle);
+    }
     if (top->o_done) {
       done = true;
+      done_cycle = cycle;
       res_crc_failures = top->o_res_crc_failures;
       res_crc_error = top->o_res_crc_error;
       res_bus_error = top->o_res_bus_error;
@@ -1685,6 +1697,243 @@ Result test_flip_crc_value_double(Harness& h) {
   return {"double bit flip in the CRC value", ok, detail};
 }
 
+// ============================================================================
+// Short last stripes, the last compare and stale stripe-state words
+// ============================================================================
+
+// Segments of `payload` beats at a stride of payload + 1 beats
+uint64_t short_base(int seg, int payload) { return SEG_BASE + uint64_t(seg) * uint64_t(payload + 1) * BEAT; }
+
+int stripe_count(int payload) { return (payload + STRIPE_BEATS - 1) / STRIPE_BEATS; }
+
+Op short_fetch(int seg, int stripe, int payload, const Group& g, bool chain = false) {
+  int beats = std::min(STRIPE_BEATS, payload - STRIPE_BEATS * stripe);
+  Op op = make_fetch(short_base(seg, payload) + uint64_t(stripe) * 256, beats, g, chain);
+  op.crc = true;
+  op.seg = seg;
+  op.stripe = stripe;
+  op.last_stripe = stripe == stripe_count(payload) - 1;
+  return op;
+}
+
+// RS order: each stripe of every received segment in turn, each read applied
+// to two targets, then the targets stored. With two segments and a one-beat
+// last stripe, the second segment's last stripe continues a CRC left two jobs
+// and two beats earlier.
+std::vector<Op> rs_order_program(Harness& h, int segs, int payload) {
+  std::vector<Op> prog;
+  for (int stripe = 0; stripe < stripe_count(payload); stripe++) {
+    int beats = std::min(STRIPE_BEATS, payload - STRIPE_BEATS * stripe);
+    for (int s = 0; s < segs; s++) {
+      Op head = short_fetch(s, stripe, payload, one_lane(0, s == 0, 1 + int(h.rng() % 255)), true);
+      prog.push_back(head);
+      prog.push_back(make_group(head, one_lane(1, s == 0, 1 + int(h.rng() % 255)), false));
+    }
+    for (int t = 0; t < 2; t++) {
+      prog.push_back(make_store(t, OUT_BASE + uint64_t(t) * 0x1000 + uint64_t(stripe) * 256, beats));
+    }
+  }
+  prog.push_back(make_end());
+  return prog;
+}
+
+// Payloads of 17, 33 and 49 beats end in a stripe of one beat, and 1 beat is
+// a single stripe. Reads back to back, and with the ports' default jitter.
+Result test_short_last_stripes(Harness& h) {
+  struct Case {
+    int segs;
+    int payload;
+    int corrupt;
+    bool tight;
+  };
+  const Case cases[] = {{2, 17, -1, true},  {2, 17, 1, true},  {2, 17, 0, false}, {3, 17, 2, true},
+                        {8, 17, 5, true},   {2, 33, 1, true},  {4, 33, -1, false}, {4, 49, 3, true},
+                        {5, 1, 4, true},    {1, 17, 0, true},  {2, 17, -1, false}};
+  std::string detail;
+  bool ok = true;
+  int index = 0;
+  for (const Case& c : cases) {
+    h.begin(40 + uint64_t(index));
+    if (c.tight) {
+      h.ready_pct = 100;
+      h.op_gap_pct = 0;
+    }
+    write_segments(h.mem, c.segs, c.payload, c.corrupt);
+    h.top->i_trailers = 1;
+    RefModel ref(h.mem);
+    ref.trailers = true;
+    std::vector<Op> prog = rs_order_program(h, c.segs, c.payload);
+    ref.run_program(prog);
+    ok = h.run_phase(prog) && finish(h, detail);
+    if (ok && (h.res_ecc_error || h.res_bus_error)) {
+      ok = false;
+      detail = std::string(h.res_ecc_error ? "ecc_error" : "bus_error") + " reported";
+    }
+    if (ok && (h.res_crc_failures != ref.crc_failures || h.res_crc_error != (ref.crc_failures != 0) ||
+               h.crc_fail_segs != ref.failed_segs)) {
+      ok = false;
+      detail = "crc_failures " + std::to_string(h.res_crc_failures) + ", model " + std::to_string(ref.crc_failures);
+    }
+    ok = ok && compare_memory(h, ref, detail);
+    if (ok && h.req_beats != ref.read_beats) {
+      ok = false;
+      detail = std::to_string(h.req_beats) + " beats read, model " + std::to_string(ref.read_beats);
+    }
+    if (!ok) {
+      detail = std::to_string(c.segs) + " segments of " + std::to_string(c.payload) + " beats: " + detail;
+      break;
+    }
+    index++;
+  }
+  return {"CRC across one-beat last stripes in RS order, " + std::to_string(index) + " cases", ok, detail};
+}
+
+// The last read of the phase carries a failing trailer. Every read is held
+// until all are in flight and then returned back to back, so the check, which
+// needs a CRC-value lookup for each last stripe, falls behind the read data.
+// The failure must be pulsed before o_done and counted in the result.
+Result test_crc_fail_last_read(Harness& h, uint64_t& lag) {
+  std::string detail;
+  bool ok = true;
+  lag = 0;
+  for (int segs = 1; segs <= 8 && ok; segs++) {
+    h.begin(60 + uint64_t(segs));
+    h.ready_pct = 100;
+    h.op_gap_pct = 0;
+    const int payload = 17;
+    write_segments(h.mem, segs, payload, segs - 1);
+    h.top->i_trailers = 1;
+    RefModel ref(h.mem);
+    ref.trailers = true;
+    std::vector<Op> prog;
+    for (int stripe = 0; stripe < 2; stripe++)
+      for (int s = 0; s < segs; s++) prog.push_back(short_fetch(s, stripe, payload, one_lane(s, stripe == 0)));
+    prog.push_back(make_end());
+    ref.run_program(prog);
+    const size_t reads = 2 * size_t(segs);
+
+    for (const Op& op : prog) h.ops.push_back(op);
+    h.done = false;
+    h.rsp_hold = true;
+    uint64_t start = h.cycle;
+    while (h.reads.size() < reads && !h.done && h.cycle - start < WATCHDOG) h.step();
+    if (h.reads.size() < reads) {
+      ok = false;
+      detail = "test setup: the reads were never all in flight";
+      break;
+    }
+    uint64_t due = h.cycle;
+    for (auto& r : h.reads) r.due = due;
+    h.rsp_hold = false;
+    ok = h.wait_done() && finish(h, detail);
+    if (ok && (ref.failed_segs != std::vector<int>{segs - 1} || h.crc_fail_segs != ref.failed_segs)) {
+      ok = false;
+      detail = std::to_string(h.crc_fail_segs.size()) + " failures pulsed, model " +
+               std::to_string(ref.failed_segs.size());
+    }
+    if (ok && h.crc_fail_cycles.back() >= h.done_cycle) {
+      ok = false;
+      detail = "o_done came " + std::to_string(h.crc_fail_cycles.back() - h.done_cycle) +
+               " cycles before the last failure pulse";
+    }
+    if (ok && (!h.res_crc_error || h.res_crc_failures != 1 || h.res_ecc_error || h.res_bus_error)) {
+      ok = false;
+      detail = "the result does not hold the last failure";
+    }
+    if (ok) lag = std::max(lag, h.crc_fail_cycles.back() - h.last_rsp_cycle);
+    if (!ok) detail = std::to_string(segs) + " segments: " + detail;
+  }
+  // the check must really trail the read data for the case to mean anything
+  if (ok && lag < 4) {
+    ok = false;
+    detail = "test setup: the last compare trailed the last beat by only " + std::to_string(lag) + " cycles";
+  }
+  return {"CRC failure on the last read, check " + std::to_string(lag) + " cycles behind the data", ok, detail};
+}
+
+// Two flipped bits in a stripe-state word that attempt A left behind. The
+// next attempt's claim of that segment meets the word, which fails the
+// attempt with one uncorrectable word, and rewrites it. The attempt after
+// that, on every segment, is clean. The flip is made after the next attempt
+// has written its first claim, so the sweep cannot reach the word first. A
+// flip made before a stretch of idle cycles is overwritten by the sweep and
+// never seen.
+Result test_flip_stale_claim(Harness& h) {
+  h.begin(39);
+  const int segs = 12;
+  const int corrupt = 3;
+  write_segments(h.mem, segs, PAYLOAD, corrupt);
+  h.top->i_trailers = 1;
+  RefModel ref(h.mem);
+  ref.trailers = true;
+  int state = find_ram("u_claim.u_stripe_ram");
+  std::string detail;
+  bool ok = true;
+
+  // one clean attempt on every segment, checked against the model
+  auto clean_attempt = [&](const std::string& name) {
+    std::vector<Op> prog = claim_program(h, segs, 2);
+    ref.new_attempt();
+    ref.run_program(prog);
+    h.beat_reads.clear();
+    h.req_beats = 0;
+    h.crc_fail_segs.clear();
+    uint64_t ce = h.ecc_ce, ue = h.ecc_ue;
+    bool good = h.run_phase(prog) && finish(h, detail);
+    if (good && (h.res_ecc_error || h.ecc_ue != ue || h.ecc_ce != ce)) {
+      good = false;
+      detail = "ecc_error " + std::to_string(h.res_ecc_error) + ", " + std::to_string(h.ecc_ue - ue) +
+               " uncorrectable words";
+    }
+    if (good && (h.res_crc_failures != ref.crc_failures || h.crc_fail_segs != ref.failed_segs)) {
+      good = false;
+      detail = "crc_failures " + std::to_string(h.res_crc_failures) + ", model " + std::to_string(ref.crc_failures);
+    }
+    good = good && compare_memory(h, ref, detail) && check_reads(h, ref, segs, 2, detail);
+    if (!good) detail = name + ": " + detail;
+    return good;
+  };
+
+  for (int victim : {10, 2, 7}) {
+    ok = clean_attempt("attempt A before segment " + std::to_string(victim));
+    if (!ok) break;
+
+    // attempt B: a first claim of another segment, then the flip, then the victim
+    std::vector<Op> prog{crc_fetch((victim + 1) % segs, 0, one_lane(0, true))};
+    for (int stripe = 0; stripe < STRIPES; stripe++) prog.push_back(crc_fetch(victim, stripe, one_lane(1, true)));
+    prog.push_back(make_end());
+    uint64_t ue = h.ecc_ue;
+    uint64_t issued = h.reads_issued;
+    h.ops.push_back(prog[0]);
+    h.done = false;
+    uint64_t start = h.cycle;
+    while (h.reads_issued == issued && h.cycle - start < WATCHDOG) h.step();
+    pen_ram_flip(state, victim, 1);
+    pen_ram_flip(state, victim, 9);
+    for (size_t i = 1; i < prog.size(); i++) h.ops.push_back(prog[i]);
+    ok = h.wait_done() && finish(h, detail);
+    if (ok && (!h.res_ecc_error || h.ecc_ue != ue + 1)) {
+      ok = false;
+      detail = "attempt B on segment " + std::to_string(victim) + ": ecc_error " + std::to_string(h.res_ecc_error) +
+               ", " + std::to_string(h.ecc_ue - ue) + " uncorrectable words";
+      break;
+    }
+
+    // attempt C at once, before the sweep has come round
+    ok = clean_attempt("attempt C after segment " + std::to_string(victim));
+    if (!ok) break;
+  }
+
+  // a flip in a stale word that the sweep passes first
+  if (ok) {
+    pen_ram_flip(state, 5, 2);
+    pen_ram_flip(state, 5, 11);
+    for (int i = 0; i < 2 * TB_SEGS; i++) h.step();
+    ok = clean_attempt("attempt after an idle sweep");
+  }
+  return {"double bit flip in a stale stripe-state word", ok, detail};
+}
+
 }  // namespace
 
 // ============================================================================
@@ -1729,6 +1978,10 @@ int main(int argc, char** argv) {
   results.push_back(test_flip_stripe_state(h, 1));
   results.push_back(test_flip_stripe_state(h, 2));
   results.push_back(test_flip_crc_value_double(h));
+  results.push_back(test_short_last_stripes(h));
+  uint64_t last_compare_lag = 0;
+  results.push_back(test_crc_fail_last_read(h, last_compare_lag));
+  results.push_back(test_flip_stale_claim(h));
 
   int passed = 0;
   int failed = 0;
