@@ -398,7 +398,7 @@ def main():
                  ["sources 1 to 136 and 240 to 247 erased need 128 inactivations,",
                   "sources 0 to 136 and 240 to 247 erased need 129, both of full rank"])
 
-    for n, k in [(255, 223), (15, 11), (64, 56), (40, 8)]:
+    for n, k in [(255, 223), (15, 11), (64, 56), (40, 8), (3, 2)]:
         write_rs(out("rs_%d_%d_root.code" % (n, k)), script, n, k, rs_root_form(n, k), "root")
         write_rs(out("rs_%d_%d_sys.code" % (n, k)), script, n, k, rs_systematic_form(n, k),
                  "systematic")

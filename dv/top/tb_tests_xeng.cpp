@@ -67,6 +67,38 @@ void corrupt(Env& env, const Block& block, uint32_t v) {
   env.axi.memory.write(at, static_cast<uint8_t>(env.axi.memory.read(at) ^ 0x5A));
 }
 
+// RS (3, 2) in systematic form: the parity is the XOR of the two sources
+Block& add_rs_3_2(Blocks& blocks, Host& host, const pen::Code& code, uint32_t T, const std::vector<uint8_t>& erased) {
+  if (code.n != 3 || code.k != 2 || code.h.size() != 1 || code.h[0] != std::vector<uint8_t>{1, 1, 1})
+    throw TestAbort("test setup: rs_3_2_sys is not the parity code");
+  blocks.list.emplace_back();
+  Block& block = blocks.list.back();
+  block.code = &code;
+  block.T = T;
+  block.stride = T + 16;
+  block.trailers = true;
+  block.erased = erased;
+  block.base = host.alloc.take(3ull * block.stride + 4096);
+  block.data.assign(3, std::vector<uint8_t>(T, 0));
+  for (uint32_t v = 0; v < 2; v++)
+    for (auto& byte : block.data[v]) byte = static_cast<uint8_t>(host.env.rng.next());
+  for (uint32_t b = 0; b < T; b++) block.data[2][b] = block.data[0][b] ^ block.data[1][b];
+  write_block(block, host.env.axi.memory, host.env.rng);
+  return block;
+}
+
+// Reads of the block as (segment, beat offset, beats), in issue order
+std::vector<std::vector<uint64_t>> block_reads(Env& env, const Block& block, size_t from) {
+  std::vector<std::vector<uint64_t>> out;
+  for (size_t i = from; i < env.axi.reads.size(); i++) {
+    const ReadLog& read = env.axi.reads[i];
+    if (read.addr < block.base || read.addr >= block.base + block.bytes()) continue;
+    uint64_t offset = read.addr - block.base;
+    out.push_back({offset / block.stride, (offset % block.stride) / 16, read.beats});
+  }
+  return out;
+}
+
 }  // namespace
 
 // Peeling decode with trailers, every received segment read by many checks
@@ -135,6 +167,46 @@ TB_TEST(xeng_first_after_reset) {
   checker().note("job cycles " + std::to_string(early_cycles) + " after reset, " + std::to_string(late_cycles) +
                  " later, allowed difference " + std::to_string(slack));
   checker().check(early_cycles <= late_cycles + slack, "the first trailer job after reset ran longer");
+}
+
+
+// One-beat last stripes. In RS (3, 2) with T = 272 and segment 0 erased, the
+// reads are segment 1 stripe 0, segment 2 stripe 0, then the two last stripes
+// of one payload beat and the trailer, so segment 2's last stripe continues a
+// CRC left two jobs and two beats before. The same with a failing trailer on
+// segment 2, with parity restored, and a binary code at T = 272 and 528.
+TB_TEST(xeng_short_last_stripe) {
+  (void)args;
+  bring_up(host);
+  Blocks blocks;
+  const pen::Code& rs = case_code("rs_3_2_sys");
+  host.load_profile(0, rs, 0, 0);
+  host.load_profile(1, small_ldpc(), 1024, 1024);
+  host.wait_all();
+
+  const std::vector<std::vector<uint64_t>> order{{1, 0, 16}, {2, 0, 16}, {1, 16, 2}, {2, 16, 2}};
+  for (int round = 0; round < 3; round++) {
+    size_t from = env.axi.reads.size();
+    Block& block = add_rs_3_2(blocks, host, rs, 272, {1, 0, 0});
+    if (round == 1) corrupt(env, block, 2);
+    Job& job = decode(host, 0, block);
+    expect_outcome(job, round == 1 ? pen::OUT_CRC_ERROR : pen::OUT_COMPLETE);
+    host.wait_all();
+    std::vector<std::vector<uint64_t>> reads = block_reads(env, block, from);
+    if (reads.size() > order.size()) reads.resize(order.size());
+    checker().check(reads == order, "test setup: round " + std::to_string(round) +
+                                        " did not read the stripes in RS order with one-beat last stripes");
+  }
+
+  Block& restored = add_rs_3_2(blocks, host, rs, 528, {0, 0, 1});
+  expect_outcome(decode(host, 0, restored, true), pen::OUT_COMPLETE);
+  Block& encoded = add_rs_3_2(blocks, host, rs, 272, parity_erased(rs));
+  expect_outcome(encode(host, 0, encoded), pen::OUT_COMPLETE);
+  for (uint32_t T : {272u, 528u}) {
+    Block& binary = blocks.add(host, small_ldpc(), T, T + 16, true, peelable_erasures(small_ldpc(), 8, env.rng));
+    expect_outcome(decode(host, 1, binary), pen::OUT_COMPLETE);
+  }
+  host.wait_all();
 }
 
 }  // namespace tb
