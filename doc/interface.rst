@@ -413,6 +413,14 @@ structure phase reports recovered and restored as 0. ``inactivations`` and
 ``rank`` are 0 for RS profiles and for jobs that did not reach the end of a
 structure phase.
 
+A DECODE without RESTORE_PARITY whose erased set holds no source segment
+requests no segment, so it has no data phase (section 7.3). It reads no
+segment payload and no trailer, and writes only its unrecovered bitmap, all
+zero bits, and its record. Unless an error fails it, the record is COMPLETE with recovered, restored,
+unrecovered and CRC failures 0 and attempts 1, for a binary and an RS
+profile alike. ``inactivations`` and ``rank`` of a binary profile are those
+its structure phase found.
+
 7 Memory formats
 ================
 
@@ -453,6 +461,25 @@ failed or was stopped by an ABORT or the scrubber, all k bits are set. No
 bitmap is written for BAD_DESCRIPTOR, PROFILE_INVALID or a job aborted before
 dispatch.
 
+Every beat of the unrecovered bitmap that reaches memory holds its final
+value, and each beat is written once per job, so software may read the bitmap
+at any time. The bitmap is therefore decided before its first beat is
+written. A job that has not failed when its bitmap phase starts reads the
+state of every segment twice, first in a check pass that writes nothing and
+then in a writing pass that writes the beats in address order. An
+uncorrectable word found by the check pass fails the job with ECC_ERROR
+before any beat is written, and the writing pass then sets the bits of a
+failed job. A job that has already failed or been stopped has no check pass,
+because an uncorrectable word can then change no bit other than its own.
+
+A word that is corrupted after the check pass has read it, and reads
+uncorrectable only in the writing pass, sets the bit of its own segment and
+ends the job with ECC_ERROR. Every other bit keeps the value the check pass
+found, because earlier beats may already be in memory, and the record reports
+recovered and restored as 0, as it does after a bitmap write error. A bitmap
+beat that is itself found uncorrectable on its way to memory is not written
+(section 8), and the job ends with ECC_ERROR in the same way.
+
 7.3 Scratch area
 ----------------
 
@@ -461,11 +488,12 @@ The scratch area is a work area of ``scratch slots`` slots, slot j at
 the job and leaves its contents undefined. A binary job needs e + r slots, and
 an RS job needs e slots with TRAILERS and none without, where e is the number
 of erased segments in the attempt and r the rank of the leftover rows. A job
-whose structure phase determines no erased segment has no data phase and
-needs no slots. A job needing more slots than given ends with
+has no data phase and needs no slots when its structure phase determines no
+erased segment, or when it is a DECODE without RESTORE_PARITY whose erased
+set holds no source segment (binary or RS). Such a job never ends with
+SCRATCH_TOO_SMALL. A job needing more slots than given ends with
 SCRATCH_TOO_SMALL before its data phase, having written nothing but its
-bitmap. The scratch area must not
-overlap the block or either bitmap.
+bitmap. The scratch area must not overlap the block or either bitmap.
 
 7.4 Profile image
 -----------------

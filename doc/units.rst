@@ -189,7 +189,7 @@ reserve the ranges of other slots.
 
 A coding job runs the phases below. ``o_sched_start`` carries the phase in
 ``o_sched_phase``. ``o_sched_failed`` and ``o_sched_unknown`` qualify the
-bitmap phase.
+bitmap phase and its check pass.
 
 #. Structure phase: ``o_peel_start``, wait for ``i_peel_done``. A binary job
    runs peeling, inactivation and dense elimination. An RS job runs the
@@ -197,7 +197,11 @@ bitmap phase.
    ``o_gfinv_start`` and waits for ``i_gfinv_done``. A bus or ECC error in
    ``i_peel_sum`` or ``i_gfinv_res`` fails the job. No erased variable, or no
    determined one (``resolved`` 0 for a binary job, ``ok`` clear for an RS
-   job), skips to step 5.
+   job), skips to step 5. So does a DECODE without RESTORE_PARITY whose
+   ``i_peel_sum.erased_source`` is 0, after the binary structure phase and
+   before ``pen_gfinv`` for an RS job, which is not started. Its bitmap phase
+   then finds nothing to list or count, because only requested segments are
+   counted or make ``incomplete``.
 #. Scratch check: a binary job needs ``erased + rank`` scratch slots, and an
    RS job ``erased`` with TRAILERS and none without. A job needing more than
    it has ends with SCRATCH_TOO_SMALL and goes to step 5 with ``failed``.
@@ -210,23 +214,26 @@ bitmap phase.
    counted in ``attempts``, and a bus or ECC error in it fails the job with
    ``unknown``.
 #. Commit phase (PH_COMMIT), only with TRAILERS.
-#. Bitmap phase (PH_BITMAP), then the record. A failed or aborted job runs it
-   with ``failed`` set, or ``unknown`` when the erasure set is not known
-   (erasure bitmap unreadable, structure phase failed or aborted). A bitmap
-   phase run without ``failed`` that reports an ECC error and no bus error is
-   run once more with ``failed``, because the first pass counted written
-   segments before the error failed the job. The second pass sets the bit of
-   every erased source and of every source whose variable state word cannot
-   be read, and the job ends with ECC_ERROR. The unreadable word is read, and
-   its event counted, once in each pass.
+#. Bitmap phase, then the record. A failed or aborted job runs the writing
+   pass (PH_BITMAP) at once, with ``failed`` set, or ``unknown`` when the
+   erasure set is not known (erasure bitmap unreadable, structure phase
+   failed or aborted). Any other job runs the check pass (PH_BITMAP_CHECK)
+   first, which walks the variable state as the writing pass does and writes
+   nothing. An ECC error in the check pass fails the job with ECC_ERROR, and
+   the writing pass follows with ``failed``. It sets the bit of every erased
+   source and of every source whose variable state word cannot be read. The
+   unreadable word is read, and its event counted, once in each pass. The
+   writing pass is never repeated. An ECC or bus error in a writing pass run
+   without ``failed`` gives ECC_ERROR or BUS_ERROR, and recovered and
+   restored 0, with the bitmap as written.
 
 An ABORT of the running job raises ``o_abort`` (section 2.5) until the phase
 in progress answers ``done``. The job then skips to step 5 with ``failed``,
 and with ``unknown`` when the phase was a structure phase, and completes with
 ABORTED. Segments already committed keep their correct values. A slot lost
 to the scrubber (``i_slot_lost``) stops the job in the same way, and it
-completes with ECC_ERROR. A stop is taken in any state but the bitmap phase,
-and the first one decides the outcome.
+completes with ECC_ERROR. A stop is taken in any state but the bitmap phase
+with its check pass, and the first one decides the outcome.
 
 An ABORT of the running load holds ``o_load_abort`` until the loader answers
 ``done``. The loader stops issuing image reads and RAM writes, drains the
@@ -377,7 +384,8 @@ On ``i_start`` a binary phase runs the steps below.
 #. Intake. Every variable's state is written, erased from the erasure bitmap
    (read port 2, DECODE) or from ``v ≥ k`` (ENCODE), with ordinals in index
    order. With ``i_job.crc_erase`` a segment that failed its CRC in an
-   earlier attempt is erased too.
+   earlier attempt is erased too. The erased variables are counted in
+   ``o_sum.erased``, and those below k in ``o_sum.erased_source``.
 #. Check build. Check states are cleared, and for every erased variable its
    column list adds one to the count, XORs the index into each of its checks
    and sets ``touched``.
@@ -468,7 +476,7 @@ seen, and an uncorrectable word fails the phase with ECC_ERROR.
 -----------
 
 For an RS profile the phase runs the intake only and then ends, with the
-erased count in ``o_sum`` and ``rec_len``, ``rec_first``, ``resolved``,
+erased counts in ``o_sum`` and ``rec_len``, ``rec_first``, ``resolved``,
 ``inactivations`` and ``rank`` 0. ``pen_gfinv`` follows as a phase of its own
 (section 5.3) and reads the variable state through the data-phase port.
 
@@ -823,7 +831,11 @@ slot ``ordinal(v)`` to segment v with a trailer, then ends. The bitmap phase
 reads the variable state of all n variables in index order, writes
 ``ceil(k / 128)`` BITMAP beats and ends. It counts recovered, restored and
 unrecovered segments and sets ``incomplete`` when a segment the job should
-write was not determined. With ``i_failed`` no erased variable counts as
+write was not determined. The check pass (PH_BITMAP_CHECK) makes the same
+walk and the same counts but sends no operation to ``pen_xeng``, not even the
+END. It answers ``done`` once the walk has ended and every variable state read
+has returned, with ``ecc_error`` set when a word was uncorrectable and the
+other error flags clear. With ``i_failed`` no erased variable counts as
 written, so every erased or failed source bit is set and the recovered and
 restored counts are 0, also for segments committed before an abort. These
 counts in ``o_res`` are valid after the bitmap phase only. With ``i_unknown`` no variable state is read, all k bits are set
