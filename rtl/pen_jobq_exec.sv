@@ -76,10 +76,16 @@ module pen_jobq_exec
   // ==========================================================================
 
   logic                    binary;
+  logic                    parity_only;
   logic        [SUM_W-1:0] scratch_need;
   logic        [SUM_W-1:0] crc_sum;
+  logic                    bitmap_go;
 
   assign binary = (job_r.kind != KIND_RS);
+
+  // A DECODE that requests no erased segment has no data phase
+  assign parity_only = (job_r.opcode == OPC_DECODE) && !job_r.flags.restore_parity
+                       && (i_peel_sum.erased_source == '0);
 
   // RS needs one slot an erased segment with trailers and none without
   always_comb begin
@@ -116,6 +122,7 @@ module pen_jobq_exec
     done_nxt        = 1'b0;
     stop_nxt        = stopping;
     stop_cause_nxt  = stopping_outcome;
+    bitmap_go       = 1'b0;
 
     unique case (state_r)
       EX_IDLE: begin
@@ -170,21 +177,16 @@ module pen_jobq_exec
             res_nxt.rank          = '0;
             failed_nxt            = 1'b1;
             unknown_nxt           = 1'b1;
-            sched_start_nxt       = 1'b1;
-            sched_phase_nxt       = PH_BITMAP;
-            state_nxt             = EX_BITMAP;
-          end else if (i_peel_sum.erased == '0) begin
-            sched_start_nxt = 1'b1;
-            sched_phase_nxt = PH_BITMAP;
-            state_nxt       = EX_BITMAP;
+            bitmap_go             = 1'b1;
+          end else if ((i_peel_sum.erased == '0) || parity_only) begin
+            // An RS job skips the inversion too
+            bitmap_go = 1'b1;
           end else if (!binary) begin
             gfinv_start_nxt = 1'b1;
             state_nxt       = EX_GFINV;
           end else if (i_peel_sum.resolved == '0) begin
             // Nothing determined, so the data and commit phases have no work
-            sched_start_nxt = 1'b1;
-            sched_phase_nxt = PH_BITMAP;
-            state_nxt       = EX_BITMAP;
+            bitmap_go = 1'b1;
           end else begin
             state_nxt = EX_CHECK;
           end
@@ -198,16 +200,12 @@ module pen_jobq_exec
             done_nxt  = 1'b1;
             state_nxt = EX_IDLE;
           end else if (stopping || i_gfinv_res.ecc_error) begin
-            outcome_nxt     = stopping ? stopping_outcome : OUT_ECC_ERROR;
-            failed_nxt      = 1'b1;
-            unknown_nxt     = 1'b1;
-            sched_start_nxt = 1'b1;
-            sched_phase_nxt = PH_BITMAP;
-            state_nxt       = EX_BITMAP;
+            outcome_nxt = stopping ? stopping_outcome : OUT_ECC_ERROR;
+            failed_nxt  = 1'b1;
+            unknown_nxt = 1'b1;
+            bitmap_go   = 1'b1;
           end else if (!i_gfinv_res.ok) begin
-            sched_start_nxt = 1'b1;
-            sched_phase_nxt = PH_BITMAP;
-            state_nxt       = EX_BITMAP;
+            bitmap_go = 1'b1;
           end else begin
             state_nxt = EX_CHECK;
           end
@@ -220,17 +218,13 @@ module pen_jobq_exec
           done_nxt  = 1'b1;
           state_nxt = EX_IDLE;
         end else if (stopping) begin
-          outcome_nxt     = stopping_outcome;
-          failed_nxt      = 1'b1;
-          sched_start_nxt = 1'b1;
-          sched_phase_nxt = PH_BITMAP;
-          state_nxt       = EX_BITMAP;
+          outcome_nxt = stopping_outcome;
+          failed_nxt  = 1'b1;
+          bitmap_go   = 1'b1;
         end else if (scratch_need > SUM_W'(job_r.scratch_slots)) begin
-          outcome_nxt     = OUT_SCRATCH_SMALL;
-          failed_nxt      = 1'b1;
-          sched_start_nxt = 1'b1;
-          sched_phase_nxt = PH_BITMAP;
-          state_nxt       = EX_BITMAP;
+          outcome_nxt = OUT_SCRATCH_SMALL;
+          failed_nxt  = 1'b1;
+          bitmap_go   = 1'b1;
         end else begin
           sched_start_nxt = 1'b1;
           sched_phase_nxt = PH_DATA;
@@ -241,28 +235,23 @@ module pen_jobq_exec
       EX_DATA: begin
         if (i_sched_done) begin
           res_nxt.crc_failures = crc_sum[COUNT_W] ? COUNT_MAX : crc_sum[COUNT_W-1:0];
-          sched_start_nxt      = 1'b1;
           if (i_halt) begin
-            sched_start_nxt = 1'b0;
-            done_nxt        = 1'b1;
-            state_nxt       = EX_IDLE;
+            done_nxt  = 1'b1;
+            state_nxt = EX_IDLE;
           end else if (stopping) begin
-            outcome_nxt     = stopping_outcome;
-            failed_nxt      = 1'b1;
-            sched_phase_nxt = PH_BITMAP;
-            state_nxt       = EX_BITMAP;
+            outcome_nxt = stopping_outcome;
+            failed_nxt  = 1'b1;
+            bitmap_go   = 1'b1;
           end else if (i_sched_res.bus_error || i_sched_res.ecc_error) begin
-            outcome_nxt     = i_sched_res.bus_error ? OUT_BUS_ERROR : OUT_ECC_ERROR;
-            failed_nxt      = 1'b1;
-            sched_phase_nxt = PH_BITMAP;
-            state_nxt       = EX_BITMAP;
+            outcome_nxt = i_sched_res.bus_error ? OUT_BUS_ERROR : OUT_ECC_ERROR;
+            failed_nxt  = 1'b1;
+            bitmap_go   = 1'b1;
           end else if (i_sched_res.crc_error && (job_r.attempt == job_r.retry_limit)) begin
             // One more structure phase marks the failed segments erased, so
             // that the bitmap phase lists them. It is not an attempt.
             outcome_nxt       = OUT_CRC_ERROR;
             failed_nxt        = 1'b1;
             job_nxt.crc_erase = 1'b1;
-            sched_start_nxt   = 1'b0;
             peel_start_nxt    = 1'b1;
             state_nxt         = EX_MARK;
           end else if (i_sched_res.crc_error) begin
@@ -270,15 +259,14 @@ module pen_jobq_exec
             job_nxt.attempt   = job_r.attempt + 1'b1;
             job_nxt.crc_erase = 1'b1;
             res_nxt.attempts  = res_r.attempts + 1'b1;
-            sched_start_nxt   = 1'b0;
             peel_start_nxt    = 1'b1;
             state_nxt         = EX_PEEL;
           end else if (job_r.flags.trailers) begin
+            sched_start_nxt = 1'b1;
             sched_phase_nxt = PH_COMMIT;
             state_nxt       = EX_COMMIT;
           end else begin
-            sched_phase_nxt = PH_BITMAP;
-            state_nxt       = EX_BITMAP;
+            bitmap_go = 1'b1;
           end
         end
       end
@@ -286,52 +274,57 @@ module pen_jobq_exec
       // failed segments marked for the bitmap
       EX_MARK: begin
         if (i_peel_done) begin
-          sched_start_nxt = 1'b1;
-          sched_phase_nxt = PH_BITMAP;
-          state_nxt       = EX_BITMAP;
           if (i_halt) begin
-            sched_start_nxt = 1'b0;
-            done_nxt        = 1'b1;
-            state_nxt       = EX_IDLE;
-          end else if (stopping) begin
-            outcome_nxt = stopping_outcome;
-            unknown_nxt = 1'b1;
-          end else if (i_peel_sum.bus_error || i_peel_sum.ecc_error) begin
-            outcome_nxt = i_peel_sum.bus_error ? OUT_BUS_ERROR : OUT_ECC_ERROR;
-            unknown_nxt = 1'b1;
+            done_nxt  = 1'b1;
+            state_nxt = EX_IDLE;
+          end else begin
+            bitmap_go = 1'b1;
+            if (stopping) begin
+              outcome_nxt = stopping_outcome;
+              unknown_nxt = 1'b1;
+            end else if (i_peel_sum.bus_error || i_peel_sum.ecc_error) begin
+              outcome_nxt = i_peel_sum.bus_error ? OUT_BUS_ERROR : OUT_ECC_ERROR;
+              unknown_nxt = 1'b1;
+            end
           end
         end
       end
 
       EX_COMMIT: begin
         if (i_sched_done) begin
-          sched_start_nxt = 1'b1;
-          sched_phase_nxt = PH_BITMAP;
-          state_nxt       = EX_BITMAP;
           if (i_halt) begin
-            sched_start_nxt = 1'b0;
-            done_nxt        = 1'b1;
-            state_nxt       = EX_IDLE;
-          end else if (stopping) begin
-            outcome_nxt = stopping_outcome;
-            failed_nxt  = 1'b1;
-          end else if (i_sched_res.bus_error || i_sched_res.ecc_error) begin
-            outcome_nxt = i_sched_res.bus_error ? OUT_BUS_ERROR : OUT_ECC_ERROR;
-            failed_nxt  = 1'b1;
+            done_nxt  = 1'b1;
+            state_nxt = EX_IDLE;
+          end else begin
+            bitmap_go = 1'b1;
+            if (stopping) begin
+              outcome_nxt = stopping_outcome;
+              failed_nxt  = 1'b1;
+            end else if (i_sched_res.bus_error || i_sched_res.ecc_error) begin
+              outcome_nxt = i_sched_res.bus_error ? OUT_BUS_ERROR : OUT_ECC_ERROR;
+              failed_nxt  = 1'b1;
+            end
           end
         end
       end
 
-      // bitmap phase and outcome
-      EX_BITMAP: begin
-        if (i_sched_done && i_sched_res.ecc_error && !i_sched_res.bus_error && !failed_r) begin
-          // The pass counted written segments before the error failed the
-          // job, so the bitmap is written again with no segment as written.
-          outcome_nxt     = OUT_ECC_ERROR;
-          failed_nxt      = 1'b1;
+      // Check pass of the bitmap. An unreadable variable state word fails the
+      // job before any beat is written, so no beat is ever written twice.
+      EX_BITMAP_CHECK: begin
+        if (i_sched_done) begin
+          if (i_sched_res.ecc_error) begin
+            outcome_nxt = OUT_ECC_ERROR;
+            failed_nxt  = 1'b1;
+          end
           sched_start_nxt = 1'b1;
           sched_phase_nxt = PH_BITMAP;
-        end else if (i_sched_done) begin
+          state_nxt       = EX_BITMAP;
+        end
+      end
+
+      // bitmap writing pass and outcome
+      EX_BITMAP: begin
+        if (i_sched_done) begin
           res_nxt.unrecovered = i_sched_res.unrecovered;
           res_nxt.recovered   = i_sched_res.recovered;
           res_nxt.restored    = i_sched_res.restored;
@@ -357,6 +350,18 @@ module pen_jobq_exec
 
       default: state_nxt = EX_IDLE;
     endcase
+
+    // A job that has not failed checks the variable state before writing
+    if (bitmap_go) begin
+      sched_start_nxt = 1'b1;
+      if (failed_nxt) begin
+        sched_phase_nxt = PH_BITMAP;
+        state_nxt       = EX_BITMAP;
+      end else begin
+        sched_phase_nxt = PH_BITMAP_CHECK;
+        state_nxt       = EX_BITMAP_CHECK;
+      end
+    end
   end
 
   // ==========================================================================
@@ -405,7 +410,8 @@ module pen_jobq_exec
                     i_prof.edges, i_prof.edge_base, i_prof.ptr_base, i_peel_sum.rec_len, i_peel_sum.rec_first, i_peel_sum.stalled};
 
   // The bitmap phase is never stopped, because the data writes are over by then
-  assign o_stoppable = (state_r != EX_IDLE) && (state_r != EX_BITMAP);
+  assign o_stoppable = (state_r != EX_IDLE) && (state_r != EX_BITMAP_CHECK) &&
+      (state_r != EX_BITMAP);
   assign o_abort = stop_r && ((state_r == EX_PEEL) || (state_r == EX_MARK) ||
       (state_r == EX_GFINV) || (state_r == EX_DATA) || (state_r == EX_COMMIT));
 
@@ -435,13 +441,15 @@ module pen_jobq_exec
 
   a_sched_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_sched_done |-> ((state_r == EX_DATA) || (state_r == EX_COMMIT) || (state_r == EX_BITMAP)) &&
+    i_sched_done |-> ((state_r == EX_DATA) || (state_r == EX_COMMIT) ||
+      (state_r == EX_BITMAP_CHECK) || (state_r == EX_BITMAP)) &&
       !sched_start_r);
 
   a_sched_phase_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sched_start_r |-> ((state_r == EX_DATA) && (sched_phase_r == PH_DATA)) ||
       ((state_r == EX_COMMIT) && (sched_phase_r == PH_COMMIT)) ||
+      ((state_r == EX_BITMAP_CHECK) && (sched_phase_r == PH_BITMAP_CHECK)) ||
       ((state_r == EX_BITMAP) && (sched_phase_r == PH_BITMAP)));
 
   a_commit_trailers :
@@ -460,7 +468,28 @@ module pen_jobq_exec
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stop |-> o_stoppable);
 
   a_no_abort_in_bitmap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == EX_BITMAP |-> !o_abort);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == EX_BITMAP) || (state_r == EX_BITMAP_CHECK) |-> !o_abort);
+
+  a_check_pass_not_failed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == EX_BITMAP_CHECK |-> !failed_r && !unknown_r);
+
+  // The writing pass runs once a job and only after its check pass, unless
+  // the job had already failed
+  a_one_writing_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == EX_BITMAP |=> (state_r == EX_BITMAP) || (state_r == EX_IDLE));
+
+  a_writing_pass_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r != EX_BITMAP) && (state_nxt == EX_BITMAP) |->
+      failed_nxt || (state_r == EX_BITMAP_CHECK));
+
+  a_parity_only_no_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == EX_PEEL) && i_peel_done && parity_only |-> (state_nxt != EX_GFINV) &&
+      (state_nxt != EX_CHECK));
 
   a_gfinv_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

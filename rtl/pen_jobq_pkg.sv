@@ -80,15 +80,16 @@ package pen_jobq_pkg;
   // Controller states
   // ==========================================================================
 
-  typedef enum logic [2:0] {
-    EX_IDLE   = 3'd0,
-    EX_PEEL   = 3'd1,
-    EX_CHECK  = 3'd2,
-    EX_DATA   = 3'd3,
-    EX_COMMIT = 3'd4,
-    EX_BITMAP = 3'd5,
-    EX_MARK   = 3'd6,
-    EX_GFINV  = 3'd7
+  typedef enum logic [3:0] {
+    EX_IDLE         = 4'd0,
+    EX_PEEL         = 4'd1,
+    EX_CHECK        = 4'd2,
+    EX_DATA         = 4'd3,
+    EX_COMMIT       = 4'd4,
+    EX_BITMAP       = 4'd5,
+    EX_MARK         = 4'd6,
+    EX_GFINV        = 4'd7,
+    EX_BITMAP_CHECK = 4'd8
   } exec_state_e;
 
   typedef enum logic [2:0] {

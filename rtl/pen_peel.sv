@@ -181,6 +181,7 @@ module pen_peel
   logic                      var_erased;
   vstate_t                   init_state;
   logic        [  CNT_W-1:0] erased_r;
+  logic        [  CNT_W-1:0] erased_source;
   logic                      intake_done;
   logic                      intake_drained;
   logic                      intake_bus_err;
@@ -472,6 +473,7 @@ module pen_peel
       .o_erased_bit    (var_erased),
       .o_state         (init_state),
       .o_erased        (erased_r),
+      .o_erased_source (erased_source),
       .o_done          (intake_done),
       .o_drained       (intake_drained),
       .o_bus_err       (intake_bus_err),
@@ -748,6 +750,7 @@ module pen_peel
   always_comb begin
     o_sum               = '0;
     o_sum.erased        = erased_r;
+    o_sum.erased_source = erased_source;
     o_sum.resolved      = elim_ran_r ? elim_resolved : rec_len[CNT_W-1:0];
     o_sum.rec_len       = rec_len;
     o_sum.rec_first     = (inact_r == '0) ? rec_len : rec_first_r;

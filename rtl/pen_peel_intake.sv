@@ -37,6 +37,7 @@ module pen_peel_intake
     output logic                o_erased_bit,
     output vstate_t             o_state,
     output logic    [CNT_W-1:0] o_erased,
+    output logic    [CNT_W-1:0] o_erased_source,
     output logic                o_done,
     output logic                o_drained,
 
@@ -71,6 +72,8 @@ module pen_peel_intake
   logic    [     CNT_W-1:0] var_index_nxt;
   logic    [     CNT_W-1:0] erased_r;
   logic    [     CNT_W-1:0] erased_nxt;
+  logic    [     CNT_W-1:0] erased_source_r;
+  logic    [     CNT_W-1:0] erased_source_nxt;
   logic                     erased_bit;
   logic                     intake_go;
   logic                     intake_last_bit;
@@ -158,13 +161,15 @@ module pen_peel_intake
 
 
   always_comb begin
-    beat_valid_nxt = beat_valid_r;
-    var_index_nxt  = var_index_r;
-    erased_nxt     = erased_r;
+    beat_valid_nxt    = beat_valid_r;
+    var_index_nxt     = var_index_r;
+    erased_nxt        = erased_r;
+    erased_source_nxt = erased_source_r;
     if (i_flush) begin
-      beat_valid_nxt = 1'b0;
-      var_index_nxt  = '0;
-      erased_nxt     = '0;
+      beat_valid_nxt    = 1'b0;
+      var_index_nxt     = '0;
+      erased_nxt        = '0;
+      erased_source_nxt = '0;
     end else begin
       if (rd_beat_take && !i_stop) begin
         beat_valid_nxt = 1'b1;
@@ -173,6 +178,9 @@ module pen_peel_intake
         var_index_nxt = var_index_r + 1'b1;
         if (erased_bit) begin
           erased_nxt = erased_r + 1'b1;
+        end
+        if (erased_bit && (var_index_r < i_job.k)) begin
+          erased_source_nxt = erased_source_r + 1'b1;
         end
         if (decode && intake_last_bit) begin
           beat_valid_nxt = 1'b0;
@@ -186,13 +194,15 @@ module pen_peel_intake
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      beat_valid_r <= 1'b0;
-      var_index_r  <= '0;
-      erased_r     <= '0;
+      beat_valid_r    <= 1'b0;
+      var_index_r     <= '0;
+      erased_r        <= '0;
+      erased_source_r <= '0;
     end else begin
-      beat_valid_r <= beat_valid_nxt;
-      var_index_r  <= var_index_nxt;
-      erased_r     <= erased_nxt;
+      beat_valid_r    <= beat_valid_nxt;
+      var_index_r     <= var_index_nxt;
+      erased_r        <= erased_nxt;
+      erased_source_r <= erased_source_nxt;
     end
   end
 
@@ -298,6 +308,7 @@ module pen_peel_intake
   assign o_erased_bit = erased_bit;
   assign o_state = init_state;
   assign o_erased = erased_r;
+  assign o_erased_source = erased_source_r;
   assign o_done = (var_index_r == i_job.n) && !rd_req_valid_r && !rd_pending_r && !beat_valid_r;
   assign o_drained = !rd_req_valid_r && !rd_pending_r && (fail_pend_r == '0);
   assign o_bus_err = rd_beat_take && i_rd_rsp.bus_error;
@@ -324,6 +335,9 @@ module pen_peel_intake
 
   a_fail_fifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fail_ram_rvalid |-> fail_free != '0);
+
+  a_source_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) erased_source_r <= erased_r);
 
   a_no_beat_after_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_stop) |-> !beat_valid_r);

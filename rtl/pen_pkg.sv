@@ -277,6 +277,7 @@ package pen_pkg;
 
   typedef struct packed {
     logic [CNT_W-1:0]   erased;
+    logic [CNT_W-1:0]   erased_source;  // erased variables below k
     logic [CNT_W-1:0]   resolved;    // erased variables determined
     logic [REC_W:0]     rec_len;
     logic [REC_W:0]     rec_first;   // record entries before the first inactivation
@@ -359,9 +360,10 @@ package pen_pkg;
   // ==========================================================================
 
   typedef enum logic [1:0] {
-    PH_DATA   = 2'd0,
-    PH_COMMIT = 2'd1,
-    PH_BITMAP = 2'd2
+    PH_DATA         = 2'd0,
+    PH_COMMIT       = 2'd1,
+    PH_BITMAP       = 2'd2,
+    PH_BITMAP_CHECK = 2'd3   // bitmap walk that writes nothing
   } phase_e;
 
   typedef enum logic [2:0] {

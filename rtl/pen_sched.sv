@@ -76,6 +76,8 @@ module pen_sched
   sched_state_e                state_r;
   sched_state_e                state_nxt;
   phase_e                      phase_r;
+  phase_e                      walk_phase;
+  logic                        check_r;
   logic                        failed_r;
   logic                        unknown_r;
   logic         [STRIPE_W-1:0] last_stripe_r;
@@ -88,9 +90,13 @@ module pen_sched
   logic                        abort_r;
   logic                        stop;
   logic                        done_r;
+  logic                        phase_end;
   sched_res_t                  res_r;
   sched_res_t                  res_nxt;
   logic                        end_accept;
+  logic                        op_valid;
+  xop_t                        op;
+  logic                        op_ready;
   logic                        rs_job;
   logic                        walk_record;
   logic         [ BEATS_W-1:0] job_beats;
@@ -164,11 +170,15 @@ module pen_sched
   // Phase control
   // ==========================================================================
 
+  // The check pass walks as the bitmap phase does, and its END is taken here
+  // instead of by pen_xeng, which sees no operation of the pass
+  assign walk_phase     = (i_phase == PH_BITMAP_CHECK) ? PH_BITMAP : i_phase;
   assign rs_job         = (i_job.kind == KIND_RS);
-  assign walk_record    = (i_phase == PH_DATA || i_phase == PH_COMMIT) && !rs_job;
+  assign walk_record    = (walk_phase == PH_DATA || walk_phase == PH_COMMIT) && !rs_job;
   assign job_beats      = BEATS_W'(i_job.seg_size >> BEAT_SHIFT);
   assign job_beats_less = job_beats - BEATS_W'(1);
-  assign end_accept     = o_op_valid && i_op_ready && (o_op.kind == XOP_END);
+  assign op_ready       = i_op_ready || check_r;
+  assign end_accept     = op_valid && op_ready && (op.kind == XOP_END);
 
   always_comb begin
     state_nxt = state_r;
@@ -180,7 +190,7 @@ module pen_sched
       end
       SCHED_RUN: begin
         if (end_accept) begin
-          state_nxt = SCHED_WAIT;
+          state_nxt = check_r ? SCHED_IDLE : SCHED_WAIT;
         end
       end
       SCHED_WAIT: begin
@@ -193,6 +203,9 @@ module pen_sched
       end
     endcase
   end
+
+  assign phase_end = ((state_r == SCHED_WAIT) && i_xdone) || ((state_r == SCHED_RUN) && check_r
+                                                                 && end_accept);
 
   // Uncorrectable words on any read port end the walk, and so does an abort
   // seen while running
@@ -213,6 +226,7 @@ module pen_sched
     if (!i_rst_n) begin
       state_r       <= SCHED_IDLE;
       phase_r       <= PH_DATA;
+      check_r       <= 1'b0;
       failed_r      <= 1'b0;
       unknown_r     <= 1'b0;
       last_stripe_r <= '0;
@@ -228,9 +242,10 @@ module pen_sched
       state_r <= state_nxt;
       err_r   <= err_nxt;
       abort_r <= !i_start && (abort_r || (i_abort && state_r == SCHED_RUN));
-      done_r  <= (state_r == SCHED_WAIT) && i_xdone;
+      done_r  <= phase_end;
       if (i_start) begin
-        phase_r       <= i_phase;
+        phase_r       <= walk_phase;
+        check_r       <= (i_phase == PH_BITMAP_CHECK);
         failed_r      <= i_failed;
         unknown_r     <= i_unknown;
         rec_first_r   <= i_peel_sum.rec_first;
@@ -240,7 +255,7 @@ module pen_sched
         last_beats_r  <= BEATS_W'(job_beats_less[STRIPE_BEAT_W-1:0]) + BEATS_W'(1);
         seg_beats_r   <= job_beats;
       end
-      if ((state_r == SCHED_WAIT) && i_xdone) begin
+      if (phase_end) begin
         res_r <= res_nxt;
       end
     end
@@ -248,11 +263,14 @@ module pen_sched
 
   // Result of the phase, with the counts of the bitmap phase
   always_comb begin
-    res_nxt              = '0;
-    res_nxt.bus_error    = i_xres.bus_error;
-    res_nxt.ecc_error    = i_xres.ecc_error || err_r || rs_err;
-    res_nxt.crc_error    = i_xres.crc_error;
-    res_nxt.crc_failures = i_xres.crc_failures;
+    res_nxt           = '0;
+    res_nxt.ecc_error = err_r;
+    if (!check_r) begin
+      res_nxt.bus_error    = i_xres.bus_error;
+      res_nxt.ecc_error    = i_xres.ecc_error || err_r || (rs_prog && rs_err);
+      res_nxt.crc_error    = i_xres.crc_error;
+      res_nxt.crc_failures = i_xres.crc_failures;
+    end
     if (phase_r == PH_BITMAP) begin
       res_nxt.recovered   = gen_recovered;
       res_nxt.restored    = gen_restored;
@@ -276,7 +294,7 @@ module pen_sched
       .i_job          (i_job),
       .i_peel_sum     (i_peel_sum),
       .i_start        (i_start && !rs_start),
-      .i_phase        (i_phase),
+      .i_phase        (walk_phase),
       .i_walk_record  (walk_record),
       .i_stop         (stop),
       .i_last_stripe  (last_stripe_r),
@@ -530,6 +548,7 @@ module pen_sched
       .i_job        (i_job),
       .i_start      (i_start),
       .i_phase      (phase_r),
+      .i_check      (check_r),
       .i_failed     (failed_r),
       .i_unknown    (unknown_r),
       .i_err        (stop),
@@ -546,7 +565,7 @@ module pen_sched
       .o_var_pop    (var_pop),
       .o_op_valid   (gen_op_valid),
       .o_op         (gen_op),
-      .i_op_ready   (i_op_ready && !rs_prog),
+      .i_op_ready   (op_ready && !rs_prog),
       .o_recovered  (gen_recovered),
       .o_restored   (gen_restored),
       .o_unrecovered(gen_unrecovered),
@@ -559,8 +578,8 @@ module pen_sched
 
   // The data and commit phases of an RS job come from pen_sched_rs, which
   // then owns the operation stream and the variable state port.
-  assign rs_start = i_start && rs_job && (i_phase != PH_BITMAP);
-  assign rs_prog  = rs_job && (phase_r != PH_BITMAP);
+  assign rs_start = i_start && rs_job && (walk_phase != PH_BITMAP);
+  assign rs_prog = rs_job && (phase_r != PH_BITMAP);
 
   // The variable state port is shared with pen_gfinv, whose reads are only
   // out while this unit is idle.
@@ -572,7 +591,7 @@ module pen_sched
       .i_job          (i_job),
       .i_abort        (abort_r),
       .i_start        (rs_start),
-      .i_phase        (i_phase),
+      .i_phase        (walk_phase),
       .i_last_stripe  (last_stripe_r),
       .i_last_beats   (last_beats_r),
       .i_seg_beats    (seg_beats_r),
@@ -592,8 +611,10 @@ module pen_sched
       .i_op_ready     (i_op_ready && rs_prog)
   );
 
-  assign o_op_valid = rs_prog ? rs_op_valid : gen_op_valid;
-  assign o_op       = rs_prog ? rs_op : gen_op;
+  assign op_valid   = rs_prog ? rs_op_valid : gen_op_valid;
+  assign op         = rs_prog ? rs_op : gen_op;
+  assign o_op_valid = op_valid && !check_r;
+  assign o_op       = op;
 
 `ifndef SYNTHESIS
   // ==========================================================================
@@ -684,12 +705,18 @@ module pen_sched
                    && !tk_members_r && !tk_bits_r && !tok_valid && !var_valid);
 
   a_var_fifo_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    var_rsp_own && !rs_prog |-> !var_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) var_rsp_own && !rs_prog |-> !var_full);
 
   a_no_read_after_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stop && phase_r != PH_BITMAP |-> !var_issue);
+
+  a_check_only_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    check_r && op_valid |-> (op.kind == XOP_END) && !rs_prog);
+
+  a_check_bitmap_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r |-> phase_r == PH_BITMAP);
 
   a_no_query_after_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stop |=> !o_dq_valid);

@@ -14,6 +14,7 @@ module pen_sched_gen
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                  i_start,
     input phase_e                i_phase,
+    input logic                  i_check,
     input logic                  i_failed,
     input logic                  i_unknown,
     input logic                  i_err,
@@ -394,7 +395,7 @@ module pen_sched_gen
           // unrecovered bitmap and counts
           PH_BITMAP: begin
             bm_word_nxt     = bm_word_new;
-            req_valid_nxt   = bm_flush;
+            req_valid_nxt   = bm_flush && !i_check;
             req_nxt         = op_bitmap;
             unrecovered_nxt = unrecovered_r + 16'(bm_bit);
             if (i_unknown) begin
