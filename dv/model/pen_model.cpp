@@ -432,8 +432,11 @@ Prediction Model::predict_coding(const Descriptor& desc, const MemView& mem, con
       if (state[i] == VS_DETERMINED) p.determined.push_back(i);
     }
 
-    // Nothing determined: no data phase, no scratch
-    if (p.determined.empty()) {
+    // Nothing determined, or a DECODE that requests no erased segment (only
+    // parity erased, without RESTORE_PARITY): no data phase, no scratch
+    bool requested = false;
+    for (uint32_t i : p.erased) requested |= i < k || want_parity;
+    if (p.determined.empty() || !requested) {
       need = 0;
       read_segments.clear();
     }
