@@ -416,10 +416,10 @@ structure phase.
 A DECODE without RESTORE_PARITY whose erased set holds no source segment
 requests no segment, so it has no data phase (section 7.3). It reads no
 segment payload and no trailer, and writes only its unrecovered bitmap, all
-zero bits, and its record. Unless an error fails it, the record is COMPLETE with recovered, restored,
-unrecovered and CRC failures 0 and attempts 1, for a binary and an RS
-profile alike. ``inactivations`` and ``rank`` of a binary profile are those
-its structure phase found.
+zero bits, and its record. Unless an error fails it, the record is COMPLETE
+with recovered, restored, unrecovered and CRC failures 0 and attempts 1, for
+a binary and an RS profile alike. ``inactivations`` and ``rank`` of a binary
+profile are those its structure phase found.
 
 7 Memory formats
 ================
