@@ -34,7 +34,13 @@ void check_rs_reads(Env& env, const Job& job, const Block& block, uint32_t attem
   std::vector<uint8_t> last(code.n, 0);
   for (uint32_t v : job.pred.erased) last[v] = 1;
   const std::vector<uint8_t>* sets[] = {&block.erased, &last};
+
+  // A DECODE that requests no erased segment has no data phase and reads nothing
+  bool want_parity = job.desc.opcode == pen::OP_ENCODE || job.desc.restore_parity;
+  bool requested = false;
+  for (uint32_t v = 0; v < code.n; v++) requested |= block.erased[v] && (v < code.k || want_parity);
   for (const std::vector<uint8_t>* erased : sets) {
+    if (!requested) break;
     if (erased == &last && attempts == 1) break;
     pen::RsStructure s = pen::rs_structure(code, *erased);
     if (s.erased.empty() || !s.determined) continue;
