@@ -478,7 +478,9 @@ ends the job with ECC_ERROR. Every other bit keeps the value the check pass
 found, because earlier beats may already be in memory, and the record reports
 recovered and restored as 0, as it does after a bitmap write error. A bitmap
 beat that is itself found uncorrectable on its way to memory is not written
-(section 8), and the job ends with ECC_ERROR in the same way.
+(section 8), and the job ends with ECC_ERROR in the same way. The beats after
+it are written or not depending on how far the write path had taken them,
+and those written hold the values of the check pass.
 
 7.3 Scratch area
 ----------------

@@ -813,7 +813,10 @@ computed. The recovery matrix is read on ``o_m_req`` and ``i_m_rsp``, and the
 variable state gives received and erased segments. The RS program, its
 commit (a COPY for every written erased segment, in index order) and its
 variable walks sit in ``pen_sched_rs``. In the bitmap phase of an RS job an
-erased variable counts as resolved when ``i_rs_ok`` is set.
+erased variable counts as resolved when ``i_rs_ok`` is set. A parity-only
+DECODE does not start ``pen_gfinv``, so its ``i_rs_ok`` is left from an
+earlier job. That value decides no bit and no count, because the job
+requests none of its erased segments.
 
 Without TRAILERS, the lanes of targets that are not written are not valid, a
 group without a valid lane is left out of the chain, and a column counts as
