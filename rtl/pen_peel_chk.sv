@@ -186,12 +186,6 @@ module pen_peel_chk
           wr_en_nxt       = 1'b1;
           push_valid_nxt  = (cur_state.count == CNT_W'(2));
         end
-        CHK_OP_PIVOT: begin
-          new_state.count = cur_state.count - 1'b1;
-          new_state.sum   = cur_state.sum ^ s2_op_r.var_index;
-          new_state.pivot = 1'b1;
-          wr_en_nxt       = 1'b1;
-        end
         CHK_OP_SCAN: begin
           push_valid_nxt = (cur_state.count == CNT_W'(1));
         end
@@ -257,11 +251,18 @@ module pen_peel_chk
 
   a_dec_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s2_valid_r && !ram_ue && (s2_op_r.op == CHK_OP_DEC || s2_op_r.op == CHK_OP_PIVOT)
-    |-> cur_state.count != '0);
+    s2_valid_r && !ram_ue && s2_op_r.op == CHK_OP_DEC |-> cur_state.count != '0);
 
-  a_pivot_last :
+  // A check at one holds only the variable in its XOR field, so a decrement
+  // for any other variable would reach a resolving check.
+  a_dec_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s2_valid_r && !ram_ue && s2_op_r.op == CHK_OP_PIVOT |-> cur_state.count == CNT_W'(1));
+    s2_valid_r && !ram_ue && s2_op_r.op == CHK_OP_DEC && cur_state.count == CNT_W'(1)
+    |-> cur_state.sum == s2_op_r.var_index);
+
+  // The leftover pass runs once every erased variable is resolved or inactive
+  a_left_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_read_valid && !ram_ue |-> cur_state.count <= CNT_W'(1));
 
 endmodule

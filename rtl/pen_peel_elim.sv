@@ -42,7 +42,7 @@ module pen_peel_elim
     input  logic                   i_chk_rsp_valid,
     input  logic       [IDX_W-1:0] i_chk_rsp_index,
     // verilator lint_off UNUSEDSIGNAL
-    // The leftover pass needs only the touched and pivot bits.
+    // The leftover pass needs only the touched bit and the count.
     input  chk_state_t             i_chk_rsp,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -317,7 +317,7 @@ module pen_peel_elim
       src_in.index = (step_r == EL_VEC) ? i_rec_rsp.chk_index : i_rec_rsp.var_index;
       src_in.key   = i_rec_rsp.var_index;
     end else if (i_chk_rsp_valid) begin
-      src_push     = i_chk_rsp.touched && !i_chk_rsp.pivot && !i_stop;
+      src_push     = i_chk_rsp.touched && (i_chk_rsp.count == '0) && !i_stop;
       src_in.index = i_chk_rsp_index;
       src_in.key   = i_chk_rsp_index;
     end else if (dq_s1_r) begin

@@ -130,15 +130,17 @@ module pen_peel_lookup
   // Responses
   // ==========================================================================
 
-  // The resolving check takes a decrement that also marks it as a pivot.
-  // Empty lists, flagged entries and everything after an error are taken at
-  // once.
-  assign col_pivot = tag_head.resolve && (i_col_rsp.index == tag_head.skip_chk);
-  assign col_take = i_stop || i_col_rsp.empty || i_col_rsp.ecc_error;
+  // The entry of the resolving check is taken without an edge, so that check
+  // keeps its count of one and marks itself as a pivot at no cost in the
+  // check pipeline. Empty lists, flagged entries and everything after an
+  // error are taken at once too.
+  assign col_pivot = tag_head.resolve && !i_col_rsp.empty
+                     && (i_col_rsp.index == tag_head.skip_chk);
+  assign col_take = i_stop || i_col_rsp.empty || i_col_rsp.ecc_error || col_pivot;
 
   assign o_edge_valid = i_col_rsp_valid && !col_take;
   assign o_edge = '{
-          op: (tag_head.peel ? (col_pivot ? CHK_OP_PIVOT : CHK_OP_DEC) : CHK_OP_INC),
+          op: (tag_head.peel ? CHK_OP_DEC : CHK_OP_INC),
           chk_index: i_col_rsp.index,
           var_index: tag_head.var_index
       };

@@ -6,20 +6,20 @@ package pen_peel_pkg;
 
   import pen_pkg::*;
 
-  // Check state word: unresolved erased count and XOR of their indices
+  // Check state word: unresolved erased count and XOR of their indices. A
+  // resolving check is never decremented for its own variable, so it keeps a
+  // count of one and the XOR of that variable for the rest of the phase.
   typedef struct packed {
     logic [CNT_W-1:0] count;
     logic [IDX_W-1:0] sum;
     logic             touched;  // the check has an erased variable
-    logic             pivot;    // the check resolved a variable
   } chk_state_t;
 
-  typedef enum logic [2:0] {
-    CHK_OP_INC   = 3'd0,
-    CHK_OP_DEC   = 3'd1,
-    CHK_OP_SCAN  = 3'd2,
-    CHK_OP_PIVOT = 3'd3,  // decrement of the resolving check
-    CHK_OP_READ  = 3'd4
+  typedef enum logic [1:0] {
+    CHK_OP_INC  = 2'd0,
+    CHK_OP_DEC  = 2'd1,
+    CHK_OP_SCAN = 2'd2,
+    CHK_OP_READ = 2'd3
   } chk_op_e;
 
   // One edge applied to a check during build or peeling
