@@ -416,7 +416,7 @@ module pen_peel
   assign o_col_valid   = col_valid && i_rst_n;
 
   // ==========================================================================
-  // Check clear
+  // Check clear, one word of every bank a cycle
   // ==========================================================================
 
   assign chk_clr_valid = clr_busy_r && !stop;
@@ -429,7 +429,7 @@ module pen_peel
       clr_index_nxt = '0;
     end else if (clr_busy_r) begin
       clr_index_nxt = clr_index_r + 1'b1;
-      if (stop || (clr_index_r == i_job.m - 1'b1)) begin
+      if (stop || (clr_index_r == ((i_job.m - 1'b1) >> CHK_BANK_W))) begin
         clr_busy_nxt = 1'b0;
       end
     end

@@ -1,5 +1,5 @@
 // ============================================================================
-// pen_peel_chk.sv : check state RAM with read-modify-write pipeline
+// pen_peel_chk.sv : banked check state with read-modify-write pipeline
 // ============================================================================
 
 module pen_peel_chk
@@ -12,7 +12,7 @@ module pen_peel_chk
     input logic i_rst_n,
     input logic i_flush,
 
-    // clear and initial ripple scan
+    // clear of one word in every bank, and initial ripple scan
     input  logic             i_clr_valid,
     // verilator lint_off UNUSEDSIGNAL
     // Reduced builds address fewer words than an index can name.
@@ -43,63 +43,162 @@ module pen_peel_chk
     output logic o_ue
 );
 
-  localparam int unsigned RAM_AW = $clog2(CHKS);
+  localparam int unsigned BANK_DEPTH = (CHKS + CHK_BANKS - 1) / CHK_BANKS;
+  localparam int unsigned RAM_AW = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
   localparam int unsigned STATE_W = $bits(chk_state_t);
 
-  // RAM port
-  logic                     ram_req;
-  logic                     ram_we;
-  logic       [ RAM_AW-1:0] ram_addr;
-  chk_state_t               ram_wdata;
-  logic                     ram_rvalid;
-  logic       [STATE_W-1:0] ram_rdata;
-  logic                     ram_ce;
-  logic                     ram_ue;
+  localparam int unsigned EDGE_DEPTH = 4;
+  localparam int unsigned EDGE_CNT_W = $clog2(EDGE_DEPTH + 1);
 
-  // read pipeline
-  logic                     rd_issue;
-  chk_edge_t                rd_op;
-  logic                     s1_valid_r;
-  chk_edge_t                s1_op_r;
-  logic                     s2_valid_r;
-  chk_edge_t                s2_op_r;
+  typedef logic [CHK_BANK_W-1:0] bank_t;
 
-  // write-back and forwarding
-  chk_state_t               cur_state;
-  chk_state_t               new_state;
-  logic                     wr_en_nxt;
-  logic                     wr_en_r;
-  logic       [  IDX_W-1:0] wr_index_r;
-  chk_state_t               wr_state_r;
-  logic                     fw_valid_r;
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  // RAM ports, one a bank
+  logic       [CHK_BANKS-1:0]                 ram_req;
+  logic       [CHK_BANKS-1:0]                 ram_we;
+  logic       [CHK_BANKS-1:0][    RAM_AW-1:0] ram_addr;
+  chk_state_t [CHK_BANKS-1:0]                 ram_wdata;
+  logic       [CHK_BANKS-1:0]                 ram_rvalid;
+  logic       [CHK_BANKS-1:0][   STATE_W-1:0] ram_rdata;
+  logic       [CHK_BANKS-1:0]                 ram_ce;
+  logic       [CHK_BANKS-1:0]                 ram_ue;
+
+  // edge queues, one a bank
+  bank_t                                      edge_bank;
+  logic       [CHK_BANKS-1:0]                 edge_push;
+  logic       [CHK_BANKS-1:0]                 edge_valid;
+  chk_edge_t  [CHK_BANKS-1:0]                 edge_head;
+  logic       [CHK_BANKS-1:0][EDGE_CNT_W-1:0] edge_free;
+  logic       [CHK_BANKS-1:0]                 edge_pop;
+  logic       [CHK_BANKS-1:0]                 edge_cand;
+  logic                                       edge_any;
+  bank_t                                      edge_pick;
+  logic                                       edge_direct;
+
+  // read pipeline, shared by the banks
+  logic                                       rd_issue;
+  chk_edge_t                                  rd_op;
+  bank_t                                      rd_bank;
+  logic       [CHK_BANKS-1:0]                 bank_free;
+  logic                                       s1_valid_r;
+  chk_edge_t                                  s1_op_r;
+  bank_t                                      s1_bank;
+  logic                                       s2_valid_r;
+  chk_edge_t                                  s2_op_r;
+  bank_t                                      s2_bank;
+
+  // write-back and forwarding, one entry a bank
+  chk_state_t                                 cur_state;
+  chk_state_t                                 new_state;
+  logic                                       wr_en_nxt;
+  logic       [CHK_BANKS-1:0]                 wr_en_r;
+  logic       [CHK_BANKS-1:0][     IDX_W-1:0] wr_index_r;
+  chk_state_t [CHK_BANKS-1:0]                 wr_state_r;
+  logic       [CHK_BANKS-1:0]                 fw_valid_r;
+  logic                                       fw_hit;
 
   // ripple pushes
-  logic                     push_valid_nxt;
-  logic                     push_valid_r;
-  rec_t                     push_r;
+  logic                                       push_valid_nxt;
+  logic                                       push_valid_r;
+  rec_t                                       push_r;
+
+  // ==========================================================================
+  // Edge queues
+  // ==========================================================================
+
+  // Checks are banked by their low index bits, and every bank has its own
+  // queue of edges, so an edge waiting for a busy bank does not hold back
+  // edges to the other bank. Edges to one check stay in order, and edges to
+  // different checks commute.
+  assign edge_bank = bank_t'(i_edge.chk_index);
+  assign o_edge_ready = !i_clr_valid && !i_scan_valid && (edge_free[edge_bank] != '0);
+
+  for (genvar b = 0; b < CHK_BANKS; b++) begin : g_edge
+
+    assign edge_push[b] = i_edge_valid && o_edge_ready && !edge_direct && (edge_bank == bank_t'(b));
+
+    pen_fifo #(
+        .WIDTH($bits(chk_edge_t)),
+        .DEPTH(EDGE_DEPTH)
+    ) u_edge_fifo (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_flush(i_flush),
+        .i_push (edge_push[b]),
+        .i_data (i_edge),
+        .i_pop  (edge_pop[b]),
+        .o_valid(edge_valid[b]),
+        .o_data (edge_head[b]),
+        .o_empty(),
+        .o_full (),
+        .o_free (edge_free[b])
+    );
+
+  end
 
   // ==========================================================================
   // Issue
   // ==========================================================================
 
-  // A read-modify-write read is never issued in the cycle after a read or in
-  // a write-back cycle. Reads are then two cycles apart and a read misses at
-  // most the write of the op just before it, which the forwarding covers.
-  assign o_edge_ready = !i_clr_valid && !i_scan_valid && !s1_valid_r && !wr_en_r && i_push_room;
-  assign o_scan_ready = !i_clr_valid && !wr_en_r && i_push_room;
+  // A read-modify-write read is never issued to a bank in the cycle after a
+  // read of that bank or in its write-back cycle. A bank's reads are then two
+  // cycles apart, and a read misses at most the write of the bank's op just
+  // before it, which the bank's forwarding entry covers. One op issues a
+  // cycle, alternating between the banks when both have edges, so every
+  // pipeline stage holds at most one op.
+  assign s1_bank = bank_t'(s1_op_r.chk_index);
+  assign s2_bank = bank_t'(s2_op_r.chk_index);
+
+  always_comb begin
+    for (int b = 0; b < CHK_BANKS; b++) begin
+      bank_free[b] = !wr_en_r[b] && !(s1_valid_r && (s1_bank == bank_t'(b)));
+      edge_cand[b] = edge_valid[b] && bank_free[b];
+    end
+  end
+
+  always_comb begin
+    edge_pick = '0;
+    for (int b = CHK_BANKS - 1; b >= 0; b--) begin
+      if (edge_cand[b]) begin
+        edge_pick = bank_t'(b);
+      end
+    end
+  end
+
+  // Scans and leftover reads never meet a write-back, because they run with
+  // no edges in flight. Their ready does not look at the bank, which keeps
+  // the index out of the ready path of the leftover pass.
+  assign o_scan_ready = !i_clr_valid && (wr_en_r == '0) && i_push_room;
+  assign edge_any = (edge_cand != '0) && !i_clr_valid && !i_scan_valid && i_push_room;
+
+  // An edge whose bank queue is empty issues straight from the input when
+  // no queued edge does, so a narrow ripple does not pay for the queue. Its
+  // bank queue is empty and has room, so the ready does not depend on it.
+  assign edge_direct = i_edge_valid && (edge_cand == '0) && !edge_valid[edge_bank]
+                       && bank_free[edge_bank] && !i_clr_valid && !i_scan_valid && i_push_room;
 
   always_comb begin
     rd_issue = 1'b0;
     rd_op    = '0;
+    edge_pop = '0;
     if (i_scan_valid && o_scan_ready) begin
       rd_issue        = 1'b1;
       rd_op.op        = i_scan_read ? CHK_OP_READ : CHK_OP_SCAN;
       rd_op.chk_index = i_scan_index;
-    end else if (i_edge_valid && o_edge_ready) begin
+    end else if (edge_any) begin
+      rd_issue            = 1'b1;
+      rd_op               = edge_head[edge_pick];
+      edge_pop[edge_pick] = 1'b1;
+    end else if (edge_direct) begin
       rd_issue = 1'b1;
       rd_op    = i_edge;
     end
   end
+
+  assign rd_bank = bank_t'(rd_op.chk_index);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -117,54 +216,77 @@ module pen_peel_chk
   end
 
   // ==========================================================================
-  // RAM
+  // Banks
   // ==========================================================================
 
-  always_comb begin
-    ram_req   = 1'b0;
-    ram_we    = 1'b0;
-    ram_addr  = '0;
-    ram_wdata = '0;
-    if (i_clr_valid) begin
-      ram_req  = 1'b1;
-      ram_we   = 1'b1;
-      ram_addr = RAM_AW'(i_clr_index);
-    end else if (wr_en_r) begin
-      ram_req   = 1'b1;
-      ram_we    = 1'b1;
-      ram_addr  = RAM_AW'(wr_index_r);
-      ram_wdata = wr_state_r;
-    end else if (rd_issue) begin
-      ram_req  = 1'b1;
-      ram_addr = RAM_AW'(rd_op.chk_index);
-    end
-  end
+  for (genvar b = 0; b < CHK_BANKS; b++) begin : g_bank
 
-  pen_ecc_sp #(
-      .WIDTH(STATE_W),
-      .DEPTH(CHKS)
-  ) u_ram (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_req   (ram_req),
-      .i_we    (ram_we),
-      .i_addr  (ram_addr),
-      .i_wdata (ram_wdata),
-      .o_rvalid(ram_rvalid),
-      .o_rdata (ram_rdata),
-      .o_ce    (ram_ce),
-      .o_ue    (ram_ue)
-  );
+    always_comb begin
+      ram_req[b]   = 1'b0;
+      ram_we[b]    = 1'b0;
+      ram_addr[b]  = '0;
+      ram_wdata[b] = '0;
+      if (i_clr_valid) begin
+        ram_req[b]  = 1'b1;
+        ram_we[b]   = 1'b1;
+        ram_addr[b] = RAM_AW'(i_clr_index);
+      end else if (wr_en_r[b]) begin
+        ram_req[b]   = 1'b1;
+        ram_we[b]    = 1'b1;
+        ram_addr[b]  = RAM_AW'(wr_index_r[b] >> CHK_BANK_W);
+        ram_wdata[b] = wr_state_r[b];
+      end else if (rd_issue && (rd_bank == bank_t'(b))) begin
+        ram_req[b]  = 1'b1;
+        ram_addr[b] = RAM_AW'(rd_op.chk_index >> CHK_BANK_W);
+      end
+    end
+
+    pen_ecc_sp #(
+        .WIDTH(STATE_W),
+        .DEPTH(BANK_DEPTH)
+    ) u_ram (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_req   (ram_req[b]),
+        .i_we    (ram_we[b]),
+        .i_addr  (ram_addr[b]),
+        .i_wdata (ram_wdata[b]),
+        .o_rvalid(ram_rvalid[b]),
+        .o_rdata (ram_rdata[b]),
+        .o_ce    (ram_ce[b]),
+        .o_ue    (ram_ue[b])
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        wr_en_r[b]    <= 1'b0;
+        fw_valid_r[b] <= 1'b0;
+      end else begin
+        wr_en_r[b]    <= wr_en_nxt && (s2_bank == bank_t'(b));
+        fw_valid_r[b] <= !i_flush && (fw_valid_r[b] || (wr_en_nxt && (s2_bank == bank_t'(b))));
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (wr_en_nxt && (s2_bank == bank_t'(b))) begin
+        wr_index_r[b] <= s2_op_r.chk_index;
+        wr_state_r[b] <= new_state;
+      end
+    end
+
+  end
 
   // ==========================================================================
   // Modify
   // ==========================================================================
 
+  assign fw_hit = fw_valid_r[s2_bank] && (wr_index_r[s2_bank] == s2_op_r.chk_index);
+
   always_comb begin
-    if (fw_valid_r && (wr_index_r == s2_op_r.chk_index)) begin
-      cur_state = wr_state_r;
+    if (fw_hit) begin
+      cur_state = wr_state_r[s2_bank];
     end else begin
-      cur_state = chk_state_t'(ram_rdata);
+      cur_state = chk_state_t'(ram_rdata[s2_bank]);
     end
   end
 
@@ -196,25 +318,18 @@ module pen_peel_chk
   end
 
   // ==========================================================================
-  // Write-back and results
+  // Results
   // ==========================================================================
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_en_r    <= 1'b0;
-      fw_valid_r <= 1'b0;
+      push_valid_r <= 1'b0;
     end else begin
-      wr_en_r      <= wr_en_nxt;
-      fw_valid_r   <= !i_flush && (fw_valid_r || wr_en_nxt);
       push_valid_r <= push_valid_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (wr_en_nxt) begin
-      wr_index_r <= s2_op_r.chk_index;
-      wr_state_r <= new_state;
-    end
     push_r <= '{var_index: new_state.sum, chk_index: s2_op_r.chk_index};
   end
 
@@ -223,27 +338,37 @@ module pen_peel_chk
   assign o_read_state = cur_state;
 
   assign o_push_valid = push_valid_r;
-  assign o_push       = push_r;
-  assign o_busy       = s1_valid_r || s2_valid_r || wr_en_r || push_valid_r;
-  assign o_ce         = ram_rvalid && ram_ce;
-  assign o_ue         = ram_rvalid && ram_ue;
+  assign o_push = push_r;
+  assign o_busy = (edge_valid != '0) || s1_valid_r || s2_valid_r || (wr_en_r != '0) || push_valid_r;
+  assign o_ce = (ram_rvalid & ram_ce) != '0;
+  assign o_ue = (ram_rvalid & ram_ue) != '0;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
   a_read_returns :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> ram_rvalid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> ram_rvalid[s2_bank]);
+
+  a_one_read_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ram_rvalid));
 
   a_clear_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clr_valid |-> !wr_en_r && !s1_valid_r && !s2_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_clr_valid |-> edge_valid == '0 && wr_en_r == '0 && !s1_valid_r && !s2_valid_r);
+
+  a_scan_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_scan_valid |-> edge_valid == '0);
 
   a_no_write_over_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_en_r |-> !rd_issue);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_issue |-> !wr_en_r[rd_bank]);
 
   a_rmw_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rd_issue && rd_op.op != CHK_OP_SCAN && rd_op.op != CHK_OP_READ |=> !rd_issue);
+    rd_issue && rd_op.op != CHK_OP_SCAN && rd_op.op != CHK_OP_READ
+    |=> !rd_issue || (rd_bank != $past(
+      rd_bank
+  )));
 
   a_build_only_inc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -251,18 +376,18 @@ module pen_peel_chk
 
   a_dec_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s2_valid_r && !ram_ue && s2_op_r.op == CHK_OP_DEC |-> cur_state.count != '0);
+    s2_valid_r && !ram_ue[s2_bank] && s2_op_r.op == CHK_OP_DEC |-> cur_state.count != '0);
 
   // A check at one holds only the variable in its XOR field, so a decrement
   // for any other variable would reach a resolving check.
   a_dec_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s2_valid_r && !ram_ue && s2_op_r.op == CHK_OP_DEC && cur_state.count == CNT_W'(1)
+    s2_valid_r && !ram_ue[s2_bank] && s2_op_r.op == CHK_OP_DEC && cur_state.count == CNT_W'(1)
     |-> cur_state.sum == s2_op_r.var_index);
 
   // The leftover pass runs once every erased variable is resolved or inactive
   a_left_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_read_valid && !ram_ue |-> cur_state.count <= CNT_W'(1));
+    o_read_valid && !ram_ue[s2_bank] |-> cur_state.count <= CNT_W'(1));
 
 endmodule

@@ -134,8 +134,7 @@ module pen_peel_lookup
   // keeps its count of one and marks itself as a pivot at no cost in the
   // check pipeline. Empty lists, flagged entries and everything after an
   // error are taken at once too.
-  assign col_pivot = tag_head.resolve && !i_col_rsp.empty
-                     && (i_col_rsp.index == tag_head.skip_chk);
+  assign col_pivot = tag_head.resolve && !i_col_rsp.empty && (i_col_rsp.index == tag_head.skip_chk);
   assign col_take = i_stop || i_col_rsp.empty || i_col_rsp.ecc_error || col_pivot;
 
   assign o_edge_valid = i_col_rsp_valid && !col_take;

@@ -6,6 +6,10 @@ package pen_peel_pkg;
 
   import pen_pkg::*;
 
+  // Check state banks, by the low bits of the check index
+  localparam int unsigned CHK_BANKS = 2;
+  localparam int unsigned CHK_BANK_W = $clog2(CHK_BANKS);
+
   // Check state word: unresolved erased count and XOR of their indices. A
   // resolving check is never decremented for its own variable, so it keeps a
   // count of one and the XOR of that variable for the rest of the phase.

@@ -461,6 +461,20 @@ class Bench {
   void readback(const Job &job, int rec_len, std::vector<std::pair<int, int>> &recs,
                 std::vector<uint32_t> &vars, std::vector<uint8_t> &rec_ecc,
                 std::vector<uint8_t> &var_ecc, bool &timeout);
+  // Check c is word c / 2 of bank c % 2
+  void flip_checks(int checks, int bits) {
+    for (int bank = 0; bank < 2; ++bank) {
+      std::string name = "u_chk.g_bank[" + std::to_string(bank) + "].";
+      int array = pen_ram_find(name.c_str());
+      if (array < 0) {
+        std::printf("FAIL no RAM named %s\n", name.c_str());
+        std::exit(1);
+      }
+      for (int c = bank; c < checks; c += 2)
+        for (int b = 0; b < bits; ++b) pen_ram_flip(array, c / 2, 3 * b + 1);
+    }
+  }
+
   void flip_words(const char *ram, int words, int bits) {
     int array = pen_ram_find(ram);
     if (array < 0) {
@@ -772,7 +786,7 @@ bool Bench::run(const Job &job) {
     tick(job);
     done = top_->o_done;
     if ((job.chk_flips || job.var_flips) && !flipped && col_log_.size() > peel_req_index_) {
-      if (job.chk_flips) flip_words("u_chk.", code.m, job.chk_flips);
+      if (job.chk_flips) flip_checks(code.m, job.chk_flips);
       if (job.var_flips) flip_words("u_var.", code.n, job.var_flips);
       flipped = true;
     }
