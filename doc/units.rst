@@ -339,35 +339,86 @@ without backpressure. It shares the priority of the lookups.
 ---------
 
 ``pen_peel`` owns four RAMs: variable state (``vstate_t``, one word a
-segment), check state (one word a check), the ripple queue and record (one
-word an entry) and the failed-segment store (one bit a segment). The record
-holds ``rec_t`` entries ``(v, c)`` in the order variables were resolved. The
-queue and record sit in ``pen_peel_queue``, the check state in
-``pen_peel_chk`` and the variable state in ``pen_peel_var``. The intake and
-the failed-segment store are in ``pen_peel_intake``, the column lookups in
-``pen_peel_lookup``, the inactivation cursor in ``pen_peel_cursor`` and the
-elimination steps of section 8.3 in ``pen_peel_elim``.
+segment), check state (``chk_state_t``, one word a check, in two banks), the
+ripple queue and record (``rec_t``, one word an entry) and the failed-segment
+store (one bit a segment). The record holds entries ``(v, c)`` in the order
+variables were resolved. The queue and record sit in ``pen_peel_queue``, the
+check state in ``pen_peel_chk`` and the variable state in ``pen_peel_var``.
+The intake and the failed-segment store are in ``pen_peel_intake``, the column
+lookups in ``pen_peel_lookup``, the inactivation cursor in ``pen_peel_cursor``
+and the elimination steps of section 8.3 in ``pen_peel_elim``.
 
-The bits of the variable state are listed below. At the end of the phase
+Each RAM is a ``pen_ecc_sp`` (section 3). A stored word holds the data bits
+listed below at the same positions, and the ``secded_bits(WIDTH)`` check bits
+above them. The words and their addresses are listed below, at full size.
+
+================  ===========================  =====  =====  ==============
+RAM               Word of                      Data   Check  Words
+================  ===========================  =====  =====  ==============
+variable state    segment v at word v          32     7      16,384
+check state       check c at word c div 2 of   30     7      2 × 8,192
+                  bank c mod 2
+queue and record  queue or record entry i at   28     7      16,384
+                  word i
+failed segments   segment v at word v          1      3      16,384
+================  ===========================  =====  =====  ==============
+
+The bits of the variable state word are listed below. At the end of the phase
 ``resolved`` means determined, for inactive variables too.
 
-==========  ================================================================
-Field       Meaning
-==========  ================================================================
-erased      the segment is erased in this attempt
-resolved    the variable is determined by the received segments
-inactive    the variable was inactivated
-zero_vec    resolved before the first inactivation, or inactive and free;
-            its coefficient vector is zero and is never read
-ordinal     rank of the variable among the erased ones, in index order
-rec_index   record entry that resolved it
-==========  ================================================================
+=======  ==========  ===========================================================
+Bits     Field       Meaning
+=======  ==========  ===========================================================
+31       erased      the segment is erased in this attempt
+30       resolved    the variable is determined by the received segments
+29       inactive    the variable was inactivated
+28       zero_vec    resolved before the first inactivation, or inactive and
+                     free; its coefficient vector is zero and is never read
+27:14    ordinal     rank of the variable among the erased ones, in index order
+13:0     rec_index   record entry that resolved it
+=======  ==========  ===========================================================
 
-A check word holds the count of unresolved erased variables, the XOR of their
-indices, ``touched`` (the check has an erased variable) and ``pivot`` (the
-check resolved a variable). A check that is touched and not a pivot at the end
-of peeling is a leftover row. The resolving check is marked as a pivot by the
-edge of its own variable's column list, which also takes its count to zero.
+The bits of the check state word are listed below.
+
+=======  ==========  ===========================================================
+Bits     Field       Meaning
+=======  ==========  ===========================================================
+29:15    count       erased variables of the check that are neither resolved
+                     nor inactive, counting the variable the check resolved
+14:1     sum         XOR of the indices of the variables that ``count`` counts
+0        touched     the check has an erased variable
+=======  ==========  ===========================================================
+
+A check that resolves a variable is never decremented for that variable,
+because the lookup takes the entry of the resolving check from the
+variable's column list without an edge. The check therefore keeps a count of
+one and the index of its variable in ``sum`` for the rest of the phase, and
+this marks it as a pivot. The leftover pass runs only once every erased
+variable is resolved or inactive. A touched check then has a count of one if
+it is a pivot and zero otherwise, and the touched checks with a count of zero
+are the leftover rows.
+
+A queue entry and a record entry have the same word, listed below. A queue
+entry holds a check that reached a count of one and the variable left in it
+then. A record entry holds a resolved variable and the check that resolved
+it.
+
+=======  ==========  ===========================================================
+Bits     Field       Meaning
+=======  ==========  ===========================================================
+27:14    var_index   variable
+13:0     chk_index   check
+=======  ==========  ===========================================================
+
+Queue entries take words 0, 1, 2 and on in push order, and record entries
+take words 0, 1, 2 and on in resolution order. Every check is queued at most
+once, so the queue never wraps. A record entry is written only after the pop
+that produced it, so it lands on a word whose queue entry has already been
+read. A push that finds the queue empty during peeling goes straight to the pop
+FIFO of the variable pipeline and takes its queue word without writing it.
+
+Bit 0 of a failed-segment word is set when segment v failed its CRC in an
+attempt of the current job (section 8.5).
 
 8.2 Peeling and inactivation
 ----------------------------
@@ -382,11 +433,14 @@ On ``i_start`` a binary phase runs the steps below.
    column list adds one to the count, XORs the index into each of its checks
    and sets ``touched``.
 #. Initial ripple. Checks with a count of one are queued.
-#. Peeling. A popped check with count one resolves ``v`` = its XOR field,
-   becomes a pivot, appends ``(v, c)`` to the record, and decrements and XORs
-   ``v`` out of every other check of ``v``, queuing those that reach one. A
-   popped check with count zero is stale. ``zero_vec`` of ``v`` is set when
-   nothing has been inactivated yet.
+#. Peeling. A popped entry ``(c, v)`` whose variable is neither resolved nor
+   inactive resolves ``v``, appends ``(v, c)`` to the record, and decrements
+   and XORs ``v`` out of every other check of ``v``, queuing those that reach
+   one. Check ``c`` keeps its count of one as a pivot (section 8.1). An entry
+   whose variable has been resolved or inactivated since it was queued is
+   stale, and its check, which the pending decrement takes to zero, stays a
+   leftover. ``zero_vec`` of ``v`` is set when nothing has been inactivated
+   yet.
 #. Inactivation. When the ripple is empty, every pipeline is idle and erased
    variables are neither resolved nor inactive, the one of lowest index is
    inactivated. It takes column ``j``, the count of inactivations so far, its
@@ -410,8 +464,19 @@ without inactivation. When a 129th inactivation would be needed,
 ``rec_first``, ``inactivations`` 128 and ``rank`` 0. Both give exactly the
 iterative result.
 
-The check state is read, modified and written once an edge at one edge every
-two cycles, with forwarding of the check state between consecutive edges.
+The check state is read, modified and written once an edge. Check c is in
+bank c mod 2, and each bank is a single-port RAM with a queue of four edges
+in front of it. One edge issues a cycle, from the lowest-numbered bank whose
+queue has an edge and which is free. A bank is not free in the cycle after
+its own read or in its write-back cycle, so the reads of one bank are at
+least two cycles apart. A read then misses at most the write of the bank's
+previous op, and that word is forwarded from the bank's last write. Edges to
+one check keep their order. An edge may pass an older edge queued for the
+other bank, because the updates of different checks commute. An edge whose
+bank queue is empty issues straight from the lookup when no queued edge
+issues. The two banks together take up to one edge a cycle, so the check
+state keeps pace with the column lookups, which give one entry a cycle. The
+check clear writes one word of both banks a cycle.
 
 8.3 Elimination steps
 ---------------------
@@ -427,8 +492,9 @@ which the data phase uses at other times, and the command stream of
    and the entry ends with ``INACT_STORE (ordinal(v))``. Every vector read was
    written earlier in the same pass or by an ``INACT_UNIT``, because ``u`` was
    resolved or inactivated before ``v``.
-#. Leftover pass. The check state is read for checks 0 to m − 1 in order. For
-   every leftover row, each erased variable with ``zero_vec`` clear gives
+#. Leftover pass. The check state is read for checks 0 to m − 1 in order.
+   A leftover row is a touched check with a count of zero. For every
+   leftover row, each erased variable with ``zero_vec`` clear gives
    ``INACT_TERM``, and the row ends with ``INACT_ROW (c)``. The pass issues
    no further row once ``pen_dense`` reports a rank equal to the number of
    inactivations.
@@ -920,7 +986,7 @@ edge pool, column order    pen_codemem   65,536 × 16         1
 edge pool, row order       pen_codemem   65,536 × 16         1
 pointer pool               pen_codemem   32,768 × 17         1
 variable state             pen_peel      16,384 × 32         1
-check state                pen_peel      16,384 × 31         1
+check state                pen_peel      2 × 8,192 × 30      1 a bank
 ripple queue and record    pen_peel      16,384 × 28         1
 failed segments            pen_peel      16,384 × 1          1
 coefficient vectors        pen_inact     4,096 × 128         1

@@ -402,7 +402,13 @@ void flip_case(Env& env, Host& host, Ram ram, int bits) {
     case RAM_POINTER: word = static_cast<int>(first_erased(*block, used.n)); break;
     case RAM_PEEL_VAR:
     case RAM_PEEL_VAR_LATE: word = static_cast<int>(first_erased(*block, used.k)); break;
-    case RAM_PEEL_CHK: word = static_cast<int>(s.record_checks.at(0)); break;
+    case RAM_PEEL_CHK: {
+      // check c is word c div 2 of bank c mod 2
+      uint32_t check = s.record_checks.at(0);
+      array = find_ram({"peel", "u_chk", "g_bank[" + std::to_string(check % 2) + "]"});
+      word = static_cast<int>(check / 2);
+      break;
+    }
     case RAM_PEEL_REC: word = 0; break;
     case RAM_PEEL_FAILED: word = victim == 0 ? 1 : 0; break;
     case RAM_XENG_BUFFER: word = 0; break;

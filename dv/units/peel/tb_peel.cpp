@@ -138,6 +138,28 @@ Code make_forced(std::mt19937_64 &rng, int h, int extra) {
   return code;
 }
 
+// Hazards of the check pipeline. Checks 0 and 1 are hubs: each takes one
+// decrement from every variable of a run of resolutions, one resolution every
+// two cycles, so every decrement reads the hub before the previous write-back.
+// Each pair variable is the only erased variable of two adjacent checks, so
+// the second check is popped while the edge from the first resolution is on
+// its way to it. The erased variables come first, the received ones after.
+Code make_hazard(std::mt19937_64 &rng, int hub_vars, int pairs) {
+  Code code;
+  code.m = 2 + hub_vars + 2 * pairs;
+  code.n = hub_vars + pairs + code.m + 8;
+  code.k = code.n - code.m;
+  code.cols.resize(code.n);
+  for (int i = 0; i < hub_vars; ++i) code.cols[i] = {2 + i, i < hub_vars / 2 ? 0 : 1};
+  for (int j = 0; j < pairs; ++j) {
+    int first = 2 + hub_vars + 2 * j;
+    code.cols[hub_vars + j] = {first, first + 1};
+  }
+  for (int v = hub_vars + pairs; v < code.n; ++v) pick_checks(rng, code.m, 3, code.cols[v]);
+  code.build_rows();
+  return code;
+}
+
 pen::Code to_model(const Code &code) {
   pen::Code pc;
   pc.kind = pen::KIND_BINARY;
@@ -293,6 +315,9 @@ struct Job {
   int vec_flips = 0;     // the same in every coefficient word at the first TERM
   bool readback_flips = false;  // flips in the record and variable RAMs after done
   bool measure = false;
+  int need_forward = 0;   // decrements that must take the forwarded word
+  int need_inflight = 0;  // stale pops that must meet the decrement in flight
+  int need_overtake = 0;  // edges that must pass an older edge of the other bank
   bool crc_erase = false;        // a retry: segments that failed their CRC are erased
   std::vector<int> crc_failed;   // failures reported by the data phase before the start
   Knobs knobs;
@@ -451,6 +476,11 @@ class Bench {
   uint64_t ecc_ue_ = 0;
   uint64_t inact_ce_ = 0;
   uint64_t inact_ue_ = 0;
+
+  // hazards of the check pipeline seen in the current job
+  uint64_t hz_forward_ = 0;
+  uint64_t hz_inflight_ = 0;
+  uint64_t hz_overtake_ = 0;
 
   struct Fires {
     bool rd_req, rd_rsp, col_req, col_rsp, row_req, row_rsp, rec, var, dq, col_reg, cmd;
@@ -624,6 +654,9 @@ void Bench::sample(const Job &job, Fires &f) {
   }
   ecc_ce_ += top_->o_ecc_ce;
   ecc_ue_ += top_->o_ecc_ue;
+  hz_forward_ += top_->o_hz_forward;
+  hz_inflight_ += top_->o_hz_inflight;
+  hz_overtake_ += top_->o_hz_overtake;
   inact_ce_ += top_->o_inact_ce;
   inact_ue_ += top_->o_inact_ue;
 }
@@ -730,6 +763,7 @@ bool Bench::run(const Job &job) {
   rd_cmds_ = 0;
   slot_fault_ = false;
   ecc_ce_ = ecc_ue_ = inact_ce_ = inact_ue_ = 0;
+  hz_forward_ = hz_inflight_ = hz_overtake_ = 0;
   bool flipped = false, vec_flipped = false;
   col_entries_ = row_entries_ = row_lookups_ = 0;
   col_log_.clear();
@@ -847,6 +881,14 @@ bool Bench::run(const Job &job) {
   if (job.vec_flips >= 2 && inact_ue_ == 0) fail("uncorrectable coefficient words not counted");
   if (flips == 0 && (ecc_ce_ || ecc_ue_)) fail("SEC-DED events without flips");
   if (job.vec_flips == 0 && (inact_ce_ || inact_ue_)) fail("coefficient SEC-DED events without flips");
+  if (hz_forward_ < static_cast<uint64_t>(job.need_forward)) fail("too few forwarded decrements");
+  if (hz_inflight_ < static_cast<uint64_t>(job.need_inflight)) fail("too few stale pops with the decrement in flight");
+  if (hz_overtake_ < static_cast<uint64_t>(job.need_overtake)) fail("too few edges past the other bank");
+  if (job.need_forward || job.need_inflight || job.need_overtake)
+    std::printf("     %s: %llu forwarded decrements, %llu stale pops with the decrement in flight, %llu edges past "
+                "the other bank\n",
+                job.name.c_str(), static_cast<unsigned long long>(hz_forward_),
+                static_cast<unsigned long long>(hz_inflight_), static_cast<unsigned long long>(hz_overtake_));
   if (aborted) {
     if (bus_error || ecc_error) fail("error flag after an abort");
   } else {
@@ -1330,6 +1372,7 @@ int main(int argc, char **argv) {
     Job job = base_job("rate_ira_2048_decode", codes.back(), false, 0.40);
     job.knobs = Knobs();
     job.measure = true;
+    job.need_overtake = 1;
     tally(bench.run(job));
     codes.push_back(make_ldpc(rng, 2048, 1024));
     Job wide = base_job("rate_ldpc_2048_wide_ripple", codes.back(), false, 0.10);
@@ -1403,6 +1446,24 @@ int main(int argc, char **argv) {
     enc_retry.crc_erase = true;
     enc_retry.crc_failed = {r(0, code.k - 1)};
     tally(bench.run(enc_retry));
+  }
+
+  // hazards of the check pipeline, with ideal ports and then with backpressure
+  {
+    const int hub_vars = 32, pairs = 24;
+    codes.push_back(make_hazard(rng, hub_vars, pairs));
+    const Code &code = codes.back();
+    for (int pass = 0; pass < 2; ++pass) {
+      Job job = base_job("hazard_" + std::to_string(pass), code, false, 0.0);
+      job.erased.assign(code.n, 0);
+      for (int v = 0; v < hub_vars + pairs; ++v) job.erased[v] = 1;
+      if (pass == 0) {
+        job.knobs = Knobs();
+        job.need_forward = hub_vars / 2;
+        job.need_inflight = pairs / 2;
+      }
+      tally(bench.run(job));
+    }
   }
 
   bench.write_coverage();

@@ -131,7 +131,12 @@ module tb_peel
     output logic [ECC_CNT_W-1:0] o_ecc_ce,
     output logic [ECC_CNT_W-1:0] o_ecc_ue,
     output logic [ECC_CNT_W-1:0] o_inact_ce,
-    output logic [ECC_CNT_W-1:0] o_inact_ue
+    output logic [ECC_CNT_W-1:0] o_inact_ue,
+
+    // hazards of the check pipeline, for the harness to count
+    output logic o_hz_forward,
+    output logic o_hz_inflight,
+    output logic o_hz_overtake
 );
 
   job_t        job;
@@ -322,6 +327,91 @@ module tb_peel
   assign o_cmd_ordinal     = cmd.ordinal;
   assign o_cmd_column      = cmd.column;
   assign o_cmd_tag         = cmd.tag;
+
+  // ==========================================================================
+  // Hazard probes
+  // ==========================================================================
+
+  // A decrement whose read of the check came before the write-back of the
+  // previous op on that check, so that only the forwarding entry holds the
+  // current word.
+  logic     [pen_peel_pkg::CHK_BANKS-1:0]            hz_wr_prev;
+  logic     [pen_peel_pkg::CHK_BANKS-1:0][IDX_W-1:0] hz_wr_index_prev;
+  int                                                hz_bank;
+
+  always_ff @(posedge i_clk) begin
+    hz_wr_prev       <= u_dut.u_chk.wr_en_r;
+    hz_wr_index_prev <= u_dut.u_chk.wr_index_r;
+  end
+
+  assign hz_bank = int'(u_dut.u_chk.s2_bank);
+  assign o_hz_forward = u_dut.u_chk.s2_valid_r && (u_dut.u_chk.s2_op_r.op == pen_peel_pkg::CHK_OP_DEC)
+                        && hz_wr_prev[hz_bank]
+                        && (hz_wr_index_prev[hz_bank] == u_dut.u_chk.s2_op_r.chk_index);
+
+  // A ripple entry found stale while the decrement that empties its check is
+  // still in flight, in the lookups or in the check pipeline
+  logic hz_empty[CHKS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      for (int c = 0; c < int'(CHKS); c++) begin
+        hz_empty[c] <= 1'b0;
+      end
+    end else begin
+      for (int b = 0; b < int'(pen_peel_pkg::CHK_BANKS); b++) begin
+        if (u_dut.u_chk.wr_en_r[b]) begin
+          hz_empty[u_dut.u_chk.wr_index_r[b]] <= (u_dut.u_chk.wr_state_r[b].count == '0);
+        end
+      end
+    end
+  end
+
+  assign o_hz_inflight = u_dut.u_var.s2_valid_r && !u_dut.u_var.resolve
+                         && !hz_empty[u_dut.u_var.s2_res_r.chk_index];
+
+  // An edge issued while the other bank still queues an edge that arrived
+  // earlier: the edge taken straight from the input, or a queue head that is
+  // younger than the other head.
+  int unsigned hz_seq;
+  int unsigned hz_age[pen_peel_pkg::CHK_BANKS][$];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      hz_seq <= 0;
+      for (int b = 0; b < int'(pen_peel_pkg::CHK_BANKS); b++) begin
+        hz_age[b].delete();
+      end
+    end else begin
+      for (int b = 0; b < int'(pen_peel_pkg::CHK_BANKS); b++) begin
+        if (u_dut.u_chk.edge_pop[b]) begin
+          void'(hz_age[b].pop_front());
+        end
+        if (u_dut.u_chk.edge_push[b]) begin
+          hz_age[b].push_back(hz_seq);
+        end
+      end
+      if (u_dut.chk_edge_valid && u_dut.chk_edge_ready) begin
+        hz_seq <= hz_seq + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    o_hz_overtake = 1'b0;
+    for (int b = 0; b < int'(pen_peel_pkg::CHK_BANKS); b++) begin
+      for (int o = 0; o < int'(pen_peel_pkg::CHK_BANKS); o++) begin
+        if (o != b && hz_age[o].size() != 0) begin
+          if (u_dut.u_chk.edge_direct && (int'(u_dut.u_chk.edge_bank) == b)) begin
+            o_hz_overtake = 1'b1;
+          end
+          if (u_dut.u_chk.edge_pop[b] && hz_age[b].size() != 0 && hz_age[o][0] < hz_age[b][0]) begin
+            o_hz_overtake = 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   assign o_erased          = sum.erased;
   assign o_resolved        = sum.resolved;
