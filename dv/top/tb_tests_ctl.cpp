@@ -360,7 +360,6 @@ void flip_case(Env& env, Host& host, Ram ram, int bits) {
   Flipper flipper(env);
   RamInfo info = ram_info(ram);
   int array = find_ram(info.path);
-  c.note(std::string("flipping ") + std::to_string(bits) + " bits in " + pen_ram_name(array));
   static pen::Code code = make_code(SHAPE_IRA, 128, 64, 141);
   static pen::Code dense = make_code(SHAPE_TRIANGULAR, 200, 100, 61);
   const pen::Code& rs = case_code("rs_40_8_sys");
@@ -437,7 +436,8 @@ void flip_case(Env& env, Host& host, Ram ram, int bits) {
 
   Job& job = host.post(desc, false, block);
   if (ram == RAM_XENG_CRC) word = static_cast<int>(received_read(job.pred, *block));
-  c.note("word " + std::to_string(word) + " of " + pen_ram_name(array));
+  c.note(std::string("flipping ") + std::to_string(bits) + " bits in word " + std::to_string(word) + " of " +
+         pen_ram_name(array));
   pen::Range segments = block_range(*block);
   pen::Range bitmap = bitmap_range(job);
   auto data = std::make_shared<ReadCursor>(env);
