@@ -438,8 +438,8 @@ On ``i_start`` a binary phase runs the steps below.
    and XORs ``v`` out of every other check of ``v``, queuing those that reach
    one. Check ``c`` keeps its count of one as a pivot (section 8.1). An entry
    whose variable has been resolved or inactivated since it was queued is
-   stale, and its check, which the pending decrement takes to zero, stays a
-   leftover. ``zero_vec`` of ``v`` is set when nothing has been inactivated
+   stale, and its check, which the decrement for that variable takes to
+   zero, stays a leftover. ``zero_vec`` of ``v`` is set when nothing has been inactivated
    yet.
 #. Inactivation. When the ripple is empty, every pipeline is idle and erased
    variables are neither resolved nor inactive, the one of lowest index is

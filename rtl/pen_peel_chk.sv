@@ -147,8 +147,9 @@ module pen_peel_chk
   // read of that bank or in its write-back cycle. A bank's reads are then two
   // cycles apart, and a read misses at most the write of the bank's op just
   // before it, which the bank's forwarding entry covers. One op issues a
-  // cycle, alternating between the banks when both have edges, so every
-  // pipeline stage holds at most one op.
+  // cycle, from the lowest-numbered free bank with an edge, so every pipeline
+  // stage holds at most one op. A bank that has just issued is not free in
+  // the next cycle, so the banks take turns when both have edges.
   assign s1_bank = bank_t'(s1_op_r.chk_index);
   assign s2_bank = bank_t'(s2_op_r.chk_index);
 
