@@ -360,7 +360,6 @@ void flip_case(Env& env, Host& host, Ram ram, int bits) {
   Flipper flipper(env);
   RamInfo info = ram_info(ram);
   int array = find_ram(info.path);
-  c.note(std::string("flipping ") + std::to_string(bits) + " bits in " + pen_ram_name(array));
   static pen::Code code = make_code(SHAPE_IRA, 128, 64, 141);
   static pen::Code dense = make_code(SHAPE_TRIANGULAR, 200, 100, 61);
   const pen::Code& rs = case_code("rs_40_8_sys");
@@ -402,7 +401,13 @@ void flip_case(Env& env, Host& host, Ram ram, int bits) {
     case RAM_POINTER: word = static_cast<int>(first_erased(*block, used.n)); break;
     case RAM_PEEL_VAR:
     case RAM_PEEL_VAR_LATE: word = static_cast<int>(first_erased(*block, used.k)); break;
-    case RAM_PEEL_CHK: word = static_cast<int>(s.record_checks.at(0)); break;
+    case RAM_PEEL_CHK: {
+      // check c is word c div 2 of bank c mod 2
+      uint32_t check = s.record_checks.at(0);
+      array = find_ram({"peel", "u_chk", "g_bank[" + std::to_string(check % 2) + "]"});
+      word = static_cast<int>(check / 2);
+      break;
+    }
     case RAM_PEEL_REC: word = 0; break;
     case RAM_PEEL_FAILED: word = victim == 0 ? 1 : 0; break;
     case RAM_XENG_BUFFER: word = 0; break;
@@ -431,7 +436,8 @@ void flip_case(Env& env, Host& host, Ram ram, int bits) {
 
   Job& job = host.post(desc, false, block);
   if (ram == RAM_XENG_CRC) word = static_cast<int>(received_read(job.pred, *block));
-  c.note("word " + std::to_string(word) + " of " + pen_ram_name(array));
+  c.note(std::string("flipping ") + std::to_string(bits) + " bits in word " + std::to_string(word) + " of " +
+         pen_ram_name(array));
   pen::Range segments = block_range(*block);
   pen::Range bitmap = bitmap_range(job);
   auto data = std::make_shared<ReadCursor>(env);
