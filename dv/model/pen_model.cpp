@@ -432,8 +432,10 @@ Prediction Model::predict_coding(const Descriptor& desc, const MemView& mem, con
       if (state[i] == VS_DETERMINED) p.determined.push_back(i);
     }
 
-    // Nothing determined: no data phase, no scratch
-    if (p.determined.empty()) {
+    // No data phase and no scratch when nothing is determined, or when a
+    // DECODE without RESTORE_PARITY has no erased source to write
+    bool source_erased = !p.erased.empty() && p.erased.front() < k;
+    if (p.determined.empty() || (!want_parity && !source_erased)) {
       need = 0;
       read_segments.clear();
     }

@@ -420,6 +420,26 @@ void test_binary_directed() {
   small.scratch_slots++;
   check(b.run(small).record.outcome == OUT_COMPLETE, "scratch exactly enough");
 
+  // Parity-only DECODE without RESTORE_PARITY: no data phase, no scratch
+  std::vector<uint8_t> parity_only(code.n, 0);
+  for (uint32_t i = code.k; i < code.n; i += 2) parity_only[i] = 1;
+  for (bool trailers : {false, true}) {
+    d = setup(parity_only, trailers);
+    d.scratch_slots = 0;
+    p = b.run(d);
+    BinaryStructure s = binary_structure(code, parity_only);
+    check(p.record.outcome == OUT_COMPLETE && p.record.attempts == 1 && p.record.recovered == 0 &&
+              p.record.restored == 0 && p.record.unrecovered == 0 && p.record.crc_failures == 0 &&
+              p.data_reads.empty() && p.written.empty() && p.writes.size() == 1 &&
+              p.writes[0].kind == W_BITMAP,
+          "parity-only decode has no data phase: " + p.record.to_string());
+    check(p.record.inactivations == s.inactivations && p.record.rank == s.rank,
+          "parity-only decode reports the structure phase");
+    d.restore_parity = true;
+    p = b.run(d);
+    check(p.record.outcome == OUT_SCRATCH_TOO_SMALL, "parity-only restore needs scratch");
+  }
+
   // Bad descriptors and an invalid slot
   Descriptor bad = d;
   bad.seg_size = 40;
@@ -559,6 +579,23 @@ void test_rs(const std::string& name, int trials, std::ofstream& dump) {
       }
       dump << "end\n";
     }
+  }
+
+  // Parity-only DECODE without RESTORE_PARITY: no data phase, no scratch
+  std::vector<uint8_t> parity_only(code.n, 0);
+  for (uint32_t i = code.k; i < code.n; i++) parity_only[i] = 1;
+  for (bool trailers : {false, true}) {
+    Descriptor d = coding(OP_DECODE, 1, t, trailers);
+    d.scratch_slots = 0;
+    for (uint32_t i = 0; i < code.n; i++) {
+      write_segment(b, d, i, parity_only[i] ? std::vector<uint8_t>(t, 0) : cw[i]);
+    }
+    write_erasures(b, parity_only);
+    Prediction p = b.run(d);
+    check(p.record.outcome == OUT_COMPLETE && p.record.attempts == 1 && p.record.recovered == 0 &&
+              p.record.restored == 0 && p.record.unrecovered == 0 && p.record.rank == 0 &&
+              p.record.inactivations == 0 && p.data_reads.empty() && p.writes.size() == 1,
+          name + " parity-only decode has no data phase: " + p.record.to_string());
   }
 }
 
