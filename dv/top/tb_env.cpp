@@ -22,6 +22,13 @@ uint64_t Rng::next() {
   return z ^ (z >> 31);
 }
 
+uint64_t scramble_seed(uint64_t seed) {
+  uint64_t z = seed + 0x9E3779B97F4A7C15ull;
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+  return z ^ (z >> 31);
+}
+
 Checker& checker() {
   static Checker instance;
   return instance;
@@ -218,6 +225,7 @@ void AxiMem::accept_ar(Vpen_top& dut, uint64_t cycle) {
   }
   burst.resp.assign(beats, resp);
   if (resp) error_responses++;
+  if (judge) judge->on_ar(addr, beats, burst.data.data());
   rbursts_.push_back(std::move(burst));
   max_reads_seen = std::max<uint32_t>(max_reads_seen, static_cast<uint32_t>(rbursts_.size()));
   reads.push_back({cycle, id, addr, beats, resp});
@@ -364,9 +372,9 @@ void AxiMem::sample(Vpen_top& dut, uint64_t cycle, bool in_reset, bool check_rea
 // ============================================================================
 
 Env::Env(uint64_t seed, int argc, char** argv)
-    : context(new VerilatedContext), axi(seed), rng(seed) {
+    : context(new VerilatedContext), axi(scramble_seed(seed)), rng(scramble_seed(seed)) {
   context->commandArgs(argc, argv);
-  context->randSeed(static_cast<int>(seed & 0x7FFFFFFF));
+  context->randSeed(static_cast<int>(scramble_seed(seed) & 0x7FFFFFFF));
   dut.reset(new Vpen_top(context.get(), "pen_top"));
   dut->i_clk = 0;
   dut->i_rst_n = 0;

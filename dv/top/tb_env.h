@@ -35,6 +35,10 @@ class Rng {
   uint64_t state_;
 };
 
+// Scrambles a listed seed (splitmix64) before any generator starts from it,
+// because Rng(s + 1) repeats the draws of Rng(s) one step later.
+uint64_t scramble_seed(uint64_t seed);
+
 // A fatal check unwinds the test
 class TestAbort : public std::runtime_error {
  public:
@@ -113,10 +117,12 @@ struct OutstandingWrite {
   uint32_t beats;
 };
 
-// Judge of every write the block makes, provided by the processor model
+// Judge of every write the block makes, and of every read burst it issues,
+// provided by the processor model
 class WriteJudge {
  public:
   virtual ~WriteJudge() = default;
+  virtual void on_ar(uint64_t addr, uint32_t beats, const uint8_t* data) = 0;
   virtual void on_aw(uint64_t addr, uint32_t beats) = 0;
   virtual void on_write(uint64_t addr, const uint8_t* data, uint16_t strobes) = 0;
   virtual void on_b(uint64_t addr, uint32_t beats, uint8_t resp) = 0;

@@ -264,6 +264,12 @@ Job& Host::post(const pen::Descriptor& desc, bool doorbell, const Block* block) 
   job.pred = model.predict(desc, job.seq, env.axi.memory, faults);
   job.expect = job.pred.record;
   job.post_cycle = env.cycle;
+  if (job.pred.has_bitmap) {
+    const pen::Code& code = block ? *block->code : model.slot(desc.profile).code;
+    job.segments = code.n;
+    job.rs = code.kind == pen::KIND_RS;
+    job.bitmap_writes.assign(job.pred.bitmap.size() / pen::BEAT_BYTES, 0);
+  }
   if (block && !block->codeword)
     for (const pen::WriteChunk& chunk : job.pred.writes)
       if (chunk.kind != pen::W_BITMAP) {
@@ -442,6 +448,12 @@ void Host::check_job(Job& job) {
       }
     }
   }
+  if (job.rereads > 1)
+    c.note(who + ": " + std::to_string(job.rereads) + " beats read again within one attempt in all");
+  bool ran = job.record.outcome <= pen::OUT_CRC_ERROR;
+  if (ran && job.most_beat_reads > job.record.attempts)
+    c.fail(who + ": a " + (job.rs ? "segment beat" : "trailer beat") + " was read " +
+           std::to_string(job.most_beat_reads) + " times in " + std::to_string(job.record.attempts) + " attempts");
   if (job.on_done) job.on_done(job);
 }
 
@@ -463,9 +475,81 @@ void Host::release_all() { release(consumed_); }
 // Write judge
 // ============================================================================
 
+// Coding jobs run one at a time, so the oldest one that has not started its
+// bitmap owns the block reads
+Job* Host::data_phase_job() {
+  for (Job& job : jobs) {
+    bool coding = job.desc.opcode == pen::OP_DECODE || job.desc.opcode == pen::OP_ENCODE;
+    if (!job.done && coding && job.pred.has_bitmap && !job.bitmap_started) return &job;
+  }
+  return nullptr;
+}
+
+void Host::on_ar(uint64_t addr, uint32_t beats, const uint8_t* data) {
+  Job* job = data_phase_job();
+  if (!job || !job->segments) return;
+  const pen::Descriptor& desc = job->desc;
+  uint64_t end = desc.block_base + static_cast<uint64_t>(job->segments) * desc.stride;
+  uint32_t failing = 0;
+  for (uint32_t b = 0; b < beats; b++) {
+    uint64_t at = addr + 16ull * b;
+    if (at < desc.block_base || at >= end) continue;
+    uint32_t segment = static_cast<uint32_t>((at - desc.block_base) / desc.stride);
+    uint32_t offset = static_cast<uint32_t>((at - desc.block_base) % desc.stride);
+    bool trailer = desc.trailers && offset == desc.seg_size;
+    bool tracked = trailer || (job->rs && offset < desc.seg_size);
+    if (!tracked) continue;
+
+    auto& entry = job->beat_reads[at];
+    // the first re-read of a job fails it, the others are counted
+    if (entry.first && entry.second == job->failing_trailers && job->rereads++ == 0)
+      checker().fail("job " + std::to_string(job->seq) + " read " + (trailer ? "the trailer beat" : "beat " +
+                     std::to_string(offset / 16)) + " of segment " + std::to_string(segment) +
+                     " again within one attempt");
+    entry.first++;
+    entry.second = job->failing_trailers;
+    job->most_beat_reads = std::max(job->most_beat_reads, entry.first);
+
+    // a trailer that fails its CRC may end the attempt
+    if (trailer) {
+      std::vector<uint8_t> payload(desc.seg_size);
+      env.axi.memory.read_block(at - desc.seg_size, payload.data(), payload.size());
+      const uint8_t* stored = data + 16ull * b;
+      uint32_t crc = pen::crc32(payload.data(), payload.size());
+      uint32_t word = static_cast<uint32_t>(stored[0]) << 24 | static_cast<uint32_t>(stored[1]) << 16 |
+                      static_cast<uint32_t>(stored[2]) << 8 | stored[3];
+      failing += crc != word;
+    }
+  }
+  job->failing_trailers += failing;
+}
+
+void Host::judge_bitmap_write(uint64_t addr, uint32_t beats) {
+  for (Job& job : jobs) {
+    if (job.done || !job.pred.has_bitmap) continue;
+    uint64_t base = job.pred.bitmap_addr;
+    uint64_t bytes = job.pred.bitmap.size();
+    if (addr >= base + bytes || base >= addr + beats * 16ull) continue;
+    job.bitmap_started = true;
+    job.bitmap_writes.resize(std::max<size_t>(job.bitmap_writes.size(), bytes / 16), 0);
+    for (uint32_t b = 0; b < beats; b++) {
+      uint64_t at = addr + 16ull * b;
+      if (at < base || at >= base + bytes) continue;
+      uint32_t beat = static_cast<uint32_t>((at - base) / 16);
+      if (++job.bitmap_writes[beat] == 2)
+        checker().fail("job " + std::to_string(job.seq) + " wrote beat " + std::to_string(beat) +
+                       " of its unrecovered bitmap twice");
+    }
+    return;
+  }
+}
+
 void Host::on_aw(uint64_t addr, uint32_t beats) {
   Checker& c = checker();
-  if (!in_cq(addr)) return;
+  if (!in_cq(addr)) {
+    judge_bitmap_write(addr, beats);
+    return;
+  }
   uint64_t offset = addr - cq_base;
   uint32_t entry = static_cast<uint32_t>(offset / pen::RECORD_BYTES);
   bool second = (offset % pen::RECORD_BYTES) != 0;

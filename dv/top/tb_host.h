@@ -8,6 +8,7 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -140,6 +141,18 @@ struct Job {
   bool             check_bitmap = true;
   bool             check_writes = true;
   std::function<void(Job&)> on_done;
+
+  // Block reads of one attempt: a tracked beat (the trailer beat of a
+  // binary segment, every beat of an RS segment) is read again only after
+  // a trailer that fails its CRC has been read, which may start an attempt
+  uint32_t         segments = 0;
+  bool             rs = false;
+  bool             bitmap_started = false;    // data phase over
+  uint32_t         failing_trailers = 0;
+  uint32_t         most_beat_reads = 0;
+  uint32_t         rereads = 0;
+  std::map<uint64_t, std::pair<uint32_t, uint32_t>> beat_reads;   // reads, failing trailers then
+  std::vector<uint32_t> bitmap_writes;        // writes of each bitmap beat
 };
 
 enum CompletionMode { BY_POLL, BY_IRQ, BY_BOTH };
@@ -186,6 +199,7 @@ class Host : public WriteJudge {
   uint32_t cq_entries() const { return 1u << cq_log2; }
 
   // WriteJudge
+  void on_ar(uint64_t addr, uint32_t beats, const uint8_t* data) override;
   void on_aw(uint64_t addr, uint32_t beats) override;
   void on_write(uint64_t addr, const uint8_t* data, uint16_t strobes) override;
   void on_b(uint64_t addr, uint32_t beats, uint8_t resp) override;
@@ -200,6 +214,8 @@ class Host : public WriteJudge {
   uint32_t consumed_ = 0;    // records read by software, not yet released
 
   bool in_cq(uint64_t addr) const;
+  Job* data_phase_job();
+  void judge_bitmap_write(uint64_t addr, uint32_t beats);
   void consume_record(uint32_t entry, const uint8_t* bytes);
   void check_job(Job& job);
   void release(uint32_t count);
