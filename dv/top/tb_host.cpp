@@ -480,7 +480,7 @@ void Host::release_all() { release(consumed_); }
 Job* Host::data_phase_job() {
   for (Job& job : jobs) {
     bool coding = job.desc.opcode == pen::OP_DECODE || job.desc.opcode == pen::OP_ENCODE;
-    if (!job.done && coding && job.pred.has_bitmap && !job.bitmap_started) return &job;
+    if (!job.done && !job.discarded && coding && job.pred.has_bitmap && !job.bitmap_started) return &job;
   }
   return nullptr;
 }
@@ -526,7 +526,7 @@ void Host::on_ar(uint64_t addr, uint32_t beats, const uint8_t* data) {
 
 void Host::judge_bitmap_write(uint64_t addr, uint32_t beats) {
   for (Job& job : jobs) {
-    if (job.done || !job.pred.has_bitmap) continue;
+    if (job.done || job.discarded || !job.pred.has_bitmap) continue;
     uint64_t base = job.pred.bitmap_addr;
     uint64_t bytes = job.pred.bitmap.size();
     if (addr >= base + bytes || base >= addr + beats * 16ull) continue;
