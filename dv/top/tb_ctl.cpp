@@ -98,6 +98,10 @@ void Flipper::step() {
   }
 }
 
+void Flipper::cancel() {
+  for (WordFlip& flip : flips_) flip.done = true;
+}
+
 int find_ram(const std::vector<std::string>& fragments) {
   auto lower = [](std::string text) {
     for (char& ch : text) ch = static_cast<char>(std::tolower(static_cast<unsigned char>(ch)));

@@ -62,6 +62,8 @@ class Flipper {
   ~Flipper();
   WordFlip& add(int array, int word, int bits, Rng& rng);
   void      step();
+  // Ends every flip, for a reset that forgets the jobs the flips wait on
+  void      cancel();
   const std::deque<WordFlip>& flips() const { return flips_; }
 
  private:

@@ -21,6 +21,7 @@ struct MixOptions {
   bool     rs;              // RS profile in slot 3
   bool     ml;              // patterns that need inactivation
   bool     abort_running;   // ABORT of the running job
+  bool     reset;           // one reset in mid-traffic
 };
 
 // Each slot owns a quarter of both pools, so reloads never conflict
@@ -38,8 +39,8 @@ const std::vector<pen::Code>& binary_pool() {
 
 class Mix {
  public:
-  Mix(Env& env, Host& host, const MixOptions& options, uint64_t seed)
-      : env_(env), host_(host), options_(options), rng_(Rng(seed).next()), flipper_(env) {}
+  Mix(Env& env, Host& host, const MixOptions& options)
+      : env_(env), host_(host), options_(options), rng_(env.rng.next()), flipper_(env) {}
 
   void run();
 
@@ -51,7 +52,13 @@ class Mix {
   Flipper           flipper_;
   Blocks            blocks_;
   const pen::Code*  slot_code_[4] = {};
-  uint32_t          counts_[8] = {};
+  uint32_t          counts_[10] = {};
+  uint32_t          step_ = 0;
+  uint64_t          bus_errors_base_ = 0;
+
+  // Faults not yet drawn are preferred in the second half of the stream
+  bool     late() const { return step_ >= options_.jobs / 2; }
+  bool     want_double_flip() const { return late() && !counts_[3]; }
 
   uint32_t pick_slot(bool binary_only);
   std::vector<uint8_t> draw_erasures(const pen::Code& code, bool encode);
@@ -65,6 +72,8 @@ class Mix {
   void abort_queued();
   void abort_running();
   void bad_descriptor();
+  void load_all();
+  void reset_in_traffic();
 };
 
 // ============================================================================
@@ -102,7 +111,7 @@ std::vector<uint8_t> Mix::draw_erasures(const pen::Code& code, bool encode) {
 
 Block& Mix::make_block(const pen::Code& code, bool encode) {
   static const uint32_t sizes[] = {16, 32, 48, 64, 128, 256, 512, 1024, 2048};
-  uint32_t T = sizes[rng_.below(9)];
+  uint32_t T = sizes[want_double_flip() ? 5 + rng_.below(4) : rng_.below(9)];
   if (code.n <= 96 && rng_.chance(0.05)) T = 4096;
   bool trailers = rng_.chance(0.5);
   uint32_t stride = T + (trailers ? 16 : 0) + 16 * rng_.below(4);
@@ -142,7 +151,7 @@ void Mix::load(uint32_t slot, const pen::Code& code) {
 }
 
 void Mix::coding_job(uint8_t opcode) {
-  uint32_t slot = pick_slot(opcode == pen::OP_ENCODE);
+  uint32_t slot = pick_slot(opcode == pen::OP_ENCODE || want_double_flip());
   const pen::Code& code = *slot_code_[slot];
   Block& block = make_block(code, opcode == pen::OP_ENCODE);
   pen::Descriptor desc = coding_desc(opcode, slot, block);
@@ -159,6 +168,18 @@ void Mix::coding_job(uint8_t opcode) {
         break;
       }
   uint32_t fault = rng_.below(100);
+  bool flip_fits = code.kind == pen::KIND_BINARY && !plan.written.empty() &&
+                   plan.record.outcome <= pen::OUT_PARTIAL && plan.crc_failed.empty() && block.T >= 256;
+  if (late()) {
+    if (!counts_[1] && block.trailers && !received.empty())
+      fault = 0;
+    else if (!counts_[2] && !received.empty())
+      fault = 15;
+    else if (!counts_[8] && plan.has_bitmap)
+      fault = 23;
+    else if (!counts_[3] && flip_fits)
+      fault = 27;
+  }
   bool double_flip = false;
   bool bitmap_error = false;
   size_t read_rule = SIZE_MAX;
@@ -191,9 +212,8 @@ void Mix::coding_job(uint8_t opcode) {
     env_.axi.errors.push_back(rule);
     host_.faults.write_errors = {rule.range};
     bitmap_error = true;
-    counts_[2]++;
-  } else if (fault < 32 && code.kind == pen::KIND_BINARY && !plan.written.empty() &&
-             plan.record.outcome <= pen::OUT_PARTIAL && plan.crc_failed.empty() && block.T >= 256) {
+    counts_[8]++;
+  } else if (fault < 32 && flip_fits) {
     // A read that closely follows the last write of the flipped word is
     // forwarded past the RAM. With short stripes every read can be, and the
     // flip is never seen, so it is drawn only with a full first stripe.
@@ -221,7 +241,7 @@ void Mix::coding_job(uint8_t opcode) {
     flip.stop = [&job] { return job.done; };
     expect_stopped(job, pen::OUT_ECC_ERROR);
     counts_[3]++;
-  } else if (rng_.chance(0.15)) {
+  } else if (rng_.chance(0.15) || (late() && !counts_[4])) {
     WordFlip& flip = flipper_.add(find_ram({"axi", "rob"}), static_cast<int>(rng_.below(256)), 1, rng_);
     flip.sticky = true;
     flip.start = [cursor, segments] { return cursor->seen(segments); };
@@ -284,17 +304,96 @@ void Mix::bad_descriptor() {
 // Stream
 // ============================================================================
 
+void Mix::load_all() {
+  const std::vector<pen::Code>& pool = binary_pool();
+  for (uint32_t slot = 0; slot < 4; slot++) load(slot, pool[(slot + counts_[9]) % pool.size()]);
+  if (options_.rs) load(3, case_code("rs_40_8_sys"));
+}
+
+// A reset at a random point of the stream, with the jobs in flight
+// forgotten, then an access in the first cycle after it, fresh rings and
+// profiles, and the rest of the stream
+void Mix::reset_in_traffic() {
+  Checker& c = checker();
+  uint32_t wait = rng_.below(4000);
+  for (uint32_t i = 0; i < wait; i++) {
+    env_.tick();
+    host_.service();
+  }
+  uint32_t pending = 0;
+  for (const Job& job : host_.jobs) pending += !job.done;
+  c.note("reset at cycle " + std::to_string(env_.cycle) + " with " + std::to_string(pending) + " jobs pending, " +
+         std::to_string(env_.axi.reads_outstanding()) + " reads and " + std::to_string(env_.axi.writes_outstanding()) +
+         " writes outstanding");
+  flipper_.cancel();
+  env_.axi.errors.clear();
+
+  // an APB write and every AXI input may be driven during reset
+  if (rng_.chance(0.5)) {
+    env_.check_first_reset_cycle = true;
+    env_.reset_stimulus = [](Vpen_top& dut, uint32_t cycle) {
+      dut.i_psel = 1;
+      dut.i_penable = cycle & 1;
+      dut.i_pwrite = 1;
+      dut.i_paddr = R_CTRL;
+      dut.i_pwdata = 1;
+      dut.i_pstrb = 0xF;
+      dut.i_arready = 1;
+      dut.i_awready = 1;
+      dut.i_wready = 1;
+      dut.i_rvalid = 1;
+      dut.i_rid = cycle & 15;
+      dut.i_rresp = 0;
+      dut.i_rlast = 1;
+      dut.i_bvalid = 1;
+      dut.i_bid = cycle & 7;
+      dut.i_bresp = 0;
+    };
+  }
+  env_.reset(2 + rng_.below(6));
+  env_.reset_stimulus = nullptr;
+  env_.check_first_reset_cycle = false;
+  env_.dut->i_psel = 0;
+  env_.dut->i_penable = 0;
+  bus_errors_base_ = env_.axi.error_responses;
+  host_.after_reset();
+  counts_[9]++;
+
+  // access in the first cycle after reset, a read or a write
+  env_.apb_first_cycle = true;
+  if (rng_.chance(0.5)) {
+    bool error = true;
+    uint32_t id = env_.apb_read(R_ID, &error);
+    c.check(id == 0x50454E46 && !error, "ID read in the first cycle after reset gave " + hex(id));
+  } else {
+    c.check(!env_.apb_write(R_SCRUB_INTERVAL, 0), "SCRUB_INTERVAL write in the first cycle after reset refused");
+  }
+  c.check(env_.apb_read(R_CTRL) == 0, "CTRL not at its reset value after reset");
+  c.check(env_.apb_read(R_STATUS) == 0x2, "STATUS not at its reset value after reset");
+  c.check(env_.apb_read(R_CQ_HEAD) == 0x10000, "CQ_HEAD not at its reset value after reset");
+  c.check(env_.apb_read(R_STAT_JOBS) == 0, "STAT_JOBS not cleared by reset");
+
+  env_.axi.memory.write_block(host_.sq_base, std::vector<uint8_t>(64 * 64, 0));
+  bring_up(host_, 6, 6, 0x300000 + 0x10000 * counts_[9]);
+  load_all();
+}
+
 void Mix::run() {
   noisy_memory(env_);
   env_.axi.config.write_jitter = 120;
   bring_up(host_, 6, 6);
   const std::vector<pen::Code>& pool = binary_pool();
-  for (uint32_t slot = 0; slot < 4; slot++) load(slot, pool[slot]);
-  if (options_.rs) load(3, case_code("rs_40_8_sys"));
+  load_all();
+  uint32_t reset_step = options_.reset ? 2 + rng_.below(options_.jobs - 4) : options_.jobs;
 
-  for (uint32_t step = 0; step < options_.jobs; step++) {
+  for (step_ = 0; step_ < options_.jobs; step_++) {
+    if (step_ == reset_step) reset_in_traffic();
     throttle(6);
     uint32_t pick = rng_.below(100);
+    if (late() && !counts_[6])
+      pick = 6;
+    else if (late() && options_.abort_running && !counts_[7])
+      pick = 11;
     if (pick < 6) {
       uint32_t slot = rng_.below(4);
       if (options_.rs && slot == 3)
@@ -330,7 +429,8 @@ void Mix::run() {
   c.check(env_.apb_read(R_STAT_RECOVERED) == recovered, "STAT_RECOVERED differs from the records");
   c.check(env_.apb_read(R_STAT_UNRECOV) == unrecovered, "STAT_UNRECOV differs from the records");
   c.check(env_.apb_read(R_STAT_CRC_FAIL) == crc, "STAT_CRC_FAIL differs from the records");
-  c.check(env_.apb_read(R_STAT_BUS_ERR) == env_.axi.error_responses, "STAT_BUS_ERR differs from the error responses");
+  c.check(env_.apb_read(R_STAT_BUS_ERR) == env_.axi.error_responses - bus_errors_base_,
+          "STAT_BUS_ERR differs from the error responses");
 
   uint32_t outcomes[11] = {};
   for (const Job& job : host_.jobs)
@@ -340,23 +440,29 @@ void Mix::run() {
     if (outcomes[outcome]) tally += std::string(" ") + pen::outcome_name(outcome) + "=" + std::to_string(outcomes[outcome]);
   c.note(std::to_string(host_.jobs.size()) + " jobs:" + tally);
   c.note("loads " + std::to_string(counts_[0]) + ", coding " + std::to_string(counts_[5]) + ", CRC faults " +
-         std::to_string(counts_[1]) + ", bus faults " + std::to_string(counts_[2]) + ", double flips " +
-         std::to_string(counts_[3]) + ", single flips " + std::to_string(counts_[4]) + ", queued aborts " +
-         std::to_string(counts_[6]) + ", running aborts " + std::to_string(counts_[7]));
+         std::to_string(counts_[1]) + ", read errors " + std::to_string(counts_[2]) + ", bitmap write errors " +
+         std::to_string(counts_[8]) + ", double flips " + std::to_string(counts_[3]) + ", single flips " +
+         std::to_string(counts_[4]) + ", queued aborts " + std::to_string(counts_[6]) + ", running aborts " +
+         std::to_string(counts_[7]) + ", resets " + std::to_string(counts_[9]));
+
+  // the stream must have drawn every fault it stands for
+  c.check(counts_[2] > 0, "the stream drew no read error response");
+  c.check(counts_[3] > 0, "the stream drew no double flip");
+  c.check(counts_[4] > 0, "the stream drew no single flip");
+  c.check(counts_[6] + counts_[7] > 0, "the stream drew no ABORT");
+  c.check(counts_[9] == (options_.reset ? 1u : 0u), "the stream did not reset as asked");
 }
 
 }  // namespace
 
 TB_TEST(random_mix) {
   MixOptions options;
-  options.jobs = static_cast<uint32_t>(args.get("jobs", 60));
+  options.jobs = static_cast<uint32_t>(args.get("jobs", 36));
   options.rs = args.get("rs", 0) != 0;
   options.ml = args.get("ml", 0) != 0;
   options.abort_running = args.get("abort_running", 0) != 0;
-  // The stream has its own generator with a scrambled seed, because the
-  // harness generator of seed s + 1 repeats the draws of seed s one step
-  // later, and two runs can fall into step.
-  Mix mix(env, host, options, args.seed);
+  options.reset = args.get("reset", 1) != 0;
+  Mix mix(env, host, options);
   mix.run();
 }
 

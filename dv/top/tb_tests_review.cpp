@@ -302,8 +302,9 @@ TB_TEST(review_abort_record) {
 // Parity-only erasures without RESTORE_PARITY
 // ============================================================================
 
-// A binary job needs e + r scratch slots whatever it writes, so a DECODE with
-// only parity erased and no RESTORE_PARITY ends SCRATCH_TOO_SMALL with 0.
+// A DECODE with only parity erased and no RESTORE_PARITY has nothing to
+// write, so it has no data phase and needs no scratch: COMPLETE with 0 slots
+// as with e + r, and no segment read.
 TB_TEST(review_parity_only) {
   (void)args;
   bring_up(host);
@@ -322,7 +323,7 @@ TB_TEST(review_parity_only) {
     Block& block = blocks.add(host, code, 128, 144, trailers, erased);
     std::vector<uint8_t> before = block_image(env, block);
     Job& none = decode(host, 0, block, false, 0);
-    expect_outcome(none, pen::OUT_SCRATCH_TOO_SMALL);
+    expect_outcome(none, pen::OUT_COMPLETE);
     Job& enough = decode(host, 0, block, false, static_cast<int>(e + s.rank));
     expect_outcome(enough, pen::OUT_COMPLETE);
     host.wait_all();
@@ -330,6 +331,7 @@ TB_TEST(review_parity_only) {
     expect_untouched(env, enough, block, before);
     expect_bitmap(env, none, {});
     expect_bitmap(env, enough, {});
+    checker().check(host.segment_reads(block) == 0, "segments read by a parity-only DECODE");
   }
 }
 
