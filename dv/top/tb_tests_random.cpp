@@ -315,14 +315,27 @@ void Mix::load_all() {
 // profiles, and the rest of the stream
 void Mix::reset_in_traffic() {
   Checker& c = checker();
+  auto pending = [this] {
+    uint32_t count = 0;
+    for (const Job& job : host_.jobs) count += !job.done;
+    return count;
+  };
+
+  // run to a random cycle at which transfers are outstanding, posting
+  // DECODEs whenever the stream has gone idle
   uint32_t wait = rng_.below(4000);
-  for (uint32_t i = 0; i < wait; i++) {
+  uint32_t posted = 0;
+  for (uint64_t cycle = 0; cycle < 2000000; cycle++) {
+    bool busy = env_.axi.reads_outstanding() + env_.axi.writes_outstanding() > 0;
+    if (cycle >= wait && busy && pending()) break;
+    if (!pending()) {
+      if (posted++ == 8) throw TestAbort("test setup: no traffic for the reset");
+      coding_job(pen::OP_DECODE);
+    }
     env_.tick();
     host_.service();
   }
-  uint32_t pending = 0;
-  for (const Job& job : host_.jobs) pending += !job.done;
-  c.note("reset at cycle " + std::to_string(env_.cycle) + " with " + std::to_string(pending) + " jobs pending, " +
+  c.note("reset at cycle " + std::to_string(env_.cycle) + " with " + std::to_string(pending()) + " jobs pending, " +
          std::to_string(env_.axi.reads_outstanding()) + " reads and " + std::to_string(env_.axi.writes_outstanding()) +
          " writes outstanding");
   flipper_.cancel();
