@@ -448,13 +448,18 @@ void flip_case(Env& env, Host& host, Ram ram, int bits) {
       flip.start = [meta, bitmap] { return meta->seen(bitmap); };
       flip.stop = [data, segments] { return data->seen(segments); };
       break;
-    case RAM_XENG_GATHER:
+    case RAM_XENG_GATHER: {
       // The bitmap beat is gathered too, so the flip ends with the first
-      // segment write to keep the bitmap out of it
+      // write of the job, to a segment or to scratch, to keep the bitmap
+      // out of it
       flip.sticky = true;
       flip.start = [data, segments] { return data->seen(segments); };
-      flip.stop = [&env, &job, segments] { return write_outstanding(env, segments) || job.done; };
+      pen::Range scratch = job.pred.scratch;
+      flip.stop = [&env, &job, segments, scratch] {
+        return write_outstanding(env, segments) || write_outstanding(env, scratch) || job.done;
+      };
       break;
+    }
     case RAM_XENG_BUFFER:
     case RAM_XENG_CRC:
     case RAM_AXI_REORDER:
