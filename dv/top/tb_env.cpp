@@ -40,8 +40,8 @@ void Checker::fail(const std::string& message) {
     return;
   }
   failures_++;
-  if (failures_ <= 20) std::printf("  FAIL: %s\n", message.c_str());
-  if (failures_ == 21) std::printf("  (further failures not printed)\n");
+  if (failures_ <= 100) std::printf("  FAIL: %s\n", message.c_str());
+  if (failures_ == 101) std::printf("  (further failures not printed)\n");
 }
 
 void Checker::note(const std::string& message) { std::printf("  %s\n", message.c_str()); }

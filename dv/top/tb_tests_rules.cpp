@@ -374,13 +374,15 @@ TB_TEST(crc_epoch_wrap) {
               static_cast<unsigned long long>(high), static_cast<unsigned long long>(reference.back()),
               static_cast<unsigned long long>(margin));
 
+  // the slow jobs are printed apart, because earlier failures may fill the log
   Checker& c = checker();
   uint32_t run = 0;
   for (const Timed& t : timed) {
     run += t.after_reset;
-    std::printf("MEASURE crc_epoch run=%u phase=%u cycles=%llu record_cycles=%u\n", run, t.phase,
-                static_cast<unsigned long long>(t.cycles), t.record_cycles);
-    if (t.cycles > median + margin)
+    bool slow = t.cycles > median + margin;
+    std::printf("MEASURE crc_epoch run=%u phase=%u cycles=%llu record_cycles=%u%s\n", run, t.phase,
+                static_cast<unsigned long long>(t.cycles), t.record_cycles, slow ? " over the margin" : "");
+    if (slow)
       c.fail("data phase " + std::to_string(t.phase) + " of run " + std::to_string(run) + (t.after_reset ? " (first after reset)" : "") +
              " took " + std::to_string(t.cycles) + " cycles, more than " + std::to_string(margin) +
              " above the median " + std::to_string(median));
