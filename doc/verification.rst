@@ -104,13 +104,28 @@ AXI handshakes              valid and payload hold until ready, RREADY and
 APB                         every access completes with zero wait states
 reset                       from the second reset cycle on, no valid, ready,
                             PREADY or interrupt is high
+trailer reads               within one attempt of a coding job no trailer beat
+                            of a segment, and no beat of an RS segment, is
+                            read twice, and no such beat is read more often
+                            than the record's ``attempts``
+bitmap writes               every unrecovered bitmap beat holds its final value
+                            and is written once in a job
 ==========================  ==================================================
+
+The attempts of a job are not visible at the ports. A new attempt can only
+follow a CRC failure, so the trailer read check counts a beat as read again
+in the same attempt unless a trailer that fails its CRC (against the payload
+in memory) has been read since the beat's previous read. The block reads are
+those of the oldest coding job that has not yet issued a bitmap write,
+because coding jobs run one at a time and the bitmap follows the data phase.
 
 3 Tests
 =======
 
 Each test is a named function of the harness, run as
-``simv +test=NAME +seed=N``. The tests and what each checks beyond section 2
+``simv +test=NAME +seed=N``. The seed is scrambled (splitmix64) before any
+generator of the harness starts from it, so that neighbouring seeds draw
+unrelated stimulus. The tests and what each checks beyond section 2
 are listed in the table below.
 
 ==============================  =======================================================
@@ -230,16 +245,23 @@ stats_sequence                  every statistics counter against the testbench t
                                 queued ABORT, only those two SEC-DED sources counting,
                                 clear by any write whatever its strobes, counting
                                 from zero after
-random_mix                      a stream of about 70 jobs over four slots: loads and
-                                reloads, DECODE with and without RESTORE_PARITY,
-                                ENCODE, queued ABORTs, bad descriptors, short scratch,
-                                0 to 5/4 of the parity count erased, T from 16 to
-                                4,096 with random strides, trailers with CRC
-                                corruption and retry limits, SLVERR or DECERR on
-                                reads and on bitmap writes, single flips in the
-                                reorder buffer, double flips in the symbol buffer,
-                                jitter and backpressure, and counters against the
-                                records at the end
+random_mix                      a stream of 36 steps (28 with inactivation and RS
+                                jobs) over four slots: loads and reloads, DECODE with
+                                and without RESTORE_PARITY, ENCODE, queued ABORTs, bad
+                                descriptors, short scratch, 0 to 5/4 of the parity
+                                count erased, T from 16 to 4,096 with random strides,
+                                trailers with CRC corruption and retry limits, SLVERR
+                                or DECERR on reads and on bitmap writes, single flips
+                                in the reorder buffer, double flips in the symbol
+                                buffer, jitter and backpressure, and one reset at a
+                                random point with transfers outstanding (with an APB
+                                write and all AXI inputs driven during it on half the
+                                seeds), an access in the first cycle after it, fresh
+                                rings and profiles and the rest of the stream. The
+                                counters are checked against the records since the
+                                reset, and the test fails unless the stream drew a
+                                read error response, a single and a double flip and an
+                                ABORT
 ml_deficient                    more erasures than parity on a (200, 100) code,
                                 rank deficient with a partly determined source set,
                                 with and without trailers and RESTORE_PARITY
@@ -285,11 +307,40 @@ review_abort_record             ABORT fetched while write responses of the targe
                                 bitmap, then of its record, are held: NOT_FOUND,
                                 and the next DECODE completes
 review_parity_only              DECODE of parity-only erasures without
-                                RESTORE_PARITY: SCRATCH_TOO_SMALL with 0 slots,
-                                COMPLETE with e + r slots, nothing written
+                                RESTORE_PARITY: COMPLETE with 0 slots and with
+                                e + r slots, nothing read or written
 review_scratch_undetermined     DECODE with every segment erased and 0 scratch
                                 slots: nothing determined, so PARTIAL with no
                                 segment read or written and all k bits set
+parity_only_decode              DECODE of parity-only erasures without
+                                RESTORE_PARITY and with 0 scratch slots, with and
+                                without trailers, on a binary code that needs
+                                inactivation, a peeling binary code and RS (15, 11)
+                                with all and with two parities erased: COMPLETE
+                                with recovered, restored, unrecovered and CRC
+                                failures 0, attempts 1, inactivations and rank of
+                                the structure phase, a zero bitmap, no read of the
+                                block although a received trailer is bad, and no
+                                write. The same erasures with RESTORE_PARITY read
+                                the block and restore every erased parity
+undetermined_decode             DECODE that determines nothing with 0 scratch
+                                slots, with and without trailers: every segment of a
+                                binary block erased, and n − k + 1 RS erasures
+                                with a source among them: PARTIAL listing every
+                                erased source, attempts 1, no CRC failure although
+                                a received RS trailer is bad, no read or write of
+                                the block
+crc_epoch_wrap                  270 identical trailer DECODEs of a (32, 16) code
+                                with T = 16, four in flight, then a reset and 8
+                                more. Each job's cycles from its erasure bitmap
+                                read to its record are printed on a ``MEASURE``
+                                line. No job may exceed the median of the jobs that
+                                are not first after a reset by more than twice
+                                their spread between the 10th and 90th
+                                percentiles (at least 16 cycles), which holds the
+                                first trailer job after each reset and every job
+                                past a CRC state epoch wrap to the same time as
+                                the others
 accept_decode                   IRA decode at ε = 0.40, T = 1,024, trailers
 accept_encode                   IRA encode, T = 1,024, trailers
 accept_recovery                 whole-block recovery at ε = 0.44, T = 16
@@ -373,6 +424,12 @@ every descriptor rule, every image rule                   bad_descriptor,
                                                           profile_invalid
 load beside a running job, reload in place                multi_profile
 no erasures, no data reads                                no_erasures
+parity-only DECODE, binary and RS, no data phase          parity_only_decode,
+                                                          review_parity_only
+DECODE determining nothing, binary and RS, trailers       undetermined_decode,
+                                                          review_scratch_undetermined
+first trailer job after reset, job past an epoch wrap     crc_epoch_wrap
+reset at a random point of a mixed job stream             random_mix
 peeling stops, rank deficient, free inactive variable     partial,
                                                           inactivation
 exactly 128 inactivations, and the 129th                  ml_inact_128,
@@ -496,8 +553,8 @@ Where the specification leaves a choice, the testbench decides as follows.
   beside a data phase to be read within four read latencies. The
   specification gives neither bound, and both follow from the round-robin
   grant of read IDs with pipeline slack.
-* The gather buffer flip ends with the first segment write, because the
-  bitmap beat passes through the same buffer. Whether a bitmap beat found
+* The gather buffer flip ends with the first write of the job, to a segment
+  or to scratch, because the bitmap beat passes through the same buffer. Whether a bitmap beat found
   uncorrectable there is written is not stated (the bitmap is written for
   every dispatched job, and an uncorrectable word is never written), and
   the engine sends it with zero strobes.
@@ -507,8 +564,9 @@ Where the specification leaves a choice, the testbench decides as follows.
 * ``random_mix`` leaves out erasure patterns that need inactivation, which
   wait for pass 2 of the data phase, and RS jobs (section 8). The plusargs
   ``+ml=1`` and ``+rs=1`` add them, ``+abort_running=1`` adds ABORTs of the
-  running job (seed 5 of the list), and ``+jobs=N`` sets the stream length
-  (60 steps by default).
+  running job, ``+reset=0`` leaves out the reset, and ``+jobs=N`` sets the
+  stream length (36 steps by default, about two minutes of simulation). A
+  fault kind not yet drawn is preferred in the second half of the stream.
 
 7.1 Chosen SRAM words
 ---------------------
@@ -548,7 +606,7 @@ CRC state           first received segment     sticky, data phase   erased
                     read                                            sources
 write gather        0                          sticky, first        erased
 buffer                                         segment read to      sources
-                                               first segment write
+                                               first write
 reorder buffer      0 (ID 0, beat 0)           sticky, data phase   erased
                                                                     sources
 coefficient         ordinal of the first       sticky, structure    all k
