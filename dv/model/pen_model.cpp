@@ -432,11 +432,10 @@ Prediction Model::predict_coding(const Descriptor& desc, const MemView& mem, con
       if (state[i] == VS_DETERMINED) p.determined.push_back(i);
     }
 
-    // Nothing determined, or a DECODE that requests no erased segment (only
-    // parity erased, without RESTORE_PARITY): no data phase, no scratch
-    bool requested = false;
-    for (uint32_t i : p.erased) requested |= i < k || want_parity;
-    if (p.determined.empty() || !requested) {
+    // No data phase and no scratch when nothing is determined, or when a
+    // DECODE without RESTORE_PARITY has no erased source to write
+    bool source_erased = !p.erased.empty() && p.erased.front() < k;
+    if (p.determined.empty() || (!want_parity && !source_erased)) {
       need = 0;
       read_segments.clear();
     }

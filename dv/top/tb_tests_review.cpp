@@ -302,8 +302,9 @@ TB_TEST(review_abort_record) {
 // Parity-only erasures without RESTORE_PARITY
 // ============================================================================
 
-// A DECODE with only parity erased and no RESTORE_PARITY requests no segment,
-// so it has no data phase and completes with 0 scratch slots too.
+// A DECODE with only parity erased and no RESTORE_PARITY has nothing to
+// write, so it has no data phase and needs no scratch: COMPLETE with 0 slots
+// as with e + r, and no segment read.
 TB_TEST(review_parity_only) {
   (void)args;
   bring_up(host);
@@ -330,7 +331,7 @@ TB_TEST(review_parity_only) {
     expect_untouched(env, enough, block, before);
     expect_bitmap(env, none, {});
     expect_bitmap(env, enough, {});
-    checker().check(host.segment_reads(block) == 0, "a parity-only DECODE read segment payload or trailers");
+    checker().check(host.segment_reads(block) == 0, "segments read by a parity-only DECODE");
   }
 }
 
