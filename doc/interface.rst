@@ -455,16 +455,19 @@ The unrecovered bitmap is written for every DECODE or ENCODE that was
 dispatched to the coding datapath, before its record. Bit i is set when source
 segment i was erased, or failed its CRC in any attempt, and is not counted as
 written (section 6.2). Bit i is also set when an uncorrectable SRAM word hides
-the state of source segment i from the engine. When the erasure set is not
+the state of source segment i from the engine. The one exception is an error
+met by the writing pass of the bitmap phase, described below, after which
+every other bit keeps the value that the check pass found. When the erasure set is not
 known, because the erasure bitmap could not be read or the structure phase
 failed or was stopped by an ABORT or the scrubber, all k bits are set. No
 bitmap is written for BAD_DESCRIPTOR, PROFILE_INVALID or a job aborted before
 dispatch.
 
 Every beat of the unrecovered bitmap that reaches memory holds its final
-value, and each beat is written once per job, so software may read the bitmap
-at any time. The bitmap is therefore decided before its first beat is
-written. A job that has not failed when its bitmap phase starts reads the
+value, and each beat is written once per job. A beat read by software before
+the record is visible holds either its earlier contents or its final value,
+and the whole bitmap is final once the record is visible. The bitmap is
+therefore decided before its first beat is written. A job that has not failed when its bitmap phase starts reads the
 state of every segment twice, first in a check pass that writes nothing and
 then in a writing pass that writes the beats in address order. An
 uncorrectable word found by the check pass fails the job with ECC_ERROR
@@ -480,7 +483,9 @@ recovered and restored as 0, as it does after a bitmap write error. A bitmap
 beat that is itself found uncorrectable on its way to memory is not written
 (section 8), and the job ends with ECC_ERROR in the same way. The beats after
 it are written or not depending on how far the write path had taken them,
-and those written hold the values of the check pass.
+and those written hold the values of the check pass. The record's
+``unrecovered`` count is that of the bitmap the engine decided, whether or
+not each of its beats reached memory.
 
 7.3 Scratch area
 ----------------

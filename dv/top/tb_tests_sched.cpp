@@ -28,6 +28,7 @@ class BitmapCounter : public WriteJudge {
     ranges_.push_back({job.desc.unrec_addr, (bytes + 15) / 16 * 16});
   }
 
+  void on_ar(uint64_t addr, uint32_t beats, const uint8_t* data) override { next_->on_ar(addr, beats, data); }
   void on_aw(uint64_t addr, uint32_t beats) override { next_->on_aw(addr, beats); }
   void on_write(uint64_t addr, const uint8_t* data, uint16_t strobes) override {
     for (const pen::Range& range : ranges_)
