@@ -253,9 +253,11 @@ A1 to A9 it found are listed in the table below.
      - A DECODE without RESTORE_PARITY that lost only parity segments needs
        ``erased`` scratch slots and runs a data phase that writes nothing.
      - low
-     - None yet. The rule of the interface specification (e + r slots) is
-       kept and the cost is listed in the known issues.
-     - ``test-top`` (review_parity_only).
+     - Such a DECODE has no data phase and needs no scratch slots. The
+       structure phase counts erased source segments, and the job goes
+       straight to its bitmap phase when there are none.
+     - ``test-top`` (review_parity_only, sched_parity_only,
+       sched_parity_only_rs, parity_only_decode).
    * - A8
      - The rule that skips the data phase when nothing is determined read
        ``resolved`` 0 for RS jobs, whose ``resolved`` is always 0.
@@ -268,4 +270,5 @@ A1 to A9 it found are listed in the table below.
        ``attempt`` and ``crc_erase`` change between attempts.
      - low
      - It is stable within a phase.
-     - Specification only.
+     - Assertion ``a_job_stable`` of ``pen_jobq_exec`` (sequence, block base
+       and kind held for the whole job) in every ``test-top`` run.

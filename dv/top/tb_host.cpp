@@ -500,9 +500,11 @@ void Host::on_ar(uint64_t addr, uint32_t beats, const uint8_t* data) {
     bool tracked = trailer || (job->rs && offset < desc.seg_size);
     if (!tracked) continue;
 
+    // Before any failing trailer no attempt can have ended, so a re-read is a
+    // fault. Later reads of attempts that overlap the failure are judged at
+    // the record, against its attempts.
     auto& entry = job->beat_reads[at];
-    // the first re-read of a job fails it, the others are counted
-    if (entry.first && entry.second == job->failing_trailers && job->rereads++ == 0)
+    if (entry.first && job->failing_trailers == 0 && job->rereads++ == 0)
       checker().fail("job " + std::to_string(job->seq) + " read " + (trailer ? "the trailer beat" : "beat " +
                      std::to_string(offset / 16)) + " of segment " + std::to_string(segment) +
                      " again within one attempt");
