@@ -75,6 +75,7 @@ elab:
 # ============================================================================
 
 include tools/synth.mk
+include tools/pnr.mk
 
 .PHONY: clean
 clean:

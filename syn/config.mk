@@ -1,0 +1,68 @@
+# ============================================================================
+# config.mk : layout settings of the codec and its units
+# ============================================================================
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+
+export PLATFORM    = ihp-sg13g2
+export DESIGN_NAME ?= pen_top
+
+# The netlist of synthesis is given by the caller
+export SDC_FILE    = $(SYN_DIR)/pen_top.sdc
+
+# ============================================================================
+# SRAM macros
+# ============================================================================
+
+# The macros that the RAM wrappers place at full size
+
+SRAM_DIR    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS = RM_IHPSG13_1P_4096x16_c3_bm_bist \
+              RM_IHPSG13_1P_8192x32_c4         \
+              RM_IHPSG13_2P_1024x32_c2_bm_bist \
+              RM_IHPSG13_2P_256x32_c2_bm_bist
+
+export ADDITIONAL_LEFS      = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS  = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_GDS       = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+
+# ============================================================================
+# Corners
+# ============================================================================
+
+# Slow 1.08 V 125 C for setup, fast 1.32 V for hold
+export CORNERS = slow fast
+
+# ============================================================================
+# Floorplan and power
+# ============================================================================
+
+export CORE_UTILIZATION  ?= 55
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 20
+export MACRO_PLACE_HALO   = 25 25
+export PDN_TCL            = $(SYN_DIR)/pen_pdn.tcl
+export TAPCELL_TCL        = $(SYN_DIR)/pen_tapcell.tcl
+
+# ============================================================================
+# Placement, repair and routing
+# ============================================================================
+
+export PLACE_DENSITY     ?= 0.60
+export HOLD_SLACK_MARGIN  = 0.2
+export SETUP_SLACK_MARGIN = 0.0
+export TNS_END_PERCENT    = 100
+
+# The reset fans out unbuffered until the first repair after placement, so
+# data paths alone are timed before it
+export PRE_FLOORPLAN_TCL    = $(SYN_DIR)/pen_reset_untimed.tcl
+export POST_FLOORPLAN_TCL   = $(SYN_DIR)/pen_reset_timed.tcl
+export PRE_GLOBAL_PLACE_TCL = $(SYN_DIR)/pen_reset_untimed.tcl
+
+# ============================================================================
+# Reports
+# ============================================================================
+
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pen_signoff.tcl
