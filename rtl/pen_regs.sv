@@ -105,9 +105,10 @@ module pen_regs
   endfunction
 
   // verilog_format: off
-  localparam logic [3:0] RING_LOG2_MIN   = 4'd4;
-  localparam logic [3:0] RING_LOG2_MAX   = 4'd12;
-  localparam logic [3:0] RING_LOG2_RESET = 4'd4;
+  localparam int unsigned RING_LOG2_W     = 4;
+  localparam logic [3:0]  RING_LOG2_MIN   = 4'd4;
+  localparam logic [3:0]  RING_LOG2_MAX   = 4'd12;
+  localparam logic [3:0]  RING_LOG2_RESET = 4'd4;
   // verilog_format: on
 
   // Byte-strobed update of a register value
@@ -170,6 +171,13 @@ module pen_regs
   logic                              stat_reg;
   logic                              ring_locked;
   logic                              size_bad;
+  logic                              setup;
+  logic                              unmapped_r;
+  logic                              fixed_error_r;
+  logic                              ring_reg_r;
+  logic                              size_reg_r;
+  logic [   RING_LOG2_W-1:0]         size_old_r;
+  logic [   RING_LOG2_W-1:0]         size_new;
   logic                              write_error;
   logic                              write_ok;
   logic [          31:0]             current;
@@ -272,14 +280,38 @@ module pen_regs
   assign size_reg = (i_paddr == A_SQ_SIZE) || (i_paddr == A_CQ_SIZE);
   assign ring_locked = enable_r || !i_jq_stat.idle;
   assign merged = strobed(current, i_pwdata, i_pstrb);
-  assign size_bad = (merged[3:0] < RING_LOG2_MIN) || (merged[3:0] > RING_LOG2_MAX);
 
-  assign write_error = !mapped || read_only || (ring_reg && ring_locked) || (size_reg && size_bad);
+  // The address checks are decoded in the setup phase and registered, which
+  // APB allows because the address holds into the access phase. This keeps
+  // the address decode off the port-to-port path to o_pslverr. The ring lock
+  // and the written size are still taken in the access phase.
+  assign setup = i_psel && !i_penable;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unmapped_r    <= 1'b0;
+      fixed_error_r <= 1'b0;
+      ring_reg_r    <= 1'b0;
+      size_reg_r    <= 1'b0;
+      size_old_r    <= '0;
+    end else if (setup) begin
+      unmapped_r    <= !mapped;
+      fixed_error_r <= !mapped || read_only;
+      ring_reg_r    <= ring_reg;
+      size_reg_r    <= size_reg;
+      size_old_r    <= current[RING_LOG2_W-1:0];
+    end
+  end
+
+  assign size_new = i_pstrb[0] ? i_pwdata[RING_LOG2_W-1:0] : size_old_r;
+  assign size_bad = (size_new < RING_LOG2_MIN) || (size_new > RING_LOG2_MAX);
+
+  assign write_error = fixed_error_r || (ring_reg_r && ring_locked) || (size_reg_r && size_bad);
   assign write_ok = wr_access && !write_error;
   assign read_data = mapped ? current : '0;
 
   assign o_pready = ready_r && i_rst_n;
-  assign o_pslverr = access && (i_pwrite ? write_error : !mapped);
+  assign o_pslverr = access && (i_pwrite ? write_error : unmapped_r);
   assign o_prdata = rd_access ? read_data : '0;
 
   // ==========================================================================
@@ -541,6 +573,13 @@ module pen_regs
   // registered counter select
   a_stat_sel_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> stat_sel_r == stat_hit);
+
+  // registered address checks
+  a_checks_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |->
+    (unmapped_r == !mapped) && (fixed_error_r == (!mapped || read_only)) &&
+    (ring_reg_r == ring_reg) && (size_reg_r == size_reg) &&
+    (size_new == merged[RING_LOG2_W-1:0]));
 
   a_stat_write_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_access && stat_reg |-> write_ok);
