@@ -67,8 +67,7 @@ pnr-only-%:
 # flow's final netlist leaves out fill and tap cells
 .PHONY: pnr-eq-%
 pnr-eq-%:
-	@test -n '$(value EQ_RUN)' || \
-	  { echo "layout: $*: no equivalence recipe (EQ_RUN of tools/eqcheck.mk)"; exit 1; }
+	@$(if $(value EQ_RUN),true,{ echo "layout: $*: no equivalence recipe (EQ_RUN of tools/eqcheck.mk)"; exit 1; })
 	$(call EQ_RUN,$*,$(call PNR_RESULTS,$*)/6_final.v,$(EQ_DIR)/pnr/$*,$(call PNR_STAGES,$*),$(SYNTH_PARAMS_$*))
 
 # ============================================================================
