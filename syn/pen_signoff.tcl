@@ -2,15 +2,15 @@
 # pen_signoff.tcl : per-corner sign-off figures of a routed layout
 # ============================================================================
 
-# Runs after the final report, on extracted wires and a propagated clock
-set report_file $::env(REPORTS_DIR)/6_signoff.rpt
-file delete -force $report_file
-
+# Runs after the final report, on extracted wires and a propagated clock.
+# The flow runs its hooks inside a procedure, so nothing here is global.
 proc signoff_line {name value} {
-  set channel [open $::report_file a]
+  set channel [open $::env(REPORTS_DIR)/6_signoff.rpt a]
   puts $channel [format "%-18s %s" $name $value]
   close $channel
 }
+
+file delete -force $::env(REPORTS_DIR)/6_signoff.rpt
 
 # ============================================================================
 # Cells and area
