@@ -61,6 +61,10 @@ export PRE_FLOORPLAN_TCL    = $(SYN_DIR)/pen_reset_untimed.tcl
 export POST_FLOORPLAN_TCL   = $(SYN_DIR)/pen_reset_timed.tcl
 export PRE_GLOBAL_PLACE_TCL = $(SYN_DIR)/pen_reset_untimed.tcl
 
+# Inputs are timed from the ideal clock edge, so the registers behind them
+# need more hold buffers than the repair after the clock tree allows
+export POST_CTS_TCL = $(SYN_DIR)/pen_hold_repair.tcl
+
 # ============================================================================
 # Reports
 # ============================================================================
