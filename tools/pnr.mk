@@ -63,12 +63,55 @@ pnr-only-%:
 # Equivalence
 # ============================================================================
 
-# The routed netlist against the RTL, by the recipe of eqcheck.mk; the
-# flow's final netlist leaves out fill and tap cells
+# eqcheck proves the routed netlist (the flow's 6_final.v, without fill and
+# tap cells) equal to the RTL. The reference is written by gatesyn ref from
+# rtl/, and the job lists the Liberty files of the macros, so that each SRAM
+# is a box compared at its pins. eqcheck refuses inputs in its working folder
+# and paths through links, so the inputs are copied to WORK/in. Only exit 0
+# with the verdict EQUIVALENT passes; no answer within the budget fails.
+PNR_EQ_DIR      := $(BUILD)/eq/pnr
+PNR_EQ_BUDGET_S ?= 1800
+PNR_EQ_THREADS  ?= $(PNR_CORES)
+PNR_EQ_LIBS      = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+                   $(sort $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib))
+PNR_EQ_QUOTED    = $(subst $(eval) ,$(comma) ,$(foreach lib,$(PNR_EQ_LIBS),'$(lib)'))
+comma := ,
+
 .PHONY: pnr-eq-%
 pnr-eq-%:
-	@$(if $(value EQ_RUN),true,{ echo "layout: $*: no equivalence recipe (EQ_RUN of tools/eqcheck.mk)"; exit 1; })
-	$(call EQ_RUN,$*,$(call PNR_RESULTS,$*)/6_final.v,$(EQ_DIR)/pnr/$*,$(call PNR_STAGES,$*),$(SYNTH_PARAMS_$*))
+	@test -s $(call PNR_RESULTS,$*)/6_final.v || { echo "eqcheck: $*: no routed netlist"; exit 1; }
+	@rm -rf $(PNR_EQ_DIR)/$* && mkdir -p $(PNR_EQ_DIR)/$*/in
+	@cp $(call PNR_RESULTS,$*)/6_final.v $(PNR_EQ_DIR)/$*/in/net.v
+	@gatesyn ref --top $* $(addprefix -G ,$(SYNTH_PARAMS_$*)) --threads $(PNR_EQ_THREADS) \
+	  $(addprefix --lib ,$(PNR_EQ_LIBS)) -o $(PNR_EQ_DIR)/$*/in/ref.v \
+	  --findings $(PNR_EQ_DIR)/$*/in/findings.txt -y $(ROOT)/rtl -F $(RTL_F) \
+	  > $(PNR_EQ_DIR)/$*/ref.log 2>&1 || \
+	  { tail -20 $(PNR_EQ_DIR)/$*/ref.log; echo "eqcheck: $*: reference not written"; exit 1; }
+	@if grep -qE '^(x|z|undriven|full_case|parallel_case|latch|async|stop) ' $(PNR_EQ_DIR)/$*/in/findings.txt; then \
+	  grep -E '^(x|z|undriven|full_case|parallel_case|latch|async|stop) ' $(PNR_EQ_DIR)/$*/in/findings.txt | head; \
+	  echo "eqcheck: $*: the reference has findings that the job does not allow for"; exit 1; fi
+	@{ echo "input_paths:"; \
+	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	   echo "verilog_design1_top: '$*'"; \
+	   echo "verilog_design2_top: '$*'"; \
+	   echo "liberty_files: [$(PNR_EQ_QUOTED)]"; \
+	   echo "mode: replace"; \
+	   echo "golden_x: free"; \
+	   echo "coarse_cells: true"; \
+	   echo "clock: ['i_clk']"; \
+	   echo "report_json: 'report.json'"; \
+	   echo "log_file: 'eq.log'"; \
+	   echo "threads: $(PNR_EQ_THREADS)"; \
+	   echo "budget_wall_s: $(PNR_EQ_BUDGET_S)"; \
+	 } > $(PNR_EQ_DIR)/$*/job.yaml
+	@start=$$(date +%s); \
+	cd $(PNR_EQ_DIR)/$* && timeout $$(( $(PNR_EQ_BUDGET_S) + 300 )) eqcheck --config job.yaml > run.log 2>&1; \
+	rc=$$?; \
+	echo "eqcheck: $*: exit $$rc after $$(( $$(date +%s) - start )) s"; \
+	grep -h 'Verdict:' run.log | tail -1 | sed 's/.*Verdict: //' | cut -c1-200; \
+	test $$rc -eq 0 && grep -q 'Verdict: EQUIVALENT (exit 0)' run.log || \
+	  { echo "eqcheck: $*: not proved, see $(PNR_EQ_DIR)/$*/run.log"; exit 1; }
 
 # ============================================================================
 # Sign-off
