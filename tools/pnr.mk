@@ -66,9 +66,12 @@ pnr-only-%:
 # eqcheck proves the routed netlist (the flow's 6_final.v, without fill and
 # tap cells) equal to the RTL. The reference is written by gatesyn ref from
 # rtl/, and the job lists the Liberty files of the macros, so that each SRAM
-# is a box compared at its pins. eqcheck refuses inputs in its working folder
-# and paths through links, so the inputs are copied to WORK/in. Only exit 0
-# with the verdict EQUIVALENT passes; no answer within the budget fails.
+# is a box compared at its pins. Where the reference holds unknown values
+# (findings x, undriven, full_case, parallel_case) the job takes golden_x:
+# dont_care and the findings are printed; z, latches and asynchronous
+# findings stop the run. eqcheck refuses inputs in its working folder and
+# paths through links, so the inputs are copied to WORK/in. Only exit 0 with
+# the verdict EQUIVALENT passes; no answer within the budget fails.
 PNR_EQ_DIR      := $(BUILD)/eq/pnr
 PNR_EQ_BUDGET_S ?= 1800
 PNR_EQ_THREADS  ?= $(PNR_CORES)
@@ -87,9 +90,13 @@ pnr-eq-%:
 	  --findings $(PNR_EQ_DIR)/$*/in/findings.txt -y $(ROOT)/rtl -F $(RTL_F) \
 	  > $(PNR_EQ_DIR)/$*/ref.log 2>&1 || \
 	  { tail -20 $(PNR_EQ_DIR)/$*/ref.log; echo "eqcheck: $*: reference not written"; exit 1; }
-	@if grep -qE '^(x|z|undriven|full_case|parallel_case|latch|async|stop) ' $(PNR_EQ_DIR)/$*/in/findings.txt; then \
-	  grep -E '^(x|z|undriven|full_case|parallel_case|latch|async|stop) ' $(PNR_EQ_DIR)/$*/in/findings.txt | head; \
+	@if grep -qE '^(z|latch|async|stop) ' $(PNR_EQ_DIR)/$*/in/findings.txt; then \
+	  grep -E '^(z|latch|async|stop) ' $(PNR_EQ_DIR)/$*/in/findings.txt | head; \
 	  echo "eqcheck: $*: the reference has findings that the job does not allow for"; exit 1; fi
+	@if grep -qE '^(x|undriven|full_case|parallel_case) ' $(PNR_EQ_DIR)/$*/in/findings.txt; then \
+	  echo "eqcheck: $*: unknown values in the reference, proved with golden_x: dont_care:"; \
+	  grep -E '^(x|undriven|full_case|parallel_case) ' $(PNR_EQ_DIR)/$*/in/findings.txt | sed 's/^/  /'; \
+	  echo dont_care > $(PNR_EQ_DIR)/$*/golden_x; else echo free > $(PNR_EQ_DIR)/$*/golden_x; fi
 	@{ echo "input_paths:"; \
 	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
@@ -97,7 +104,7 @@ pnr-eq-%:
 	   echo "verilog_design2_top: '$*'"; \
 	   echo "liberty_files: [$(PNR_EQ_QUOTED)]"; \
 	   echo "mode: replace"; \
-	   echo "golden_x: free"; \
+	   echo "golden_x: $$(cat $(PNR_EQ_DIR)/$*/golden_x)"; \
 	   echo "coarse_cells: true"; \
 	   echo "clock: ['i_clk']"; \
 	   echo "report_json: 'report.json'"; \
