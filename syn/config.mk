@@ -50,9 +50,12 @@ export TAPCELL_TCL        = $(SYN_DIR)/pen_tapcell.tcl
 # Placement, repair and routing
 # ============================================================================
 
+# The routed and extracted wires of the long read paths from the 8,192-word
+# macros came out 0.35 ns slower than the estimate on global routes, so the
+# repairs aim 0.3 ns past the clock
 export PLACE_DENSITY     ?= 0.60
 export HOLD_SLACK_MARGIN  = 0.2
-export SETUP_SLACK_MARGIN = 0.0
+export SETUP_SLACK_MARGIN = 0.3
 export TNS_END_PERCENT    = 100
 
 # The reset fans out unbuffered until the first repair after placement, so
