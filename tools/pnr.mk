@@ -8,8 +8,10 @@ PNR_REPORT  := $(ROOT)/syn/pnr_report.py
 PNR_DIR     := $(BUILD)/pnr
 PNR_CORES   ?= 4
 
-# Layouts: pen_top whole, or the units one by one
-PNR_LAYOUTS ?= pen_top
+# Layouts: the units one by one, at full size (syn/README.rst gives the
+# reason); PNR_LAYOUTS=pen_top lays out the whole block
+PNR_LAYOUTS ?= pen_regs pen_jobq pen_axi pen_codemem pen_peel pen_inact \
+               pen_dense pen_gfinv pen_sched pen_xeng
 
 # Netlist: the gatesyn build for layout where synth.mk has one (its stages
 # guide eqcheck), else the build for speed
