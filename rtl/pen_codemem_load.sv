@@ -93,20 +93,22 @@ module pen_codemem_load
   // Job state
   // ==========================================================================
 
-  state_e            state_r;
-  state_e            state_nxt;
-  load_cmd_t         cmd_r;
-  prof_kind_e        kind_r;
-  logic       [15:0] n_r;
-  logic       [15:0] k_r;
-  logic       [15:0] m_r;
-  logic       [16:0] e_r;
-  logic              bus_error_r;
-  logic              ecc_error_r;
-  logic              invalid_r;
-  logic              conflict_r;
-  logic              aborted_r;
-  logic              failed;
+  state_e                  state_r;
+  state_e                  state_nxt;
+  logic       [PROF_W-1:0] slot_r;
+  logic       [EDGE_W-1:0] edge_base_r;
+  logic       [ PTR_W-1:0] ptr_base_r;
+  prof_kind_e              kind_r;
+  logic       [      15:0] n_r;
+  logic       [      15:0] k_r;
+  logic       [      15:0] m_r;
+  logic       [      16:0] e_r;
+  logic                    bus_error_r;
+  logic                    ecc_error_r;
+  logic                    invalid_r;
+  logic                    conflict_r;
+  logic                    aborted_r;
+  logic                    failed;
 
   assign failed = bus_error_r || ecc_error_r || invalid_r || conflict_r || aborted_r;
 
@@ -116,6 +118,7 @@ module pen_codemem_load
 
   logic               req_valid_r;
   logic [ ADDR_W-1:0] req_addr_r;
+  logic [ ADDR_W-1:0] next_addr_r;
   logic [BEATS_W-1:0] req_beats_r;
   logic [       17:0] beats_left_r;
   logic [       17:0] beats_asked_r;
@@ -163,9 +166,16 @@ module pen_codemem_load
       req_addr_r  <= i_load.image_addr;
       req_beats_r <= BEATS_W'(HEADER_BEATS);
     end else if (chunk_issue) begin
-      req_addr_r  <= (beats_asked_r == 18'(HEADER_BEATS)) ? cmd_r.image_addr + ADDR_W'(32) :
-          req_addr_r + ADDR_W'({req_beats_r, 4'b0});
+      req_addr_r  <= next_addr_r;
       req_beats_r <= chunk_beats;
+    end
+  end
+
+  // Next chunk address, summed while the request waits, because a request is
+  // valid for at least one cycle before the next can issue
+  always_ff @(posedge i_clk) begin
+    if (req_valid_r) begin
+      next_addr_r <= req_addr_r + ADDR_W'({req_beats_r, 4'b0});
     end
   end
 
@@ -216,8 +226,8 @@ module pen_codemem_load
     end
   end
 
-  assign edge_end = 18'(cmd_r.edge_base) + 18'(edge_words);
-  assign ptr_end  = 18'(cmd_r.ptr_base) + 18'(ptr_words);
+  assign edge_end = 18'(edge_base_r) + 18'(edge_words);
+  assign ptr_end  = 18'(ptr_base_r) + 18'(ptr_words);
 
   always_comb begin
     case (kind_r)
@@ -250,12 +260,12 @@ module pen_codemem_load
           17'(i_prof[slot].n) + 17'(i_prof[slot].m) + 17'd2 : '0;
       other_edge_end = 18'(i_prof[slot].edge_base) + 18'(i_prof[slot].edges);
       other_ptr_end = 18'(i_prof[slot].ptr_base) + 18'(other_ptr_words);
-      reserved = (i_prof[slot].valid || i_slot_busy[slot]) && (PROF_W'(slot) != cmd_r.slot);
+      reserved = (i_prof[slot].valid || i_slot_busy[slot]) && (PROF_W'(slot) != slot_r);
       overlap[slot] = reserved && (
           ((edge_words != '0) && (i_prof[slot].edges != '0) &&
-           (18'(cmd_r.edge_base) < other_edge_end) && (18'(i_prof[slot].edge_base) < edge_end)) ||
+           (18'(edge_base_r) < other_edge_end) && (18'(i_prof[slot].edge_base) < edge_end)) ||
           ((ptr_words != '0) && (other_ptr_words != '0) &&
-           (18'(cmd_r.ptr_base) < other_ptr_end) && (18'(i_prof[slot].ptr_base) < ptr_end)));
+           (18'(ptr_base_r) < other_ptr_end) && (18'(i_prof[slot].ptr_base) < ptr_end)));
     end
   end
 
@@ -336,7 +346,7 @@ module pen_codemem_load
   assign o_ptr_req = (beat_valid_r && (state_r == ST_BODY) && is_ptr && lane_live) || bound_read;
   assign o_ptr_we = !bound_read;
   assign o_ptr_addr  = bound_read ? bound_addr :
-      cmd_r.ptr_base + PTR_W'(item_r) + ((section_r == SEC_ROW_PTR) ? PTR_W'(n_r) + PTR_W'(1) : '0);
+      ptr_base_r + PTR_W'(item_r) + ((section_r == SEC_ROW_PTR) ? PTR_W'(n_r) + PTR_W'(1) : '0);
   assign o_ptr_wdata = ptr_value;
 
   assign o_col_req    = beat_valid_r && (state_r == ST_BODY) && lane_live && !bound_hit &&
@@ -344,7 +354,7 @@ module pen_codemem_load
   assign o_row_req    = beat_valid_r && (state_r == ST_BODY) && lane_live && !bound_hit &&
       !bound_wait && (section_r == SEC_ROW_ENT);
   assign o_edge_addr  = (section_r == SEC_RS) ? rs_base_r + EDGE_W'(item_r) :
-      cmd_r.edge_base + EDGE_W'(item_r);
+      edge_base_r + EDGE_W'(item_r);
   assign o_edge_wdata = entry;
 
   // Accept a beat when none is held or the held one finishes
@@ -359,7 +369,7 @@ module pen_codemem_load
   assign bound_last = (section_r == SEC_COL_ENT) ? 17'(n_r) : 17'(m_r);
   assign bound_read = is_ent && (state_r == ST_BODY) && (bound_next_r <= bound_last) &&
       (bound_pending_r < (BOUND_PTR + 1)'(BOUNDS));
-  assign bound_addr = cmd_r.ptr_base + PTR_W'(bound_next_r) +
+  assign bound_addr = ptr_base_r + PTR_W'(bound_next_r) +
       ((section_r == SEC_ROW_ENT) ? PTR_W'(n_r) + PTR_W'(1) : '0);
 
   assign bound_hit  = is_ent && lane_live && (bound_count_r != '0) && (cursor_r < bound_last) &&
@@ -453,7 +463,7 @@ module pen_codemem_load
     if (body_start) begin
       lane_r     <= '0;
       item_r     <= '0;
-      rs_base_r  <= cmd_r.edge_base;
+      rs_base_r  <= edge_base_r;
       prev_ptr_r <= '0;
       cursor_r   <= '0;
     end else if (section_done) begin
@@ -577,7 +587,9 @@ module pen_codemem_load
 
   always_ff @(posedge i_clk) begin
     if (header_ask) begin
-      cmd_r       <= i_load;
+      slot_r      <= i_load.slot;
+      edge_base_r <= i_load.edge_base;
+      ptr_base_r  <= i_load.ptr_base;
       bus_error_r <= 1'b0;
       ecc_error_r <= 1'b0;
       invalid_r   <= 1'b0;
@@ -639,7 +651,7 @@ module pen_codemem_load
   assign o_slot_start   = header_ask;
   assign o_slot_shape   = body_start;
   assign o_slot_ready   = o_load_done && (outcome == OUT_COMPLETE);
-  assign o_slot         = header_ask ? i_load.slot : cmd_r.slot;
+  assign o_slot         = header_ask ? i_load.slot : slot_r;
 
   always_comb begin
     o_slot_info           = '0;
@@ -649,8 +661,8 @@ module pen_codemem_load
     o_slot_info.k         = CNT_W'(k_r);
     o_slot_info.m         = CNT_W'(m_r);
     o_slot_info.edges     = edge_words;
-    o_slot_info.edge_base = cmd_r.edge_base;
-    o_slot_info.ptr_base  = cmd_r.ptr_base;
+    o_slot_info.edge_base = edge_base_r;
+    o_slot_info.ptr_base  = ptr_base_r;
   end
 
   // ==========================================================================
@@ -662,6 +674,10 @@ module pen_codemem_load
       o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
       o_rd_req
   ));
+
+  a_next_addr_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chunk_issue |-> (next_addr_r == req_addr_r + ADDR_W'({req_beats_r, 4'b0})));
 
   a_no_beat_unasked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
