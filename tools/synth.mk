@@ -120,3 +120,68 @@ synth-units:
 	  2>/dev/null); \
 	$(call SYNTH_TABLE,$$summaries); \
 	exit $$status
+
+# ============================================================================
+# Netlists for layout
+# ============================================================================
+
+# The netlist is built against the tighter target of syn/pen_top_target.sdc
+# (syn/README.rst gives the reason) and timed again at syn/pen_top.sdc, which
+# is written beside it for the layout flow. The stages guide eqcheck.
+# The wire figure doubles the wire loads of the estimate, because the
+# netlist as written is timed with the library's wire loads by fan-out for
+# the area of the whole block, which are about twice as heavy.
+SYNTH_LAYOUT_DIR     := $(SYNTH_DIR)/layout
+SYNTH_TARGET_SDC     := $(ROOT)/syn/pen_top_target.sdc
+SYNTH_LAYOUT_FIGURES ?= wires 2
+SYNTH_LAYOUT_SLACK   ?= 0.0
+SYNTH_LAYOUT_AIM     ?= 1.0
+
+.PHONY: synth-layout synth-layout-units
+synth-layout: synth-layout-$(TOP)
+
+# A build fails on a tool error, a constraint that was not applied, a missing
+# netlist or summary, or a netlist slack at 12.5 ns below SYNTH_LAYOUT_SLACK.
+# A slack short of SYNTH_LAYOUT_AIM is printed. The estimate is timed at the
+# tighter target and is not judged here.
+synth-layout-%:
+	@test -s $(SYNTH_TARGET_SDC) || { echo "synthesis for layout: no $(SYNTH_TARGET_SDC)"; exit 1; }
+	@rm -rf $(SYNTH_LAYOUT_DIR)/$* && mkdir -p $(SYNTH_LAYOUT_DIR)/$*
+	@echo "synthesis for layout: $*"
+	@start=$$(date +%s); \
+	SYNTH_GOAL=balanced SYNTH_THREADS=$(SYNTH_THREADS) \
+	  SYNTH_SDC_TARGET=$(SYNTH_TARGET_SDC) SYNTH_FIGURES="$(SYNTH_LAYOUT_FIGURES)" \
+	  SYNTH_STAGES=$(SYNTH_LAYOUT_DIR)/$*/stages \
+	  $(SYNTH) $(SYNTH_TCL) $* $(SYNTH_LIST) $(SYNTH_SDC) $(SYNTH_LAYOUT_DIR)/$* \
+	  $(SYNTH_PARAMS_$*) > $(SYNTH_LAYOUT_DIR)/$*/synth.log 2>&1 || \
+	  { grep -E '^ERROR' $(SYNTH_LAYOUT_DIR)/$*/synth.log | head -20; \
+	    echo "synthesis for layout: $* failed, see $(SYNTH_LAYOUT_DIR)/$*/synth.log"; exit 1; }; \
+	echo "seconds         $$(( $$(date +%s) - start ))" > $(SYNTH_LAYOUT_DIR)/$*/time.txt
+	@if grep -q 'SDC-002' $(SYNTH_LAYOUT_DIR)/$*/synth.log; then \
+	  grep 'SDC-002' $(SYNTH_LAYOUT_DIR)/$*/synth.log; \
+	  echo "synthesis for layout: $* has constraints that were not applied"; exit 1; fi
+	@test -s $(SYNTH_LAYOUT_DIR)/$*/$*.v || { echo "synthesis for layout: $* wrote no netlist"; exit 1; }
+	@test -s $(SYNTH_LAYOUT_DIR)/$*/summary.txt || \
+	  { echo "synthesis for layout: $* wrote no summary"; exit 1; }
+	@cp $(SYNTH_SDC) $(SYNTH_LAYOUT_DIR)/$*/$*.sdc
+	@$(call SYNTH_TABLE,$(SYNTH_LAYOUT_DIR)/$*/summary.txt)
+	@awk -v least=$(SYNTH_LAYOUT_SLACK) '$$1 == "netlist_slack" { seen = 1; bad = ($$2 < least) } \
+	  END { exit !seen || bad }' $(SYNTH_LAYOUT_DIR)/$*/summary.txt || \
+	  { echo "synthesis for layout: $* netlist slack at 12.5 ns is below $(SYNTH_LAYOUT_SLACK) ns or missing"; exit 1; }
+	@awk -v aim=$(SYNTH_LAYOUT_AIM) '$$1 == "netlist_slack" && $$2 < aim { \
+	  printf "synthesis for layout: netlist slack %s ns is short of the %s ns aim\n", $$2, aim }' \
+	  $(SYNTH_LAYOUT_DIR)/$*/summary.txt
+	@echo "synthesis for layout: $* netlist and constraints in $(SYNTH_LAYOUT_DIR)/$*"
+
+# All units, then one table; fails if any unit failed
+synth-layout-units:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k \
+	  $(addprefix synth-layout-,$(SYNTH_UNITS)); \
+	status=$$?; \
+	echo; echo "synthesis for layout, netlist timed at 12.5 ns, slow corner"; \
+	summaries=$$(ls $(addsuffix /summary.txt,$(addprefix $(SYNTH_LAYOUT_DIR)/,$(SYNTH_UNITS))) \
+	  2>/dev/null); \
+	$(call SYNTH_TABLE,$$summaries); \
+	exit $$status
+
+include $(ROOT)/tools/eqcheck.mk

@@ -65,6 +65,19 @@ read_rtl {*}$rtl_options [read_file_list $file_list]
 set_design_rules -same_polarity
 read_sdc $sdc
 
+# SYNTH_SDC_TARGET adds the constraints that synthesis alone builds for
+# (syn/README.rst gives the reason); the reports are timed again at $sdc
+set target_sdc ""
+if {[info exists ::env(SYNTH_SDC_TARGET)] && $::env(SYNTH_SDC_TARGET) ne ""} {
+  set target_sdc $::env(SYNTH_SDC_TARGET)
+  read_sdc $target_sdc
+}
+
+# SYNTH_FIGURES replaces figures of the layout estimate
+if {[info exists ::env(SYNTH_FIGURES)] && $::env(SYNTH_FIGURES) ne ""} {
+  set_layout_estimate -figures $::env(SYNTH_FIGURES)
+}
+
 # ============================================================================
 # Build and reports
 # ============================================================================
@@ -75,7 +88,16 @@ set goal balanced
 if {[info exists ::env(SYNTH_GOAL)] && $::env(SYNTH_GOAL) ne ""} {
   set goal $::env(SYNTH_GOAL)
 }
-synthesize -effort medium -goal $goal
+# SYNTH_STAGES names the folder of inner stages for the equivalence check
+set synth_options [list -effort medium -goal $goal]
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  lappend synth_options -stages $::env(SYNTH_STAGES)
+}
+synthesize {*}$synth_options
+
+if {$target_sdc ne ""} {
+  read_sdc $sdc
+}
 
 file mkdir $out_dir
 write_netlist $out_dir/$top.v
