@@ -110,13 +110,20 @@ module pen_axi_rob
   logic [RD_PORTS-1:0][AXI_ID_W-1:0]               head_id_nxt;
   logic [RD_PORTS-1:0][   LEN_W-1:0]               head_sent_r;
   logic [RD_PORTS-1:0][   LEN_W-1:0]               head_sent_nxt;
+  logic [RD_PORTS-1:0][   LEN_W-1:0]               head_beats_r;
+  logic [RD_PORTS-1:0][   LEN_W-1:0]               head_beats_nxt;
+  logic [RD_PORTS-1:0]                             head_last_r;
+  logic [RD_PORTS-1:0]                             head_last_nxt;
   logic [RD_PORTS-1:0]                             head_ready;
+  logic [RD_PORTS-1:0]                             head_final;
 
-  // The head of each list and its sent count are kept in registers to keep
-  // the list read out of the buffer read address path.
+  // The head of each list, its sent count, burst length and last flag are
+  // kept in registers to keep the list and ID reads out of the buffer read
+  // address and the final beat test.
   always_comb begin
     for (int p = 0; p < RD_PORTS; p++) begin
       head_ready[p] = head_valid_r[p] && (id_arrived_r[head_id_r[p]] != head_sent_r[p]);
+      head_final[p] = (head_sent_r[p] + 1'b1) == head_beats_r[p];
     end
   end
 
@@ -154,7 +161,7 @@ module pen_axi_rob
   assign send       = |send_req;
   assign send_id    = head_id_r[send_port];
   assign send_beat  = head_sent_r[send_port];
-  assign send_final = (send_beat + 1'b1) == id_beats_r[send_id];
+  assign send_final = head_final[send_port];
 
   pen_axi_arb #(
       .N(RD_PORTS)
@@ -216,7 +223,7 @@ module pen_axi_rob
 
   always_ff @(posedge i_clk) begin
     pipe_port_r <= {pipe_port_r[LATENCY-2:0], send_port};
-    pipe_last_r <= {pipe_last_r[LATENCY-2:0], send_final && id_last_r[send_id]};
+    pipe_last_r <= {pipe_last_r[LATENCY-2:0], send_final && head_last_r[send_port]};
   end
 
   // ==========================================================================
@@ -268,6 +275,8 @@ module pen_axi_rob
     head_valid_nxt = head_valid_r;
     head_id_nxt    = head_id_r;
     head_sent_nxt  = head_sent_r;
+    head_beats_nxt = head_beats_r;
+    head_last_nxt  = head_last_r;
     for (int p = 0; p < RD_PORTS; p++) begin
       if (send && send_port == PORT_W'(p)) begin
         head_sent_nxt[p] = send_beat + 1'b1;
@@ -275,15 +284,21 @@ module pen_axi_rob
       if (send && send_final && send_port == PORT_W'(p)) begin
         head_sent_nxt[p] = '0;
         if (list_count_r[p] > (LIST_W + 1)'(1)) begin
-          head_id_nxt[p] = list_id_r[p][list_rd_r[p]+1'b1];
+          head_id_nxt[p]    = list_id_r[p][list_rd_r[p]+1'b1];
+          head_beats_nxt[p] = id_beats_r[list_id_r[p][list_rd_r[p]+1'b1]];
+          head_last_nxt[p]  = id_last_r[list_id_r[p][list_rd_r[p]+1'b1]];
         end else begin
           head_valid_nxt[p] = i_alloc_valid && (i_alloc_port == PORT_W'(p));
           head_id_nxt[p]    = i_alloc_id;
+          head_beats_nxt[p] = i_alloc_beats;
+          head_last_nxt[p]  = i_alloc_last;
         end
       end else if (!head_valid_r[p] && i_alloc_valid && (i_alloc_port == PORT_W'(p))) begin
         head_valid_nxt[p] = 1'b1;
         head_id_nxt[p]    = i_alloc_id;
         head_sent_nxt[p]  = '0;
+        head_beats_nxt[p] = i_alloc_beats;
+        head_last_nxt[p]  = i_alloc_last;
       end
     end
 
@@ -307,6 +322,8 @@ module pen_axi_rob
       head_valid_r <= '0;
       head_id_r    <= '0;
       head_sent_r  <= '0;
+      head_beats_r <= '0;
+      head_last_r  <= '0;
       o_free_valid <= 1'b0;
       o_free_id    <= '0;
       o_free_port  <= '0;
@@ -323,6 +340,8 @@ module pen_axi_rob
       head_valid_r <= head_valid_nxt;
       head_id_r    <= head_id_nxt;
       head_sent_r  <= head_sent_nxt;
+      head_beats_r <= head_beats_nxt;
+      head_last_r  <= head_last_nxt;
       o_free_valid <= free_valid_nxt;
       o_free_id    <= send_id;
       o_free_port  <= send_port;
@@ -432,6 +451,11 @@ module pen_axi_rob
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_valid_r[p] == (list_count_r[p] != '0)
       && (!head_valid_r[p] || head_id_r[p] == list_id_r[p][list_rd_r[p]]));
+
+    a_head_burst :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid_r[p] |-> (head_beats_r[p] == id_beats_r[head_id_r[p]])
+      && (head_last_r[p] == id_last_r[head_id_r[p]]));
 
     a_list_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) list_count_r[p] <= (LIST_W + 1)'(IDS));
