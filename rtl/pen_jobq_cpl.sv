@@ -6,27 +6,27 @@ module pen_jobq_cpl
   import pen_pkg::*;
   import pen_jobq_pkg::*;
 (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
-  input  cfg_t                  i_cfg,
-  input  logic                  i_halt,
-  input  logic                  i_rec_valid,
-  input  cpl_rec_t              i_rec,
-  output logic                  o_rec_done,
-  output logic     [ SEQ_W-1:0] o_rec_seq,
-  output logic                  o_ring_error,
-  output logic                  o_busy,
-  output logic     [RING_W-1:0] o_cq_head,
-  output logic                  o_cq_phase,
-  output jq_evt_t               o_evt,
-  output logic                  o_wr_req_valid,
-  output wr_req_t               o_wr_req,
-  input  logic                  i_wr_req_ready,
-  output logic                  o_wr_beat_valid,
-  output wr_beat_t              o_wr_beat,
-  input  logic                  i_wr_beat_ready,
-  input  logic                  i_wr_rsp_valid,
-  input  wr_rsp_t               i_wr_rsp
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  cfg_t                  i_cfg,
+    input  logic                  i_halt,
+    input  logic                  i_rec_valid,
+    input  cpl_rec_t              i_rec,
+    output logic                  o_rec_done,
+    output logic     [ SEQ_W-1:0] o_rec_seq,
+    output logic                  o_ring_error,
+    output logic                  o_busy,
+    output logic     [RING_W-1:0] o_cq_head,
+    output logic                  o_cq_phase,
+    output jq_evt_t               o_evt,
+    output logic                  o_wr_req_valid,
+    output wr_req_t               o_wr_req,
+    input  logic                  i_wr_req_ready,
+    output logic                  o_wr_beat_valid,
+    output wr_beat_t              o_wr_beat,
+    input  logic                  i_wr_beat_ready,
+    input  logic                  i_wr_rsp_valid,
+    input  wr_rsp_t               i_wr_rsp
 );
 
   localparam logic [ADDR_W-1:0] BEAT_BYTES = ADDR_W'(STRB_W);
@@ -37,6 +37,8 @@ module pen_jobq_cpl
   cpl_rec_t                rec_nxt;
   logic       [ADDR_W-1:0] addr_r;
   logic       [ADDR_W-1:0] addr_nxt;
+  logic       [ADDR_W-1:0] addr1_r;
+  logic       [ADDR_W-1:0] addr1_nxt;
   logic                    req_pend_r;
   logic                    req_pend_nxt;
   logic                    beat_pend_r;
@@ -79,6 +81,7 @@ module pen_jobq_cpl
     state_nxt     = state_r;
     rec_nxt       = rec_r;
     addr_nxt      = addr_r;
+    addr1_nxt     = addr1_r;
     req_pend_nxt  = req_pend_r && !req_take;
     beat_pend_nxt = beat_pend_r && !beat_take;
     head_nxt      = head_r;
@@ -92,6 +95,7 @@ module pen_jobq_cpl
         if (start) begin
           rec_nxt       = i_rec;
           addr_nxt      = i_cfg.cq_base + (ADDR_W'(head_r) << REC_LOG2);
+          addr1_nxt     = i_cfg.cq_base + (ADDR_W'(head_r) << REC_LOG2) + BEAT_BYTES;
           req_pend_nxt  = 1'b1;
           beat_pend_nxt = 1'b1;
           state_nxt     = CP_BEAT0;
@@ -112,7 +116,7 @@ module pen_jobq_cpl
             evt_nxt.ring_error = 1'b1;
             state_nxt          = CP_IDLE;
           end else begin
-            addr_nxt      = addr_r + BEAT_BYTES;
+            addr_nxt      = addr1_r;
             req_pend_nxt  = 1'b1;
             beat_pend_nxt = 1'b1;
             state_nxt     = CP_BEAT1;
@@ -218,8 +222,9 @@ module pen_jobq_cpl
   end
 
   always_ff @(posedge i_clk) begin
-    rec_r  <= rec_nxt;
-    addr_r <= addr_nxt;
+    rec_r   <= rec_nxt;
+    addr_r  <= addr_nxt;
+    addr1_r <= addr1_nxt;
   end
 
   // Submission ring half of the configuration
