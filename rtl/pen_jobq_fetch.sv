@@ -6,24 +6,24 @@ module pen_jobq_fetch
   import pen_pkg::*;
   import pen_jobq_pkg::*;
 (
-  input  logic                     i_clk,
-  input  logic                     i_rst_n,
-  input  cfg_t                     i_cfg,
-  input  logic                     i_halt,
-  input  logic     [CTX_CNT_W-1:0] i_free,
-  output logic                     o_reserve,
-  output logic     [CTX_CNT_W-1:0] o_reserve_count,
-  output logic     [   RING_W-1:0] o_sq_head,
-  output logic                     o_rd_req_valid,
-  output rd_req_t                  o_rd_req,
-  input  logic                     i_rd_req_ready,
-  input  logic                     i_rd_rsp_valid,
-  input  rd_rsp_t                  i_rd_rsp,
-  output logic                     o_rd_rsp_ready,
-  output logic                     o_fill_valid,
-  output desc_t                    o_fill_desc,
-  output logic                     o_fill_done,
-  output outcome_e                 o_fill_outcome
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  cfg_t                     i_cfg,
+    input  logic                     i_halt,
+    input  logic     [CTX_CNT_W-1:0] i_free,
+    output logic                     o_reserve,
+    output logic     [CTX_CNT_W-1:0] o_reserve_count,
+    output logic     [   RING_W-1:0] o_sq_head,
+    output logic                     o_rd_req_valid,
+    output rd_req_t                  o_rd_req,
+    input  logic                     i_rd_req_ready,
+    input  logic                     i_rd_rsp_valid,
+    input  rd_rsp_t                  i_rd_rsp,
+    output logic                     o_rd_rsp_ready,
+    output logic                     o_fill_valid,
+    output desc_t                    o_fill_desc,
+    output logic                     o_fill_done,
+    output outcome_e                 o_fill_outcome
 );
 
   // ==========================================================================
@@ -46,6 +46,9 @@ module pen_jobq_fetch
   logic [     RING_W:0] until_wrap;
   logic [CTX_CNT_W-1:0] posted_clamped;
   logic [CTX_CNT_W-1:0] wrap_clamped;
+  logic [CTX_CNT_W-1:0] ring_count;
+  logic [CTX_CNT_W-1:0] ring_count_r;
+  logic                 ring_count_ok_r;
   logic [CTX_CNT_W-1:0] count;
   logic                 issue;
 
@@ -58,18 +61,28 @@ module pen_jobq_fetch
   assign wrap_clamped = (until_wrap >= (RING_W + 1)'(CONTEXTS)) ? CTX_CNT_W'(CONTEXTS) :
       CTX_CNT_W'(until_wrap);
 
-  always_comb begin
-    count = posted_clamped;
-    if (wrap_clamped < count) begin
-      count = wrap_clamped;
-    end
-    if (i_free < count) begin
-      count = i_free;
+  assign ring_count = (wrap_clamped < posted_clamped) ? wrap_clamped : posted_clamped;
+
+  // The ring count is registered, so that the ring subtraction and clamps
+  // stay out of the reserve path. It is stale after an issue or a ring reset
+  // moves the fetch pointer, and is not used in the cycle that follows. A
+  // tail written since only adds entries, which the next request takes.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_count_ok_r <= 1'b0;
+    end else begin
+      ring_count_ok_r <= !issue && !i_cfg.sq_reset;
     end
   end
 
-  assign issue = !req_valid_r && i_cfg.enable && !i_halt && !i_cfg.sq_reset && (posted != '0) &&
-      (i_free != '0);
+  always_ff @(posedge i_clk) begin
+    ring_count_r <= ring_count;
+  end
+
+  assign count = (i_free < ring_count_r) ? i_free : ring_count_r;
+
+  assign issue = !req_valid_r && i_cfg.enable && !i_halt && !i_cfg.sq_reset && ring_count_ok_r &&
+      (ring_count_r != '0) && (i_free != '0);
 
   always_comb begin
     next_nxt      = next_r;
@@ -303,6 +316,9 @@ module pen_jobq_fetch
   a_req_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> (count != '0) && (count <= i_free) && (RING_W'(count) <= posted));
+
+  a_ring_count_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> (ring_count_r <= ring_count));
 
   a_req_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
