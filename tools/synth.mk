@@ -185,3 +185,4 @@ synth-layout-units:
 	exit $$status
 
 include $(ROOT)/tools/eqcheck.mk
+include $(ROOT)/tools/gls.mk
