@@ -127,6 +127,7 @@ module pen_codemem_load
   logic               header_ask;
   logic               body_start;
   logic [       17:0] body_beats;
+  logic [       17:0] body_beats_r;
   logic [BEATS_W-1:0] chunk_beats;
   logic               chunk_issue;
 
@@ -148,7 +149,7 @@ module pen_codemem_load
         beats_left_r  <= '0;
         beats_asked_r <= 18'(HEADER_BEATS);
       end else if (body_start) begin
-        beats_left_r <= body_beats;
+        beats_left_r <= body_beats_r;
       end else if (req_valid_r) begin
         if (i_rd_req_ready) begin
           req_valid_r <= 1'b0;
@@ -244,6 +245,26 @@ module pen_codemem_load
 
   assign range_bad = (edge_end > 18'(EDGES)) || (ptr_end > 18'(PTRS));
 
+  // The header words are held from the first header beat on, and the check
+  // state comes at least two cycles later, so the checks are registered to
+  // keep the size product and compares out of the body start
+  logic [16:0] edge_words_r;
+  logic [17:0] edge_end_r;
+  logic [16:0] ptr_words_r;
+  logic [17:0] ptr_end_r;
+  logic        header_bad_r;
+  logic        range_bad_r;
+
+  always_ff @(posedge i_clk) begin
+    edge_words_r <= edge_words;
+    edge_end_r   <= edge_end;
+    ptr_words_r  <= ptr_words;
+    ptr_end_r    <= ptr_end;
+    body_beats_r <= body_beats;
+    header_bad_r <= header_bad;
+    range_bad_r  <= range_bad;
+  end
+
   // ==========================================================================
   // Reserved ranges of the other slots
   // ==========================================================================
@@ -262,10 +283,10 @@ module pen_codemem_load
       other_ptr_end = 18'(i_prof[slot].ptr_base) + 18'(other_ptr_words);
       reserved = (i_prof[slot].valid || i_slot_busy[slot]) && (PROF_W'(slot) != slot_r);
       overlap[slot] = reserved && (
-          ((edge_words != '0) && (i_prof[slot].edges != '0) &&
-           (18'(edge_base_r) < other_edge_end) && (18'(i_prof[slot].edge_base) < edge_end)) ||
-          ((ptr_words != '0) && (other_ptr_words != '0) &&
-           (18'(ptr_base_r) < other_ptr_end) && (18'(i_prof[slot].ptr_base) < ptr_end)));
+          ((edge_words_r != '0) && (i_prof[slot].edges != '0) &&
+           (18'(edge_base_r) < other_edge_end) && (18'(i_prof[slot].edge_base) < edge_end_r)) ||
+          ((ptr_words_r != '0) && (other_ptr_words != '0) &&
+           (18'(ptr_base_r) < other_ptr_end) && (18'(i_prof[slot].ptr_base) < ptr_end_r)));
     end
   end
 
@@ -500,8 +521,10 @@ module pen_codemem_load
 
   logic             pair_valid_r;
   logic             pair_row_r;
-  logic [     16:0] pair_var_r;
+  logic [     15:0] pair_var_r;
   logic [     16:0] pair_chk_r;
+  logic [     16:0] pair_var_inc_r;
+  logic [     16:0] pair_chk_inc_r;
   logic             term_valid_r;
   logic             term_row_r;
   logic [SUM_W-1:0] term1_r;
@@ -523,11 +546,13 @@ module pen_codemem_load
 
   always_ff @(posedge i_clk) begin
     pair_row_r <= (section_r == SEC_ROW_ENT);
-    pair_var_r <= (section_r == SEC_ROW_ENT) ? 17'(entry) : cursor_r;
+    pair_var_r <= 16'((section_r == SEC_ROW_ENT) ? 17'(entry) : cursor_r);
     pair_chk_r <= (section_r == SEC_ROW_ENT) ? cursor_r : 17'(entry);
+    pair_var_inc_r <= ((section_r == SEC_ROW_ENT) ? 17'(entry) : cursor_r) + 17'd1;
+    pair_chk_inc_r <= ((section_r == SEC_ROW_ENT) ? cursor_r : 17'(entry)) + 17'd1;
     term_row_r <= pair_row_r;
-    term1_r    <= {pair_var_r[15:0], 16'b0} + SUM_W'(pair_chk_r);
-    term2_r    <= SUM_W'(pair_var_r + 17'd1) * SUM_W'(pair_chk_r + 17'd1);
+    term1_r    <= {pair_var_r, 16'b0} + SUM_W'(pair_chk_r);
+    term2_r    <= SUM_W'(pair_var_inc_r) * SUM_W'(pair_chk_inc_r);
     if (body_start) begin
       col_sum1_r <= '0;
       col_sum2_r <= '0;
@@ -553,7 +578,8 @@ module pen_codemem_load
 
   assign o_load_ready = (state_r == ST_IDLE);
   assign header_ask = i_load_valid && o_load_ready;
-  assign body_start = (state_r == ST_CHECK) && !header_bad && !range_bad && !(|overlap) && !failed;
+  assign body_start = (state_r == ST_CHECK) && !header_bad_r && !range_bad_r && !(|overlap) &&
+      !failed;
 
   always_comb begin
     state_nxt = state_r;
@@ -610,8 +636,8 @@ module pen_codemem_load
         e_r    <= i_rd_rsp.data[112:96];
       end
       if (state_r == ST_CHECK) begin
-        invalid_r  <= header_bad || range_bad;
-        conflict_r <= !header_bad && !range_bad && (|overlap);
+        invalid_r  <= header_bad_r || range_bad_r;
+        conflict_r <= !header_bad_r && !range_bad_r && (|overlap);
       end
       if ((bound_rd_r[1] && i_ptr_ue) || (beat_take && i_rd_rsp.ecc_error)) begin
         ecc_error_r <= 1'b1;
@@ -660,7 +686,7 @@ module pen_codemem_load
     o_slot_info.n         = CNT_W'(n_r);
     o_slot_info.k         = CNT_W'(k_r);
     o_slot_info.m         = CNT_W'(m_r);
-    o_slot_info.edges     = edge_words;
+    o_slot_info.edges     = edge_words_r;
     o_slot_info.edge_base = edge_base_r;
     o_slot_info.ptr_base  = ptr_base_r;
   end
@@ -678,6 +704,11 @@ module pen_codemem_load
   a_next_addr_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       chunk_issue |-> (next_addr_r == req_addr_r + ADDR_W'({req_beats_r, 4'b0})));
+
+  a_check_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_CHECK) |-> (header_bad_r == header_bad) && (range_bad_r == range_bad) &&
+      (body_beats_r == body_beats) && (edge_end_r == edge_end) && (ptr_end_r == ptr_end));
 
   a_no_beat_unasked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
