@@ -365,6 +365,7 @@ module pen_regs
   // ==========================================================================
 
   logic [    STATS-1:0][STAT_INC_W-1:0] stat_inc;
+  logic [    STATS-1:0][STAT_INC_W-1:0] stat_inc_r;
   logic [ECC_CNT_W+2:0]                 ce_sum;
   logic [ECC_CNT_W+2:0]                 ue_sum;
   logic                                 evt_failed;
@@ -408,15 +409,26 @@ module pen_regs
     end
   end
 
+  // The increments are registered, so that the event decode and the
+  // counter adders are timed apart. A counter then follows its events by one
+  // cycle more, and none is lost.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stat_inc_r <= '0;
+    end else begin
+      stat_inc_r <= stat_inc;
+    end
+  end
+
   // A write clears a counter and keeps the events of that cycle. The clear
   // selects after the adder so that the APB strobes do not enter its carry
   // chain.
   always_comb begin
     for (int stat = 0; stat < STATS; stat++) begin
       logic [  STAT_W:0] sum;
-      sum = {1'b0, stat_r[stat]} + (STAT_W + 1)'(stat_inc[stat]);
+      sum = {1'b0, stat_r[stat]} + (STAT_W + 1)'(stat_inc_r[stat]);
       if (stat_clear[stat]) begin
-        stat_nxt[stat] = STAT_W'(stat_inc[stat]);
+        stat_nxt[stat] = STAT_W'(stat_inc_r[stat]);
       end else begin
         stat_nxt[stat] = sum[STAT_W] ? '1 : sum[STAT_W-1:0];
       end
