@@ -42,15 +42,21 @@ $(GLS_BIN): $(GLS_NETLIST) $(TOP_CPP) $(TOP_HDR) $(ROOT)/tools/gls.mk
 	  { tail -40 $(GLS_OBJ)/build.log; echo "gls: harness build failed"; exit 1; }; \
 	echo "gls: harness built in $$(( $$(date +%s) - start )) s"
 
-# Passes only on exit 0 with the harness's PASS line for the test
+# Passes only on exit 0 with the harness's PASS line for the test. A binary
+# that was linked a moment before can still be busy (exit 126 of timeout),
+# so that start is tried once more.
 gls-test: $(GLS_BIN)
 	@mkdir -p $(GLS_DIR)/logs
 	@echo "gls: $(GLS_TEST) seed $(GLS_SEED) on the netlist"
 	@start=$$(date +%s); \
-	timeout $(GLS_TIMEOUT_S) $(GLS_BIN) +test=$(GLS_TEST) +seed=$(GLS_SEED) \
-	  +verilator+rand+reset+2 +verilator+seed+$(GLS_SEED) +cases=$(ROOT)/dv/tests/cases \
-	  $(GLS_ARGS) > $(GLS_DIR)/logs/$(GLS_TEST)_$(GLS_SEED).log 2>&1; \
-	rc=$$?; \
+	for try in 1 2; do \
+	  timeout $(GLS_TIMEOUT_S) $(GLS_BIN) +test=$(GLS_TEST) +seed=$(GLS_SEED) \
+	    +verilator+rand+reset+2 +verilator+seed+$(GLS_SEED) +cases=$(ROOT)/dv/tests/cases \
+	    $(GLS_ARGS) > $(GLS_DIR)/logs/$(GLS_TEST)_$(GLS_SEED).log 2>&1; \
+	  rc=$$?; \
+	  test $$rc -eq 126 || break; \
+	  sleep 10; \
+	done; \
 	echo "gls: $(GLS_TEST) exit $$rc after $$(( $$(date +%s) - start )) s"; \
 	tail -1 $(GLS_DIR)/logs/$(GLS_TEST)_$(GLS_SEED).log; \
 	test $$rc -eq 0 && grep -q "^PASS $(GLS_TEST) " $(GLS_DIR)/logs/$(GLS_TEST)_$(GLS_SEED).log || \
