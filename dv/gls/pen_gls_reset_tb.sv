@@ -107,8 +107,9 @@ module pen_gls_reset_tb;
     controls = {irq, awvalid, wvalid, arvalid, bready, rready, pready, pslverr};
     if ($isunknown(controls)) begin
       errors++;
-      $display("FAIL %s cycle %0d: irq %b awvalid %b wvalid %b arvalid %b bready %b rready %b pready %b pslverr %b",
-               phase, cycle, irq, awvalid, wvalid, arvalid, bready, rready, pready, pslverr);
+      $display(
+          "FAIL %s cycle %0d: irq %b awvalid %b wvalid %b arvalid %b bready %b rready %b pready %b pslverr %b",
+          phase, cycle, irq, awvalid, wvalid, arvalid, bready, rready, pready, pslverr);
     end
   endtask
 
