@@ -9,40 +9,69 @@ NPROC        ?= $(shell nproc)
 SBY          ?= sby
 FORMAL_DIR   := $(ROOT)/formal
 FORMAL_BUILD := $(BUILD)/formal
+FORMAL_SRC   := $(FORMAL_BUILD)/src
 
 # Proofs as file.task, the file being formal/pen_<file>.sby
 FORMAL_PROOFS := \
   secded.w16 secded.w17 secded.w22 secded.w28 secded.w29 secded.w32 \
   secded.w40 secded.w128 secded.w129 \
-  fifo.d1 fifo.d3 fifo.d4 fifo.d5 fifo.d8 fifo.d5_cover \
-  axi_rd_issue.prove_id axi_rd_issue.prove_split axi_rd_issue.prove_ar axi_rd_issue.cover \
+  fifo.d1 fifo.d2 fifo.d3 fifo.d4 fifo.d5 fifo.d6 fifo.d8 fifo.d16 fifo.d32 \
+  fifo.d5_cover \
+  axi_rd_issue.prove_id axi_rd_issue.prove_cap axi_rd_issue.prove_split axi_rd_issue.prove_ar axi_rd_issue.cover \
   axi_wr.prove axi_wr.bmc axi_wr.cover \
   axi_rd.bmc axi_rd.cover \
-  xeng_fence.d2 xeng_fence.d4_bmc xeng_fence.d4_cover
+  xeng_fence.d2 xeng_fence.d4_bmc xeng_fence.d4_cover \
+  jobq.c2 jobq.c4 jobq.c8 jobq.c4_cover
 
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_PROOFS)))
 
+# The RTL is read with its assertion section cut off, because the proof
+# tools take no implication. The checkers of formal/sva stay in.
+FORMAL_RTL    := $(wildcard $(ROOT)/rtl/*.sv)
+FORMAL_COPIES := $(wildcard $(FORMAL_DIR)/*.sv $(FORMAL_DIR)/*.f $(FORMAL_DIR)/sva/*.sv \
+                 $(ROOT)/dv/models/*.sv)
+
 # Every proof runs, and the tally counts anything but PASS as a failure
-.PHONY: formal
+.PHONY: formal formal-src
 formal:
-	@mkdir -p $(FORMAL_BUILD)
 	@rm -f $(FORMAL_RESULTS)
+	@$(MAKE) --no-print-directory -f $(FORMAL_MK) ROOT=$(ROOT) BUILD=$(BUILD) formal-src
 	@$(MAKE) --no-print-directory -k -j$(NPROC) -f $(FORMAL_MK) ROOT=$(ROOT) BUILD=$(BUILD) \
 	  $(FORMAL_RESULTS) || true
 	@passed=0; failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  result=$$(cat $(FORMAL_BUILD)/$$proof.result 2> /dev/null || echo "NO RESULT"); \
 	  printf '%-24s %s\n' "$$proof" "$$result"; \
-	  if [ "$$result" = PASS ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	  if [ "$${result%% *}" = PASS ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-# yosys-abc needs a short TMPDIR
+formal-src:
+	@rm -rf $(FORMAL_SRC)
+	@mkdir -p $(FORMAL_SRC)
+	@cp $(FORMAL_COPIES) $(FORMAL_SRC)/
+	@for file in $(FORMAL_RTL); do \
+	  awk '/^  \/\/ Assertions$$/ { cut = 1 } /^endmodule/ { cut = 0 } !cut' $$file \
+	    > $(FORMAL_SRC)/$$(basename $$file); \
+	  if grep -n -E '\<(assert|assume|cover)\>' $(FORMAL_SRC)/$$(basename $$file); then \
+	    echo "$$file: assertion outside its assertion section"; exit 1; \
+	  fi; \
+	done
+	@for contexts in 2 4 8; do \
+	  sed -e 's/\(CONTEXTS *= *\)8;/\1'$$contexts';/' -e 's/\(SEQ_W *= *\)16;/\15;/' \
+	    -e 's/\(TAG_W *= *\)16;/\13;/' $(FORMAL_SRC)/pen_pkg.sv > $(FORMAL_SRC)/pen_pkg_ctx$$contexts.sv; \
+	  [ $$(grep -c -E "(CONTEXTS *= *$$contexts|SEQ_W *= *5|TAG_W *= *3);" \
+	    $(FORMAL_SRC)/pen_pkg_ctx$$contexts.sv) -eq 3 ] || \
+	    { echo "pen_pkg.sv: job queue sizes not found"; exit 1; }; \
+	done
+	@cp $(FORMAL_DIR)/*.sby $(FORMAL_BUILD)/
+
+# yosys-abc needs a short TMPDIR. The result line is the status and seconds.
 $(FORMAL_BUILD)/%.result:
 	@rm -rf $(FORMAL_BUILD)/$*
-	@cd $(FORMAL_DIR) && TMPDIR=/tmp $(SBY) -f -d $(FORMAL_BUILD)/$* \
+	@cd $(FORMAL_BUILD) && TMPDIR=/tmp $(SBY) -f -d $(FORMAL_BUILD)/$* \
 	  pen_$(basename $*).sby $(patsubst .%,%,$(suffix $*)) > $(FORMAL_BUILD)/$*.log 2>&1; \
-	head -n 1 $(FORMAL_BUILD)/$*/status 2> /dev/null | cut -d ' ' -f 1 > $@.tmp; \
-	[ -s $@.tmp ] || echo ERROR > $@.tmp; \
+	head -n 1 $(FORMAL_BUILD)/$*/status 2> /dev/null | awk '{ print $$1 " " $$3 " s" }' > $@.tmp; \
+	grep -q . $@.tmp || echo ERROR > $@.tmp; \
 	mv $@.tmp $@

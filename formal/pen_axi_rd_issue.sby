@@ -1,9 +1,10 @@
 # ============================================================================
-# pen_axi_rd_issue.sby : read IDs, command split and AR channel
+# pen_axi_rd_issue.sby : read IDs, side cap, command split and AR channel
 # ============================================================================
 
 [tasks]
 prove_id prove
+prove_cap prove
 prove_split prove
 prove_ar prove
 cover
@@ -11,24 +12,32 @@ cover
 [options]
 timeout 480
 prove: mode prove
+prove_cap: depth 2
 cover: mode cover
 cover: depth 40
 
 [engines]
-prove: abc pdr
+prove_cap: smtbmc yices
+prove_id: abc pdr
+prove_split: abc pdr
+prove_ar: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang --ignore-assertions pen_pkg.sv pen_axi_arb.sv pen_axi_rd_issue.sv --top pen_axi_rd_issue
-read_slang -Wno-undefined-param-override pen_pkg.sv pen_axi_rd_issue_fv.sv --top pen_axi_rd_issue_fv
+read_slang -f pen_axi_rd_issue_fv.f --top pen_axi_rd_issue_fv
 prep -top pen_axi_rd_issue_fv
-# Each full proof keeps one group of properties
-prove_id: chformal -remove pen_axi_rd_issue_fv/p_cmd_accept_idle pen_axi_rd_issue_fv/p_alloc_port_busy pen_axi_rd_issue_fv/p_alloc_beats pen_axi_rd_issue_fv/p_alloc_last pen_axi_rd_issue_fv/p_ar_matches_alloc pen_axi_rd_issue_fv/p_ar_stable pen_axi_rd_issue_fv/p_ar_burst_max pen_axi_rd_issue_fv/p_ar_page
-prove_split: chformal -remove pen_axi_rd_issue_fv/p_alloc_id_free pen_axi_rd_issue_fv/p_ar_id_owned pen_axi_rd_issue_fv/p_busy_owned pen_axi_rd_issue_fv/p_ar_stable pen_axi_rd_issue_fv/p_ar_burst_max pen_axi_rd_issue_fv/p_ar_page
-prove_ar: chformal -remove pen_axi_rd_issue_fv/p_alloc_id_free pen_axi_rd_issue_fv/p_ar_id_owned pen_axi_rd_issue_fv/p_busy_owned pen_axi_rd_issue_fv/p_cmd_accept_idle pen_axi_rd_issue_fv/p_alloc_port_busy pen_axi_rd_issue_fv/p_alloc_beats pen_axi_rd_issue_fv/p_alloc_last pen_axi_rd_issue_fv/p_ar_matches_alloc
+# Each full proof keeps one group of properties. The neighbour rules are
+# assumed by the harness, so their assertions are dropped.
+prove_id: chformal -assert -remove */*.e_* */*p_cap_* */*h_cap_* */*p_split_* */*p_ar_*
+prove_cap: chformal -assert -remove */*.e_* */*p_id_busy_owned */*p_split_* */*p_ar_*
+prove_split: chformal -assert -remove */*.e_* */*p_id_* */*p_cap_* */*h_cap_* */*p_ar_*
+prove_ar: chformal -assert -remove */*.e_* */*p_id_* */*p_cap_* */*h_cap_* */*p_split_*
 
 [files]
-../rtl/pen_pkg.sv
-../rtl/pen_axi_arb.sv
-../rtl/pen_axi_rd_issue.sv
-pen_axi_rd_issue_fv.sv
+src/pen_pkg.sv
+src/pen_axi_arb.sv
+src/pen_axi_rd_issue.sv
+src/pen_axi_rd_issue_sva.sv
+src/pen_axi_rd_issue_bind.sv
+src/pen_axi_rd_issue_fv.sv
+src/pen_axi_rd_issue_fv.f

@@ -5,11 +5,9 @@
 module pen_axi_rd_issue_fv
   import pen_pkg::*;
 #(
-    localparam int unsigned PORT_W      = $clog2(RD_PORTS),
-    localparam int unsigned LEN_W       = $clog2(RD_BURST_MAX) + 1,
-    localparam int unsigned BEAT_SHIFT  = $clog2(STRB_W),
-    localparam int unsigned BEAT_ADDR_W = ADDR_W - BEAT_SHIFT,
-    localparam int unsigned IDS         = RD_OUTSTANDING
+    localparam int unsigned PORT_W     = $clog2(RD_PORTS),
+    localparam int unsigned LEN_W      = $clog2(RD_BURST_MAX) + 1,
+    localparam int unsigned BEAT_SHIFT = $clog2(STRB_W)
 ) (
     input logic                   i_clk,
     input logic                   i_rst_n,
@@ -39,8 +37,12 @@ module pen_axi_rd_issue_fv
   logic                arvalid;
   logic                busy;
 
+  always_ff @(posedge i_clk) begin
+    first_r <= 1'b0;
+  end
+
   // ==========================================================================
-  // Unit
+  // Unit, with the checker of pen_axi_rd_issue_bind.sv
   // ==========================================================================
 
   pen_axi_rd_issue u_dut (
@@ -66,84 +68,7 @@ module pen_axi_rd_issue_fv
   );
 
   // ==========================================================================
-  // Reference state
-  // ==========================================================================
-
-  logic    [   RD_PORTS-1:0]                  req_stall_r;
-  rd_req_t [   RD_PORTS-1:0]                  req_prev_r;
-  logic    [   RD_PORTS-1:0]                  port_busy_r;
-  logic    [   RD_PORTS-1:0][BEAT_ADDR_W-1:0] exp_addr_r;
-  logic    [   RD_PORTS-1:0][    BEATS_W-1:0] exp_left_r;
-  logic    [        IDS-1:0]                  owned_r;
-  logic    [        IDS-1:0]                  issued_r;
-  logic    [        IDS-1:0][     PORT_W-1:0] owner_r;
-  logic                                       burst_due_r;
-  logic    [   AXI_ID_W-1:0]                  burst_id_r;
-  logic    [BEAT_ADDR_W-1:0]                  burst_addr_r;
-  logic    [      LEN_W-1:0]                  burst_beats_r;
-  logic                                       ar_stall_r;
-  logic    [   AXI_ID_W-1:0]                  ar_id_r;
-  logic    [     ADDR_W-1:0]                  ar_addr_r;
-  logic    [            7:0]                  ar_len_r;
-
-  always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      req_stall_r <= '0;
-      port_busy_r <= '0;
-      owned_r     <= '0;
-      issued_r    <= '0;
-      burst_due_r <= 1'b0;
-      ar_stall_r  <= 1'b0;
-    end else begin
-      req_stall_r <= i_rd_req_valid & ~rd_req_ready;
-      burst_due_r <= alloc_valid;
-      ar_stall_r  <= arvalid && !i_arready;
-
-      for (int p = 0; p < RD_PORTS; p++) begin
-        if (i_rd_req_valid[p] && rd_req_ready[p]) begin
-          port_busy_r[p] <= 1'b1;
-          exp_addr_r[p]  <= i_rd_req[p].addr[ADDR_W-1:BEAT_SHIFT];
-          exp_left_r[p]  <= i_rd_req[p].beats;
-        end
-      end
-      if (alloc_valid) begin
-        exp_addr_r[alloc_port] <= exp_addr_r[alloc_port] + BEAT_ADDR_W'(alloc_beats);
-        exp_left_r[alloc_port] <= exp_left_r[alloc_port] - BEATS_W'(alloc_beats);
-        if (alloc_last) begin
-          port_busy_r[alloc_port] <= 1'b0;
-        end
-      end
-
-      if (alloc_valid) begin
-        owned_r[alloc_id] <= 1'b1;
-        owner_r[alloc_id] <= alloc_port;
-      end
-      if (arvalid && i_arready) begin
-        issued_r[arid] <= 1'b1;
-      end
-      if (i_free_valid) begin
-        owned_r[i_free_id]  <= 1'b0;
-        issued_r[i_free_id] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    req_prev_r    <= i_rd_req;
-    burst_id_r    <= alloc_id;
-    burst_addr_r  <= exp_addr_r[alloc_port];
-    burst_beats_r <= alloc_beats;
-    ar_id_r       <= arid;
-    ar_addr_r     <= araddr;
-    ar_len_r      <= arlen;
-  end
-
-  // ==========================================================================
-  // Environment
+  // Environment: the checker's neighbour rules
   // ==========================================================================
 
   always_comb begin
@@ -152,69 +77,20 @@ module pen_axi_rd_issue_fv
     end
     if (i_rst_n) begin
       for (int p = 0; p < RD_PORTS; p++) begin
-        if (req_stall_r[p]) begin
-          assume (i_rd_req_valid[p] && i_rd_req[p] == req_prev_r[p]);
+        if (u_dut.u_rd_issue_sva.req_stall_r[p]) begin
+          assume (i_rd_req_valid[p] && i_rd_req[p] == u_dut.u_rd_issue_sva.req_prev_r[p]);
         end
         if (i_rd_req_valid[p]) begin
           assume (i_rd_req[p].beats != '0 && i_rd_req[p].beats <= BEATS_W'(4097));
           assume (i_rd_req[p].addr[BEAT_SHIFT-1:0] == '0);
         end
       end
-      // The reorder buffer releases only IDs whose burst went out on AR
       if (i_free_valid) begin
-        assume (issued_r[i_free_id] && i_free_port == owner_r[i_free_id]);
+        assume (u_dut.u_rd_issue_sva.issued_r[i_free_id]);
+        assume (i_free_port == u_dut.u_rd_issue_sva.owner_r[i_free_id]);
       end
     end
   end
-
-  // ==========================================================================
-  // Properties
-  // ==========================================================================
-
-  // Exclusive ownership of read IDs
-  p_alloc_id_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !alloc_valid || !owned_r[alloc_id]);
-
-  p_ar_id_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !arvalid || (owned_r[arid] && !issued_r[arid]));
-
-  // Split of each command: every beat once, in address order
-  p_cmd_accept_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_rd_req_valid & rd_req_ready & port_busy_r) == '0);
-
-  p_alloc_port_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !alloc_valid || port_busy_r[alloc_port]);
-
-  p_alloc_beats :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !alloc_valid || (alloc_beats != '0 && alloc_beats <= LEN_W'(RD_BURST_MAX)
-                       && BEATS_W'(alloc_beats) <= exp_left_r[alloc_port]));
-
-  p_alloc_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !alloc_valid || alloc_last == (BEATS_W'(alloc_beats) == exp_left_r[alloc_port]));
-
-  p_ar_matches_alloc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !burst_due_r || (arvalid && arid == burst_id_r && araddr == {burst_addr_r, BEAT_SHIFT'(0)}
-                       && arlen == 8'(burst_beats_r - 1'b1)));
-
-  // AR channel rules
-  p_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !ar_stall_r || (arvalid && arid == ar_id_r && araddr == ar_addr_r && arlen == ar_len_r));
-
-  p_ar_burst_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !arvalid || arlen < 8'(RD_BURST_MAX));
-
-  p_ar_page :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !arvalid || ({1'b0, araddr[11:BEAT_SHIFT]} + 9'(arlen)) < 9'(4096 / STRB_W));
-
-  p_busy_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy || (owned_r == '0 && port_busy_r == '0));
 
   // ==========================================================================
   // Reachability
@@ -225,6 +101,10 @@ module pen_axi_rd_issue_fv
       alloc_valid && !alloc_last && alloc_beats < LEN_W'(RD_BURST_MAX));
 
   c_all_ids :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) issued_r == '1);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.u_rd_issue_sva.issued_r == '1);
+
+  c_side_cap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_dut.held_r[RDP_DESC] == 3'(RD_SIDE_IDS) && u_dut.held_r[RDP_LOAD] == 3'(RD_SIDE_IDS));
 
 endmodule

@@ -21,14 +21,16 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --ignore-assertions pen_pkg.sv pen_axi_arb.sv pen_axi_wr.sv --top pen_axi_wr
-read_slang -Wno-undefined-param-override pen_pkg.sv pen_axi_wr_fv.sv --top pen_axi_wr_fv
+read_slang pen_pkg.sv pen_axi_arb.sv pen_axi_wr.sv pen_axi_wr_sva.sv pen_axi_wr_fv.sv --top pen_axi_wr_fv
 prep -top pen_axi_wr_fv
+# The neighbour rules are assumed by the harness
+chformal -assert -remove */*.e_*
 # The full proof covers the address channel, the bounded task the rest
-prove: chformal -remove pen_axi_wr_fv/p_w_data pen_axi_wr_fv/p_w_strb pen_axi_wr_fv/p_w_last pen_axi_wr_fv/p_w_after_aw pen_axi_wr_fv/g_rsp[*].p_rsp_has_cmd pen_axi_wr_fv/p_busy_owned
+prove: chformal -assert -remove */*p_w_data */*p_w_strb */*p_w_last */*p_w_after_aw */*p_rsp_has_cmd */*p_busy_owned
 
 [files]
-../rtl/pen_pkg.sv
-../rtl/pen_axi_arb.sv
-../rtl/pen_axi_wr.sv
-pen_axi_wr_fv.sv
+src/pen_pkg.sv
+src/pen_axi_arb.sv
+src/pen_axi_wr.sv
+src/pen_axi_wr_sva.sv
+src/pen_axi_wr_fv.sv

@@ -20,25 +20,15 @@ module pen_fifo_fv #(
   /* verilator lint_off PROCASSINIT */
   logic             first_r = 1'b1;
   /* verilator lint_on PROCASSINIT */
-  logic [WIDTH-1:0] symbol_a_r;
-  logic [WIDTH-1:0] symbol_b_r;
   logic             valid;
   logic [WIDTH-1:0] head;
   logic             empty;
   logic             full;
   logic [CNT_W-1:0] free;
   logic [CNT_W-1:0] count;
-  logic             b_popped;
 
-  // ==========================================================================
-  // Free symbols and initial reset
-  // ==========================================================================
-
-  // No reset and no next value, so each register holds one arbitrary value
   always_ff @(posedge i_clk) begin
-    first_r    <= 1'b0;
-    symbol_a_r <= symbol_a_r;
-    symbol_b_r <= symbol_b_r;
+    first_r <= 1'b0;
   end
 
   always_comb begin
@@ -48,7 +38,7 @@ module pen_fifo_fv #(
   end
 
   // ==========================================================================
-  // Unit and tracker
+  // Unit, with the checker of pen_fifo_bind.sv
   // ==========================================================================
 
   pen_fifo #(
@@ -68,53 +58,28 @@ module pen_fifo_fv #(
       .o_free (free)
   );
 
-  pen_fifo_track_fv #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
-  ) u_track (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_flush),
-      .i_push      (i_push),
-      .i_push_data (i_data),
-      .i_pop       (i_pop),
-      .i_head_valid(valid),
-      .i_head_data (head),
-      .i_symbol_a  (symbol_a_r),
-      .i_symbol_b  (symbol_b_r),
-      .o_count     (count),
-      .o_b_popped  (b_popped)
-  );
-
   // ==========================================================================
-  // Environment
+  // Environment: the checker's neighbour rules
   // ==========================================================================
 
-  // pop only when valid, push only when not full or popping
+  assign count = u_dut.u_fifo_sva.count_r;
+
   always_comb begin
     if (i_rst_n && !i_flush) begin
-      assume (!i_pop || valid);
+      assume (!i_pop || count != '0);
       assume (!i_push || i_pop || count < CNT_W'(DEPTH));
     end
   end
 
   // ==========================================================================
-  // Properties
+  // Reachability
   // ==========================================================================
 
-  p_valid_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid == (count != '0));
+  c_full_after_pop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) full && i_pop && i_push);
 
-  p_empty_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) empty == (count == '0));
-
-  p_full_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) full == (count == CNT_W'(DEPTH)));
-
-  p_free_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) free == CNT_W'(DEPTH) - count);
-
-  c_b_popped :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) b_popped && count == CNT_W'(DEPTH));
+  c_wrap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pop && 32'(u_dut.rd_ptr_r) == DEPTH - 1);
 
 endmodule

@@ -34,7 +34,7 @@ w129: read_slang pen_pkg.sv pen_secded_enc.sv pen_secded_dec.sv pen_secded_fv.sv
 prep -top pen_secded_fv
 
 [files]
-../rtl/pen_pkg.sv
-../rtl/pen_secded_enc.sv
-../rtl/pen_secded_dec.sv
-pen_secded_fv.sv
+src/pen_pkg.sv
+src/pen_secded_enc.sv
+src/pen_secded_dec.sv
+src/pen_secded_fv.sv

@@ -21,13 +21,14 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-size2: read_slang --ignore-assertions pen_pkg.sv pen_xeng_fence.sv --top pen_xeng_fence -G DEPTH=2
-size4: read_slang --ignore-assertions pen_pkg.sv pen_xeng_fence.sv --top pen_xeng_fence -G DEPTH=4
-size2: read_slang -Wno-undefined-param-override pen_pkg.sv pen_xeng_fence_fv.sv --top pen_xeng_fence_fv -G DEPTH=2
-size4: read_slang -Wno-undefined-param-override pen_pkg.sv pen_xeng_fence_fv.sv --top pen_xeng_fence_fv -G DEPTH=4
+size2: read_slang pen_pkg.sv pen_xeng_fence.sv pen_xeng_fence_sva.sv pen_xeng_fence_fv.sv --top pen_xeng_fence_fv -G DEPTH=2
+size4: read_slang pen_pkg.sv pen_xeng_fence.sv pen_xeng_fence_sva.sv pen_xeng_fence_fv.sv --top pen_xeng_fence_fv -G DEPTH=4
 prep -top pen_xeng_fence_fv
+# The neighbour rules are assumed by the harness
+chformal -assert -remove */*.e_*
 
 [files]
-../rtl/pen_pkg.sv
-../rtl/pen_xeng_fence.sv
-pen_xeng_fence_fv.sv
+src/pen_pkg.sv
+src/pen_xeng_fence.sv
+src/pen_xeng_fence_sva.sv
+src/pen_xeng_fence_fv.sv

@@ -54,46 +54,37 @@ module pen_xeng_fence_fv
       .i_wr_rsp    (i_wr_rsp)
   );
 
-  // ==========================================================================
-  // Reference: outstanding responses and one tracked write
-  // ==========================================================================
-
-  logic [RSP_W-1:0] pending_r;
-  logic [RSP_W-1:0] pending_nxt;
-  logic             tracked_r;
-  logic [ ADDR_W:0] tracked_start_r;
-  logic [ ADDR_W:0] tracked_end_r;
-  logic [RSP_W-1:0] tracked_left_r;
-  logic             tracked_live;
-
-  assign pending_nxt  = pending_r + (i_alloc ? RSP_W'(i_alloc_cmds) : '0) - RSP_W'(i_wr_rsp);
-  assign tracked_live = tracked_r && tracked_left_r != '0;
-
   always_ff @(posedge i_clk) begin
     first_r <= 1'b0;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      pending_r <= '0;
-      tracked_r <= 1'b0;
-    end else begin
-      pending_r <= pending_nxt;
-      if (tracked_live && i_wr_rsp) begin
-        tracked_left_r <= tracked_left_r - 1'b1;
-      end
-      // The tracked write is released by its own last response
-      if (i_alloc && i_track && !tracked_r) begin
-        tracked_r       <= 1'b1;
-        tracked_start_r <= i_wr_start;
-        tracked_end_r   <= i_wr_end;
-        tracked_left_r  <= pending_r + RSP_W'(i_alloc_cmds) - RSP_W'(i_wr_rsp);
-      end
-    end
-  end
+  // ==========================================================================
+  // Checker, the one bound into the unit in simulation
+  // ==========================================================================
+
+  pen_xeng_fence_sva #(
+      .RSP_W(RSP_W)
+  ) u_sva (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_rd_check  (i_rd_check),
+      .i_rd_start  (i_rd_start),
+      .i_rd_end    (i_rd_end),
+      .i_wr_check  (i_wr_check),
+      .i_wr_start  (i_wr_start),
+      .i_wr_end    (i_wr_end),
+      .i_hit       (hit),
+      .i_full      (full),
+      .i_empty     (empty),
+      .i_alloc     (i_alloc),
+      .i_alloc_cmds(i_alloc_cmds),
+      .i_wr_rsp    (i_wr_rsp),
+      .i_track     (i_track)
+  );
 
   // ==========================================================================
-  // Environment: the engine's protocol around the fence
+  // Environment: the checker's neighbour rules and a small address window
   // ==========================================================================
 
   always_comb begin
@@ -109,32 +100,10 @@ module pen_xeng_fence_fv
         assume (i_alloc_cmds != '0 && i_alloc_cmds <= (WBEATS_W + 1)'(CMDS_MAX));
       end
       if (i_wr_rsp) begin
-        assume (pending_r != '0);
-      end
-      if (i_flush) begin
-        assume (pending_r == '0);
+        assume (u_sva.pending_r != '0);
       end
     end
   end
-
-  // ==========================================================================
-  // Properties
-  // ==========================================================================
-
-  // A read or write overlapping an outstanding write is held
-  p_read_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(tracked_live && i_rd_check && i_rd_start < tracked_end_r && tracked_start_r < i_rd_end)
-      || hit);
-
-  p_write_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(tracked_live && i_wr_check && i_wr_start < tracked_end_r && tracked_start_r < i_wr_end)
-      || hit);
-
-  // Entries drain with the responses
-  p_empty_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) empty == (pending_r == '0));
 
   // ==========================================================================
   // Reachability
@@ -142,7 +111,7 @@ module pen_xeng_fence_fv
 
   c_held_then_free :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      tracked_r && !tracked_live && i_rd_check && i_rd_start < tracked_end_r
-      && tracked_start_r < i_rd_end && !hit && full == 1'b0 && pending_r != '0);
+      u_sva.tracked_r && !u_sva.tracked_live && i_rd_check && i_rd_start < u_sva.tracked_end_r
+      && u_sva.tracked_start_r < i_rd_end && !hit && !full && u_sva.pending_r != '0);
 
 endmodule

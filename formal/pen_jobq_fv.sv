@@ -1,0 +1,164 @@
+// ============================================================================
+// pen_jobq_fv.sv : proof harness of the job queue
+// ============================================================================
+
+// The fetch, record and coding job units are black boxes cut free by the
+// script, so their outputs are constrained only by the neighbour rules below.
+module pen_jobq_fv
+  import pen_pkg::*;
+  import pen_jobq_pkg::*;
+(
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input cfg_t                      i_cfg,
+    input logic                      i_axi_idle,
+    input logic                      i_rd_req_ready,
+    input logic                      i_rd_rsp_valid,
+    input rd_rsp_t                   i_rd_rsp,
+    input logic                      i_wr_req_ready,
+    input logic                      i_wr_beat_ready,
+    input logic                      i_wr_rsp_valid,
+    input wr_rsp_t                   i_wr_rsp,
+    input logic                      i_load_ready,
+    input logic                      i_load_done,
+    input outcome_e                  i_load_outcome,
+    input prof_info_t [PROFILES-1:0] i_prof,
+    input logic       [PROFILES-1:0] i_slot_lost,
+    input logic                      i_peel_done,
+    input peel_sum_t                 i_peel_sum,
+    input logic                      i_gfinv_done,
+    input gfinv_res_t                i_gfinv_res,
+    input logic                      i_sched_done,
+    input sched_res_t                i_sched_res
+);
+
+  // The initial value marks the first cycle of the proof, which starts in reset
+
+  /* verilator lint_off PROCASSINIT */
+  logic first_r = 1'b1;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge i_clk) begin
+    first_r <= 1'b0;
+  end
+
+  // ==========================================================================
+  // Unit, with the checker of pen_jobq_bind.sv
+  // ==========================================================================
+
+  pen_jobq u_dut (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (i_cfg),
+      .o_stat         (),
+      .o_evt          (),
+      .i_axi_idle     (i_axi_idle),
+      .o_rd_req_valid (),
+      .o_rd_req       (),
+      .i_rd_req_ready (i_rd_req_ready),
+      .i_rd_rsp_valid (i_rd_rsp_valid),
+      .i_rd_rsp       (i_rd_rsp),
+      .o_rd_rsp_ready (),
+      .o_wr_req_valid (),
+      .o_wr_req       (),
+      .i_wr_req_ready (i_wr_req_ready),
+      .o_wr_beat_valid(),
+      .o_wr_beat      (),
+      .i_wr_beat_ready(i_wr_beat_ready),
+      .i_wr_rsp_valid (i_wr_rsp_valid),
+      .i_wr_rsp       (i_wr_rsp),
+      .o_load_valid   (),
+      .o_load         (),
+      .i_load_ready   (i_load_ready),
+      .i_load_done    (i_load_done),
+      .i_load_outcome (i_load_outcome),
+      .o_load_abort   (),
+      .o_slot_busy    (),
+      .i_prof         (i_prof),
+      .i_slot_lost    (i_slot_lost),
+      .o_job          (),
+      .o_abort        (),
+      .o_peel_start   (),
+      .i_peel_done    (i_peel_done),
+      .i_peel_sum     (i_peel_sum),
+      .o_gfinv_start  (),
+      .i_gfinv_done   (i_gfinv_done),
+      .i_gfinv_res    (i_gfinv_res),
+      .o_sched_start  (),
+      .o_sched_phase  (),
+      .o_sched_failed (),
+      .o_sched_unknown(),
+      .i_sched_done   (i_sched_done),
+      .i_sched_res    (i_sched_res)
+  );
+
+  // ==========================================================================
+  // Environment: the checker's neighbour rules
+  // ==========================================================================
+
+  logic [SEQ_W-1:0] used;
+
+  assign used = u_dut.u_jobq_sva.alloc_r - u_dut.u_jobq_sva.cpl_r;
+
+  always_comb begin
+    if (first_r) begin
+      assume (!i_rst_n);
+    end
+    if (i_rst_n) begin
+      if (u_dut.reserve) begin
+        assume (!u_dut.halted_r && u_dut.reserve_count != '0);
+        assume (SEQ_W'(u_dut.reserve_count) <= SEQ_W'(CONTEXTS) - used);
+      end
+      if (u_dut.fill_valid) begin
+        assume (u_dut.u_jobq_sva.fill_r != u_dut.u_jobq_sva.alloc_r);
+        assume (!u_dut.u_jobq_sva.abort_eval_r);
+      end
+      if (u_dut.exec_busy) begin
+        assume (u_dut.u_jobq_sva.coding_r);
+      end
+      if (u_dut.exec_stoppable) begin
+        assume (u_dut.exec_busy);
+      end
+      if (u_dut.exec_done) begin
+        assume (u_dut.u_jobq_sva.coding_r && !u_dut.exec_busy);
+      end
+      if (u_dut.u_jobq_sva.coding_r) begin
+        assume (u_dut.exec_busy || u_dut.exec_done);
+      end
+      if (u_dut.exec_done && u_dut.u_jobq_sva.stopped_r) begin
+        assume (u_dut.exec_outcome == u_dut.u_jobq_sva.stop_cause_r);
+      end
+      if (i_load_done) begin
+        assume (u_dut.u_jobq_sva.load_wait_r);
+      end
+      if (i_load_done && u_dut.o_load_abort) begin
+        assume (i_load_outcome == OUT_ABORTED);
+      end
+      if (u_dut.rec_done) begin
+        assume (u_dut.rec_valid);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
+
+  c_abort_queued :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.u_jobq_sva.target_queued);
+
+  c_abort_coding :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.u_jobq_sva.target_coding);
+
+  c_abort_loading :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.u_jobq_sva.target_loading);
+
+  c_abort_not_found :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_dut.u_jobq_sva.abort_eval_r && !u_dut.u_jobq_sva.target_found);
+
+  c_window_full_wrap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      used == SEQ_W'(CONTEXTS) && u_dut.rec_done && u_dut.cpl_r == SEQ_W'(CONTEXTS + 1));
+
+endmodule
