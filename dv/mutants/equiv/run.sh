@@ -29,6 +29,19 @@ for id in "${ids[@]}"; do
     cp rtl/*.sv rtl/pen_top.f dv/models/*.sv dv/models/models.f "$dir/$side/"
   done
 
+  # A proof at a reduced size edits the package constants of both sides alike
+  size=dv/mutants/equiv/mutant_$id.size
+  if [ -f "$size" ]; then
+    for side in gold gate; do
+      sed -i -f "$size" "$dir/$side/pen_pkg.sv"
+    done
+    if cmp -s rtl/pen_pkg.sv "$dir/gold/pen_pkg.sv"; then
+      echo "mutant $id: size edit did not apply"
+      failed=$((failed + 1))
+      continue
+    fi
+  fi
+
   IFS=$'\t' read -r _ _ _ file line _ old new _ _ < <(awk -F'\t' -v i="$id" '$1 == i' "$table")
   result="not proved"
   if [ ! -f "$config" ]; then
