@@ -58,7 +58,7 @@ formal-src:
 	    echo "$$file: assertion outside its assertion section"; exit 1; \
 	  fi; \
 	done
-	@for contexts in 2 4 8; do \
+	@for contexts in 2 4; do \
 	  sed -e 's/\(CONTEXTS *= *\)8;/\1'$$contexts';/' -e 's/\(SEQ_W *= *\)16;/\15;/' \
 	    -e 's/\(TAG_W *= *\)16;/\13;/' $(FORMAL_SRC)/pen_pkg.sv > $(FORMAL_SRC)/pen_pkg_ctx$$contexts.sv; \
 	  [ $$(grep -c -E "(CONTEXTS *= *$$contexts|SEQ_W *= *5|TAG_W *= *3);" \

@@ -2,8 +2,8 @@
 # pen_jobq.sby : job order, completion once a job, contexts and ABORT
 # ============================================================================
 
-# The package is read with 2, 4 or 8 contexts, 5-bit sequence numbers and
-# 3-bit tags (formal.mk).
+# ctx2 and ctx4 read the package with 2 or 4 contexts, 5-bit sequence
+# numbers and 3-bit tags (formal.mk), ctx8 reads it unchanged.
 
 [tasks]
 c2 prove ctx2
@@ -14,12 +14,13 @@ c4_cover cover ctx4
 [options]
 timeout 480
 prove: mode prove
-prove: depth 3
+prove: depth 2
 cover: mode cover
 cover: depth 24
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -f pen_jobq_fv.f --top pen_jobq_fv --blackboxed-module pen_jobq_fetch --blackboxed-module pen_jobq_cpl --blackboxed-module pen_jobq_exec
@@ -29,7 +30,7 @@ prep -top pen_jobq_fv
 [files]
 ctx2: pen_pkg.sv src/pen_pkg_ctx2.sv
 ctx4: pen_pkg.sv src/pen_pkg_ctx4.sv
-ctx8: pen_pkg.sv src/pen_pkg_ctx8.sv
+ctx8: src/pen_pkg.sv
 src/pen_jobq_pkg.sv
 src/pen_jobq_fetch.sv
 src/pen_jobq_cpl.sv

@@ -337,7 +337,9 @@ module pen_jobq_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_abort_pend == abort_eval_r)
       && (!abort_eval_r || ((i_abort_seq == abort_seq_r) && (i_abort_target == abort_target_r)
-                            && (abort_seq_r == fill_r - 1'b1))));
+                            && (abort_seq_r == fill_r - 1'b1) && (fill_r != cpl_r)
+                            && !started_r[self_idx]
+                            && !decided_r[self_idx] && (opcode_r[self_idx] == OPC_ABORT))));
 
   h_coding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -353,6 +355,7 @@ module pen_jobq_sva
   h_loading :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (loading_r == (i_ld_state != LD_IDLE)) && (load_wait_r == (i_ld_state == LD_WAIT))
+      && ((i_ld_state == LD_IDLE) || (i_ld_state == LD_REQ) || (i_ld_state == LD_WAIT))
       && (!loading_r || ((i_load_ctx == load_ctx_r) && (load_offset < (disp_r - cpl_r))
                          && loaded_r[load_ctx_r] && !decided_r[load_ctx_r])));
 
