@@ -67,11 +67,13 @@ formal-src:
 	done
 	@cp $(FORMAL_DIR)/*.sby $(FORMAL_BUILD)/
 
-# yosys-abc needs a short TMPDIR. The result line is the status and seconds.
+# yosys-abc needs a short TMPDIR. The result line is the status and the
+# wall-clock seconds of the task.
 $(FORMAL_BUILD)/%.result:
 	@rm -rf $(FORMAL_BUILD)/$*
-	@cd $(FORMAL_BUILD) && TMPDIR=/tmp $(SBY) -f -d $(FORMAL_BUILD)/$* \
+	@start=$$(date +%s); \
+	cd $(FORMAL_BUILD) && TMPDIR=/tmp $(SBY) -f -d $(FORMAL_BUILD)/$* \
 	  pen_$(basename $*).sby $(patsubst .%,%,$(suffix $*)) > $(FORMAL_BUILD)/$*.log 2>&1; \
-	head -n 1 $(FORMAL_BUILD)/$*/status 2> /dev/null | awk '{ print $$1 " " $$3 " s" }' > $@.tmp; \
-	grep -q . $@.tmp || echo ERROR > $@.tmp; \
+	status=$$(head -n 1 $(FORMAL_BUILD)/$*/status 2> /dev/null | cut -d ' ' -f 1); \
+	echo "$${status:-ERROR} $$(( $$(date +%s) - start )) s" > $@.tmp; \
 	mv $@.tmp $@

@@ -17,7 +17,7 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-prove_cap: smtbmc yices
+prove_cap: smtbmc bitwuzla
 prove_id: abc pdr
 prove_split: abc pdr
 prove_ar: abc pdr
@@ -26,6 +26,8 @@ cover: smtbmc yices
 [script]
 read_slang -f pen_axi_rd_issue_fv.f --top pen_axi_rd_issue_fv
 prep -top pen_axi_rd_issue_fv
+# A cover task only shows reachability, the proofs hold the assertions
+cover: chformal -assert -remove
 # Each full proof keeps one group of properties. The neighbour rules are
 # assumed by the harness, so their assertions are dropped.
 prove_id: chformal -assert -remove */*.e_* */*p_cap_* */*h_cap_* */*p_split_* */*p_ar_*

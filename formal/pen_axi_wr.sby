@@ -23,6 +23,8 @@ cover: smtbmc yices
 [script]
 read_slang pen_pkg.sv pen_axi_arb.sv pen_axi_wr.sv pen_axi_wr_sva.sv pen_axi_wr_fv.sv --top pen_axi_wr_fv
 prep -top pen_axi_wr_fv
+# A cover task only shows reachability, the proofs hold the assertions
+cover: chformal -assert -remove
 # The neighbour rules are assumed by the harness
 chformal -assert -remove */*.e_*
 # The full proof covers the address channel, the bounded task the rest

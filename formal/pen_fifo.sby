@@ -22,7 +22,8 @@ cover: mode cover
 cover: depth 16
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 size1: read_slang -f pen_fifo_fv.f --top pen_fifo_fv -G DEPTH=1
@@ -35,6 +36,8 @@ size8: read_slang -f pen_fifo_fv.f --top pen_fifo_fv -G DEPTH=8
 size16: read_slang -f pen_fifo_fv.f --top pen_fifo_fv -G DEPTH=16
 size32: read_slang -f pen_fifo_fv.f --top pen_fifo_fv -G DEPTH=32
 prep -top pen_fifo_fv
+# A cover task only shows reachability, the proofs hold the assertions
+cover: chformal -assert -remove
 
 [files]
 src/pen_fifo.sv

@@ -26,6 +26,8 @@ cover: smtbmc yices
 read_slang -f pen_jobq_fv.f --top pen_jobq_fv --blackboxed-module pen_jobq_fetch --blackboxed-module pen_jobq_cpl --blackboxed-module pen_jobq_exec
 cutpoint -blackbox
 prep -top pen_jobq_fv
+# A cover task only shows reachability, the proofs hold the assertions
+cover: chformal -assert -remove
 
 [files]
 ctx2: pen_pkg.sv src/pen_pkg_ctx2.sv

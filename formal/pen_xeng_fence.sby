@@ -24,6 +24,8 @@ cover: smtbmc yices
 size2: read_slang pen_pkg.sv pen_xeng_fence.sv pen_xeng_fence_sva.sv pen_xeng_fence_fv.sv --top pen_xeng_fence_fv -G DEPTH=2
 size4: read_slang pen_pkg.sv pen_xeng_fence.sv pen_xeng_fence_sva.sv pen_xeng_fence_fv.sv --top pen_xeng_fence_fv -G DEPTH=4
 prep -top pen_xeng_fence_fv
+# A cover task only shows reachability, the proofs hold the assertions
+cover: chformal -assert -remove
 # The neighbour rules are assumed by the harness
 chformal -assert -remove */*.e_*
 
