@@ -14,8 +14,10 @@ TOP_TOOL      ?= sim
 TOP_BUILD     ?= $(TOP_ROOT)/build/top
 TOP_OBJ       := $(TOP_BUILD)/obj_$(TOP_TOOL)
 TOP_BIN       := $(TOP_OBJ)/simv
-TOP_RTL       ?= -F $(TOP_ROOT)/rtl/pen_top.f -F $(TOP_ROOT)/dv/models/models.f
-TOP_RTL_DEPS  ?= $(wildcard $(TOP_ROOT)/rtl/*.sv $(TOP_ROOT)/rtl/*.f $(TOP_ROOT)/dv/models/*.sv)
+TOP_RTL       ?= -F $(TOP_ROOT)/rtl/pen_top.f -F $(TOP_ROOT)/dv/models/models.f \
+                 -F $(TOP_ROOT)/formal/sva/sva.f
+TOP_RTL_DEPS  ?= $(wildcard $(TOP_ROOT)/rtl/*.sv $(TOP_ROOT)/rtl/*.f $(TOP_ROOT)/dv/models/*.sv \
+                 $(TOP_ROOT)/formal/sva/*.sv $(TOP_ROOT)/formal/sva/*.f)
 TOP_MODEL_CPP ?= $(addprefix $(TOP_ROOT)/dv/model/,pen_model.cpp pen_model_base.cpp \
                  pen_model_struct.cpp pen_model_dense.cpp)
 TOP_CPP       := $(wildcard $(TOP_ROOT)/dv/top/*.cpp) \

@@ -19,6 +19,15 @@ AXI_RTL := \
   rtl/pen_axi_wr.sv \
   rtl/pen_axi.sv
 
+# Checkers of the formal properties, bound into the unit
+AXI_RTL += \
+  formal/sva/pen_fifo_sva.sv \
+  formal/sva/pen_fifo_bind.sv \
+  formal/sva/pen_axi_rd_issue_sva.sv \
+  formal/sva/pen_axi_rd_issue_bind.sv \
+  formal/sva/pen_axi_wr_sva.sv \
+  formal/sva/pen_axi_wr_bind.sv
+
 AXI_CPP  := $(AXI_DIR)/tb_axi.cpp dv/models/pen_ram_flip.cpp
 AXI_DEPS := $(AXI_RTL) $(AXI_CPP) dv/models/pen_ram_flip.h dv/models/models.f \
   $(wildcard dv/models/*.sv)

@@ -16,6 +16,11 @@ GFINV_RTL := \
   rtl/pen_ecc_tp.sv \
   rtl/pen_gfinv.sv
 
+# Checkers of the formal properties, bound into the unit
+GFINV_RTL += \
+  formal/sva/pen_fifo_sva.sv \
+  formal/sva/pen_fifo_bind.sv
+
 GFINV_CPP  := $(GFINV_DIR)/tb_gfinv.cpp dv/models/pen_ram_flip.cpp \
   dv/model/pen_model_base.cpp dv/model/pen_model_struct.cpp dv/model/pen_model_dense.cpp
 GFINV_DEPS := $(GFINV_RTL) $(GFINV_CPP) $(GFINV_DIR)/tb_gfinv.sv dv/models/pen_ram_flip.h \

@@ -28,6 +28,11 @@ PEEL_RTL := \
   rtl/pen_inact.sv \
   rtl/pen_dense.sv
 
+# Checkers of the formal properties, bound into the unit
+PEEL_RTL += \
+  formal/sva/pen_fifo_sva.sv \
+  formal/sva/pen_fifo_bind.sv
+
 # The expected results come from the reference model, built into the harness
 PEEL_MODEL_CPP := $(addprefix $(abspath dv/model)/,pen_model.cpp pen_model_base.cpp pen_model_struct.cpp \
   pen_model_dense.cpp)

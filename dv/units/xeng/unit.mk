@@ -23,6 +23,13 @@ XENG_RTL := \
   rtl/pen_xeng_exec.sv \
   rtl/pen_xeng.sv
 
+# Checkers of the formal properties, bound into the unit
+XENG_RTL += \
+  formal/sva/pen_fifo_sva.sv \
+  formal/sva/pen_fifo_bind.sv \
+  formal/sva/pen_xeng_fence_sva.sv \
+  formal/sva/pen_xeng_fence_bind.sv
+
 XENG_CPP  := $(XENG_DIR)/tb_xeng.cpp dv/models/pen_ram_flip.cpp
 XENG_DEPS := $(XENG_RTL) $(XENG_CPP) $(XENG_DIR)/tb_xeng.sv dv/models/pen_ram_flip.h \
   dv/models/models.f $(wildcard dv/models/*.sv)
