@@ -13,3 +13,6 @@ SRAM_MACROS  = $(shell sed -n 's/^module \(RM_IHPSG13_[A-Za-z0-9_]*\).*/\1/p' $(
 ELAB_LINT    = gatesyn lint --top $(1) --rules chip --no-latches \
   --empty-blackboxes --ours $(SRAM_STUBS) $(addprefix --blackbox ,$(SRAM_MACROS)) \
   --lists $(3)/ -F $(2)
+
+# Commands that the checks of continuous integration call
+CI_TOOLS := poppy gatesyn verilator verilator_coverage slang sby eqy yosys lcov genhtml
