@@ -16,3 +16,7 @@ ELAB_LINT    = gatesyn lint --top $(1) --rules chip --no-latches \
 
 # Commands that the checks of continuous integration call
 CI_TOOLS := poppy gatesyn verilator verilator_coverage slang sby eqy yosys lcov genhtml
+
+# Compiler cache for the C++ of the simulation builds, where installed
+OBJCACHE ?= $(shell command -v ccache 2> /dev/null)
+export OBJCACHE
