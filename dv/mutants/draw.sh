@@ -54,7 +54,7 @@ pool=$(candidates | applicable)
 control=$(grep -E -- "$control_re" <<< "$pool" | shuf -n "$n_control" --random-source=<(seeded) || true)
 data=$(grep -vE -- "$control_re" <<< "$pool" | shuf -n "$n_data" --random-source=<(seeded) || true)
 
-next_id=$(($(grep -c . "$table" 2> /dev/null || echo 1)))
+next_id=$(($(awk -F'\t' '$1 ~ /^[0-9]+$/ && $1 > max { max = $1 } END { print max + 0 }' "$table" 2> /dev/null || echo 0) + 1))
 [ -f "$table" ] || printf 'id\tunit\tclass\tfile\tline\toperator\told\tnew\ttest\tbinary\n' > "$table"
 emit() {
   local class=$1

@@ -12,6 +12,12 @@ table=dv/mutants/mutants.tsv
 work=$PWD/build/mutants
 jobs=${MUTANT_JOBS:-$(nproc)}
 
+# The copies differ from each other in one RTL file. With the compiler cache
+# of the build rooted above them, each build compiles only what the mutant
+# changed.
+export CCACHE_BASEDIR=$work
+export CCACHE_DIR=$work/ccache
+
 # One mutant
 if [ "${1:-}" = "--one" ]; then
   id=$2
@@ -43,9 +49,25 @@ if [ "${1:-}" = "--one" ]; then
 fi
 
 mkdir -p "$work"
+
 ids=("$@")
 if [ ${#ids[@]} -eq 0 ]; then
-  mapfile -t ids < <(awk -F'\t' 'NR > 1 && $9 != "-" && $9 !~ /^waived/ { print $1 }' "$table")
+  mapfile -t ids < <(awk -F'\t' '$1 ~ /^[0-9]+$/ && $9 != "-" && $9 !~ /^waived/ { print $1 }' "$table")
+fi
+
+# With top-level rows to run, an unmutated copy builds the top level once
+# first, which fills the cache and shows that the design itself builds
+top_rows=$(for id in "${ids[@]}"; do awk -F'\t' -v i="$id" '$1 == i && $9 ~ /^top-/' "$table"; done)
+warm=$work/unmutated
+if [ -n "$top_rows" ]; then
+  rm -rf "$warm"
+  mkdir -p "$warm"
+  tar --exclude=./build --exclude=./.git -cf - . | tar -C "$warm" -xf -
+  if ! make -C "$warm" --no-print-directory top-build > "$warm/build.log" 2>&1; then
+    tail -20 "$warm/build.log"
+    echo "mutants: the unmutated design does not build"
+    exit 1
+  fi
 fi
 
 printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} "$0" --one {} | sort -n -k2 | tee "$work/summary.txt"
