@@ -76,6 +76,19 @@ elab:
 
 include tools/synth.mk
 
+# ============================================================================
+# Continuous integration
+# ============================================================================
+
+# Every command that a check calls must be on PATH, or the run stops here
+.PHONY: check-tools
+check-tools:
+	@missing=0; \
+	for tool in $(CI_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "$$tool is missing"; missing=1; }; \
+	done; \
+	[ $$missing -eq 0 ] && echo "check-tools: $(words $(CI_TOOLS)) commands found"
+
 .PHONY: clean
 clean:
 	rm -rf $(BUILD)
