@@ -298,6 +298,8 @@ module pen_dense
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // assertions and their helpers, never synthesized
+  // verilator coverage_off
   logic [INACT_W-1:0] pivot_count;
   logic [   COLS-1:0] diagonal;
   logic [   COLS-1:0] reduced;
@@ -370,6 +372,7 @@ module pen_dense
 
   a_idle_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> !insert && !o_test_valid);
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -607,6 +607,8 @@ module pen_jobq
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // assertions and their helpers, never synthesized
+  // verilator coverage_off
   logic [CTX_CNT_W-1:0] running;
   logic [CTX_CNT_W-1:0] fill_dist;
   logic [CTX_CNT_W-1:0] disp_dist;
@@ -689,6 +691,7 @@ module pen_jobq
 
   a_abort_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_pend_r |-> !fill_valid);
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -237,6 +237,8 @@ module pen_jobq_cpl
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // assertions and their helpers, never synthesized
+  // verilator coverage_off
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(
@@ -265,6 +267,7 @@ module pen_jobq_cpl
   a_beat1_after_rsp0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == CP_RSP0) && (state_nxt == CP_BEAT1) |-> i_wr_rsp_valid && !i_wr_rsp.bus_error);
+  // verilator coverage_on
 `endif
 
 endmodule

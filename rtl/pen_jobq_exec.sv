@@ -426,6 +426,8 @@ module pen_jobq_exec
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // assertions and their helpers, never synthesized
+  // verilator coverage_off
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == EX_IDLE);
 
@@ -489,6 +491,7 @@ module pen_jobq_exec
   ) && $stable(
       job_r.kind
   ));
+  // verilator coverage_on
 `endif
 
 endmodule

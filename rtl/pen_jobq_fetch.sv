@@ -281,6 +281,8 @@ module pen_jobq_fetch
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // assertions and their helpers, never synthesized
+  // verilator coverage_off
   logic [BEATS_W:0] beats_due_r;
   logic [BEATS_W:0] beats_issued;
 
@@ -330,6 +332,7 @@ module pen_jobq_fetch
   a_sq_reset_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cfg.sq_reset |-> !req_valid_r && (beats_due_r == '0));
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -28,6 +28,8 @@ module pen_ram_array #(
   assign o_rdata = mem_r[i_raddr];
 
 `ifndef SYNTHESIS
+  // testbench access to the RAM arrays, never synthesized
+  // verilator coverage_off
   // ==========================================================================
   // Bit-flip access for the testbench
   // ==========================================================================
@@ -60,6 +62,7 @@ module pen_ram_array #(
     end
     pen_ram_store_register($sformatf("%m"), int'(DEPTH), int'(WIDTH));
   end
+  // verilator coverage_on
 `endif
 
 endmodule

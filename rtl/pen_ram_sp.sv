@@ -35,6 +35,8 @@ module pen_ram_sp #(
   // that a wide array does not split into dozens of narrow macros
   localparam int unsigned INSTANCE_COST = 100_000;
 
+  // constant functions of the macro choice, evaluated at elaboration
+  // verilator coverage_off
   function automatic int unsigned macro_depth(input int unsigned kind);
     case (kind)
       M64X64:   return 64;
@@ -90,6 +92,7 @@ module pen_ram_sp #(
     end
     return best;
   endfunction
+  // verilator coverage_on
 
   localparam bit USE_FLOPS = (DEPTH * WIDTH <= FLOP_BITS_MAX);
   localparam int unsigned MACRO = best_macro();
@@ -102,6 +105,8 @@ module pen_ram_sp #(
   localparam int unsigned ROW_SLOTS = 1 << ROW_BITS;
 
 `ifndef SYNTHESIS
+  // testbench access to the RAM arrays, never synthesized
+  // verilator coverage_off
   import "DPI-C" context function void pen_ram_logical(
     input string path,
     input int    depth,
@@ -117,6 +122,7 @@ module pen_ram_sp #(
   );
 
   initial pen_ram_logical($sformatf("%m"), int'(DEPTH), int'(WIDTH));
+  // verilator coverage_on
 `endif
 
   if (USE_FLOPS) begin : g_flop
@@ -149,7 +155,10 @@ module pen_ram_sp #(
     assign o_rdata = rdata_r;
 
 `ifndef SYNTHESIS
+    // testbench access to the RAM arrays, never synthesized
+    // verilator coverage_off
     initial pen_ram_tile($sformatf("%m"), 0, 0, int'(DEPTH), int'(WIDTH));
+    // verilator coverage_on
 `endif
 
   end else begin : g_macro
@@ -199,9 +208,12 @@ module pen_ram_sp #(
         assign macro_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH] = dout;
 
 `ifndef SYNTHESIS
+        // testbench access to the RAM arrays, never synthesized
+        // verilator coverage_off
         initial
           pen_ram_tile($sformatf("%m"), row * int'(MACRO_DEPTH), col * int'(MACRO_WIDTH),
                        int'(MACRO_DEPTH), int'(MACRO_WIDTH));
+        // verilator coverage_on
 `endif
 
         // Write-through is never used, so REN is the complement of WEN

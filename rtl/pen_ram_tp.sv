@@ -32,6 +32,8 @@ module pen_ram_tp #(
   // Each instance is charged 0.1 mm2 for its halo, straps and pin access
   localparam int unsigned INSTANCE_COST = 100_000;
 
+  // constant functions of the macro choice, evaluated at elaboration
+  // verilator coverage_off
   function automatic int unsigned macro_depth(input int unsigned kind);
     case (kind)
       M64X32:  return 64;
@@ -71,6 +73,7 @@ module pen_ram_tp #(
     end
     return best;
   endfunction
+  // verilator coverage_on
 
   localparam bit USE_FLOPS = (DEPTH * WIDTH <= FLOP_BITS_MAX);
   localparam int unsigned MACRO = best_macro();
@@ -82,6 +85,8 @@ module pen_ram_tp #(
   localparam int unsigned ROW_SLOTS = 1 << ROW_BITS;
 
 `ifndef SYNTHESIS
+  // testbench access to the RAM arrays, never synthesized
+  // verilator coverage_off
   import "DPI-C" context function void pen_ram_logical(
     input string path,
     input int    depth,
@@ -97,6 +102,7 @@ module pen_ram_tp #(
   );
 
   initial pen_ram_logical($sformatf("%m"), int'(DEPTH), int'(WIDTH));
+  // verilator coverage_on
 `endif
 
   if (USE_FLOPS) begin : g_flop
@@ -129,7 +135,10 @@ module pen_ram_tp #(
     assign o_rdata = rdata_r;
 
 `ifndef SYNTHESIS
+    // testbench access to the RAM arrays, never synthesized
+    // verilator coverage_off
     initial pen_ram_tile($sformatf("%m"), 0, 0, int'(DEPTH), int'(WIDTH));
+    // verilator coverage_on
 `endif
 
   end else begin : g_macro
@@ -231,9 +240,12 @@ module pen_ram_tp #(
         assign macro_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH] = dout;
 
 `ifndef SYNTHESIS
+        // testbench access to the RAM arrays, never synthesized
+        // verilator coverage_off
         initial
           pen_ram_tile($sformatf("%m"), row * int'(MACRO_DEPTH), col * int'(MACRO_WIDTH),
                        int'(MACRO_DEPTH), int'(MACRO_WIDTH));
+        // verilator coverage_on
 `endif
 
         // Port A only writes and port B only reads

@@ -93,6 +93,8 @@ module pen_regs
   // Counter offsets: the first eight, one a record outcome, then source
   // segments, restored segments and retries, then a corrected and an
   // uncorrectable counter for each SEC-DED source
+  // called with constant arguments only, folded at elaboration
+  // verilator coverage_off
   function automatic logic [11:0] stat_addr(input int unsigned stat);
     if (stat < ST_OUTCOME) begin
       return A_STAT_BASE + 12'(4 * stat);
@@ -103,6 +105,7 @@ module pen_regs
     end
     return A_STAT_ECC_BASE + 12'(4 * (stat - ST_ECC_SRC));
   endfunction
+  // verilator coverage_on
 
   // verilog_format: off
   localparam logic [3:0] RING_LOG2_MIN   = 4'd4;
@@ -497,6 +500,8 @@ module pen_regs
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // assertions and their helpers, never synthesized
+  // verilator coverage_off
   // no transfer completes in reset
   a_pready_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
@@ -553,6 +558,7 @@ module pen_regs
   ) && $stable(
       i_pwrite
   ));
+  // verilator coverage_on
 `endif
 
 endmodule

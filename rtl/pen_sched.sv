@@ -596,6 +596,8 @@ module pen_sched
   assign o_op       = rs_prog ? rs_op : gen_op;
 
 `ifndef SYNTHESIS
+  // testbench access to the RAM arrays, never synthesized
+  // verilator coverage_off
   // ==========================================================================
   // Phase length (simulation only)
   // ==========================================================================
@@ -613,6 +615,7 @@ module pen_sched
                phase_cycles);
     end
   end
+  // verilator coverage_on
 `endif
 
   // ==========================================================================

@@ -537,6 +537,8 @@ module pen_sched_gen
   assign o_incomplete  = incomplete_r;
 
 `ifndef SYNTHESIS
+  // testbench access to the RAM arrays, never synthesized
+  // verilator coverage_off
   // ==========================================================================
   // Beat counts (simulation only)
   // ==========================================================================
@@ -598,6 +600,7 @@ module pen_sched_gen
       end
     end
   end
+  // verilator coverage_on
 `endif
 
   // ==========================================================================

@@ -268,6 +268,8 @@ module pen_scrub
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // assertions and their helpers, never synthesized
+  // verilator coverage_off
   a_one_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {o_ptr_req, o_col_req, o_row_req}
@@ -285,6 +287,7 @@ module pen_scrub
 
   a_paced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_gnt |=> !read_gnt);
+  // verilator coverage_on
 `endif
 
 endmodule

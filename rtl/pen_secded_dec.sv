@@ -19,6 +19,8 @@ module pen_secded_dec #(
   // Hamming positions of the data bits
   // ==========================================================================
 
+  // constant functions of the masks, evaluated at elaboration
+  // verilator coverage_off
   function automatic logic [WIDTH-1:0][HAMMING_W-1:0] data_positions();
     logic [WIDTH-1:0][HAMMING_W-1:0] positions;
     int unsigned position;
@@ -44,6 +46,7 @@ module pen_secded_dec #(
     end
     return masks;
   endfunction
+  // verilator coverage_on
 
   localparam logic [WIDTH-1:0][HAMMING_W-1:0] POSITIONS = data_positions();
   localparam logic [HAMMING_W-1:0][WIDTH-1:0] MASKS = hamming_masks();

@@ -17,6 +17,8 @@ module pen_secded_enc #(
   // ==========================================================================
 
   // Data bit j takes the j-th Hamming position that is not a power of two
+  // constant function of the masks, evaluated at elaboration
+  // verilator coverage_off
   function automatic logic [HAMMING_W-1:0][WIDTH-1:0] hamming_masks();
     logic [HAMMING_W-1:0][WIDTH-1:0] masks;
     int unsigned position;
@@ -33,6 +35,7 @@ module pen_secded_enc #(
     end
     return masks;
   endfunction
+  // verilator coverage_on
 
   localparam logic [HAMMING_W-1:0][WIDTH-1:0] MASKS = hamming_masks();
 
