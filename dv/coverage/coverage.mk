@@ -15,9 +15,9 @@ COV_TIMEOUT ?= 480
 LCOV_FLAGS  := --branch-coverage --quiet
 
 # Every testbench that builds with Verilator
-COV_SOURCES := axi peel xeng edac dense gfinv top
+COV_SOURCES := axi peel xeng edac dense gfinv regs scrub top
 
-COV_FLAGS   := --coverage-line --coverage-user $(COV_DIR)/exclusions.vlt
+COV_FLAGS   := --coverage-line --coverage-user
 COV_DUMP    := $(COV_DIR)/pen_cov_dump.sv $(COV_DIR)/pen_cov_dump.cpp
 
 .PHONY: coverage cov-report $(addprefix cov-,$(COV_SOURCES))
@@ -38,7 +38,7 @@ coverage:
 COV_REPORT := $(COV_BUILD)/report
 
 cov-report:
-	@for tool in verilator_coverage lcov genhtml; do \
+	@for tool in verilator_coverage lcov genhtml python3; do \
 	  command -v $$tool > /dev/null || { echo "coverage: $$tool is missing (apt-get install -y lcov)"; exit 1; }; \
 	done
 	@for source in $(COV_SOURCES); do \
@@ -49,12 +49,26 @@ cov-report:
 	verilator_coverage --annotate $(COV_REPORT)/annotate --annotate-min 1 \
 	  $(COV_REPORT)/merged.dat > $(COV_REPORT)/annotate.txt
 	verilator_coverage --write-info $(COV_REPORT)/all.info $(COV_REPORT)/merged.dat
+	@! grep '^SF:rtl/' $(COV_REPORT)/all.info || \
+	  { echo "coverage: RTL named by a relative path would be left out"; exit 1; }
 	lcov $(LCOV_FLAGS) --extract $(COV_REPORT)/all.info '$(COV_ROOT)/rtl/*' \
 	  --output-file $(COV_REPORT)/rtl.info
-	genhtml $(LCOV_FLAGS) --output-directory $(COV_REPORT)/html $(COV_REPORT)/rtl.info
-	lcov $(LCOV_FLAGS) --list $(COV_REPORT)/rtl.info | tee $(COV_REPORT)/files.txt
+	verilator_coverage --write $(COV_REPORT)/top.dat $(COV_DATA)/top_*.dat
+	verilator_coverage --write-info $(COV_REPORT)/top_all.info $(COV_REPORT)/top.dat
+	lcov $(LCOV_FLAGS) --extract $(COV_REPORT)/top_all.info '$(COV_ROOT)/rtl/*' \
+	  --output-file $(COV_REPORT)/top.info
+	genhtml $(LCOV_FLAGS) --output-directory $(COV_REPORT)/html $(COV_REPORT)/rtl.info > /dev/null
+	lcov $(LCOV_FLAGS) --list $(COV_REPORT)/rtl.info > $(COV_REPORT)/files.txt
 	lcov --branch-coverage --summary $(COV_REPORT)/rtl.info 2>&1 | tee $(COV_REPORT)/summary.txt
-	@$(COV_DIR)/threshold.sh $(COV_REPORT)/summary.txt $(COV_MIN)
+	@status=0; \
+	python3 $(COV_DIR)/report.py units $(COV_REPORT)/rtl.info $(COV_REPORT)/top.info \
+	  $(COV_DIR)/units.tsv $(COV_MIN) | tee $(COV_REPORT)/units.txt; \
+	[ $${PIPESTATUS[0]} = 0 ] || status=1; \
+	python3 $(COV_DIR)/report.py covers $(COV_REPORT)/top.dat $(COV_DIR)/cover_points.tsv \
+	  | tee $(COV_REPORT)/covers.txt; \
+	[ $${PIPESTATUS[0]} = 0 ] || status=1; \
+	$(COV_DIR)/threshold.sh $(COV_REPORT)/summary.txt $(COV_MIN) || status=1; \
+	exit $$status
 
 cov-status-%:
 	@echo "coverage: $* started"
@@ -69,17 +83,17 @@ cov-status-%:
 # Each build reuses the unit's own sources, flags and run arguments. Units
 # whose harness does not write coverage get the final-block writer bound in.
 
-$(COV_BUILD)/axi/simv: $(AXI_DEPS) $(COV_DIR)/exclusions.vlt
+$(COV_BUILD)/axi/simv: $(AXI_DEPS)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(AXI_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
 	  $(addprefix $(COV_ROOT)/,$(AXI_RTL)) -F dv/models/models.f $(AXI_CPP) -o ../simv
 
-$(COV_BUILD)/peel/simv: $(PEEL_DEPS) $(COV_DIR)/exclusions.vlt
+$(COV_BUILD)/peel/simv: $(PEEL_DEPS)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(PEEL_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
 	  $(addprefix $(COV_ROOT)/,$(PEEL_RTL)) -F dv/models/models.f $(PEEL_DIR)/tb_peel.sv $(PEEL_CPP) -o ../simv
 
-$(COV_BUILD)/xeng/simv: $(XENG_DEPS) $(COV_DIR)/exclusions.vlt
+$(COV_BUILD)/xeng/simv: $(XENG_DEPS)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(XENG_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
 	  $(addprefix $(COV_ROOT)/,$(XENG_RTL)) -F dv/models/models.f $(XENG_DIR)/tb_xeng.sv $(XENG_CPP) -o ../simv
@@ -87,21 +101,31 @@ $(COV_BUILD)/xeng/simv: $(XENG_DEPS) $(COV_DIR)/exclusions.vlt
 $(COV_BUILD)/dense/simv: $(DENSE_DEPS)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(DENSE_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
-	  $(DENSE_RTL) $(DENSE_DIR)/tb_dense.sv $(DENSE_CPP) -o ../simv
+	  $(addprefix $(COV_ROOT)/,$(DENSE_RTL)) $(DENSE_DIR)/tb_dense.sv $(DENSE_CPP) -o ../simv
 
 $(COV_BUILD)/gfinv/simv: $(GFINV_DEPS)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(GFINV_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
-	  $(GFINV_RTL) -F dv/models/models.f $(GFINV_DIR)/tb_gfinv.sv $(GFINV_CPP) -o ../simv
+	  $(addprefix $(COV_ROOT)/,$(GFINV_RTL)) -F dv/models/models.f $(GFINV_DIR)/tb_gfinv.sv $(GFINV_CPP) -o ../simv
 
 $(COV_BUILD)/edac/simv: $(EDAC_RTL) $(EDAC_CPP) $(EDAC_DIR)/pen_edac_tb.sv $(COV_DUMP) \
-    $(COV_DIR)/exclusions.vlt \
+    \
     dv/models/pen_ram_flip.h dv/models/models.f $(wildcard dv/models/*.sv)
 	@mkdir -p $(@D)
 	@echo 'bind pen_edac_tb pen_cov_dump u_cov_dump ();' > $(@D)/bind.sv
 	$(VERILATOR) $(EDAC_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
 	  $(addprefix $(COV_ROOT)/,$(EDAC_RTL)) -F dv/models/models.f $(EDAC_DIR)/pen_edac_tb.sv $(COV_DUMP) $(@D)/bind.sv \
 	  $(EDAC_CPP) -o ../simv
+
+$(COV_BUILD)/regs/simv: $(REGS_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(REGS_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
+	  $(addprefix $(COV_ROOT)/,$(REGS_RTL)) $(REGS_DIR)/tb_regs.sv $(REGS_CPP) -o ../simv
+
+$(COV_BUILD)/scrub/simv: $(SCRUB_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SCRUB_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
+	  $(addprefix $(COV_ROOT)/,$(SCRUB_RTL)) $(SCRUB_DIR)/tb_scrub.sv $(SCRUB_CPP) -o ../simv
 
 # Runs start in an empty folder, and only a passing run hands over its data
 define COV_UNIT_RUN
@@ -123,6 +147,12 @@ cov-peel: $(COV_BUILD)/peel/simv
 cov-xeng: $(COV_BUILD)/xeng/simv
 	$(call COV_UNIT_RUN,xeng,$(XENG_RUN_ARGS))
 
+cov-regs: $(COV_BUILD)/regs/simv
+	$(call COV_UNIT_RUN,regs,$(REGS_RUN_ARGS))
+
+cov-scrub: $(COV_BUILD)/scrub/simv
+	$(call COV_UNIT_RUN,scrub,$(SCRUB_RUN_ARGS))
+
 cov-dense: $(COV_BUILD)/dense/simv
 	$(call COV_UNIT_RUN,dense,$(DENSE_RUN_ARGS))
 
@@ -141,13 +171,14 @@ COV_TOP_BIN := $(COV_BUILD)/top/obj_verilator/simv
 
 cov-top:
 	@mkdir -p $(COV_BUILD)/top
-	@echo 'bind pen_top pen_cov_dump u_cov_dump ();' > $(COV_BUILD)/top/bind.sv
+	@{ echo 'bind pen_top pen_cov_dump u_cov_dump ();'; \
+	  echo 'bind pen_top pen_cover u_cover (.*);'; } > $(COV_BUILD)/top/bind.sv
 	$(MAKE) --no-print-directory -f $(COV_ROOT)/dv/top/top.mk top-build TOP_TOOL=verilator \
 	  TOP_BUILD=$(COV_BUILD)/top TOP_VERILATE_EXTRA="$(COV_FLAGS)" \
 	  TOP_RTL_DEPS="$(wildcard $(COV_ROOT)/rtl/*.sv $(COV_ROOT)/rtl/*.f $(COV_ROOT)/dv/models/*.sv) \
-	  $(COV_DIR)/exclusions.vlt" \
+	  $(COV_DIR)/pen_cover.sv $(COV_DIR)/pen_cov_dump.sv" \
 	  TOP_RTL="-F $(COV_ROOT)/rtl/pen_top.f -F $(COV_ROOT)/dv/models/models.f \
-	  $(COV_DIR)/pen_cov_dump.sv $(COV_BUILD)/top/bind.sv" \
+	  $(COV_DIR)/pen_cov_dump.sv $(COV_DIR)/pen_cover.sv $(COV_BUILD)/top/bind.sv" \
 	  TOP_EXTRA_CPP=$(COV_DIR)/pen_cov_dump.cpp
 	$(COV_DIR)/run_top.sh $(COV_TOP_BIN) $(COV_ROOT)/dv/top/tests.list \
 	  $(COV_ROOT)/dv/top/known_failures.list $(COV_BUILD)/top/run \

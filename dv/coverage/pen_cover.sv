@@ -1,0 +1,250 @@
+// ============================================================================
+// pen_cover.sv : cover points of the top-level test plan
+// ============================================================================
+
+// Bound into pen_top by the coverage build. Ports connect by name to the
+// nets of pen_top. The few signals inside a unit are named hierarchically,
+// so a renamed signal stops the build rather than losing its point.
+module pen_cover
+  import pen_pkg::*;
+(
+  input logic                                   i_clk,
+  input logic                                   i_rst_n,
+  input logic                                   i_psel,
+  input logic                                   o_arvalid,
+  input logic                                   i_arready,
+  input logic                                   i_rvalid,
+  input logic                                   o_rready,
+  input logic                                   i_rlast,
+  input cfg_t                                   cfg,
+  input jq_stat_t                               jq_stat,
+  input jq_evt_t                                jq_evt,
+  input logic       [                   23:0]   scrub_interval,
+  input logic       [           RD_PORTS-1:0]   rd_rsp_valid,
+  input rd_rsp_t    [           RD_PORTS-1:0]   rd_rsp,
+  input logic       [           RD_PORTS-1:0]   rd_rsp_ready,
+  input logic       [           RD_PORTS-1:0]   rd_req_valid,
+  input logic       [           RD_PORTS-1:0]   rd_req_ready,
+  input logic       [           WR_PORTS-1:0]   wr_req_valid,
+  input wr_req_t    [           WR_PORTS-1:0]   wr_req,
+  input logic       [           WR_PORTS-1:0]   wr_req_ready,
+  input logic       [           WR_PORTS-1:0]   wr_rsp_valid,
+  input wr_rsp_t                                wr_rsp,
+  input logic                                   load_valid,
+  input load_cmd_t                              load_cmd,
+  input logic                                   load_ready,
+  input logic                                   load_done,
+  input outcome_e                               load_outcome,
+  input logic                                   load_abort,
+  input logic       [           PROFILES-1:0]   slot_lost,
+  input logic       [           PROFILES-1:0]   prof_valid,
+  input job_t                                   job,
+  input logic                                   datapath_abort,
+  input logic                                   peel_start,
+  input logic                                   peel_done,
+  input peel_sum_t                              peel_sum,
+  input logic                                   sched_start,
+  input phase_e                                 sched_phase,
+  input logic                                   sched_done,
+  input logic                                   gfinv_start,
+  input logic                                   gfinv_done,
+  input logic                                   inact_cmd_valid,
+  input logic                                   inact_cmd_ready,
+  input logic                                   dense_row_valid,
+  input logic                                   dense_row_ready,
+  input logic                                   crc_fail_valid,
+  input logic       [ECC_SRCS-1:0][ECC_CNT_W-1:0] ecc_ce,
+  input logic       [ECC_SRCS-1:0][ECC_CNT_W-1:0] ecc_ue
+);
+
+  // ==========================================================================
+  // Phase and traffic trackers
+  // ==========================================================================
+
+  localparam int unsigned OUT_W = 5;
+
+  logic             reset_prev_r;
+  logic [OUT_W-1:0] reads_out_r;
+  logic             in_load_r;
+  logic             in_peel_r;
+  logic             in_gfinv_r;
+  logic             in_sched_r;
+  logic             in_record_r;
+  logic [      3:0] eras_out_r;
+  logic             inact_job_r;
+  logic             abort_seen_r;
+  logic             cq_full_seen_r;
+  logic [RING_W-1:0] sq_head_r;
+  logic             cq_phase_r;
+  logic             sq_reset_r;
+  logic             cq_reset_r;
+
+  logic             ar_fire;
+  logic             r_last_fire;
+  logic             cpl_req;
+  logic             eras_req;
+  logic             eras_last;
+  logic [RING_W-1:0] cq_mask;
+  logic             cq_full;
+  logic             rs_job;
+
+  assign ar_fire     = o_arvalid && i_arready;
+  assign r_last_fire = i_rvalid && o_rready && i_rlast;
+  assign cpl_req     = wr_req_valid[WRP_CPL] && wr_req_ready[WRP_CPL];
+  assign eras_req    = rd_req_valid[RDP_ERAS] && rd_req_ready[RDP_ERAS];
+  assign eras_last   = rd_rsp_valid[RDP_ERAS] && rd_rsp_ready[RDP_ERAS] && rd_rsp[RDP_ERAS].last;
+  assign cq_mask     = RING_W'((1 << cfg.cq_log2) - 1);
+  assign cq_full     = ((jq_stat.cq_head + RING_W'(1)) & cq_mask) == (cfg.cq_tail & cq_mask);
+  assign rs_job      = (job.kind == KIND_RS);
+
+  always_ff @(posedge i_clk) begin
+    reset_prev_r <= !i_rst_n;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reads_out_r    <= '0;
+      in_load_r      <= 1'b0;
+      in_peel_r      <= 1'b0;
+      in_gfinv_r     <= 1'b0;
+      in_sched_r     <= 1'b0;
+      in_record_r    <= 1'b0;
+      eras_out_r     <= '0;
+      inact_job_r    <= 1'b0;
+      abort_seen_r   <= 1'b0;
+      cq_full_seen_r <= 1'b0;
+      sq_head_r      <= '0;
+      cq_phase_r     <= 1'b1;
+      sq_reset_r     <= 1'b0;
+      cq_reset_r     <= 1'b0;
+    end else begin
+      reads_out_r <= reads_out_r + OUT_W'(ar_fire) - OUT_W'(r_last_fire);
+      if (load_valid && load_ready) in_load_r <= 1'b1;
+      else if (load_done) in_load_r <= 1'b0;
+      if (peel_start) in_peel_r <= 1'b1;
+      else if (peel_done) in_peel_r <= 1'b0;
+      if (gfinv_start) in_gfinv_r <= 1'b1;
+      else if (gfinv_done) in_gfinv_r <= 1'b0;
+      if (sched_start) in_sched_r <= 1'b1;
+      else if (sched_done) in_sched_r <= 1'b0;
+      if (cpl_req) in_record_r <= 1'b1;
+      else if (wr_rsp_valid[WRP_CPL]) in_record_r <= 1'b0;
+      eras_out_r <= eras_out_r + 4'(eras_req) - 4'(eras_last);
+      if (peel_done) inact_job_r <= (peel_sum.inactivations != '0);
+      if (datapath_abort) abort_seen_r <= 1'b1;
+      if (cq_full) cq_full_seen_r <= 1'b1;
+      sq_head_r  <= jq_stat.sq_head;
+      cq_phase_r <= jq_stat.cq_phase;
+      sq_reset_r <= cfg.sq_reset;
+      cq_reset_r <= cfg.cq_reset;
+    end
+  end
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+`define PEN_COVER(name, expr) \
+  name : cover property (@(posedge i_clk) (expr));
+
+`define PEN_COVER_RUN(name, expr) \
+  name : cover property (@(posedge i_clk) disable iff (!i_rst_n) (expr));
+
+  // registers and rings
+  `PEN_COVER(c_apb_after_reset, reset_prev_r && i_rst_n && i_psel)
+  `PEN_COVER_RUN(c_sq_wrap, (sq_head_r != '0) && (jq_stat.sq_head == '0) && !sq_reset_r && !cfg.sq_reset)
+  `PEN_COVER_RUN(c_cq_phase_flip, (cq_phase_r != jq_stat.cq_phase) && !cq_reset_r && !cfg.cq_reset)
+  `PEN_COVER_RUN(c_cq_full, cq_full && cfg.enable)
+  `PEN_COVER_RUN(c_cq_released, cq_full_seen_r && !cq_full && jq_stat.busy)
+  `PEN_COVER_RUN(c_record_cross_4k,
+                 cpl_req && (wr_req[WRP_CPL].addr[11:0] == 12'hFF0) &&
+                 (((wr_req[WRP_CPL].addr - cfg.cq_base) & ADDR_W'(31)) == '0))
+
+  // descriptor and image rules
+  `PEN_COVER_RUN(c_desc_opcode, u_jobq.u_fetch.o_fill_valid && !u_jobq.u_fetch.opcode_known)
+  `PEN_COVER_RUN(c_desc_size, u_jobq.u_fetch.o_fill_valid && u_jobq.u_fetch.coding && u_jobq.u_fetch.size_bad)
+  `PEN_COVER_RUN(c_desc_stride, u_jobq.u_fetch.o_fill_valid && u_jobq.u_fetch.coding && u_jobq.u_fetch.stride_bad)
+  `PEN_COVER_RUN(c_desc_align, u_jobq.u_fetch.o_fill_valid && u_jobq.u_fetch.coding && u_jobq.u_fetch.align_bad)
+  `PEN_COVER_RUN(c_desc_load_align, u_jobq.u_fetch.o_fill_valid && u_jobq.u_fetch.load && u_jobq.u_fetch.desc_bad)
+  `PEN_COVER_RUN(c_image_invalid, load_done && (load_outcome == OUT_PROFILE_INVAL))
+  `PEN_COVER_RUN(c_pool_conflict, load_done && (load_outcome == OUT_POOL_CONFLICT))
+  `PEN_COVER_RUN(c_load_beside_job, in_load_r && (in_peel_r || in_gfinv_r || in_sched_r))
+  `PEN_COVER_RUN(c_reload_in_place, load_valid && load_ready && prof_valid[load_cmd.slot])
+
+  // structure phase outcomes
+  `PEN_COVER_RUN(c_no_erasures, peel_done && !rs_job && (peel_sum.erased == '0))
+  `PEN_COVER_RUN(c_peeling_stops, peel_done && peel_sum.stalled)
+  `PEN_COVER_RUN(c_rank_deficient, peel_done && (peel_sum.rank < peel_sum.inactivations))
+  `PEN_COVER_RUN(c_free_with_determined,
+                 peel_done && (peel_sum.rank < peel_sum.inactivations) && (peel_sum.resolved != '0))
+  `PEN_COVER_RUN(c_inact_128, peel_done && !peel_sum.cap_inact && (peel_sum.inactivations == INACT_W'(128)))
+  `PEN_COVER_RUN(c_inact_129, peel_done && peel_sum.cap_inact)
+  `PEN_COVER_RUN(c_cap_erasures, peel_done && peel_sum.cap_erasures)
+  `PEN_COVER_RUN(c_more_erased_than_parity,
+                 peel_done && !rs_job && (peel_sum.erased > job.m) && (peel_sum.rank < peel_sum.inactivations))
+
+  // RS
+  `PEN_COVER_RUN(c_rs_no_erasures, peel_done && rs_job && (peel_sum.erased == '0))
+  `PEN_COVER_RUN(c_rs_parity_count, peel_done && rs_job && (peel_sum.erased == job.m))
+  `PEN_COVER_RUN(c_rs_beyond_parity, peel_done && rs_job && (peel_sum.erased == job.m + CNT_W'(1)))
+
+  // units exercised at the top level
+  `PEN_COVER_RUN(c_top_inact, inact_cmd_valid && inact_cmd_ready)
+  `PEN_COVER_RUN(c_top_dense, dense_row_valid && dense_row_ready)
+  `PEN_COVER_RUN(c_top_gfinv, gfinv_done && in_gfinv_r)
+  `PEN_COVER_RUN(c_top_scrub_read, ecc_ce[ECC_SCRUB] != '0)
+
+  // CRC and memory ordering
+  `PEN_COVER_RUN(c_crc_last_read, crc_fail_valid && (reads_out_r == '0))
+  `PEN_COVER_RUN(c_crc_redecode, peel_start && (job.attempt != '0))
+  `PEN_COVER_RUN(c_fence_hold, u_xeng.u_fence.o_hit)
+
+  // error responses on each requester
+  `PEN_COVER_RUN(c_err_desc, rd_rsp_valid[RDP_DESC] && rd_rsp[RDP_DESC].bus_error)
+  `PEN_COVER_RUN(c_err_load, rd_rsp_valid[RDP_LOAD] && rd_rsp[RDP_LOAD].bus_error)
+  `PEN_COVER_RUN(c_err_erasure, rd_rsp_valid[RDP_ERAS] && rd_rsp[RDP_ERAS].bus_error)
+  `PEN_COVER_RUN(c_err_data_read, rd_rsp_valid[RDP_DATA] && rd_rsp[RDP_DATA].bus_error)
+  `PEN_COVER_RUN(c_err_record, wr_rsp_valid[WRP_CPL] && wr_rsp.bus_error)
+  `PEN_COVER_RUN(c_err_data_write, wr_rsp_valid[WRP_DATA] && wr_rsp.bus_error)
+
+  // abort of the running job
+  `PEN_COVER_RUN(c_abort_16_reads, datapath_abort && (reads_out_r == OUT_W'(16)))
+  `PEN_COVER_RUN(c_reads_16_after_abort, abort_seen_r && !datapath_abort && (reads_out_r == OUT_W'(16)))
+  `PEN_COVER_RUN(c_abort_structure, datapath_abort && (in_peel_r || in_gfinv_r))
+  `PEN_COVER_RUN(c_abort_data, datapath_abort && in_sched_r && (sched_phase == PH_DATA))
+  `PEN_COVER_RUN(c_abort_commit, datapath_abort && in_sched_r && (sched_phase == PH_COMMIT))
+  `PEN_COVER_RUN(c_abort_bitmap_read, datapath_abort && (eras_out_r != '0))
+  `PEN_COVER_RUN(c_abort_load, load_abort && in_load_r)
+  `PEN_COVER_RUN(c_abort_record, jq_evt.done && (jq_evt.outcome == OUT_ABORTED))
+
+  // reset in each job phase, sampled in the first reset cycle
+  `PEN_COVER(c_reset_load, !i_rst_n && !reset_prev_r && in_load_r)
+  `PEN_COVER(c_reset_bitmap_read, !i_rst_n && !reset_prev_r && (eras_out_r != '0))
+  `PEN_COVER(c_reset_structure, !i_rst_n && !reset_prev_r && in_peel_r)
+  `PEN_COVER(c_reset_inversion, !i_rst_n && !reset_prev_r && in_gfinv_r)
+  `PEN_COVER(c_reset_data, !i_rst_n && !reset_prev_r && in_sched_r && (reads_out_r == OUT_W'(16)))
+  `PEN_COVER(c_reset_dense_step, !i_rst_n && !reset_prev_r && in_sched_r && inact_job_r)
+  `PEN_COVER(c_reset_commit, !i_rst_n && !reset_prev_r && in_sched_r && (sched_phase == PH_COMMIT))
+  `PEN_COVER(c_reset_record, !i_rst_n && !reset_prev_r && in_record_r)
+
+  // SEC-DED, one corrected and one uncorrectable word a source
+  for (genvar source = 0; source < ECC_SRCS - 1; source++) begin : g_ecc
+    `PEN_COVER_RUN(c_ecc_ce, ecc_ce[source] != '0)
+    `PEN_COVER_RUN(c_ecc_ue, ecc_ue[source] != '0)
+  end
+  `PEN_COVER_RUN(c_ue_bitmap_phase, (ecc_ue[ECC_PEEL] != '0) && in_sched_r && (sched_phase == PH_BITMAP))
+
+  // scrubber
+  `PEN_COVER_RUN(c_scrub_write_back,
+                 u_codemem.scrub_we &&
+                 (u_codemem.scrub_col_gnt || u_codemem.scrub_row_gnt || u_codemem.scrub_ptr_gnt))
+  `PEN_COVER_RUN(c_scrub_during_load, in_load_r && (scrub_interval != '0))
+  `PEN_COVER_RUN(c_scrub_slot_lost, (slot_lost != '0) && in_sched_r)
+
+`undef PEN_COVER
+`undef PEN_COVER_RUN
+
+  logic unused;
+  assign unused = ^{rd_rsp, job};
+
+endmodule
