@@ -180,4 +180,53 @@ TB_TEST(halt_in_phase_rs) {
               {AT_STRUCTURE, AT_DATA});
 }
 
+// SLVERR on a profile image read and on an erasure bitmap read: the load
+// completes with BUS_ERROR and leaves its slot invalid, the DECODE with
+// BUS_ERROR and every bitmap bit set, and the next jobs run
+TB_TEST(read_error_image_bitmap) {
+  (void)args;
+  Checker& c = checker();
+  bring_up(host);
+  Blocks blocks;
+  host.load_profile(0, small_ldpc(), 0, 0);
+  host.wait_all();
+
+  // the model takes every read of this one load as failing, the memory
+  // model fails its image read alone
+  host.faults.read_errors = {{0, 1ull << 40}};
+  Job& load = host.load_profile(1, small_ldpc(), 10000, 5000, false);
+  host.faults = {};
+  ErrorRule image;
+  image.range = load.pred.meta_reads.at(0);
+  image.count = 1;
+  env.axi.errors.push_back(image);
+  host.ring_doorbell();
+  expect_outcome(load, pen::OUT_BUS_ERROR);
+  host.wait_all();
+  c.check(env.axi.errors.back().injected == 1, "the image read error was not injected");
+  c.check(((env.apb_read(R_STATUS) >> 5) & 1) == 0, "slot 1 valid after a failed load");
+  env.axi.errors.clear();
+
+  Block& block = blocks.add(host, small_ldpc(), 64, 64, false, peelable_erasures(small_ldpc(), 6, env.rng));
+  pen::Descriptor desc = host.coding(pen::OP_DECODE, 0, block, 40);
+  host.faults.read_errors = {{desc.erasure_addr, 16}};
+  ErrorRule bitmap;
+  bitmap.range = {desc.erasure_addr, 16};
+  bitmap.resp = 3;
+  bitmap.count = 1;
+  env.axi.errors.push_back(bitmap);
+  Job& job = host.post(desc, true, &block);
+  host.faults = {};
+  expect_outcome(job, pen::OUT_BUS_ERROR);
+  host.wait_all();
+  c.check(env.axi.errors.back().injected == 1, "the erasure bitmap read error was not injected");
+  c.check(host.segment_reads(block) == 0, "segments read after an erasure bitmap read error");
+  env.axi.errors.clear();
+
+  host.load_profile(1, small_ldpc(), 10000, 5000);
+  Block& next = blocks.add(host, small_ldpc(), 64, 64, false, peelable_erasures(small_ldpc(), 6, env.rng));
+  expect_outcome(decode(host, 1, next), pen::OUT_COMPLETE);
+  host.wait_all();
+}
+
 }  // namespace tb
