@@ -41,6 +41,7 @@ struct Event {
   uint32_t unrecovered  = 0;
   uint32_t crc_failures = 0;
   uint32_t attempts     = 0;
+  bool     irq          = false;
   uint32_t bus_err      = 0;
   std::array<uint32_t, SOURCES> ce{};
   std::array<uint32_t, SOURCES> ue{};
@@ -277,6 +278,8 @@ class Bench {
     ++errors_;
   }
 
+  bool irq() const { return top_->o_irq; }
+
   int                         errors() const { return errors_; }
   long                        checks() const { return checks_; }
   const std::vector<Counter>& list() const { return list_; }
@@ -305,7 +308,7 @@ class Bench {
 
   void drive(const Event& event) {
     top_->i_done = event.done;
-    top_->i_done_irq = 0;
+    top_->i_done_irq = event.done && event.irq;
     top_->i_outcome = event.outcome;
     top_->i_recovered = event.recovered;
     top_->i_restored = event.restored;
@@ -521,6 +524,117 @@ void case_random(Bench& bench, Rng& rng) {
   bench.check_all("end of the random stream");
 }
 
+// Control, ring and interrupt registers of the interface specification,
+// section 3, with the engine idle and its status fields at zero
+void case_register_map(Bench& bench, Rng& rng) {
+  struct Reg {
+    uint32_t addr;
+    uint32_t mask;
+    uint32_t reset;
+    bool     ring;
+  };
+  const std::vector<Reg> rw = {
+      {0x008, 0x00000001, 0, false},         {0x014, 0x0000000F, 0, false},
+      {0x020, 0xFFFFFFF0, 0, true},          {0x024, 0x000000FF, 0, true},
+      {0x02C, 0x00000FFF, 0, false},         {0x040, 0xFFFFFFF0, 0, true},
+      {0x044, 0x000000FF, 0, true},          {0x050, 0x00000FFF, 0, false},
+      {0x060, 0x00FFFFFF, 0, false},
+  };
+  auto expect = [&](uint32_t addr, uint32_t value, bool slverr_expected, const std::string& what) {
+    bool slverr = false;
+    const uint32_t got = bench.read(addr, &slverr);
+    if (got != value || slverr != slverr_expected) {
+      char text[160];
+      std::snprintf(text, sizeof text, "%s: 0x%03x reads 0x%08x%s, expected 0x%08x", what.c_str(), addr, got,
+                    slverr ? " with PSLVERR" : "", value);
+      bench.fail(text);
+    }
+  };
+
+  // read-only registers
+  expect(0x000, 0x50454E46, false, "ID");
+  expect(0x004, 0x00010000, false, "VERSION");
+  expect(0x00C, 0x00000002, false, "STATUS");
+  expect(0x030, 0, false, "SQ_HEAD");
+  expect(0x04C, 0, false, "CQ_HEAD");
+  for (uint32_t addr : {0x000u, 0x004u, 0x00Cu, 0x030u, 0x04Cu}) {
+    if (!bench.write(addr, 0xFFFFFFFFu, 0xF)) bench.fail("write to a read-only register without PSLVERR");
+  }
+  expect(0x000, 0x50454E46, false, "ID after a write");
+
+  // reset values, then every byte strobe
+  expect(0x028, 4, false, "SQ_SIZE");
+  expect(0x048, 4, false, "CQ_SIZE");
+  for (const Reg& reg : rw) expect(reg.addr, reg.reset, false, "reset value");
+  for (const Reg& reg : rw) {
+    if (reg.addr == 0x008) continue;
+    uint32_t value = 0;
+    for (int strobe = 0; strobe < 4; ++strobe) {
+      const uint32_t data = static_cast<uint32_t>(rng.next());
+      if (bench.write(reg.addr, data, 1u << strobe)) bench.fail("write to a RW register with PSLVERR");
+      value = (value & ~(0xFFu << (8 * strobe))) | (data & (0xFFu << (8 * strobe)));
+      expect(reg.addr, value & reg.mask, false, "byte strobe " + std::to_string(strobe));
+    }
+  }
+
+  // a ring write resets the tail of its ring
+  bench.write(0x02C, 0x123, 0xF);
+  bench.write(0x050, 0x456, 0xF);
+  bench.write(0x020, 0x1000, 0xF);
+  expect(0x02C, 0, false, "SQ_TAIL after an SQ_BASE_LO write");
+  expect(0x050, 0x456, false, "CQ_TAIL after an SQ_BASE_LO write");
+  bench.write(0x048, 6, 0xF);
+  expect(0x050, 0, false, "CQ_TAIL after a CQ_SIZE write");
+
+  // ring sizes outside 4 to 12 are refused
+  for (uint32_t size : {0u, 3u, 13u, 15u}) {
+    if (!bench.write(0x028, size, 0xF)) bench.fail("SQ_SIZE write outside 4 to 12 without PSLVERR");
+    if (!bench.write(0x048, size, 0xF)) bench.fail("CQ_SIZE write outside 4 to 12 without PSLVERR");
+  }
+  expect(0x048, 6, false, "CQ_SIZE after refused writes");
+  for (uint32_t size : {4u, 12u}) {
+    bench.write(0x028, size, 0xF);
+    expect(0x028, size, false, "SQ_SIZE");
+  }
+
+  // ring registers are refused while enabled
+  bench.write(0x008, 1, 0xF);
+  expect(0x008, 1, false, "CTRL");
+  for (uint32_t addr : {0x020u, 0x024u, 0x028u, 0x040u, 0x044u, 0x048u}) {
+    if (!bench.write(addr, 0x50, 0xF)) bench.fail("ring register written while enabled");
+  }
+  expect(0x028, 12, false, "SQ_SIZE after a write while enabled");
+  bench.write(0x008, 0, 0xF);
+
+  // interrupt: set by events, cleared by a one, a set beside a clear wins
+  Event done;
+  done.done = true;
+  done.irq = true;
+  bench.write(0x014, 0x0, 0xF);
+  bench.idle(done);
+  expect(0x010, 0x1, false, "IRQ_STATUS after a record with IRQ");
+  if (bench.irq()) bench.fail("interrupt raised while disabled");
+  bench.write(0x014, 0x1, 0xF);
+  bench.idle();
+  if (!bench.irq()) bench.fail("interrupt not raised once enabled");
+  bench.write(0x010, 0x1, 0xF, Event{}, done);
+  expect(0x010, 0x1, false, "IRQ_STATUS when a set meets the clear");
+  bench.write(0x010, 0x1, 0xF);
+  expect(0x010, 0x0, false, "IRQ_STATUS after a clear");
+  bench.idle();
+  if (bench.irq()) bench.fail("interrupt still raised after the clear");
+  Event ecc;
+  ecc.ce[3] = 1;
+  ecc.ue[5] = 2;
+  bench.idle(ecc);
+  expect(0x010, 0xC, false, "IRQ_STATUS after corrected and uncorrectable words");
+  bench.write(0x010, 0xF, 0x0);
+  expect(0x010, 0xC, false, "IRQ_STATUS after a write without strobes");
+  bench.write(0x010, 0xF, 0x1);
+  expect(0x010, 0x0, false, "IRQ_STATUS after a clear of every bit");
+  bench.check_all("after the register map");
+}
+
 // Reset with counters at full and in use clears them all
 void case_reset_mid(Bench& bench, Rng& rng) {
   for (const Counter& counter : bench.list()) bench.preload(counter.addr, FULL - rng.below(3));
@@ -546,6 +660,7 @@ int main(int argc, char** argv) {
       {"clear_largest", case_clear_largest},
       {"random_stream", case_random},
       {"reset_full", case_reset_mid},
+      {"register_map", case_register_map},
   };
 
   Bench bench(argc, argv);
