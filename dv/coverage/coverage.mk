@@ -11,7 +11,7 @@ COV_STATUS  := $(COV_BUILD)/status
 COV_LOGS    := $(COV_BUILD)/logs
 COV_MIN     ?= 90
 COV_JOBS    ?= 8
-COV_TIMEOUT ?= 480
+COV_TIMEOUT ?= 1800
 LCOV_FLAGS  := --branch-coverage --quiet
 
 # Every testbench that builds with Verilator

@@ -228,10 +228,18 @@ module pen_cover
   `PEN_COVER(c_reset_record, !i_rst_n && !reset_prev_r && in_record_r)
 
   // SEC-DED, one corrected and one uncorrectable word a source
-  for (genvar source = 0; source < ECC_SRCS - 1; source++) begin : g_ecc
-    `PEN_COVER_RUN(c_ecc_ce, ecc_ce[source] != '0)
-    `PEN_COVER_RUN(c_ecc_ue, ecc_ue[source] != '0)
-  end
+  `PEN_COVER_RUN(c_ce_axi, ecc_ce[ECC_AXI] != '0)
+  `PEN_COVER_RUN(c_ue_axi, ecc_ue[ECC_AXI] != '0)
+  `PEN_COVER_RUN(c_ce_codemem, ecc_ce[ECC_CODEMEM] != '0)
+  `PEN_COVER_RUN(c_ue_codemem, ecc_ue[ECC_CODEMEM] != '0)
+  `PEN_COVER_RUN(c_ce_peel, ecc_ce[ECC_PEEL] != '0)
+  `PEN_COVER_RUN(c_ue_peel, ecc_ue[ECC_PEEL] != '0)
+  `PEN_COVER_RUN(c_ce_xeng, ecc_ce[ECC_XENG] != '0)
+  `PEN_COVER_RUN(c_ue_xeng, ecc_ue[ECC_XENG] != '0)
+  `PEN_COVER_RUN(c_ce_inact, ecc_ce[ECC_INACT] != '0)
+  `PEN_COVER_RUN(c_ue_inact, ecc_ue[ECC_INACT] != '0)
+  `PEN_COVER_RUN(c_ce_gfinv, ecc_ce[ECC_GFINV] != '0)
+  `PEN_COVER_RUN(c_ue_gfinv, ecc_ue[ECC_GFINV] != '0)
   `PEN_COVER_RUN(c_ue_bitmap_phase, (ecc_ue[ECC_PEEL] != '0) && in_sched_r && (sched_phase == PH_BITMAP))
 
   // scrubber
