@@ -617,6 +617,8 @@ module pen_sched
   assign o_op       = op;
 
 `ifndef SYNTHESIS
+  // testbench access to the RAM arrays, never synthesized
+  // verilator coverage_off
   // ==========================================================================
   // Phase length (simulation only)
   // ==========================================================================
@@ -634,6 +636,7 @@ module pen_sched
                phase_cycles);
     end
   end
+  // verilator coverage_on
 `endif
 
   // ==========================================================================
