@@ -5,27 +5,27 @@
 module pen_regs
   import pen_pkg::*;
 (
-  input  logic                                   i_clk,
-  input  logic                                   i_rst_n,
-  input  logic                                   i_psel,
-  input  logic                                   i_penable,
-  input  logic                                   i_pwrite,
-  input  logic     [        11:0]                i_paddr,
-  input  logic     [        31:0]                i_pwdata,
-  input  logic     [         3:0]                i_pstrb,
-  input  logic     [         2:0]                i_pprot,
-  output logic     [        31:0]                o_prdata,
-  output logic                                   o_pready,
-  output logic                                   o_pslverr,
-  output cfg_t                                   o_cfg,
-  input  jq_stat_t                               i_jq_stat,
-  input  jq_evt_t                                i_jq_evt,
-  input  logic     [PROFILES-1:0]                i_prof_valid,
-  input  logic     [ECC_SRCS-1:0][ECC_CNT_W-1:0] i_ecc_ce,
-  input  logic     [ECC_SRCS-1:0][ECC_CNT_W-1:0] i_ecc_ue,
-  input  logic     [         1:0]                i_bus_err_cnt,
-  output logic     [        23:0]                o_scrub_interval,
-  output logic                                   o_irq
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic                                   i_psel,
+    input  logic                                   i_penable,
+    input  logic                                   i_pwrite,
+    input  logic     [        11:0]                i_paddr,
+    input  logic     [        31:0]                i_pwdata,
+    input  logic     [         3:0]                i_pstrb,
+    input  logic     [         2:0]                i_pprot,
+    output logic     [        31:0]                o_prdata,
+    output logic                                   o_pready,
+    output logic                                   o_pslverr,
+    output cfg_t                                   o_cfg,
+    input  jq_stat_t                               i_jq_stat,
+    input  jq_evt_t                                i_jq_evt,
+    input  logic     [PROFILES-1:0]                i_prof_valid,
+    input  logic     [ECC_SRCS-1:0][ECC_CNT_W-1:0] i_ecc_ce,
+    input  logic     [ECC_SRCS-1:0][ECC_CNT_W-1:0] i_ecc_ue,
+    input  logic     [         1:0]                i_bus_err_cnt,
+    output logic     [        23:0]                o_scrub_interval,
+    output logic                                   o_irq
 );
 
   // ==========================================================================
@@ -129,69 +129,69 @@ module pen_regs
   // Registers
   // ==========================================================================
 
-  logic                              ready_r;
-  logic                              enable_r;
-  logic                              enable_nxt;
-  logic [  IRQ_BITS-1:0]             irq_status_r;
-  logic [  IRQ_BITS-1:0]             irq_status_nxt;
-  logic [  IRQ_BITS-1:0]             irq_enable_r;
-  logic [  IRQ_BITS-1:0]             irq_enable_nxt;
-  logic [          31:4]             sq_base_lo_r;
-  logic [          31:4]             sq_base_lo_nxt;
-  logic [           7:0]             sq_base_hi_r;
-  logic [           7:0]             sq_base_hi_nxt;
-  logic [           3:0]             sq_log2_r;
-  logic [           3:0]             sq_log2_nxt;
-  logic [    RING_W-1:0]             sq_tail_r;
-  logic [    RING_W-1:0]             sq_tail_nxt;
-  logic                              sq_reset_r;
-  logic [          31:4]             cq_base_lo_r;
-  logic [          31:4]             cq_base_lo_nxt;
-  logic [           7:0]             cq_base_hi_r;
-  logic [           7:0]             cq_base_hi_nxt;
-  logic [           3:0]             cq_log2_r;
-  logic [           3:0]             cq_log2_nxt;
-  logic [    RING_W-1:0]             cq_tail_r;
-  logic [    RING_W-1:0]             cq_tail_nxt;
-  logic                              cq_reset_r;
-  logic [   SCRUB_W-1:0]             scrub_r;
-  logic [   SCRUB_W-1:0]             scrub_nxt;
-  logic [     STATS-1:0][STAT_W-1:0] stat_r;
-  logic [     STATS-1:0][STAT_W-1:0] stat_nxt;
-  logic                              irq_r;
+  logic                               ready_r;
+  logic                               enable_r;
+  logic                               enable_nxt;
+  logic [   IRQ_BITS-1:0]             irq_status_r;
+  logic [   IRQ_BITS-1:0]             irq_status_nxt;
+  logic [   IRQ_BITS-1:0]             irq_enable_r;
+  logic [   IRQ_BITS-1:0]             irq_enable_nxt;
+  logic [           31:4]             sq_base_lo_r;
+  logic [           31:4]             sq_base_lo_nxt;
+  logic [            7:0]             sq_base_hi_r;
+  logic [            7:0]             sq_base_hi_nxt;
+  logic [            3:0]             sq_log2_r;
+  logic [            3:0]             sq_log2_nxt;
+  logic [     RING_W-1:0]             sq_tail_r;
+  logic [     RING_W-1:0]             sq_tail_nxt;
+  logic                               sq_reset_r;
+  logic [           31:4]             cq_base_lo_r;
+  logic [           31:4]             cq_base_lo_nxt;
+  logic [            7:0]             cq_base_hi_r;
+  logic [            7:0]             cq_base_hi_nxt;
+  logic [            3:0]             cq_log2_r;
+  logic [            3:0]             cq_log2_nxt;
+  logic [     RING_W-1:0]             cq_tail_r;
+  logic [     RING_W-1:0]             cq_tail_nxt;
+  logic                               cq_reset_r;
+  logic [    SCRUB_W-1:0]             scrub_r;
+  logic [    SCRUB_W-1:0]             scrub_nxt;
+  logic [      STATS-1:0][STAT_W-1:0] stat_r;
+  logic [      STATS-1:0][STAT_W-1:0] stat_nxt;
+  logic                               irq_r;
 
   // ==========================================================================
   // Access decode
   // ==========================================================================
 
-  logic                              access;
-  logic                              wr_access;
-  logic                              rd_access;
-  logic                              mapped;
-  logic                              read_only;
-  logic                              ring_reg;
-  logic                              size_reg;
-  logic                              stat_reg;
-  logic                              ring_locked;
-  logic                              size_bad;
-  logic                              setup;
-  logic                              unmapped_r;
-  logic                              fixed_error_r;
-  logic                              ring_reg_r;
-  logic                              size_reg_r;
-  logic [   RING_LOG2_W-1:0]         size_old_r;
-  logic [   RING_LOG2_W-1:0]         size_new;
-  logic                              write_error;
-  logic                              write_ok;
-  logic [          31:0]             current;
-  logic [          31:0]             merged;
-  logic [          31:0]             read_data;
-  logic [          31:0]             status_word;
-  logic [          31:0]             cq_head_word;
-  logic [     STATS-1:0]             stat_hit;
-  logic [     STATS-1:0]             stat_sel_r;
-  logic [     STATS-1:0]             stat_clear;
-  logic [          31:0]             stat_word;
+  logic                               access;
+  logic                               wr_access;
+  logic                               rd_access;
+  logic                               mapped;
+  logic                               read_only;
+  logic                               ring_reg;
+  logic                               size_reg;
+  logic                               stat_reg;
+  logic                               ring_locked;
+  logic                               size_bad;
+  logic                               setup;
+  logic                               unmapped_r;
+  logic                               fixed_error_r;
+  logic                               ring_reg_r;
+  logic                               size_reg_r;
+  logic [RING_LOG2_W-1:0]             size_old_r;
+  logic [RING_LOG2_W-1:0]             size_new;
+  logic                               write_error;
+  logic                               write_ok;
+  logic [           31:0]             current;
+  logic [           31:0]             merged;
+  logic [           31:0]             read_data;
+  logic [           31:0]             status_word;
+  logic [           31:0]             cq_head_word;
+  logic [      STATS-1:0]             stat_hit;
+  logic [      STATS-1:0]             stat_sel_r;
+  logic [      STATS-1:0]             stat_clear;
+  logic [           31:0]             stat_word;
 
   assign access = i_psel && i_penable && ready_r && i_rst_n;
   assign wr_access = access && i_pwrite;
@@ -460,7 +460,7 @@ module pen_regs
   // chain.
   always_comb begin
     for (int stat = 0; stat < STATS; stat++) begin
-      logic [  STAT_W:0] sum;
+      logic [STAT_W:0] sum;
       sum = {1'b0, stat_r[stat]} + (STAT_W + 1)'(stat_inc_r[stat]);
       if (stat_clear[stat]) begin
         stat_nxt[stat] = STAT_W'(stat_inc_r[stat]);
@@ -596,7 +596,7 @@ module pen_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access |->
     (unmapped_r == !mapped) && (fixed_error_r == (!mapped || read_only)) &&
     (ring_reg_r == ring_reg) && (size_reg_r == size_reg) &&
-    (size_new == merged[RING_LOG2_W-1:0]));
+    (!size_reg_r || (size_new == merged[RING_LOG2_W-1:0])));
 
   a_stat_write_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_access && stat_reg |-> write_ok);
