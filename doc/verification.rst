@@ -104,28 +104,30 @@ AXI handshakes              valid and payload hold until ready, RREADY and
 APB                         every access completes with zero wait states
 reset                       from the second reset cycle on, no valid, ready,
                             PREADY or interrupt is high
-trailer reads               within one attempt of a coding job no trailer beat
-                            of a segment, and no beat of an RS segment, is
-                            read twice, and no such beat is read more often
-                            than the record's ``attempts``
+trailer reads               before the job has read a trailer that fails its
+                            CRC, no trailer beat of a segment and no beat of
+                            an RS segment is read twice. At the record no
+                            such beat has been read more often than the
+                            record's ``attempts``
 bitmap writes               every unrecovered bitmap beat holds its final value
                             and is written once in a job
 ==========================  ==================================================
 
-The attempts of a job are not visible at the ports. A new attempt can only
-follow a CRC failure, so the trailer read check counts a beat as read again
-in the same attempt unless a trailer that fails its CRC (against the payload
-in memory) has been read since the beat's previous read. The block reads are
-those of the oldest coding job that has not yet issued a bitmap write,
-because coding jobs run one at a time and the bitmap follows the data phase.
+A new attempt can only follow a CRC failure, so until the job has read a
+trailer that fails its CRC (against the payload in memory) it is in its first
+attempt, and a second read of a tracked beat fails the test. After the first
+failing trailer, each read is no longer judged on its own, because the
+boundaries between attempts are not visible at the ports. Only the total
+reads of each beat are then compared with the record's ``attempts``. The
+block reads are those of the oldest coding job that has not yet issued a
+bitmap write, because coding jobs run one at a time and the bitmap follows
+the data phase.
 
 3 Tests
 =======
 
 Each test is a named function of the harness, run as
-``simv +test=NAME +seed=N``. The seed is scrambled (splitmix64) before any
-generator of the harness starts from it, so that neighbouring seeds draw
-unrelated stimulus. The tests and what each checks beyond section 2
+``simv +test=NAME +seed=N``. The tests and what each checks beyond section 2
 are listed in the table below.
 
 ==============================  =======================================================
@@ -138,6 +140,9 @@ reg_access                      byte strobes, read-only and unmapped addresses, 
                                 size limits, ring writes refused while enabled, index
                                 reset on ring writes, W1C and WC registers
 enable_idle                     STATUS.IDLE and BUSY through enable and disable
+irq_clear                       IRQ_STATUS.DONE set by a record with the IRQ flag,
+                                kept by writes that hold no one for it, masked and
+                                unmasked by its enable, cleared by writing one
 stats_counters                  every statistics counter after a known sequence (one
                                 job of each outcome but PARTIAL, a CRC retry, a bus
                                 error, corrected words in the profile memory and an
@@ -230,8 +235,8 @@ abort_reload                    ABORT of a running reload of a valid slot: slot
                                 DECODE, next job at 16 reads in flight
 fetch_during_data               a descriptor posted while the data phase holds 16
                                 reads is read within four read latencies, right after
-                                reset and (``_warm``) once the CRC state clear pass
-                                has ended
+                                reset and (``_warm``) 17,000 cycles after it, when the
+                                sweep of the stripe-state RAM has passed every word
 flip1_*, flip2_*                single and double flip of one chosen word of each RAM
                                 (section 7.1): single corrected with the job as
                                 predicted, STAT_ECC_CE and its interrupt, double
@@ -261,7 +266,7 @@ random_mix                      a stream of 36 steps (28 with inactivation and R
                                 counters are checked against the records since the
                                 reset, and the test fails unless the stream drew a
                                 read error response, a single and a double flip and an
-                                ABORT
+                                ABORT. It runs on eight seeds (section 7)
 ml_deficient                    more erasures than parity on a (200, 100) code,
                                 rank deficient with a partly determined source set,
                                 with and without trailers and RESTORE_PARITY
@@ -338,9 +343,56 @@ crc_epoch_wrap                  270 identical trailer DECODEs of a (32, 16) code
                                 are not first after a reset by more than twice
                                 their spread between the 10th and 90th
                                 percentiles (at least 16 cycles), which holds the
-                                first trailer job after each reset and every job
-                                past a CRC state epoch wrap to the same time as
-                                the others
+                                first trailer job after each reset to the time of
+                                the others. The 15-bit epoch of the full-size build
+                                does not wrap in 278 jobs, so the wrap itself is
+                                tested by ``test-xeng`` at 64 segments (section 11)
+xeng_trailer_once               peeling DECODE with trailers of a (128, 64) IRA code
+                                whose received segments are read by many checks:
+                                every trailer beat read once, and the last stripe
+                                of every read segment read with its trailer
+xeng_trailer_retry              one corrupted trailer and retry limit 2: two
+                                attempts, no trailer beat read more than twice
+xeng_first_after_reset          the first trailer DECODE after reset takes no more
+                                than the same DECODE run 20,000 cycles later, with
+                                a slack of four read jitters and 200 cycles
+xeng_short_last_stripe          RS (3, 2) with T = 272 and segment 0 erased: the
+                                stripes are read in RS order with one-beat last
+                                stripes, so segment 2's last stripe continues a CRC
+                                left two jobs before. The same with a failing
+                                trailer on segment 2 (CRC_ERROR), with parity
+                                restored at T = 528, an ENCODE, and a binary code
+                                at T = 272 and 528
+sched_parity_only               parity-only DECODEs of binary codes, with and
+                                without trailers, with no scratch slot and with
+                                enough for a data phase, one pattern needing
+                                inactivation: no read of the block or the scratch
+                                area, block unchanged, record with the structure
+                                phase's inactivations and rank, and RESTORE_PARITY
+                                restoring the erased parity
+sched_parity_only_rs            the same for an RS profile, which also skips the
+                                inversion
+sched_bitmap_check              a two-beat bitmap whose second beat holds a source
+                                whose variable state word is made uncorrectable
+                                after the data phase: the check pass fails the job
+                                with ECC_ERROR before the first beat is written, each
+                                beat is written once with the bits of the failed
+                                job, STAT_ECC_UE counts the word
+sched_rs_error_then_binary      an uncorrectable recovery matrix word fails an RS
+                                data phase, and the binary jobs after it and an RS
+                                job without a data phase complete without that error
+halt_in_phase                   ring error (a record write error of a reload running
+                                beside it) while a binary DECODE with trailers is in
+                                its structure phase and in its data phase: the job
+                                is discarded without a record, RING_ERROR and its
+                                interrupt set, CQ_HEAD held, a fresh job completes
+                                after recovery with consecutive sequence numbers
+halt_in_phase_rs                the same in the inversion and the data phase of an
+                                RS (255, 223) DECODE with 32 erasures
+read_error_image_bitmap         SLVERR on a profile image read and on an erasure
+                                bitmap read: the load ends BUS_ERROR with its slot
+                                invalid, the DECODE BUS_ERROR with every bitmap bit
+                                set, and the next jobs run
 accept_decode                   IRA decode at ε = 0.40, T = 1,024, trailers
 accept_encode                   IRA encode, T = 1,024, trailers
 accept_recovery                 whole-block recovery at ε = 0.44, T = 16
@@ -408,62 +460,113 @@ is seen until 300 cycles after the ABORT descriptor is read.
 4 Cover points
 ==============
 
-The cover points below are reached by the tests named beside them. They are
-checked by the tests' own assertions, not by a coverage database.
+The cover points are SVA ``cover property`` statements in
+``dv/coverage/pen_cover.sv``, which the coverage build binds into ``pen_top``.
+The tests do not assert them. ``make coverage`` reports every point by its
+label in ``dv/coverage/cover_points.tsv`` with its hit count, and fails when a
+listed point is missing or was not hit (``doc/coverage.rst``). The points and
+the tests meant to reach them are listed in the table below.
 
-========================================================  ====================
-Cover point                                               Test
-========================================================  ====================
-APB access in the first cycle after each reset            reg_reset,
-                                                          reset_mid_decode
-both ring wraps, phase bit flip                           ring_wrap,
-                                                          cq_cross_4k
-completion ring full and released                         cq_full
-record crossing 4 KiB                                     cq_cross_4k
-every descriptor rule, every image rule                   bad_descriptor,
-                                                          profile_invalid
-load beside a running job, reload in place                multi_profile
-no erasures, no data reads                                no_erasures
-parity-only DECODE, binary and RS, no data phase          parity_only_decode,
-                                                          review_parity_only
-DECODE determining nothing, binary and RS, trailers       undetermined_decode,
-                                                          review_scratch_undetermined
-first trailer job after reset, job past an epoch wrap     crc_epoch_wrap
-reset at a random point of a mixed job stream             random_mix
-peeling stops, rank deficient, free inactive variable     partial,
-                                                          inactivation
-exactly 128 inactivations, and the 129th                  ml_inact_128,
-                                                          ml_inact_129
-more than 4,096 erasures                                  cap_erasures,
-                                                          ml_cap_erasures
-more erasures than parity, rank deficient                 ml_deficient
-determined variable depending on a free inactive one      ml_free_dependent
-reset in the dense step and in the RS inversion           ml_reset_dense,
-                                                          rs_reset_inversion
-RS with 0, n − k and n − k + 1 erasures                   rs_15_11, rs_64_56,
-                                                          rs_40_8, rs_255_223
-CRC failure on the last data-phase read                   crc_last_read,
-                                                          ml_crc_last_read,
-                                                          rs_crc_last_read
-overlapping writes and reads held by the fence            commit_fence,
-                                                          crc_retry_jitter
-error response on each requester                          desc_read_error,
-                                                          record_write_error,
-                                                          data_read_error
-abort with 16 reads in flight                             abort_running,
-                                                          abort_data_16
-no read ID or buffer region lost after an abort           abort_data_16,
-                                                          abort_load_body,
-                                                          abort_reload
-reset in each job phase                                   reset_*
-abort in each job phase, of a running load and reload     abort_*
-one chosen word of every RAM, single and double flip      flip1_*, flip2_*
-uncorrectable state word found in the bitmap phase        flip2_peel_var_late
-SEC-DED correction and detection in four units            ecc_*
-scrubber correction and write-back                        scrub_single
-scrubber skips unwritten words and slots being loaded     scrub_unwritten
-slot lost to the scrubber during a data phase             scrub_double
-========================================================  ====================
+==================================  ==========================  ====================
+Cover point                         Labels                      Tests
+==================================  ==========================  ====================
+APB access in the first cycle       c_apb_after_reset           reg_reset,
+after each reset                                                reset_mid_decode
+both ring wraps, phase bit flip     c_sq_wrap, c_cq_phase_flip  ring_wrap,
+                                                                cq_cross_4k
+completion ring full and released   c_cq_full, c_cq_released    cq_full
+record crossing 4 KiB               c_record_cross_4k           cq_cross_4k
+every descriptor rule, every        c_desc_opcode,              bad_descriptor,
+image rule                          c_desc_size,                profile_invalid
+                                    c_desc_stride,
+                                    c_desc_align,
+                                    c_desc_load_align,
+                                    c_image_invalid,
+                                    c_pool_conflict
+load beside a running job, reload   c_load_beside_job,          multi_profile
+in place                            c_reload_in_place
+no erasures, no data reads          c_no_erasures               no_erasures
+peeling stops, rank deficient,      c_peeling_stops,            partial,
+free inactive variable              c_rank_deficient            inactivation
+exactly 128 inactivations, and the  c_inact_128, c_inact_129    ml_inact_128,
+129th                                                           ml_inact_129
+more than 4,096 erasures            c_cap_erasures              cap_erasures,
+                                                                ml_cap_erasures
+more erasures than parity, rank     c_more_erased_than_parity   ml_deficient
+deficient
+determined variable depending on a  c_free_with_determined      ml_free_dependent
+free inactive one
+RS with 0, n − k and n − k + 1      c_rs_no_erasures,           rs_15_11, rs_64_56,
+erasures                            c_rs_parity_count,          rs_40_8, rs_255_223
+                                    c_rs_beyond_parity
+``pen_inact``, ``pen_dense``,       c_top_inact, c_top_dense,   inactivation,
+``pen_gfinv`` and ``pen_scrub`` at  c_top_gfinv,                ml_deficient,
+the top level                       c_top_scrub_read            rs_15_11,
+                                                                scrub_single
+CRC failure on the last data-phase  c_crc_last_read             crc_last_read,
+read                                                            ml_crc_last_read,
+                                                                rs_crc_last_read
+CRC failure followed by a           c_crc_redecode              crc_last_read,
+re-decode                                                       crc_retry_jitter,
+                                                                xeng_trailer_retry
+overlapping writes and reads held   c_fence_hold                commit_fence,
+by the fence                                                    crc_retry_jitter
+error response on each requester    c_err_desc, c_err_load,     desc_read_error,
+                                    c_err_erasure,              read_error_image_bitmap,
+                                    c_err_data_read,            data_read_error,
+                                    c_err_record,               record_write_error,
+                                    c_err_data_write            stats_sequence
+abort with 16 reads in flight       c_abort_16_reads            abort_running,
+                                                                abort_data_16
+no read ID or buffer region lost    c_reads_16_after_abort      abort_data_16,
+after an abort                                                  abort_load_body,
+                                                                abort_reload
+abort in each job phase, of a       c_abort_structure,          abort_*
+running load and reload             c_abort_data,
+                                    c_abort_commit,
+                                    c_abort_bitmap_read,
+                                    c_abort_load,
+                                    c_abort_record
+reset in each job phase, in the     c_reset_load,               reset_*,
+dense step and in the RS inversion  c_reset_bitmap_read,        ml_reset_dense,
+                                    c_reset_structure,          rs_reset_inversion
+                                    c_reset_data,
+                                    c_reset_commit,
+                                    c_reset_record,
+                                    c_reset_dense_step,
+                                    c_reset_inversion
+SEC-DED correction and detection    c_ce_axi to c_ce_gfinv,     ecc_*, flip1_*,
+in six units                        c_ue_axi to c_ue_gfinv      flip2_*
+uncorrectable state word found in   c_ue_bitmap_phase           flip2_peel_var_late,
+the bitmap phase                                                sched_bitmap_check
+scrubber correction and write-back  c_scrub_write_back          scrub_single
+scrubber skips unwritten words and  c_scrub_during_load         scrub_unwritten
+slots being loaded
+slot lost to the scrubber during a  c_scrub_slot_lost           scrub_double
+data phase
+==================================  ==========================  ====================
+
+The cases below are not cover points, because ``pen_cover.sv`` cannot tell
+them apart on the nets between the units. Each named test builds its case
+directly and checks its own setup, and ``make coverage`` does not report them.
+
+==========================================  ==================================
+Case                                        Tests
+==========================================  ==================================
+parity-only DECODE, binary and RS, no data  parity_only_decode,
+phase                                       sched_parity_only,
+                                            sched_parity_only_rs,
+                                            review_parity_only
+DECODE determining nothing, binary and RS,  undetermined_decode,
+trailers                                    review_scratch_undetermined
+first trailer job after reset               crc_epoch_wrap,
+                                            xeng_first_after_reset
+one-beat last stripes in RS order           xeng_short_last_stripe
+reset at a random point of a mixed job      random_mix
+stream
+one chosen word of every RAM, single and    flip1_*, flip2_*
+double flip
+==========================================  ==================================
 
 5 Acceptance measurements
 =========================
@@ -559,21 +662,28 @@ Where the specification leaves a choice, the testbench decides as follows.
   every dispatched job, and an uncorrectable word is never written), and
   the engine sends it with zero strobes.
 * Counter saturation at 0xFFFFFFFF and an event in the same cycle as a
-  clearing write are not tested, because neither can be reached or timed
-  from the ports in a simulation of practical length.
-* ``random_mix`` leaves out erasure patterns that need inactivation, which
-  wait for pass 2 of the data phase, and RS jobs (section 8). The plusargs
-  ``+ml=1`` and ``+rs=1`` add them, ``+abort_running=1`` adds ABORTs of the
-  running job, ``+reset=0`` leaves out the reset, and ``+jobs=N`` sets the
-  stream length (36 steps by default, about two minutes of simulation). A
-  fault kind not yet drawn is preferred in the second half of the stream.
+  clearing write cannot be reached or timed from the top-level ports in a
+  simulation of practical length. ``make test-regs`` drives ``pen_regs``
+  alone and tests both (section 11).
+* The harness scrambles each seed (splitmix64) before any of its generators
+  starts from it, so consecutive seeds of ``tests.list`` draw unrelated
+  stimulus.
+* ``random_mix`` runs on eight seeds, each stream with one reset at a random
+  point in mid-traffic. Seeds 3 and 5 add ABORTs of the running job
+  (``+abort_running=1``). Seeds 6 to 8 add these, erasure patterns that need
+  inactivation (``+ml=1``) and RS jobs (``+rs=1``), which take longer, so
+  their streams are 28 steps long. ``+reset=0`` leaves out the reset, and
+  ``+jobs=N`` sets the stream length (36 steps by default, about two minutes
+  of simulation). A fault kind not yet drawn is preferred in the second half
+  of the stream.
 
 7.1 Chosen SRAM words
 ---------------------
 
-Each ``flip*`` test flips one word that the job is bound to read, chosen from
-the layouts of the unit specification. The words and the moment of the flip
-are listed in the table below. A sticky flip is applied again after every
+Each ``flip*`` test flips one word that the job is bound to read. The word
+is chosen from the word layouts of the unit specification (section 8.1 for
+``pen_peel``, section 13.2 for ``pen_xeng``), so the flip tests rest on those
+tables. The words and the moment of the flip are listed in the table below. A sticky flip is applied again after every
 write of the word until the given end, so that every read in that window
 sees it. The single-bit variant shows that the word was read, through
 ``STAT_ECC_CE``.
@@ -593,8 +703,8 @@ variable state,     the same                   once every written   erased
 late                                           segment has its      sources
                                                write issued,
                                                T = 256
-check state         c as above                 sticky, erasure      all k
-                                               bitmap read to
+check state         word c div 2 of bank       sticky, erasure      all k
+                    c mod 2, c as above        bitmap read to
                                                first segment read
 queue and record    0 (record entry 0)         first segment read,  erased
                                                T = 1,024            sources
@@ -602,8 +712,8 @@ failed segments     a segment other than the   first segment read   all k
                     one failing its CRC        of attempt 1
 symbol buffer       lane 0 word 0 (slot 0,     sticky, data phase   erased
                     beat 0)                                         sources
-CRC state           first received segment     sticky, data phase   erased
-                    read                                            sources
+CRC value           word v, v the first        sticky, data phase   erased
+(pen_xeng_crc)      received segment read                           sources
 write gather        0                          sticky, first        erased
 buffer                                         segment read to      sources
                                                first write
@@ -618,34 +728,22 @@ recovery matrix     8 j, j the first received  first segment read   erased
 
 The edge and pointer words follow the pool layout of the unit specification.
 The first variable inactivated is the lowest erased variable that plain
-peeling leaves unresolved. Record entry i is taken to be word i of the queue
-and record RAM, and segment v to be word v of the failed-segment and CRC
-state RAMs, which the specification implies but does not state.
+peeling leaves unresolved. Record entry i is word i of the queue and record
+RAM, and segment v is word v of the variable state, failed-segment and
+CRC-value RAMs.
+
+The CRC state of ``pen_xeng`` is two RAMs: the stripe-state RAM of
+``pen_xeng_claim`` and the CRC-value RAM of ``pen_xeng_crc`` (unit
+specification, section 13.2). The flip tests above flip the CRC-value RAM. A
+flip in a stripe-state word has no top-level test, because whether a flip in
+a stale word is found or swept away is left free. ``test-xeng`` flips both
+RAMs (section 11).
 
 8 Status
 ========
 
-The runs below were made on the committed RTL, with every unit in
-``pen_top``. Known failures are the tests of ``dv/top/known_failures.list``,
-which run in every ``make test`` and are reported without failing it.
-
-==========================================  ===============================
-Run                                         Result
-==========================================  ===============================
-``make test`` in ``.ci/run``, clean clone   1,967 passed, 0 failed: axi 17,
-                                            dense 96, edac 5, gfinv 142,
-                                            peel 228, xeng 24, model 1,309,
-                                            top 146 with 1 known failure
-                                            (flip2_peel_var_late)
-``make top-cycles TOP_TOOL=verilator``      decode 348,372 cycles, encode
-                                            463,224 cycles, recovery 996 of
-                                            1,000 at ε = 0.44
-``make top-run TEST=accept_rs``             127,157 cycles
-==========================================  ===============================
-
-The acceptance figures of ``make top-cycles`` are given in the README and in
-the known issues. ``make coverage`` and ``make formal`` were not run on the
-integrated RTL.
+Figures of the current RTL are given in the README, each with the make target
+that measured it.
 
 9 Dense elimination unit testbench
 ==================================
@@ -703,25 +801,8 @@ reset_mid_*, after_reset*  reset during the rows, a phase without
 rate_rows                  200 rows and 200 tests offered every cycle
 =========================  ===================================================
 
-The results of the committed RTL are given below.
-
-=======================================  =====================================
-Run                                      Result
-=======================================  =====================================
-``make test-dense``                      46 cases passed in simulation, 50
-                                         systems and 3,160 test vectors
-                                         agree with galois
-``make test-dense``, rate_rows           1.99 cycles a row over 200 rows (two
-                                         in steady state), 1.00 cycle a test
-``dv/mutants/run.sh 31 32 33 35``        31, 32 and 35 killed by
-                                         ``test-dense``, 33 line gone (34 is
-                                         waived and not run)
-``make synth-pen_dense``                 12.5 ns met at the slow corner by
-                                         the layout estimate, 37,371 flops,
-                                         4.30 mm²
-``make synth-speed-pen_dense``           4.85 ns, limited by the determined
-                                         bit of the query port
-=======================================  =====================================
+The rates of
+``rate_rows`` are given in the README with the make target that measured them.
 
 ``pen_dense`` is instantiated in ``pen_top`` and runs in the structure-phase
 testbench of section 10. No formal proof covers it.
@@ -792,16 +873,77 @@ abort_*, abort_elim_*      ``i_abort`` at random points and in the
                            elimination steps, then a checked phase
 rs_*                       RS profiles, intake only
 team_code_*                the team's (2,048, 1,024) IRA code at 0.40 and 0.44
+hazard_0, hazard_1         two hub checks decremented by a run of resolutions
+                           one every two cycles, so each decrement reads its
+                           check before the previous write-back, and pair
+                           variables that are the only erased variable of two
+                           adjacent checks (one in each bank), so the second
+                           check is popped while the first resolution's
+                           decrement is in flight. hazard_0 runs with ideal
+                           ports and must count at least 16 forwarded
+                           decrements and 12 stale pops with the emptying
+                           decrement in flight, hazard_1 runs with
+                           backpressure
+rate_*                     peeling rate of 2,048-segment IRA and LDPC codes
+                           with ideal ports. rate_ira_2048_decode must see an
+                           edge pass an older edge of the other bank
+crc_attempt_*              failed segments erased at the intake of later
+                           attempts and cleared by the next job
 =========================  ===================================================
 
-The results of the committed RTL are given below.
+The rates of ``rate_*`` and ``team_code_*`` are given in the README with the
+make target that measured them.
 
-=======================================  =====================================
-Run                                      Result
-=======================================  =====================================
-``make test-peel``                       228 cases passed
-``make test-peel``, team_code_*          structure phase 10,632 cycles at
-                                         0.40 and 11,666 at 0.44, 15,030 for
-                                         a 0.44 pattern with 4 inactivations
-``dv/mutants/run.sh 38 39 40 41``        all four killed by ``test-peel``
-=======================================  =====================================
+11 Other unit testbenches
+=========================
+
+The remaining unit targets of ``make test`` are listed below. Each drives its
+unit alone from a C++ harness in ``dv/units`` (``test-model`` runs the
+reference model's own tests), starts from random flop state with assertions
+on, and compares with the reference model or an independent computation.
+
+======================  ======================================================
+Target                  Content
+======================  ======================================================
+``make test-axi``       ``pen_axi``: requester ports, read reordering by ID,
+                        4 KiB splits, outstanding limits, error responses,
+                        bit flips in the reorder buffer, reset under traffic,
+                        and the sustained read rate (``rd_throughput``)
+``make test-edac``      ``pen_edac`` wrappers: every single bit and a set of
+                        bit pairs of a word flipped, corrected and detected
+                        words, event outputs
+``make test-gfinv``     ``pen_gfinv``: recovery matrices of every RS table
+                        shape against the model, with solutions checked by
+                        galois, erasures 0 and 230 of the systematic
+                        (255, 223) table, reset and abort in mid-inversion
+``make test-xeng``      ``pen_xeng``: random programs, RS-like chains with
+                        four busy lanes, the record walk, CRC checks with a
+                        corrupted trailer, the fence, SLVERR on reads and
+                        write responses, abort with 16 reads in flight,
+                        clears of unwritten slots after reset. For the CRC
+                        state: the trailer beat read once per segment and
+                        attempt, claims across two epoch wraps at 64
+                        segments, reset with claims in flight, single and
+                        double bit flips in the CRC value, a double bit flip
+                        in a stale stripe-state word, CRC across one-beat
+                        last stripes in RS order, and a CRC failure on the
+                        last read with the check trailing the read data
+``make test-regs``      ``pen_regs``: reset values, the register map of the
+                        interface specification, every statistics counter
+                        saturating at 0xFFFFFFFF (``saturate_each``), the
+                        largest increment of every source from just below
+                        full, a clearing write in the same cycle as an event
+                        (``clear_with_event``, ``clear_largest``), a random
+                        event stream against a counter model, and reset with
+                        counters full
+``make test-scrub``     ``pen_scrub``: every word of every valid slot read and
+                        none outside, single errors written back once,
+                        a double error losing its slot, a load between a
+                        scrub read and its return, loads during the walk,
+                        held ports, the interval, and reset with a write-back
+                        pending
+``make test-model``     the reference model: record fields, structure phases
+                        against the rank rule with galois, RS root and
+                        systematic tables, capacity rules
+``make test-top``       the top-level tests of sections 2 to 5
+======================  ======================================================
