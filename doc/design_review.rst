@@ -14,8 +14,8 @@ working concrete cases through it. A second reading of the plan added the
 cases R1 to R6. Each finding is listed in the table below with its failing
 case, severity, the fix taken and the test or run that covers it. Test names
 refer to ``make test`` (unit targets ``test-axi``, ``test-peel``,
-``test-xeng``, ``test-gfinv``, ``test-model`` and the top-level list of
-``test-top``).
+``test-xeng``, ``test-gfinv``, ``test-regs``, ``test-model`` and the
+top-level list of ``test-top``).
 Where a finding is not covered yet, the table says so, and the gap is listed
 in the known issues.
 
@@ -115,9 +115,13 @@ in the known issues.
      - Check state and pivot rows need two cycles per read-modify-write on
        single-port RAM.
      - medium
-     - The rate is stated as one edge every two cycles, with forwarding.
-     - ``test-peel`` reports cycles per edge (2.00 for the team code at 0.40,
-       2.90 a peeled edge with the pivot edge of each resolution).
+     - The check state is split into two single-port banks (check c in bank
+       c mod 2), each with a queue of four edges. A bank reads at most every
+       other cycle and forwards the write its read missed, so the two banks
+       take up to one edge a cycle. The resolving check takes no edge of its
+       own variable, so there is no pivot edge.
+     - ``test-peel`` (``team_code_p40`` reports 1.81 cycles a peeled edge,
+       ``hazard_0`` counts forwarded decrements).
    * - DR12
      - An ENCODE of a code with more than 4,096 parity segments whose parity
        part does not peel encodes nothing.
@@ -155,10 +159,8 @@ in the known issues.
        source segment not counted as written, or all bits when the erasures
        are unknown. Only complete jobs count segments as written.
      - ``test-top`` (slverr_stripe3, desc_read_error, the flip2 tests,
-       abort_bitmap, abort_structure_team, abort_data_16 and abort_commit).
-       flip2_peel_var_late fails: after an uncorrectable variable state word
-       found in the bitmap phase, the first bitmap pass still writes the beat
-       that lists only that segment.
+       abort_bitmap, abort_structure_team, abort_data_16, abort_commit,
+       flip2_peel_var_late and sched_bitmap_check).
    * - R5
      - The scrubber reads never-written profile words after power-up and fails
        a good load.
@@ -223,7 +225,7 @@ A1 to A9 it found are listed in the table below.
      - medium
      - A chain whose every group has coefficient 0 and ``load`` reads no
        source.
-     - ``test-xeng`` (clears of never-written slots after reset),
+     - ``test-xeng`` (clears of unwritten slots after reset),
        ``test-top`` (review_zero_clear_after_reset).
    * - A4
      - Retry limit 0, source 5 erased and peeled, received segment 7 failing
@@ -272,3 +274,103 @@ A1 to A9 it found are listed in the table below.
      - It is stable within a phase.
      - Assertion ``a_job_stable`` of ``pen_jobq_exec`` (sequence, block base
        and kind held for the whole job) in every ``test-top`` run.
+
+3 Review of the release changes
+===============================
+
+The changes made for the release (the stripe-state RAM with its background
+sweep and the single trailer read of ``pen_xeng``, the bitmap check pass and
+the parity-only DECODE, and the two-bank check state of ``pen_peel``) were
+reviewed the same way, by a reviewer who had no part in them and read only
+the requirements and the changed specification. The cases B1 to B7 it found
+are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - B1
+     - k = 256, DECODE without RESTORE_PARITY, sources 5 and 200 erased and
+       determined. The check pass is clean, the writing pass writes beat 0,
+       and then source 200's variable state word reads uncorrectable. The
+       general rule (a bit is set when the source is erased and not counted
+       as written, and nothing counts as written after ECC_ERROR) sets bit 5,
+       while the writing-pass rule keeps it clear, as beat 0 was written.
+     - medium
+     - The bit rule of interface specification section 7.2 names the
+       writing-pass error as its one exception, after which every other bit
+       keeps the value of the check pass.
+     - ``test-top`` (sched_bitmap_check) for an error found by the check
+       pass. A word that turns uncorrectable between the two passes is not
+       tested, because no port marks the moment between them.
+   * - B2
+     - The bitmap was said to be readable at any time, but a beat not yet
+       written holds earlier contents, and a beat dropped as uncorrectable on
+       its way to memory keeps them.
+     - low
+     - Interface specification section 7.2 says that the bitmap is final once
+       the record is visible, and that ``unrecovered`` counts the bitmap the
+       engine decided, whether or not each beat reached memory.
+     - The specification. The ``test-top`` check that each bitmap beat is
+       written once with its final value, in every test.
+   * - B3
+     - Two bits flipped in a stale stripe-state word. The next job on that
+       segment fails with ECC_ERROR or completes, depending on where the
+       sweep is, and later jobs fail again, because the claim did not rewrite
+       the word.
+     - medium
+     - A claim that reads an uncorrectable word writes it back as stale.
+       Whether the first job sees ECC_ERROR or a clean word is left free in
+       unit specification section 13.2.
+     - ``test-xeng`` (double bit flip in a stale stripe-state word).
+   * - B4
+     - RS (3, 2) with T = 272 gives one-beat last stripes, and a CRC-value
+       read could come before the write of the same segment's previous
+       stripe.
+     - low
+     - None needed. A CRC-value read is issued only after the job before it
+       has started, and a write takes the port ahead of a read. Unit
+       specification section 13.2 states this.
+     - ``test-xeng`` (CRC across one-beat last stripes in RS order),
+       ``test-top`` (xeng_short_last_stripe).
+   * - B5
+     - The data phase could end before the compare of the last trailer, so a
+       CRC failure on the last read would be missed.
+     - low
+     - None needed. ``o_done`` waits until the CRC check holds no job. Unit
+       specification section 13.4 states this.
+     - ``test-xeng`` (CRC failure on the last read), ``test-top``
+       (crc_last_read, ml_crc_last_read, rs_crc_last_read).
+   * - B6
+     - Two pops of one variable from checks in the two banks, back to back.
+       If the second pop's stale test read the variable state before the
+       first pop's write, both would resolve the variable.
+     - low
+     - None needed. Every pop goes through the one variable state pipeline
+       of ``pen_peel_var``, which issues a read at most every other cycle and
+       none in a write-back cycle. A read can then miss only the write of the
+       resolution just before it, and that word is forwarded from the last
+       write, so the second pop finds the variable resolved and is dropped
+       as stale. Unit specification section 8 does not state this.
+     - ``test-peel`` (hazard_0 and hazard_1 pop each pair variable from two
+       adjacent checks in different banks, and hazard_0 must count 12 stale
+       pops whose emptying decrement was in flight. A second resolution would
+       add a record entry and fail the check against the model).
+   * - B7
+     - With two banks, pushes can arrive every cycle, while pops and record
+       writes use the same single-port queue RAM, and no priority or stall
+       was stated.
+     - low
+     - None needed. The queue RAM takes one access a cycle: a record write
+       first, then a push from an 8-entry push FIFO, then a pop read, which
+       is issued only when both FIFOs are empty and the pop FIFO has room.
+       The check pipeline stops while fewer than four push FIFO entries are
+       free, and a push that finds the queue empty goes straight to the pop
+       FIFO. Unit specification section 8.1 states only the last of these.
+     - ``test-peel`` (hazard_0, hazard_1 and rate_ira_2048_decode, each
+       against the model).
