@@ -36,7 +36,7 @@ in the known issues.
        cycle. Slot s is in bank s mod 4, and the targets of one operation lie
        in different banks.
      - ``test-xeng`` (RS-like chains, which counts four busy lanes every
-       cycle) and ``test-top`` (accept_rs, 127,157 cycles).
+       cycle) and ``test-top`` (accept_rs).
    * - DR2
      - A single-ported reorder buffer caps reads at half a beat a cycle, and
        IRA encode grows to about 590,000 cycles.
@@ -51,8 +51,7 @@ in the known issues.
      - Invert only V, build each column of M with 32 multipliers ahead of its
        use, four coefficients a word.
      - ``test-gfinv`` (recovery matrix of every table shape against the
-       model, galois check of the solutions, 9,718 cycles for 32 erasures of
-       RS (255, 223)) and ``test-top`` (accept_rs).
+       model, galois check of the solutions) and ``test-top`` (accept_rs).
    * - DR4
      - SLVERR on a read, or an uncorrectable buffer word, after a store burst
        was issued writes the bad beat, and commit gives it a valid trailer.
