@@ -486,6 +486,16 @@ issues. The two banks together take up to one edge a cycle, so the check
 state keeps pace with the column lookups, which give one entry a cycle. The
 check clear writes one word of both banks a cycle.
 
+Pushes of both banks can arrive in consecutive cycles, while pops and record
+writes use the same single-port queue RAM. The RAM takes one access a cycle:
+a record write first, then a push from an 8-entry push FIFO, then a pop read,
+which is issued only when both FIFOs are empty and the pop FIFO has room. The
+check pipeline issues no edge while fewer than four push FIFO entries are
+free, so a push is never lost. Every pop goes through the one variable-state
+pipeline, which reads at most every other cycle and never in a write-back
+cycle, and the one write a read can miss is forwarded. A second pop of the
+same variable therefore sees the first one's resolution and is stale.
+
 8.3 Elimination steps
 ---------------------
 
