@@ -328,10 +328,10 @@ void run_timed(Env& env, Host& host, const Block& block, uint32_t count, uint32_
 }  // namespace
 
 // The CRC state of a segment carries the epoch of the attempt that wrote it,
-// and the state RAM is cleared after reset and when the epoch wraps. No job
-// may wait for that clear, so the first trailer job after each reset and
-// every job past a wrap (the stream runs beyond the 255th data phase) must
-// take as long as the same job elsewhere. Every job is held to the median of
+// and old words are cleared in the background. No job may wait for that, so
+// the first trailer job after each reset and every job of a long stream (past
+// the 255th data phase, where an 8-bit epoch would wrap) must take as long as
+// the same job elsewhere. Every job is held to the median of
 // the reference jobs (all but the first after each reset) plus a margin of
 // twice their spread, taken between the 10th and 90th percentiles so that a
 // job delayed by a wrap does not widen it, and at least 16 cycles.
