@@ -191,6 +191,7 @@ module pen_regs
   logic [      STATS-1:0]             stat_hit;
   logic [      STATS-1:0]             stat_sel_r;
   logic [      STATS-1:0]             stat_clear;
+  logic [      STATS-1:0]             stat_clear_r;
   logic [           31:0]             stat_word;
 
   assign access = i_psel && i_penable && ready_r && i_rst_n;
@@ -445,24 +446,27 @@ module pen_regs
   end
 
   // The increments are registered, so that the event decode and the
-  // counter adders are timed apart. A counter then follows its events by one
-  // cycle more, and none is lost.
+  // counter adders are timed apart. The clear is delayed with them, so that
+  // a clearing write still drops the events of the cycles before it and keeps
+  // those of its own cycle. The next APB access comes two cycles later at the
+  // earliest and reads the cleared count.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stat_inc_r <= '0;
+      stat_inc_r   <= '0;
+      stat_clear_r <= '0;
     end else begin
-      stat_inc_r <= stat_inc;
+      stat_inc_r   <= stat_inc;
+      stat_clear_r <= stat_clear;
     end
   end
 
-  // A write clears a counter and keeps the events of that cycle. The clear
-  // selects after the adder so that the APB strobes do not enter its carry
-  // chain.
+  // The clear selects after the adder so that the APB strobes do not enter
+  // its carry chain.
   always_comb begin
     for (int stat = 0; stat < STATS; stat++) begin
       logic [STAT_W:0] sum;
       sum = {1'b0, stat_r[stat]} + (STAT_W + 1)'(stat_inc_r[stat]);
-      if (stat_clear[stat]) begin
+      if (stat_clear_r[stat]) begin
         stat_nxt[stat] = STAT_W'(stat_inc_r[stat]);
       end else begin
         stat_nxt[stat] = sum[STAT_W] ? '1 : sum[STAT_W-1:0];
@@ -584,7 +588,7 @@ module pen_regs
   for (genvar stat = 0; stat < STATS; stat++) begin : g_stat_assert
     a_stat_saturates :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (&stat_r[stat]) && !stat_clear[stat] |=> &stat_r[stat]);
+      (&stat_r[stat]) && !stat_clear_r[stat] |=> &stat_r[stat]);
   end
 
   // registered counter select

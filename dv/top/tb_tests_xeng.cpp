@@ -126,9 +126,12 @@ TB_TEST(xeng_trailer_retry) {
   host.wait_all();
   std::vector<uint8_t> erased = peelable_erasures(code, 16, env.rng);
   Block& block = blocks.add(host, code, 1024, 1040, true, erased);
-  uint32_t victim = 0;
-  while (erased[victim]) victim++;
-  corrupt(env, block, victim);
+
+  // a received segment that the decode reads, by the model
+  pen::Model probe = host.model;
+  Job shadow;
+  shadow.pred = probe.predict(host.coding(pen::OP_DECODE, 0, block, 200), host.next_seq, env.axi.memory);
+  corrupt(env, block, read_received(shadow, block, env.rng));
   pen::Descriptor desc = host.coding(pen::OP_DECODE, 0, block, 200);
   desc.retry_limit = 2;
   Job& job = host.post(desc, true, &block);

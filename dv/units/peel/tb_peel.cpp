@@ -179,6 +179,7 @@ pen::Code to_model(const Code &code) {
 
 struct Expect {
   int erased = 0;
+  int erased_source = 0;
   int resolved_count = 0;
   int inactivations = 0;
   int rank = 0;
@@ -199,8 +200,10 @@ Expect expect_of(const Code &code, const std::vector<uint8_t> &erased) {
   ex.ordinal.assign(code.n, -1);
   ex.resolved.assign(code.n, 0);
   ex.inactive.assign(code.n, 0);
-  for (int v = 0; v < code.n; ++v)
+  for (int v = 0; v < code.n; ++v) {
     if (erased[v]) ex.ordinal[v] = ex.erased++;
+    if (erased[v] && v < code.k) ex.erased_source++;
+  }
   if (code.rs) return ex;
 
   pen::Code pc = to_model(code);
@@ -842,6 +845,7 @@ bool Bench::run(const Job &job) {
   uint64_t phase_cycles = cycle_ - start;
 
   int erased = top_->o_erased;
+  int erased_source = top_->o_erased_source;
   int resolved = top_->o_resolved;
   int rec_len = top_->o_rec_len;
   int rec_first = top_->o_rec_first;
@@ -909,6 +913,7 @@ bool Bench::run(const Job &job) {
       if (got != want) fail(std::string(what) + " " + std::to_string(got) + " expected " + std::to_string(want));
     };
     num("erased", erased, ex.erased);
+    num("erased_source", erased_source, ex.erased_source);
     num("resolved", resolved, ex.resolved_count);
     num("rec_len", rec_len, ex.rec_len);
     num("rec_first", rec_first, ex.rec_first);

@@ -28,6 +28,7 @@ module tb_peel
 
     // summary
     output logic [  CNT_W-1:0] o_erased,
+    output logic [  CNT_W-1:0] o_erased_source,
     output logic [  CNT_W-1:0] o_resolved,
     output logic [    REC_W:0] o_rec_len,
     output logic [    REC_W:0] o_rec_first,
@@ -414,6 +415,7 @@ module tb_peel
   end
 
   assign o_erased          = sum.erased;
+  assign o_erased_source   = sum.erased_source;
   assign o_resolved        = sum.resolved;
   assign o_rec_len         = sum.rec_len;
   assign o_rec_first       = sum.rec_first;

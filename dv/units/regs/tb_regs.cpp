@@ -241,8 +241,14 @@ class Bench {
       fail("no counter flop found for an address");
       return;
     }
-    // A full counter leaves full only through a clear (a_stat_saturates)
-    if (model_[addr] == FULL && value != FULL) write(addr, 0, 0xF);
+    // Events reach the counters a cycle late, so one idle cycle lets them
+    // land before the deposit. A full counter leaves full only through a
+    // clear (a_stat_saturates), which also lands in the cycle after the write.
+    idle();
+    if (model_[addr] == FULL && value != FULL) {
+      write(addr, 0, 0xF);
+      idle();
+    }
     stat_flops()[found->second] = value;
     top_->eval();
     model_[addr] = value;
