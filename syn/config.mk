@@ -46,6 +46,12 @@ export MACRO_PLACE_HALO   = 25 25
 export PDN_TCL            = $(SYN_DIR)/pen_pdn.tcl
 export TAPCELL_TCL        = $(SYN_DIR)/pen_tapcell.tcl
 
+# The edge RAM tiles of pen_codemem are placed around their output registers
+# (pen_codemem_macros.tcl gives the reason); other units use the macro placer
+ifeq ($(DESIGN_NAME),pen_codemem)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pen_codemem_macros.tcl
+endif
+
 # ============================================================================
 # Placement, repair and routing
 # ============================================================================
