@@ -66,7 +66,8 @@ pnr-only-%:
 # ============================================================================
 
 # eqcheck proves the routed netlist (the flow's 6_final.v, without fill and
-# tap cells) equal to the RTL. The reference is written by gatesyn ref from
+# tap cells) equal to the RTL, guided by the stages of the synthesis build
+# where it wrote them. The reference is written by gatesyn ref from
 # rtl/, and the job lists the Liberty files of the macros, so that each SRAM
 # is a box compared at its pins. Where the reference holds unknown values
 # (findings x, undriven, full_case, parallel_case) the job takes golden_x:
@@ -87,6 +88,7 @@ pnr-eq-%:
 	@test -s $(call PNR_RESULTS,$*)/6_final.v || { echo "eqcheck: $*: no routed netlist"; exit 1; }
 	@rm -rf $(PNR_EQ_DIR)/$* && mkdir -p $(PNR_EQ_DIR)/$*/in
 	@cp $(call PNR_RESULTS,$*)/6_final.v $(PNR_EQ_DIR)/$*/in/net.v
+	@$(if $(call PNR_STAGES,$*),cp -a $(call PNR_STAGES,$*) $(PNR_EQ_DIR)/$*/in/hints)
 	@gatesyn ref --top $* $(addprefix -G ,$(SYNTH_PARAMS_$*)) --threads $(PNR_EQ_THREADS) \
 	  $(addprefix --lib ,$(PNR_EQ_LIBS)) -o $(PNR_EQ_DIR)/$*/in/ref.v \
 	  --findings $(PNR_EQ_DIR)/$*/in/findings.txt -y $(ROOT)/rtl -F $(RTL_F) \
@@ -109,6 +111,7 @@ pnr-eq-%:
 	   echo "golden_x: $$(cat $(PNR_EQ_DIR)/$*/golden_x)"; \
 	   echo "coarse_cells: true"; \
 	   echo "clock: ['i_clk']"; \
+	   $(if $(call PNR_STAGES,$*),echo "hints: ['in/hints']";) \
 	   echo "report_json: 'report.json'"; \
 	   echo "log_file: 'eq.log'"; \
 	   echo "threads: $(PNR_EQ_THREADS)"; \
