@@ -157,77 +157,59 @@ because these arms can be reached from an illegal encoding.
 4 Results
 =========
 
-The figures below were measured by ``make coverage`` with ``COV_JOBS=3`` on
-a shared machine, at the commit that added the ring error tests of
-``dv/top/tb_tests_cover.cpp`` but before they were added to
-``tests.list``. Every unit source passed. Of the top-level runs, 136 passed
-and handed over their data, ``flip2_peel_var_late`` failed as listed in
-``dv/top/known_failures.list``, and ``accept_recovery`` and ``rs_255_223``
-passed their checks too slowly for the wall-clock limit of that run (480
-seconds, since raised to 1,800) and added nothing. The report steps of the
-target were then run on the data of the passing runs, with the ``regs``
-source run again (``make cov-regs``) after its register map case was added.
+The figures below were measured by ``make coverage`` with ``COV_JOBS=4`` on
+the final RTL. Every unit source and every top-level run passed and handed
+over its data, and ``dv/top/known_failures.list`` was empty.
 
 =============  =======  =====  ========  ======  =========  ============
 Unit           Lines    Num    Branches  Num     Top lines  Top branches
 =============  =======  =====  ========  ======  =========  ============
-pen_regs       100.0 %    177   99.8 %      400   100.0 %     97.7 %
-pen_jobq        92.6 %    612   91.0 %      167    92.6 %     91.0 %
-pen_axi        100.0 %    363  100.0 %      896   100.0 %    100.0 %
-pen_codemem     99.8 %    496   99.3 %      580    99.6 %     99.3 %
-pen_peel       100.0 %    737   99.1 %     1698    99.1 %     99.1 %
+pen_regs       100.0 %    198   99.8 %      448   100.0 %     98.0 %
+pen_jobq        95.5 %    606   91.7 %      181    95.5 %     91.7 %
+pen_axi        100.0 %    376  100.0 %      922   100.0 %    100.0 %
+pen_codemem     99.4 %    510   99.3 %      579    99.2 %     99.2 %
+pen_peel       100.0 %    759   99.3 %     1764    99.2 %     99.6 %
 pen_inact       98.7 %     75   98.8 %      170    98.7 %    100.0 %
 pen_dense      100.0 %     77   99.3 %      303   100.0 %     97.8 %
-pen_gfinv       98.2 %    275   95.2 %      664    95.3 %     95.5 %
-pen_sched       99.2 %    946   98.0 %      295    99.2 %     98.0 %
-pen_xeng       100.0 %    684   98.5 %     1638    98.8 %     96.9 %
-pen_edac       100.0 %     55   99.9 %      755   100.0 %    100.0 %
+pen_gfinv       95.6 %    275   94.1 %      664    92.7 %     94.6 %
+pen_sched       99.1 %    951   98.0 %      302    99.1 %     98.0 %
+pen_xeng        99.9 %    719   98.4 %     1720    98.7 %     96.3 %
+pen_edac       100.0 %     55   99.9 %      777   100.0 %    100.0 %
 common         100.0 %     31   96.4 %     1336   100.0 %     95.4 %
-total           98.7 %   4528   98.3 %     8902
+total           98.9 %   4632   98.3 %     9166
 =============  =======  =====  ========  ======  =========  ============
 
 ``pen_top.sv`` and the packages hold only instances, declarations and
 continuous assignments, so they have no counted lines. The top-level tests
-alone reach ``pen_inact``, ``pen_dense`` and ``pen_gfinv`` on more than 95 %
-of their lines, and ``pen_scrub`` through the profile memory.
+alone reach ``pen_inact``, ``pen_dense`` and ``pen_gfinv`` on more than 92 %
+of their lines, and ``pen_scrub`` through the profile memory. All 71 cover
+points of ``cover_points.tsv`` were hit by name.
 
-In that run 57 of the listed cover points were hit by name. The SEC-DED
-points were then written as a generate loop, which Verilator merges into one
-point a kind, and both merged points were hit (4,431 and 165 times). They
-have since been written out one a source, as listed in
-``cover_points.tsv``, and were not run under their new names. Two points
-were not hit: an error response to a profile image read and to an erasure
-bitmap read. The test ``read_error_image_bitmap`` was added for them and
-passes, but was not yet part of a coverage run. ``c_ue_bitmap_phase`` is hit
-by tests other than the known failure.
+The code that no test reached is listed in the table below, by region, so
+that the list does not move with the lines above it.
 
-The lines that no test reached are listed in the table below.
-
-=============================  ================================================
-Lines                          Code
-=============================  ================================================
-``pen_jobq_exec.sv`` 160-162,  halt of the engine after a record write error
-197-206, 219-221, 245-248,     while a job is in its structure phase, RS
-292-301, 311-333               inversion, scratch check, data phase, failed
-                               segment marking or commit copies, and errors
-                               and stops in the RS inversion, the marking pass
-                               and the commit copies. ``halt_in_phase`` and
-                               ``halt_in_phase_rs`` reach the structure phase,
-                               RS inversion and data phase, and were not yet
-                               part of a coverage run
-``pen_jobq_exec.sv`` 341-342,  bitmap-phase error outcomes of a job that had
-358                            not failed, state default
-``pen_jobq_cpl.sv`` 133-134    error response to one beat of a record in a
-                               state that no test reaches
-``pen_gfinv.sv`` 206-208,      an inversion started with no erasure (the job
-225-226                        queue never starts one), a stop while a pivot
-                               column is prepared
-``pen_sched_rs.sv`` 229-231,   the clear state of the RS program, its
-252-253, 528-530               operations and the state default
-``pen_codemem_load.sv`` 591    error response to an image beat, which
-                               ``read_error_image_bitmap`` now gives
-``pen_inact.sv`` 106           command-ready default arm
-=============================  ================================================
+=========================  ====================================================
+File                       Code not reached
+=========================  ====================================================
+``pen_jobq_exec.sv``       halt of the engine after a record write error while
+                           a job ends its structure phase, RS inversion or
+                           failed-segment marking, a bus or ECC error at the
+                           end of a commit phase, and an ECC error in the
+                           writing pass of a job that had not failed
+``pen_jobq.sv``            state default of the load sequencer
+``pen_jobq_cpl.sv``        error response to one beat of a record in a state
+                           that no test reaches
+``pen_gfinv.sv``           an inversion started with no erasure (the job queue
+                           never starts one), a stop while a pivot column is
+                           prepared, and the state default
+``pen_sched_rs.sv``        a stop of the RS program in its walk and clear
+                           states, and the state default
+``pen_codemem_load.sv``    an uncorrectable pointer word or image beat during
+                           a load, and its ECC_ERROR outcome
+``pen_inact.sv``           command-ready default arm
+``pen_xeng_exec.sv``       a slot source poisoned by an earlier beat of the
+                           same operation chain
+=========================  ====================================================
 
 5 Running
 =========
