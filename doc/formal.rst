@@ -46,8 +46,10 @@ the parameters of the unit in the proof. Times are the wall-clock seconds of
 one run of ``make formal NPROC=3`` on the shared 8-core build machine while
 it carried a load of 30 to 45 other processes, so they are several times
 those of an idle machine. In that run ``secded.w128`` and ``secded.w129``
-reached the time limit. They passed in an earlier run of the same target
-at a lower load, in under a minute each by SymbiYosys's own count.
+reached the time limit. A later run of ``make formal NPROC=3`` on the final
+RTL, beside coverage and mutant runs, proved all 36 tasks, with
+``secded.w128`` and ``secded.w129`` at 209 and 215 seconds and
+``axi_rd.cover`` at 256 seconds.
 
 ========================  ==================  ==================  ==========  ============
 Task                      Unit and size       Kind                Engine      Time
@@ -143,9 +145,9 @@ pen_axi_rd_fv      every beat of every command is delivered to its
 =================  ==========================================================
 
 The cover tasks below are run by the same target and reach every statement.
-``axi_rd_issue.cover`` reached the time limit in the run of the table above
-and passed in earlier runs at a lower load, as did
-``axi_rd_issue.prove_split``.
+``axi_rd_issue.cover`` and ``axi_rd_issue.prove_split`` reached the time
+limit in the run of the table above and passed in the later run on the final
+RTL (191 and 68 seconds).
 
 ===================  ======================================================
 Task                 States reached
@@ -256,7 +258,8 @@ The following are not proved, or are proved only in part.
 off each RTL file's assertion section, then runs every task in parallel into
 ``build/formal``. It prints one line a task with its status and wall-clock
 seconds, and ends with ``N passed, M failed``. It fails when any task ends
-with a status other than PASS. The run of section 2 took 28 min 24 s (11 min 21 s of processor time) and passed
-32 of its 36 tasks. A single task runs as ``sby -f pen_<unit>.sby <task>`` in
+with a status other than PASS. The run of the table of section 2 took
+28 min 24 s (11 min 21 s of processor time) and passed 32 of its 36 tasks.
+The later run on the final RTL passed 36 of 36 in about 14 minutes. A single task runs as ``sby -f pen_<unit>.sby <task>`` in
 ``build/formal`` after ``make -f formal/formal.mk formal-src``, with
 ``TMPDIR`` set to a short path.
