@@ -130,8 +130,9 @@ this release.
   128 columns, but that size is not proved. Mutant 15 is proved equivalent
   at full size. Mutants 3, 4 and 16 are killed by assertions that restate a
   pipeline rule of their module.
-* The lines of mutants 7, 27, 28 and 33 are gone from the RTL, so
-  ``make mutants`` reports them as line gone. Their rows stay in the table.
+* The lines of mutants 7, 18, 26, 27, 28 and 33 are gone from the RTL, so
+  ``make mutants`` reports them as line gone, and 39 rows remain live. Their
+  rows stay in the table.
   The old text of rows 2, 4, 14 and 36 occurs more than once in its file, and
   ``dv/mutants/apply.py`` takes the occurrence nearest the recorded line.
 * ``abort_data_16`` posts its ABORT while data reads are outstanding. The
