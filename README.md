@@ -75,10 +75,14 @@ Built and tested at the top level:
 * RS DECODE and ENCODE with n up to 255 and n − k up to 32, by GF(2^8)
   inversion of the erased columns and a recovery matrix applied by the four
   MAC lanes, each received segment read once.
-* Optional CRC-32 trailers (Proximity-1 polynomial), commit copies, restore
-  parity and the unrecovered bitmap. CRC re-decode: a segment that fails its
-  CRC becomes an erasure and the block is decoded again, up to the retry
-  limit, in both modes.
+* Optional CRC-32 trailers (Proximity-1 polynomial), read once per segment
+  and attempt, commit copies, restore parity and the unrecovered bitmap,
+  each of whose beats is written once with its final value. CRC re-decode: a
+  segment that fails its CRC becomes an erasure and the block is decoded
+  again, up to the retry limit, in both modes.
+* A DECODE that determines no erased segment, or that lost only parity
+  segments and does not restore them, has no data phase, reads no segment
+  and needs no scratch.
 * AXI4 master with 16 reads and 8 writes outstanding, reordering by ID, a
   response queue for each read requester, 4 KiB splitting, error responses
   and draining.
@@ -88,97 +92,81 @@ Built and tested at the top level:
 * ABORT of a queued job, of a running job or load in any phase, and of a
   completed one.
 
-[doc/known_issues.rst](doc/known_issues.rst) lists the test that still
-fails, the targets and the open implementation points.
+This is not a release. The layout sign-off is incomplete (section
+"Layout" below), and [doc/known_issues.rst](doc/known_issues.rst) lists what
+is open: the sign-off points, the targets, the implementation points and the
+limits of verification.
 
 ## Build and test
 
-The commands of the simulator and the synthesis tool are in
-[tools/](tools/README.rst). The test command is:
+The commands of the simulator, the synthesis tool, the router and the
+equivalence checker are in [tools/](tools/README.rst). The test command is:
 
 ```
 make test
 ```
 
-The other checks are listed below. `.ci/run` runs the first four of them.
+The checks are listed below. `.ci/run` runs the first six of them.
 
 | Target | Check | Run by `.ci/run` |
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and the reduced build | yes |
 | `make test` | unit testbenches, reference model with its algebra cross-checks, top-level tests | yes |
 | `make elab` | synthesis elaboration: no latch, loop, undriven or multiply driven net | yes |
+| `make coverage` | line and branch coverage of every unit, at least 90%, and the cover points of the test plan | yes |
+| `make formal` | SymbiYosys proofs at small and full sizes | yes |
 | `make mutants` | deliberate one-line RTL faults (`dv/mutants/mutants.tsv`), each run on a copy against its test | yes |
-| `make coverage` | line and branch coverage of the RTL, at least 90% | no |
-| `make formal` | SymbiYosys proofs at small sizes | no |
-| `make synth` | synthesis of `pen_top` at 80 MHz, slow corner | no |
+| `make synth`, `make synth-speed` | synthesis of `pen_top` and the units at 80 MHz, slow corner | no |
+| `make synth-layout` | netlist for layout, timed as written at 12.5 ns | no |
+| `make eq-synth` | equivalence of that netlist with the RTL | no |
+| `make gls` | gate-level reset check and one top-level test on that netlist | no |
+| `make pnr` | layout of each unit, its report and the equivalence of its routed netlist | no |
 | `make top-cycles` | acceptance measurements with the 150-cycle memory model | no |
 | `make top-cer` | codeword error rate on the RTL | no |
 
-`.ci/run` installs what it uses that the machine may lack (`g++`, `make` and
-`python3-venv` from Debian, and galois and reedsolo from PyPI in a virtual
-environment under `build/`), checks that Verilator, slang, Verible, sby and
-eqy are present, and runs lint, test, elab and mutants. It gives itself a
-fresh home folder when `HOME` is unset or empty. On a clean clone with an
-empty `HOME`, on the 8-core machine, lint, test and elab took about nine
-minutes together, and the whole `.ci/run` with the mutants 21 minutes.
-Coverage and formal proofs take longer and run outside CI, as `make
-coverage` and `make formal`. Coverage needs `lcov` (`apt-get install -y
-lcov`), whose `lcov` and `genhtml` read the report that `verilator_coverage`
-writes.
+`.ci/run` installs what it uses that the machine may lack (the Debian
+packages of `.ci/debian-packages`, among them `lcov` and `ccache`, and
+galois and reedsolo from PyPI in a virtual environment under `build/`),
+checks that the open tools are present, and runs lint, elab, test and
+coverage side by side, then formal and mutants. It gives itself a fresh home
+folder when `HOME` is unset or empty. A whole `.ci/run` of the final commit
+was not timed, so the aim of half an hour is not shown to be met. Run one by
+one on the 8-core machine beside other work, lint took under 2 minutes,
+`make coverage` about 13 minutes and `make formal` about 14 minutes.
 
 ## Measured results
 
-The figures below were measured on the RTL with the 150-cycle memory model,
-on the team's (2,048, 1,024) IRA code and on RS (255, 223). `make top-cycles`
-and `make top-cer` were built with `TOP_TOOL=verilator`, because the
-1,000-pattern run is long in the simulator.
+The figures below were measured on the final RTL with the 150-cycle memory
+model, on the team's (2,048, 1,024) IRA code and on RS (255, 223), unless the
+row says otherwise. `make top-cycles` was built with `TOP_TOOL=verilator`.
 
 | Measurement | Result | Target | Measured by |
 |---|---|---|---|
-| IRA decode, ε = 0.40, 1,024-byte segments | 348,372 cycles | under 800,000 | `make top-cycles` |
-| data-phase beats of that decode: pass 1, dense step, pass 2 | 213,888, 0 and 0 | none | `make top-cycles` |
-| IRA encode, 1,024-byte segments | 463,224 cycles | under 500,000 | `make top-cycles` |
-| whole-block recovery at ε = 0.44 | 996 of 1,000 | at least 99% | `make top-cycles` |
-| RS (255, 223), 32 erased 1,024-byte segments | 127,157 cycles (structure phase 10,350) | under 150,000 | `make top-run TEST=accept_rs`, the line of `make top-cycles` |
+| IRA decode, ε = 0.40, 1,024-byte segments | 329,922 cycles (structure phase 7,579) | under 800,000 | `make top-cycles` |
+| IRA encode, 1,024-byte segments | 460,260 cycles | under 500,000 | `make top-cycles` |
+| whole-block recovery at ε = 0.44 | 996 of 1,000, on the RTL before the release changes; not measured again | at least 99% | `make top-cycles` |
+| RS (255, 223), 32 erased 1,024-byte segments | 127,476 cycles (structure phase 10,349) | under 150,000 | `make top-cycles` |
+| peeling rate, team code at ε = 0.40 | 1.81 cycles a peeled edge | one edge every two cycles | `make test-peel` |
+| structure phase of the team code, ε = 0.40 and 0.44 | 6,665 and 7,084 cycles, 10,407 for a 0.44 pattern with 4 inactivations | none | `make test-peel` |
 | sustained read rate, 16 reads, 150-cycle latency | 1.000 beat a cycle | at least 0.95 | `make test-axi` |
-| data path read rate beside a stalled loader | 0.999 beat a cycle | at least 0.95 | `make test-axi` |
-| peeling rate, IRA decode at ε = 0.40 | 2.90 cycles a peeled edge, 2.00 counting the pivot edge of each resolution | one edge every two cycles | `make test-peel` |
-| structure phase of the team code, ε = 0.40 and 0.44 | 10,632 and 11,666 cycles, 15,030 for a 0.44 pattern with 4 inactivations | none | `make test-peel` |
-| dense elimination | 2 cycles a row, 1 cycle a determinacy test | bounded per row | `make test-dense` |
-| RS inversion, (255, 223) with 32 erasures | 9,718 cycles | none | `make test-gfinv` |
-| worst estimated setup slack at 12.5 ns | +0.069 ns | no negative slack | `make synth` |
-| area of `pen_top` | 48.97 mm² (41.13 mm² SRAM) | none | `make synth` |
-
-`make mutants` on the integrated RTL killed 40 of the 45 deliberate test
-bugs of `dv/mutants/mutants.tsv` (one of them by an equivalence proof). Two
-are waived with their reasons and the lines of three are gone
-([doc/known_issues.rst](doc/known_issues.rst)). Coverage and formal proofs were
-last measured before the final integration (line and branch coverage 98.1%
-and 98.6% by `make coverage`, 27 formal tasks by `make formal`) and are not
-claimed for the final RTL.
+| line and branch coverage of the RTL | 98.9% of lines and 98.3% of branches, every unit at least 95.5% and 91.7%, 71 of 71 cover points hit | at least 90% | `make coverage` |
+| formal proofs | 36 of 36 tasks proved | every task | `make formal` |
+| mutants | 39 live rows of 45 killed or proved equivalent (15 at full size, 34 at 8 inactive columns), none survived, none waived, 6 with their lines gone | every row killed or proved, at most two waived | `make mutants` |
+| netlist for layout, slack at 12.5 ns as written | −0.112 ns | no negative slack | `make synth-layout` |
 
 The decode pattern at ε = 0.40 needs no inactivation, so its dense step and
-pass 2 fetch nothing. A pattern at ε = 0.44 with 6 inactivations
-(`make top-run TEST=accept_decode ARGS="+permille=440 +sched_beats"`) fetched
-217,024, 3,456 and 101,568 beats in the three parts and took 561,518 cycles.
-The beat counts are made in simulation only, from the FETCH operations that
-the scheduler issues.
+pass 2 fetch nothing, and its data phase fetched 217,216 beats. The encode is
+bound by the symbol engine, which executes one beat of one operation a cycle.
+Its data phase took 360,005 of the 460,260 cycles, for 227,392 fetched
+beats, 65,472 slot beats and 65,536 stored beats. The beat counts are made in
+simulation only, from the FETCH operations that the scheduler issues.
 
-The encode is bound by the symbol engine, which executes one beat of one
-operation a cycle. Its data phase took 363,774 of the 463,224 cycles. In that
-phase the engine ran 227,392 fetched beats, 65,472 slot beats (each parity
-segment takes its predecessor from the symbol buffer) and 65,536 stored beats,
-358,400 beats in all, and the scheduler had no operation ready in only 33
-cycles. The memory-bound minimum of the same phase is its 227,392 read beats.
-The rest of the job is the structure phase, the bitmap and, because the test
-uses trailers, the commit copies of 1,024 segments of 65 beats.
-
-The codeword error rate of the IRA code against erasure probability is
-measured on the RTL by `make top-cer`, from the records of DECODE jobs with
-RESTORE_PARITY on 16-byte segments. A pattern counts as an iterative failure
-when its record reports an inactivation or is not COMPLETE, and as an ML
-failure when it is not COMPLETE. Every record is also checked against the
-reference model. The run below has 30 patterns a point, with seed 1.
+The codeword error rate of the IRA code against erasure probability, for
+iterative and ML decoding beside the Singleton bound, is measured on the RTL
+by `make top-cer` from the records of DECODE jobs, 30 patterns a point. The
+table below was measured on the RTL before the release changes and was not
+measured again. The reference model prints the same table with more patterns
+(`make model-cer`).
 
 | ε | iterative | ML | Singleton bound | inactivations (mean) |
 |---|---|---|---|---|
@@ -192,8 +180,41 @@ reference model. The run below has 30 patterns a point, with seed 1.
 | 0.48 | 0.9667 | 0.6000 | 3.34e-02 | 38.5 |
 | 0.50 | 1.0000 | 0.9667 | 4.91e-01 | 63.3 |
 
-The reference model prints the same table with more patterns a point
-(`make model-cer`).
+## Layout
+
+Each unit is laid out at full size by `make pnr` with the stock
+OpenROAD-flow-scripts on IHP SG13G2 at 12.5 ns, from one `syn/config.mk` and
+one SDC, because a layout of the whole block (about 650,000 cells and 85
+macros) did not finish on the 8-core machine. That run stopped after 46
+minutes at the clock tree. Every unit routes with no router DRC violation
+and meets setup at the slow corner and hold at both corners, and each routed
+netlist is proved equal to its RTL. `make pnr` still fails, because the
+synthesis builds of `pen_codemem` and `pen_xeng` miss the check of their
+netlist as written. The table below gives the worst slacks in ns, measured
+by `make pnr` (`make pnr-only-UNIT` and `make pnr-report` for those two);
+`syn/README.rst` has the full figures.
+
+| Unit | Cells | Macros | Setup slow | Hold slow | Hold fast | DRC | Unrouted | Routed netlist |
+|---|---|---|---|---|---|---|---|---|
+| `pen_regs` | 11,158 | 0 | 1.254 | 0.315 | 0.182 | 0 | 0 | equivalent |
+| `pen_jobq` | 27,182 | 0 | 2.608 | 0.352 | 0.160 | 0 | 0 | equivalent |
+| `pen_axi` | 34,405 | 5 | 2.890 | 0.455 | 0.035 | 0 | 0 | equivalent |
+| `pen_codemem` | 29,978 | 20 | 0.162 | 0.144 | 0.037 | 0 | 0 | equivalent |
+| `pen_peel` | 30,340 | 16 | 0.515 | 0.705 | 0.147 | 0 | 0 | equivalent |
+| `pen_inact` | 7,546 | 9 | 2.287 | 0.329 | 0.157 | 0 | 0 | equivalent |
+| `pen_dense` | 420,206 | 0 | 0.540 | 0.730 | 0.167 | 0 | 0 | equivalent |
+| `pen_gfinv` | 195,239 | 4 | 2.256 | 0.322 | 0.170 | 0 | 0 | equivalent |
+| `pen_sched` | 39,746 | 0 | 2.314 | 0.372 | 0.176 | 0 | 0 | equivalent |
+| `pen_xeng` | 177,745 | 31 | 0.701 | 0.328 | 0.031 | 0 | 0 | equivalent |
+
+`pen_inact`, `pen_dense` and `pen_gfinv` were laid out on RTL that has not
+changed since, and `pen_dense` with a setup margin of 0 ns instead of 0.3 ns.
+`pen_regs` was laid out before its last change, which delays the statistics
+clear by one register stage.
+The netlist of the whole block was proved equal to its RTL (`make eq-synth`)
+and passed the gate-level checks (`make gls`) on the RTL before the release
+changes, and these were not run again. The kit's DRC and LVS decks, the GDS
+merge and gate-level simulation of routed netlists were not run.
 
 ## Documents
 
