@@ -129,10 +129,14 @@ packages of `.ci/debian-packages`, among them `lcov` and `ccache`, and
 galois and reedsolo from PyPI in a virtual environment under `build/`),
 checks that the open tools are present, and runs lint, elab, test and
 coverage side by side, then formal and mutants. It gives itself a fresh home
-folder when `HOME` is unset or empty. A whole `.ci/run` of the final commit
-was not timed, so the aim of half an hour is not shown to be met. Run one by
-one on the 8-core machine beside other work, lint took under 2 minutes,
-`make coverage` about 13 minutes and `make formal` about 14 minutes.
+folder when `HOME` is unset or empty. In a clean clone of the final RTL with
+an empty `HOME`, on the 8-core machine while other work ran on it, `.ci/run`
+passed lint in 1.4 minutes, elab, `make test` in 28 minutes (2,037 passed,
+0 failed, no known failure) and `make coverage` in 12.7 minutes side by side,
+then `make formal` in 5.3 minutes. Its mutant stage ran an earlier mutant
+table and was stopped. `make mutants` on the final table, in a clean clone
+beside other work, passed in 14 minutes. The two stages together come to
+about 42 minutes on the loaded machine, above the aim of half an hour.
 
 ## Measured results
 
