@@ -120,6 +120,10 @@ this release.
 5 Verification
 ==============
 
+* ``.ci/run`` was not timed end to end on the final commit. Its stages,
+  measured in clean clones while other work ran on the machine, come to about
+  42 minutes (README), above the aim of half an hour.
+
 * The formal proofs of the ``pen_axi`` read path and write order are bounded
   (11 and 10 cycles), ``pen_xeng_fence`` is proved in full only at a depth
   of 2, and no proof shows that every job is eventually recorded. Properties
