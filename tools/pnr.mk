@@ -42,7 +42,8 @@ PNR_FLOW = $(MAKE) --no-print-directory -C $(call PNR_WORK,$(1)) \
 # Runs
 # ============================================================================
 
-# One layout from its netlist to the final report; the netlist is built first
+# One layout from its netlist to the final report and the GDS merged with the
+# SRAM macros' GDS (the flow's finish target); the netlist is built first
 .PHONY: pnr pnr-layout-% pnr-only-%
 pnr-layout-%: $(PNR_SYNTH)-%
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-only-$*
@@ -55,7 +56,7 @@ pnr-only-%:
 	@cp -r $(ROOT)/syn $(call PNR_WORK,$*)/syn
 	@echo "layout: $* on $(PNR_CORES) cores, log in $(call PNR_WORK,$*)/flow.log"
 	@start=$$(date +%s); \
-	$(call PNR_FLOW,$*) $(call PNR_LOGS,$*)/6_report.log \
+	$(call PNR_FLOW,$*) finish \
 	  > $(call PNR_WORK,$*)/flow.log 2>&1; \
 	status=$$?; \
 	echo "layout: $* took $$(( ($$(date +%s) - start) / 60 )) min, exit $$status"; \
