@@ -29,6 +29,7 @@ module pen_fifo #(
   logic [PTR_W-1:0]            wr_ptr_nxt;
   logic [CNT_W-1:0]            count_r;
   logic [CNT_W-1:0]            count_nxt;
+  logic [WIDTH-1:0]            read_data;
 
   // ==========================================================================
   // Pointers
@@ -74,16 +75,27 @@ module pen_fifo #(
   // Storage
   // ==========================================================================
 
+  // Entries are selected by compare, not by index, so a pointer past DEPTH-1
+  // writes nothing and reads zero when DEPTH is not a power of two.
   always_ff @(posedge i_clk) begin
-    if (i_push && !i_flush) begin
-      mem_r[wr_ptr_r] <= i_data;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      if (i_push && !i_flush && (wr_ptr_r == PTR_W'(entry))) begin
+        mem_r[entry] <= i_data;
+      end
+    end
+  end
+
+  always_comb begin
+    read_data = '0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      read_data = read_data | ({WIDTH{rd_ptr_r == PTR_W'(entry)}} & mem_r[entry]);
     end
   end
 
   assign o_valid = (count_r != '0);
   assign o_empty = (count_r == '0);
   assign o_full  = (count_r == CNT_W'(DEPTH));
-  assign o_data  = mem_r[rd_ptr_r];
+  assign o_data  = read_data;
   assign o_free  = CNT_W'(DEPTH) - count_r;
 
   // ==========================================================================
@@ -91,8 +103,7 @@ module pen_fifo #(
   // ==========================================================================
 
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_push |-> !o_full || i_pop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_push |-> !o_full || i_pop);
 
   a_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_pop |-> o_valid);
