@@ -113,9 +113,11 @@ this release.
 * The bitmap check pass reads the variable state of every segment once more
   before the bitmap is written, which adds n cycles to a job (2,048 for the
   team code).
-* A ``pen_fifo`` whose depth is not a power of two has an array read that is
-  unknown for pointer values the pointers never take. The equivalence proof
-  of synthesis takes those values as don't-care (``syn/README.rst``).
+* The equivalence references of ``pen_sched``, ``pen_codemem``, ``pen_gfinv``,
+  ``pen_xeng`` and the whole block hold unknown values at the default of the
+  select logic of registers that hold their value when no branch of an
+  if-else chain or unique case is taken. Those proofs take unknown values as
+  don't-care (``syn/README.rst``).
 
 5 Verification
 ==============
