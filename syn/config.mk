@@ -26,7 +26,17 @@ export ADDITIONAL_LEFS      = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).le
 export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
 export ADDITIONAL_TYP_LIBS  = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
 export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
-export ADDITIONAL_GDS       = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+
+# The macro GDS files of the kit share cell names, and the GDS merge reads
+# every file into one layout, which adds each shared cell's content to the
+# copy read first. The merge therefore reads one library, in which a shared
+# cell is renamed and every macro keeps the cells of its own file.
+SRAM_GDS_FILES = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+export ADDITIONAL_GDS = $(OBJECTS_DIR)/sram_macros.gds
+
+%/sram_macros.gds: $(SRAM_GDS_FILES) $(SYN_DIR)/sram_gds.py
+	mkdir -p $(@D)
+	$(PYTHON_EXE) $(SYN_DIR)/sram_gds.py $@ $(SRAM_GDS_FILES)
 
 # ============================================================================
 # Corners
