@@ -60,10 +60,21 @@ module pen_codemem_load
 
   localparam int unsigned CHUNK_BEATS = 256;
   localparam int unsigned HEADER_BEATS = 2;
+  localparam int unsigned OFFSET_W = BEATS_W + 4;
   localparam int unsigned LANE_W = 3;
   localparam int unsigned BOUNDS = 4;
   localparam int unsigned BOUND_PTR = $clog2(BOUNDS);
   localparam int unsigned SUM_W = 32;
+  localparam int unsigned HALF_W = SUM_W / 2;
+  localparam int unsigned SUMS = 4;
+  localparam int unsigned SUM_COL1 = 0;
+  localparam int unsigned SUM_COL2 = 1;
+  localparam int unsigned SUM_ROW1 = 2;
+  localparam int unsigned SUM_ROW2 = 3;
+  localparam int unsigned FACTOR_W = 17;
+  localparam int unsigned SPLIT_W = 9;
+  localparam int unsigned PART_LOW_W = FACTOR_W + SPLIT_W;
+  localparam int unsigned PART_HIGH_W = 2 * FACTOR_W - SPLIT_W;
   localparam int unsigned N_BIN_MIN = 32;
   localparam int unsigned N_BIN_MAX = 16384;
   localparam int unsigned M_BIN_MAX = 16384;
@@ -116,20 +127,22 @@ module pen_codemem_load
   // Read requests
   // ==========================================================================
 
-  logic               req_valid_r;
-  logic [ ADDR_W-1:0] req_addr_r;
-  logic [ ADDR_W-1:0] next_addr_r;
-  logic [BEATS_W-1:0] req_beats_r;
-  logic [       17:0] beats_left_r;
-  logic [       17:0] beats_asked_r;
-  logic [       17:0] beats_seen_r;
-  logic               beat_take;
-  logic               header_ask;
-  logic               body_start;
-  logic [       17:0] body_beats;
-  logic [       17:0] body_beats_r;
-  logic [BEATS_W-1:0] chunk_beats;
-  logic               chunk_issue;
+  logic                       req_valid_r;
+  logic [         ADDR_W-1:0] req_addr_r;
+  logic [         ADDR_W-1:0] next_addr_r;
+  logic [         OFFSET_W:0] next_low;
+  logic [ADDR_W-OFFSET_W-1:0] next_high;
+  logic [        BEATS_W-1:0] req_beats_r;
+  logic [               17:0] beats_left_r;
+  logic [               17:0] beats_asked_r;
+  logic [               17:0] beats_seen_r;
+  logic                       beat_take;
+  logic                       header_ask;
+  logic                       body_start;
+  logic [               17:0] body_beats;
+  logic [               17:0] body_beats_r;
+  logic [        BEATS_W-1:0] chunk_beats;
+  logic                       chunk_issue;
 
   assign chunk_issue = !req_valid_r && (beats_left_r != '0) && (state_r == ST_BODY) && !failed;
   assign o_rd_req_valid = req_valid_r;
@@ -173,10 +186,17 @@ module pen_codemem_load
   end
 
   // Next chunk address, summed while the request waits, because a request is
-  // valid for at least one cycle before the next can issue
+  // valid for at least one cycle before the next can issue. The bits above
+  // the request length take their increment by the carry of the bits below,
+  // which keeps a 40-bit carry chain out of the sum.
+  assign next_low = (OFFSET_W + 1)'(req_addr_r[OFFSET_W-1:0]) +
+      (OFFSET_W + 1)'({req_beats_r, 4'b0});
+  assign next_high = next_low[OFFSET_W] ? req_addr_r[ADDR_W-1:OFFSET_W] + (ADDR_W - OFFSET_W)'(1) :
+      req_addr_r[ADDR_W-1:OFFSET_W];
+
   always_ff @(posedge i_clk) begin
     if (req_valid_r) begin
-      next_addr_r <= req_addr_r + ADDR_W'({req_beats_r, 4'b0});
+      next_addr_r <= {next_high, next_low[OFFSET_W-1:0]};
     end
   end
 
@@ -247,13 +267,17 @@ module pen_codemem_load
 
   // The header words are held from the first header beat on, and the check
   // state comes at least two cycles later, so the checks are registered to
-  // keep the size product and compares out of the body start
+  // keep the size product and compares out of the body start. The last items
+  // of an RS row and of an entry section are registered the same way, which
+  // keeps their carry chains out of the edge RAM requests.
   logic [16:0] edge_words_r;
   logic [17:0] edge_end_r;
   logic [16:0] ptr_words_r;
   logic [17:0] ptr_end_r;
   logic        header_bad_r;
   logic        range_bad_r;
+  logic [16:0] rs_last_r;
+  logic [16:0] ent_last_r;
 
   always_ff @(posedge i_clk) begin
     edge_words_r <= edge_words;
@@ -263,6 +287,8 @@ module pen_codemem_load
     body_beats_r <= body_beats;
     header_bad_r <= header_bad;
     range_bad_r  <= range_bad;
+    rs_last_r    <= 17'(rs_half) - 17'd1;
+    ent_last_r   <= e_r - 17'd1;
   end
 
   // ==========================================================================
@@ -338,7 +364,7 @@ module pen_codemem_load
   assign is_ent = (section_r == SEC_COL_ENT) || (section_r == SEC_ROW_ENT);
   assign last_item = (section_r == SEC_COL_PTR) ? 17'(n_r) :
                      (section_r == SEC_ROW_PTR) ? 17'(m_r) :
-                     (section_r == SEC_RS) ? 17'(rs_half) - 17'd1 : e_r - 17'd1;
+                     (section_r == SEC_RS) ? rs_last_r : ent_last_r;
   assign last_lane = is_ptr ? LANE_W'(3) : LANE_W'(7);
   assign ptr_value = beat_r[32*lane_r[1:0]+:17];
   assign entry = beat_r[16*lane_r+:16];
@@ -519,53 +545,96 @@ module pen_codemem_load
   // Edge sums of both orders
   // ==========================================================================
 
-  logic             pair_valid_r;
-  logic             pair_row_r;
-  logic [     15:0] pair_var_r;
-  logic [     16:0] pair_chk_r;
-  logic [     16:0] pair_var_inc_r;
-  logic [     16:0] pair_chk_inc_r;
-  logic             term_valid_r;
-  logic             term_row_r;
-  logic [SUM_W-1:0] term1_r;
-  logic [SUM_W-1:0] term2_r;
-  logic [SUM_W-1:0] col_sum1_r;
-  logic [SUM_W-1:0] col_sum2_r;
-  logic [SUM_W-1:0] row_sum1_r;
-  logic [SUM_W-1:0] row_sum2_r;
+  logic                               pair_valid_r;
+  logic                               pair_row_r;
+  logic [           15:0]             pair_var_r;
+  logic [           16:0]             pair_chk_r;
+  logic [   FACTOR_W-1:0]             pair_var_inc_r;
+  logic [   FACTOR_W-1:0]             pair_chk_inc_r;
+  logic                               part_valid_r;
+  logic                               part_row_r;
+  logic [      SUM_W-1:0]             part_term1_r;
+  logic [ PART_LOW_W-1:0]             part_low_r;
+  logic [PART_HIGH_W-1:0]             part_high_r;
+  logic                               term_valid_r;
+  logic                               term_row_r;
+  logic [      SUM_W-1:0]             term1_r;
+  logic [      SUM_W-1:0]             term2_r;
+  logic                               carry_valid_r;
+  logic [       SUMS-1:0][ SUM_W-1:0] sum_add;
+  logic [       SUMS-1:0][HALF_W-1:0] sum_low_r;
+  logic [       SUMS-1:0][HALF_W-1:0] sum_high_r;
+  logic [       SUMS-1:0]             sum_carry_r;
+  logic                               sums_busy;
+  logic                               sums_differ;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pair_valid_r <= 1'b0;
-      term_valid_r <= 1'b0;
+      pair_valid_r  <= 1'b0;
+      part_valid_r  <= 1'b0;
+      term_valid_r  <= 1'b0;
+      carry_valid_r <= 1'b0;
     end else begin
-      pair_valid_r <= lane_step && is_ent && lane_live;
-      term_valid_r <= pair_valid_r;
+      pair_valid_r  <= lane_step && is_ent && lane_live;
+      part_valid_r  <= pair_valid_r;
+      term_valid_r  <= part_valid_r;
+      carry_valid_r <= term_valid_r;
     end
   end
 
+  // The product of the second term is taken over two stages, as the partial
+  // products of the low and high bits of the check factor
   always_ff @(posedge i_clk) begin
     pair_row_r <= (section_r == SEC_ROW_ENT);
     pair_var_r <= 16'((section_r == SEC_ROW_ENT) ? 17'(entry) : cursor_r);
     pair_chk_r <= (section_r == SEC_ROW_ENT) ? cursor_r : 17'(entry);
     pair_var_inc_r <= ((section_r == SEC_ROW_ENT) ? 17'(entry) : cursor_r) + 17'd1;
     pair_chk_inc_r <= ((section_r == SEC_ROW_ENT) ? cursor_r : 17'(entry)) + 17'd1;
-    term_row_r <= pair_row_r;
-    term1_r    <= {pair_var_r, 16'b0} + SUM_W'(pair_chk_r);
-    term2_r    <= SUM_W'(pair_var_inc_r) * SUM_W'(pair_chk_inc_r);
-    if (body_start) begin
-      col_sum1_r <= '0;
-      col_sum2_r <= '0;
-      row_sum1_r <= '0;
-      row_sum2_r <= '0;
-    end else if (term_valid_r && !term_row_r) begin
-      col_sum1_r <= col_sum1_r + term1_r;
-      col_sum2_r <= col_sum2_r + term2_r;
-    end else if (term_valid_r) begin
-      row_sum1_r <= row_sum1_r + term1_r;
-      row_sum2_r <= row_sum2_r + term2_r;
+
+    part_row_r <= pair_row_r;
+    part_term1_r <= {pair_var_r, 16'b0} + SUM_W'(pair_chk_r);
+    part_low_r <= PART_LOW_W'(pair_var_inc_r) * PART_LOW_W'(pair_chk_inc_r[SPLIT_W-1:0]);
+    part_high_r <= PART_HIGH_W'(pair_var_inc_r) * PART_HIGH_W'(pair_chk_inc_r[FACTOR_W-1:SPLIT_W]);
+
+    term_row_r <= part_row_r;
+    term1_r <= part_term1_r;
+    term2_r <= SUM_W'(part_low_r) + SUM_W'({part_high_r, SPLIT_W'(0)});
+  end
+
+  always_comb begin
+    sum_add = '0;
+    if (term_valid_r && !term_row_r) begin
+      sum_add[SUM_COL1] = term1_r;
+      sum_add[SUM_COL2] = term2_r;
+    end
+    if (term_valid_r && term_row_r) begin
+      sum_add[SUM_ROW1] = term1_r;
+      sum_add[SUM_ROW2] = term2_r;
     end
   end
+
+  // Each sum is held as two halves with the carry between them registered,
+  // so that no adder is wider than a half. The carry of the last term enters
+  // the high half one cycle later, and the sums are compared only after that.
+  always_ff @(posedge i_clk) begin
+    for (int unsigned index = 0; index < SUMS; index++) begin
+      if (body_start) begin
+        sum_low_r[index]   <= '0;
+        sum_high_r[index]  <= '0;
+        sum_carry_r[index] <= 1'b0;
+      end else begin
+        {sum_carry_r[index], sum_low_r[index]} <= (HALF_W + 1)'(sum_low_r[index]) +
+            (HALF_W + 1)'(sum_add[index][HALF_W-1:0]);
+        sum_high_r[index] <= sum_high_r[index] + sum_add[index][SUM_W-1:HALF_W] +
+            HALF_W'(sum_carry_r[index]);
+      end
+    end
+  end
+
+  assign sums_busy = pair_valid_r || part_valid_r || term_valid_r || carry_valid_r;
+  assign sums_differ =
+      ({sum_high_r[SUM_COL1], sum_low_r[SUM_COL1]} != {sum_high_r[SUM_ROW1], sum_low_r[SUM_ROW1]}) ||
+      ({sum_high_r[SUM_COL2], sum_low_r[SUM_COL2]} != {sum_high_r[SUM_ROW2], sum_low_r[SUM_ROW2]});
 
   // ==========================================================================
   // Job sequence
@@ -598,7 +667,7 @@ module pen_codemem_load
         end
       end
       ST_DRAIN:  if (drained) state_nxt = ST_DONE;
-      ST_FINISH: if (!pair_valid_r && !term_valid_r) state_nxt = ST_DONE;
+      ST_FINISH: if (!sums_busy) state_nxt = ST_DONE;
       default:   state_nxt = ST_IDLE;
     endcase
   end
@@ -645,8 +714,7 @@ module pen_codemem_load
       if (lane_step && lane_live && ((is_ptr && ptr_bad) || (is_ent && ent_bad))) begin
         invalid_r <= 1'b1;
       end
-      if ((state_r == ST_FINISH) && !pair_valid_r && !term_valid_r && (kind_r == KIND_BINARY) &&
-          ((col_sum1_r != row_sum1_r) || (col_sum2_r != row_sum2_r))) begin
+      if ((state_r == ST_FINISH) && !sums_busy && (kind_r == KIND_BINARY) && sums_differ) begin
         invalid_r <= 1'b1;
       end
     end
@@ -710,6 +778,10 @@ module pen_codemem_load
       (state_r == ST_CHECK) |-> (header_bad_r == header_bad) && (range_bad_r == range_bad) &&
       (body_beats_r == body_beats) && (edge_end_r == edge_end) && (ptr_end_r == ptr_end));
 
+  a_last_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_BODY) |-> (rs_last_r == 17'(rs_half) - 17'd1) && (ent_last_r == e_r - 17'd1));
+
   a_no_beat_unasked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       beat_take |-> (beats_seen_r < beats_asked_r));
@@ -720,6 +792,10 @@ module pen_codemem_load
   a_bound_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       bound_live_r[1] |-> (bound_count_r < (BOUND_PTR + 1)'(BOUNDS)) || bound_flush);
+
+  a_sums_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_FINISH) && !sums_busy |-> (sum_carry_r == '0));
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_done |=> !o_load_done);
