@@ -82,8 +82,19 @@ module pen_codemem_lookup
   assign accept = i_req_valid && o_req_ready;
   assign issue = stage_valid_r && i_ptr_gnt;
 
+  // The row list bases follow the profile table one cycle late. The shape of
+  // a slot is written when its load starts the body, and the slot takes no
+  // lookup before that load completes.
   if (ROW_ORDER) begin : g_row_base
-    assign list_base = i_prof[i_req.slot].ptr_base + PTR_W'(i_prof[i_req.slot].n) + PTR_W'(1);
+    logic [PROFILES-1:0][PTR_W-1:0] row_base_r;
+
+    always_ff @(posedge i_clk) begin
+      for (int unsigned slot = 0; slot < PROFILES; slot++) begin
+        row_base_r[slot] <= i_prof[slot].ptr_base + PTR_W'(i_prof[slot].n) + PTR_W'(1);
+      end
+    end
+
+    assign list_base = row_base_r[i_req.slot];
   end else begin : g_col_base
     assign list_base = i_prof[i_req.slot].ptr_base;
   end
@@ -313,6 +324,13 @@ module pen_codemem_lookup
   a_list_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pair_valid_r |-> (list_count_r < (LIST_PTR + 1)'(LISTS)));
+
+  if (ROW_ORDER) begin : g_row_base_check
+    a_row_base_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        accept |-> (list_base ==
+        i_prof[i_req.slot].ptr_base + PTR_W'(i_prof[i_req.slot].n) + PTR_W'(1)));
+  end
 
   a_out_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
