@@ -31,8 +31,11 @@ PNR_LOGS     = $(PNR_DIR)/$(1)/logs/ihp-sg13g2/$(1)/base
 PNR_REPORTS  = $(PNR_DIR)/$(1)/reports/ihp-sg13g2/$(1)/base
 PNR_RESULTS  = $(PNR_DIR)/$(1)/results/ihp-sg13g2/$(1)/base
 
-# Each run takes a copy of syn/, which the flow reads again at every step
-PNR_FLOW = $(MAKE) --no-print-directory -C $(call PNR_WORK,$(1)) \
+# Each run takes a copy of syn/, which the flow reads again at every step.
+# The flow's own steps run one at a time (-j1), because several of them write
+# files that later steps need without naming them as targets, so layouts
+# started side by side by make -jN must not pass their job slots down.
+PNR_FLOW = $(MAKE) -j1 --no-print-directory -C $(call PNR_WORK,$(1)) \
   -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(call PNR_WORK,$(1))/syn/config.mk \
   DESIGN_NAME=$(1) \
   WORK_HOME=$(call PNR_WORK,$(1)) SYNTH_NETLIST_FILES=$(call PNR_NETLIST,$(1)) \
