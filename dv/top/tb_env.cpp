@@ -29,6 +29,10 @@ uint64_t scramble_seed(uint64_t seed) {
   return z ^ (z >> 31);
 }
 
+uint64_t pattern_seed(uint64_t seed, uint32_t stream, uint32_t index) {
+  return scramble_seed(scramble_seed(scramble_seed(seed) + stream) + index);
+}
+
 Checker& checker() {
   static Checker instance;
   return instance;

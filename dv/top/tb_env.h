@@ -39,6 +39,10 @@ class Rng {
 // because Rng(s + 1) repeats the draws of Rng(s) one step later.
 uint64_t scramble_seed(uint64_t seed);
 
+// Seeds each pattern of a measurement on its own, so a shard that starts at
+// pattern N draws the same patterns as one run from pattern 0.
+uint64_t pattern_seed(uint64_t seed, uint32_t stream, uint32_t index);
+
 // A fatal check unwinds the test
 class TestAbort : public std::runtime_error {
  public:

@@ -40,6 +40,9 @@ std::vector<uint8_t> peelable_erasures(const pen::Code& code, uint32_t count, Rn
 void wait_until(Env& env, Host& host, const std::function<bool()>& done, uint64_t max_cycles,
                 const std::string& what);
 
+// Outcome of one measured pattern, one PATTERN line each
+void print_pattern(const std::string& label, uint32_t index, const Block& block, const Job& job);
+
 // Blocks live as long as the test
 struct Blocks {
   std::deque<Block> list;

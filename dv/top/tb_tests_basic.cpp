@@ -66,6 +66,21 @@ void wait_until(Env& env, Host& host, const std::function<bool()>& done, uint64_
   }
 }
 
+void print_pattern(const std::string& label, uint32_t index, const Block& block, const Job& job) {
+  uint32_t erased = 0;
+  uint32_t hash = 2166136261u;
+  for (uint8_t flag : block.erased) {
+    erased += flag;
+    hash = (hash ^ flag) * 16777619u;
+  }
+  const pen::Record& record = job.record;
+  bool complete = job.done && record.outcome == pen::OUT_COMPLETE;
+  std::printf("PATTERN %s %u erased=%u hash=%08x outcome=%u complete=%u inactivations=%u cap_erasures=%u "
+              "recovered=%u unrecovered=%u\n",
+              label.c_str(), index, erased, hash, record.outcome, complete ? 1u : 0u, record.inactivations,
+              record.cap_erasures ? 1u : 0u, record.recovered, record.unrecovered);
+}
+
 Job& decode(Host& host, uint32_t slot, const Block& block, bool restore, int slots, bool doorbell) {
   uint32_t erased = static_cast<uint32_t>(std::count(block.erased.begin(), block.erased.end(), 1));
   uint16_t scratch = static_cast<uint16_t>(slots < 0 ? erased + 130 : slots);

@@ -866,27 +866,43 @@ TB_TEST(accept_encode) {
   measure("ira_encode", job, 500000);
 }
 
+// +pattern_first=N makes the run a shard of patterns N to N + patterns - 1.
+// A shard prints a SHARD line instead of MEASURE, and the sum of the shards
+// is checked against the target by dv/top/sum_shards.py.
 TB_TEST(accept_recovery) {
   bring_up(host);
   const pen::Code& code = case_code("ira_2048_1024");
   host.load_profile(0, code, 0, 0);
   host.wait_all();
+  bool shard = args.plusargs.count("pattern_first") != 0;
+  uint32_t first = static_cast<uint32_t>(args.get("pattern_first", 0));
   uint32_t patterns = static_cast<uint32_t>(args.get("patterns", 1000));
-  uint32_t complete = 0, seen = 0;
+  uint32_t complete = 0, seen = 0, inactivated = 0, inactivations = 0;
   Alloc start = host.alloc;
-  for (uint32_t i = 0; i < patterns; i++) {
+  for (uint32_t i = first; i < first + patterns; i++) {
     host.alloc = start;
+    env.rng = Rng(pattern_seed(args.seed, 0, i));
     Blocks blocks;
     Block& block = blocks.add(host, code, 16, 32, true, random_erasures(code.n, 0.44, env.rng));
     Job& job = decode(host, 0, block);
     host.wait_all(4000000);
-    complete += job.record.outcome == pen::OUT_COMPLETE;
+    print_pattern("ira_recovery", i, block, job);
+    complete += job.done && job.record.outcome == pen::OUT_COMPLETE;
+    inactivated += job.record.inactivations != 0;
+    inactivations += job.record.inactivations;
     seen++;
     host.jobs.clear();
   }
+
+  if (shard) {
+    std::printf("SHARD %s first=%u patterns=%u recovered=%u inactivated=%u inactivations=%u\n", "ira_recovery",
+                first, seen, complete, inactivated, inactivations);
+    return;
+  }
   double rate = seen ? static_cast<double>(complete) / seen : 0.0;
-  std::printf("MEASURE %-16s recovered=%u/%u rate=%.4f target=0.99 %s (make top-cycles)\n", "ira_recovery",
-              complete, seen, rate, rate >= 0.99 ? "met" : "MISSED");
+  std::printf("MEASURE %-16s recovered=%u/%u rate=%.4f inactivated=%u inactivations=%u target=0.99 %s "
+              "(make top-cycles)\n",
+              "ira_recovery", complete, seen, rate, inactivated, inactivations, rate >= 0.99 ? "met" : "MISSED");
   checker().check(rate >= 0.99, "whole-block recovery below 99% at erasure probability 0.44");
 }
 
