@@ -16,15 +16,26 @@ rm -rf "$logs"/reedsolo_*
 [ -x "$bin" ] || { echo "missing testbench binary $bin"; echo "0 passed, 1 failed"; exit 1; }
 [ -f "$list" ] || { echo "missing test list $list"; echo "0 passed, 1 failed"; exit 1; }
 
+# Shards of one test and seed are told apart by their first pattern
+log_name() {
+  local name=$1 seed=$2 shard=""
+  shift 2
+  for arg in "$@"; do
+    case "$arg" in +pattern_first=*) shard="_p${arg#+pattern_first=}" ;; esac
+  done
+  echo "${name}_${seed}${shard}"
+}
+
 run_one() {
   local name=$1 seed=$2
+  local log
+  log="$LOGS/$(log_name "$@").log"
   shift 2
-  local log="$LOGS/${name}_${seed}.log"
   timeout 3600 "$BIN" +test="$name" +seed="$seed" +verilator+rand+reset+2 \
-    +verilator+seed+"$seed" +cases="$CASES" +dump="$LOGS/reedsolo_${name}_${seed}" "$@" > "$log" 2>&1
+    +verilator+seed+"$seed" +cases="$CASES" +dump="$LOGS/reedsolo_$(basename "$log" .log)" "$@" > "$log" 2>&1
   echo $? > "$log.rc"
 }
-export -f run_one
+export -f log_name run_one
 export BIN=$bin LOGS=$logs CASES=$cases
 
 grep -v '^\s*\(#\|$\)' "$list" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
@@ -34,18 +45,22 @@ failed=0
 known_count=0
 while read -r name seed rest; do
   case "$name" in ''|\#*) continue ;; esac
-  log="$logs/${name}_${seed}.log"
+  # shellcheck disable=SC2086
+  base=$(log_name "$name" "$seed" $rest)
+  log="$logs/$base.log"
+  shard=""
+  [ "$base" = "${name}_${seed}" ] || shard=" pattern_first=${base##*_p}"
   rc=$(cat "$log.rc" 2>/dev/null || echo 1)
   reason=$(awk -v t="$name" '$1 == t { $1 = ""; sub(/^ /, ""); print; exit }' "$known" 2>/dev/null)
   if [ "$rc" = 0 ] && grep -q "^PASS $name " "$log"; then
     passed=$((passed + 1))
-    echo "PASS  $name seed=$seed${reason:+  (listed as a known failure)}"
+    echo "PASS  $name seed=$seed$shard${reason:+  (listed as a known failure)}"
   elif [ -n "$reason" ]; then
     known_count=$((known_count + 1))
-    echo "KNOWN $name seed=$seed  $reason"
+    echo "KNOWN $name seed=$seed$shard  $reason"
   else
     failed=$((failed + 1))
-    echo "FAIL  $name seed=$seed  (log $log)"
+    echo "FAIL  $name seed=$seed$shard  (log $log)"
     grep -m 5 'FAIL' "$log" | sed 's/^/      /'
   fi
 done < "$list"

@@ -63,13 +63,28 @@ top-run: $(TOP_BIN)
 	$(TOP_BIN) +test=$(TEST) +seed=$(or $(SEED),1) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1) \
 	  +cases=$(TOP_ROOT)/dv/tests/cases $(ARGS)
 
+# The recovery measurement and the error-rate table run as shards of their
+# patterns, side by side, and the shards are summed after every run is done.
+TOP_RECOVERY_PATTERNS := 1000
+TOP_RECOVERY_TARGET   := 0.99
+TOP_CER_PATTERNS      := 100
+
 top-cycles: $(TOP_BIN)
+	@rm -rf $(TOP_BUILD)/cycles
+	status=0; \
 	$(TOP_ROOT)/dv/top/run_tests.sh $(TOP_BIN) $(TOP_ROOT)/dv/top/cycles.list $(TOP_KNOWN) \
-	  $(TOP_BUILD)/cycles $(TOP_JOBS) $(TOP_ROOT)/dv/tests/cases
-	@grep -h '^MEASURE' $(TOP_BUILD)/cycles/*.log || (echo "no measurement lines"; exit 1)
+	  $(TOP_BUILD)/cycles $(TOP_JOBS) $(TOP_ROOT)/dv/tests/cases || status=1; \
+	grep -h '^MEASURE' $(TOP_BUILD)/cycles/*.log || { echo "no measurement lines"; status=1; }; \
+	python3 $(TOP_ROOT)/dv/top/sum_shards.py recovery $(TOP_ROOT)/dv/top/cycles.list $(TOP_BUILD)/cycles \
+	  --total $(TOP_RECOVERY_PATTERNS) --target $(TOP_RECOVERY_TARGET) || status=1; \
+	exit $$status
 
 # Codeword error rate against erasure probability, measured on the RTL
 top-cer: $(TOP_BIN)
+	@rm -rf $(TOP_BUILD)/cer
+	status=0; \
 	$(TOP_ROOT)/dv/top/run_tests.sh $(TOP_BIN) $(TOP_ROOT)/dv/top/cer.list $(TOP_KNOWN) \
-	  $(TOP_BUILD)/cer $(TOP_JOBS) $(TOP_ROOT)/dv/tests/cases
-	@grep -h '^CER' $(TOP_BUILD)/cer/*.log || (echo "no CER lines"; exit 1)
+	  $(TOP_BUILD)/cer $(TOP_JOBS) $(TOP_ROOT)/dv/tests/cases || status=1; \
+	python3 $(TOP_ROOT)/dv/top/sum_shards.py cer $(TOP_ROOT)/dv/top/cer.list $(TOP_BUILD)/cer \
+	  --total $(TOP_CER_PATTERNS) || status=1; \
+	exit $$status
