@@ -595,6 +595,32 @@ rs_decode            RS (255, 223), 32 erased, T = 1,024            150,000
 sample of 30 patterns to keep the run short under the simulator. The sample
 checks the same 99 % rate but is not the acceptance figure.
 
+5.1 Pattern shards
+------------------
+
+Every erasure pattern of ``accept_recovery`` and of the error-rate test
+``cer`` is drawn from a generator of its own, seeded from the test seed and
+the pattern index. A run with ``+pattern_first=N +patterns=M`` is a shard
+that decodes patterns N to N + M − 1, and these are the same patterns that
+a single run from pattern 0 decodes at those indices. ``make top-cycles``
+runs the 1,000 recovery patterns as eight shards of 125, and ``make top-cer``
+runs 100 patterns a point as eight shards of 12 or 13. ``TOP_JOBS`` sets how
+many runs go side by side (8 runs every shard at once).
+
+Each pattern prints a ``PATTERN`` line with its erasure count, a hash of its
+erasure bitmap and the fields of its record. A shard prints ``SHARD`` lines
+with its totals instead of the ``MEASURE`` line or the table, and leaves the
+target to the sum. ``dv/top/sum_shards.py`` sums the shards into one
+``ira_recovery`` line and checks it against 990 of 1,000, or into the table.
+The sum fails when the listed shards do not cover the patterns once each,
+and when a shard is missing, did not pass, prints a line that cannot be
+parsed, or states totals that its ``PATTERN`` lines do not give.
+
+Shards and single runs were compared on the Verilator build for both tests
+(two shards of 10 against one run of 20 for ``accept_recovery``, two shards
+of 2 against one run of 4 for ``cer``). They printed identical ``PATTERN``
+lines, and the sums of the shards equal the totals of the single runs.
+
 6 Running
 =========
 
@@ -609,7 +635,10 @@ Target                                 Action
                                        one line a test, then
                                        ``N passed, M failed``
 ``make top-run TEST=name SEED=n``      one test, extra plusargs in ``ARGS``
-``make top-cycles``                    the acceptance measurements
+``make top-cycles``                    the acceptance measurements, with
+                                       the recovery patterns in shards
+``make top-cer``                       the codeword error-rate table, in
+                                       shards
 =====================================  =======================================
 
 A test listed in ``dv/top/known_failures.list`` is run and reported as a
