@@ -946,6 +946,18 @@ i_rs_ok            in    logic         ``o_res.ok`` of ``pen_gfinv``
 13.1 Datapath
 -------------
 
+Operations from ``pen_sched`` pass a skid register and then the intake
+register, where the queue, fence and claim checks are made. ``o_op_ready`` is
+high while the skid register is empty and no END has been taken in the phase,
+so it is driven from registers alone. An operation taken from the port moves
+into the intake register in the next cycle when that register is empty or
+its operation passes the checks in the same cycle. Otherwise it waits in the
+skid register, and the port stays closed until it has moved on. The intake
+register therefore still takes one operation a cycle, and the skid register
+adds no cycle to an operation that finds the intake register free. An
+operation held in the skid register at an abort or an error is passed on and
+dropped at the intake register, as section 13.4 describes.
+
 The symbol buffer is four banks of 256 words of 128 bits, one per lane, each
 read and written every cycle. Slot s is words ``16 (s div 4)`` to
 ``16 (s div 4) + 15`` of bank ``s mod 4``. Operations execute in program

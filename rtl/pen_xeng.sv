@@ -58,6 +58,42 @@ module pen_xeng
   localparam int unsigned BURST_W = $clog2(WR_BURST_MAX);
 
   // ==========================================================================
+  // Skid register
+  // ==========================================================================
+
+  logic op_accept;
+  logic p0_free;
+  logic p0_load;
+  logic skid_valid_r;
+  xop_t skid_op_r;
+  xop_t in_op;
+  logic end_seen_r;
+
+  // Ready is taken from registers only, to keep the fence compare and the
+  // claim result off the path to the port. An operation that arrives while
+  // the intake register is held waits here and closes the port.
+  assign o_op_ready = !skid_valid_r && !end_seen_r;
+  assign op_accept  = o_op_ready && i_op_valid;
+  assign p0_load    = p0_free && (skid_valid_r || op_accept);
+  assign in_op      = skid_valid_r ? skid_op_r : i_op;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skid_valid_r <= 1'b0;
+    end else if (p0_free) begin
+      skid_valid_r <= 1'b0;
+    end else if (op_accept) begin
+      skid_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (op_accept) begin
+      skid_op_r <= i_op;
+    end
+  end
+
+  // ==========================================================================
   // Intake register and address ranges
   // ==========================================================================
 
@@ -75,6 +111,7 @@ module pen_xeng
 
   logic               in_reads;
   logic               in_writes;
+  logic               in_trailer;
   logic [BEATS_W-1:0] in_rd_beats;
   logic [BEATS_W-1:0] in_wr_beats;
   logic [ ADDR_W-1:0] in_wr_addr;
@@ -93,41 +130,39 @@ module pen_xeng
   logic               claim_ue;
   xop_t               push_op;
   logic [BEATS_W-1:0] push_rd_beats;
-  logic               end_seen_r;
   logic               chained_r;
   logic               error;
 
   always_comb begin
-    in_reads    = i_op.kind inside {XOP_COPY, XOP_FETCH};
-    in_writes   = i_op.kind inside {XOP_STORE, XOP_COPY, XOP_BITMAP};
-    in_rd_beats = i_op.beats + BEATS_W'(i_op.kind == XOP_FETCH && i_op.crc && i_op.last_stripe);
-    in_wr_addr  = i_op.kind == XOP_COPY ? i_op.dest : i_op.addr;
-    unique case (i_op.kind)
-      XOP_COPY:   in_wr_beats = i_op.beats + BEATS_W'(i_job.flags.trailers);
+    in_reads    = in_op.kind inside {XOP_COPY, XOP_FETCH};
+    in_writes   = in_op.kind inside {XOP_STORE, XOP_COPY, XOP_BITMAP};
+    in_trailer  = in_op.kind == XOP_FETCH && in_op.crc && in_op.last_stripe;
+    in_rd_beats = in_op.beats + BEATS_W'(in_trailer);
+    in_wr_addr  = in_op.kind == XOP_COPY ? in_op.dest : in_op.addr;
+    unique case (in_op.kind)
+      XOP_COPY:   in_wr_beats = in_op.beats + BEATS_W'(i_job.flags.trailers);
       XOP_BITMAP: in_wr_beats = BEATS_W'(1);
-      default:    in_wr_beats = i_op.beats;
+      default:    in_wr_beats = in_op.beats;
     endcase
   end
 
-  assign o_op_ready = (!p0_valid_r || p0_take) && !end_seen_r;
+  assign p0_free = !p0_valid_r || p0_take;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p0_valid_r <= 1'b0;
-    end else if (o_op_ready) begin
-      p0_valid_r <= i_op_valid;
-    end else if (p0_take) begin
-      p0_valid_r <= 1'b0;
+    end else if (p0_free) begin
+      p0_valid_r <= skid_valid_r || op_accept;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_op_ready && i_op_valid) begin
-      p0_op_r       <= i_op;
+    if (p0_load) begin
+      p0_op_r       <= in_op;
       p0_rd_check_r <= in_reads;
-      p0_crc_r      <= i_op.kind == XOP_FETCH && i_op.crc && !chained_r;
-      p0_rd_start_r <= {1'b0, i_op.addr};
-      p0_rd_end_r   <= {1'b0, i_op.addr} + RANGE_W'({in_rd_beats, 4'b0000});
+      p0_crc_r      <= in_op.kind == XOP_FETCH && in_op.crc && !chained_r;
+      p0_rd_start_r <= {1'b0, in_op.addr};
+      p0_rd_end_r   <= {1'b0, in_op.addr} + RANGE_W'({in_rd_beats, 4'b0000});
       p0_rd_beats_r <= in_rd_beats;
       p0_wr_check_r <= in_writes;
       p0_wr_start_r <= {1'b0, in_wr_addr};
@@ -214,7 +249,7 @@ module pen_xeng
     if (!i_rst_n) begin
       claim_pending_r <= 1'b0;
       claim_done_r    <= 1'b0;
-    end else if (o_op_ready && i_op_valid) begin
+    end else if (p0_load) begin
       claim_pending_r <= 1'b0;
       claim_done_r    <= 1'b0;
     end else if (claim_issue && claim_ready) begin
@@ -247,11 +282,17 @@ module pen_xeng
   // a group that continues a chain shares the CRC job of the chain head
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || phase_flush) begin
+      chained_r <= 1'b0;
+    end else if (p0_load) begin
+      chained_r <= in_op.chain && in_op.kind inside {XOP_FETCH, XOP_SLOT};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || phase_flush) begin
       end_seen_r <= 1'b0;
-      chained_r  <= 1'b0;
-    end else if (o_op_ready && i_op_valid) begin
+    end else if (op_accept) begin
       end_seen_r <= i_op.kind == XOP_END;
-      chained_r  <= i_op.chain && i_op.kind inside {XOP_FETCH, XOP_SLOT};
     end
   end
 
@@ -513,10 +554,10 @@ module pen_xeng
       phase_open_r <= 1'b0;
       aborted_r    <= 1'b0;
     end else begin
-      if (o_op_ready && i_op_valid) begin
+      if (op_accept) begin
         phase_open_r <= 1'b1;
       end
-      if (i_abort && (phase_open_r || (o_op_ready && i_op_valid))) begin
+      if (i_abort && (phase_open_r || op_accept)) begin
         aborted_r <= 1'b1;
       end
     end
@@ -608,5 +649,90 @@ module pen_xeng
   a_no_read_after_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     aborted_r && !(o_rd_req_valid && !i_rd_req_ready) |=> !o_rd_req_valid);
+
+  // Skid and intake registers
+  a_skid_behind_p0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> p0_valid_r);
+
+  a_skid_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    op_accept && !p0_free |=> skid_valid_r && skid_op_r == $past(
+      i_op
+  ));
+
+  a_skid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    skid_valid_r && !p0_free |=> skid_valid_r && $stable(
+      skid_op_r
+  ));
+
+  a_skid_to_p0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    skid_valid_r && p0_free |=> p0_valid_r && !skid_valid_r && p0_op_r == $past(
+      skid_op_r
+  ));
+
+  a_port_to_p0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    op_accept && p0_free |=> p0_valid_r && !skid_valid_r && p0_op_r == $past(
+      i_op
+  ));
+
+  a_p0_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p0_valid_r && !p0_take |=> p0_valid_r && $stable(
+      p0_op_r
+  ));
+
+  a_p0_empty_without_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p0_free && !op_accept && !skid_valid_r |=> !p0_valid_r);
+
+  a_intake_empty_at_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    phase_flush |-> !p0_valid_r && !skid_valid_r);
+
+`ifndef SYNTHESIS
+  // assertion helpers, never synthesized
+  // verilator coverage_off
+  localparam int unsigned INTAKE_TAG_W = 8;
+
+  logic [INTAKE_TAG_W-1:0] accept_tag_r;
+  logic [INTAKE_TAG_W-1:0] take_tag_r;
+  logic [INTAKE_TAG_W-1:0] skid_tag_r;
+  logic [INTAKE_TAG_W-1:0] p0_tag_r;
+  logic [INTAKE_TAG_W-1:0] held;
+
+  // Each operation carries its acceptance count through both registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accept_tag_r <= '0;
+      take_tag_r   <= '0;
+    end else begin
+      accept_tag_r <= accept_tag_r + INTAKE_TAG_W'(op_accept);
+      take_tag_r   <= take_tag_r + INTAKE_TAG_W'(p0_take);
+    end
+    if (op_accept) begin
+      skid_tag_r <= accept_tag_r;
+    end
+    if (p0_load) begin
+      p0_tag_r <= skid_valid_r ? skid_tag_r : accept_tag_r;
+    end
+  end
+
+  assign held = accept_tag_r - take_tag_r;
+
+  a_intake_no_loss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    held == INTAKE_TAG_W'(p0_valid_r) + INTAKE_TAG_W'(skid_valid_r));
+
+  a_intake_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p0_take |-> p0_tag_r == take_tag_r);
+
+  a_skid_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    skid_valid_r |-> skid_tag_r == INTAKE_TAG_W'(p0_tag_r + 1'b1));
+  // verilator coverage_on
+`endif
 
 endmodule
