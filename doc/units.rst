@@ -990,13 +990,17 @@ is issued no earlier than the cycle after the job before it has started, and a
 write takes the port ahead of any read, so the read follows the write of every
 job except the one just before. This holds however short the jobs between the
 two reads are, as in an RS (3, 2) job with T = 272, where the second segment's
-one-beat last stripe follows its stripe 0 by two jobs and two beats. A 128-bit
-parallel CRC step advances the CRC one beat a cycle. The
-first read of a last stripe compares the CRC with the trailer beat instead of
-writing it back. A mismatch pulses ``o_crc_fail_valid`` for one cycle with the
-segment in ``o_crc_fail_seg``, and ``pen_peel`` records it for the next
-structure phase. A commit copy computes the CRC of its payload on the way
-through and writes the trailer beat after it.
+one-beat last stripe follows its stripe 0 by two jobs and two beats.
+
+The beats of the checked reads queue in an 8-beat FIFO, and the beat at its
+head is moved into a head register, which is refilled in the cycle its beat is
+taken. A 128-bit parallel CRC step advances the CRC from the head register one
+beat a cycle, so the FIFO read is not in the path of the step. The first read
+of a last stripe compares the CRC with the trailer beat in the head register
+instead of writing it back. A mismatch pulses ``o_crc_fail_valid`` for one
+cycle with the segment in ``o_crc_fail_seg``, and ``pen_peel`` records it for
+the next structure phase. A commit copy computes the CRC of its payload on the
+way through and writes the trailer beat after it.
 
 The epoch has ``EPOCH_W = $clog2(SEGS + 1)`` bits (15 at 16,384 segments). It
 advances at every END and skips 0, so it comes back to a value after
@@ -1078,10 +1082,10 @@ the error in ``o_res`` with ``o_done``. ``o_done`` follows END once every
 read has returned, the CRC check holds no job, and every write has its
 response. Without an error, the last job of the check is the compare of the
 last trailer beat, which can trail the read data by several cycles, because a
-first read of a later stripe may wait for its CRC-value read while up to 8
-beats queue in front of the check. A failure found by that compare pulses
-``o_crc_fail_valid`` at least one cycle before ``o_done`` and is counted in
-the ``o_res`` given with it.
+first read of a later stripe may wait for its CRC-value read while up to 9
+beats (8 in the FIFO and one in the head register) queue in front of the
+check. A failure found by that compare pulses ``o_crc_fail_valid`` at least
+one cycle before ``o_done`` and is counted in the ``o_res`` given with it.
 
 ``i_abort`` acts as an error without an error flag: no further request is
 issued, the operations up to END are taken and dropped, and ``o_done``

@@ -61,7 +61,8 @@ module pen_xeng_crc
   logic                  job_empty;
   logic                  job_full;
   logic                  job_pop;
-  logic     [DATA_W-1:0] beat_head;
+  logic     [DATA_W-1:0] beat_fifo_data;
+  logic                  beat_fifo_pop;
   logic                  beat_empty;
   logic                  beat_full;
   logic                  beat_pop;
@@ -101,9 +102,9 @@ module pen_xeng_crc
       .i_flush(i_abort),
       .i_push (i_beat_valid && !beat_full),
       .i_data (i_beat_data),
-      .i_pop  (beat_pop),
+      .i_pop  (beat_fifo_pop),
       .o_valid(),
-      .o_data (beat_head),
+      .o_data (beat_fifo_data),
       .o_empty(beat_empty),
       .o_full (beat_full),
       .o_free ()
@@ -111,6 +112,44 @@ module pen_xeng_crc
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign o_beat_ready = !beat_full;
+
+  // ==========================================================================
+  // Beat head register
+  // ==========================================================================
+
+  // The CRC step and the trailer compare take the head beat from this
+  // register, so that the FIFO read mux stays out of the 128-bit step. It is
+  // refilled in the cycle its beat is taken.
+  logic              beat_head_valid_r;
+  logic              beat_head_valid_nxt;
+  logic [DATA_W-1:0] beat_head_r;
+
+  assign beat_fifo_pop = !beat_empty && (!beat_head_valid_r || beat_pop) && !i_abort;
+
+  always_comb begin
+    beat_head_valid_nxt = beat_head_valid_r;
+    if (i_abort) begin
+      beat_head_valid_nxt = 1'b0;
+    end else if (beat_fifo_pop) begin
+      beat_head_valid_nxt = 1'b1;
+    end else if (beat_pop) begin
+      beat_head_valid_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_head_valid_r <= 1'b0;
+    end else begin
+      beat_head_valid_r <= beat_head_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_fifo_pop) begin
+      beat_head_r <= beat_fifo_data;
+    end
+  end
 
   // ==========================================================================
   // CRC-value RAM
@@ -180,17 +219,19 @@ module pen_xeng_crc
 
   pen_xeng_crc128 u_step (
       .i_crc (act_crc_r),
-      .i_data(beat_head),
+      .i_data(beat_head_r),
       .o_crc (crc_step)
   );
 
   // big-endian CRC in trailer bytes 0 to 3
-  assign trailer_crc  = {beat_head[7:0], beat_head[15:8], beat_head[23:16], beat_head[31:24]};
+  assign trailer_crc = {
+    beat_head_r[7:0], beat_head_r[15:8], beat_head_r[23:16], beat_head_r[31:24]
+  };
 
   // The head continues from the active job when that is the first read of
   // its previous stripe, and otherwise from the CRC-value RAM
   assign head_forward = active_r && act_job_r.first && act_job_r.seg == job_head.seg;
-  assign head_stored  = job_head.first && job_head.stripe != 0 && !head_forward;
+  assign head_stored = job_head.first && job_head.stripe != 0 && !head_forward;
 
   always_comb begin
     active_nxt      = active_r;
@@ -210,7 +251,7 @@ module pen_xeng_crc
     done_crc        = act_crc_r;
 
     // beats of the active job
-    if (active_r && !beat_empty) begin
+    if (active_r && beat_head_valid_r) begin
       beat_pop = 1'b1;
       if (act_trailer_r) begin
         finish = 1'b1;
@@ -332,7 +373,8 @@ module pen_xeng_crc
     end
   end
 
-  assign o_idle = job_empty && beat_empty && !active_r && !wb_valid_r && lookup_r != LK_WAIT;
+  assign o_idle = job_empty && beat_empty && !beat_head_valid_r && !active_r && !wb_valid_r &&
+      lookup_r != LK_WAIT;
   assign o_fail = fail_r;
   assign o_fail_seg = fail_seg_r;
   assign o_ecc_ce = ram_rvalid && ram_ce;
@@ -353,6 +395,23 @@ module pen_xeng_crc
 
   a_trailer_only_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_valid && i_job_trailer |-> i_job_first);
+
+  a_head_load_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_fifo_pop |-> !beat_head_valid_r || beat_pop);
+
+  a_head_held_until_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_head_valid_r && !beat_pop && !i_abort |=> beat_head_valid_r && $stable(
+      beat_head_r
+  ));
+
+  a_head_no_bubble :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !beat_empty && !i_abort |=> beat_head_valid_r);
+
+  a_head_cleared_on_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |=> !beat_head_valid_r);
 
   a_job_not_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_valid |-> !job_full);
