@@ -57,9 +57,11 @@ export PDN_TCL            = $(SYN_DIR)/pen_pdn.tcl
 export TAPCELL_TCL        = $(SYN_DIR)/pen_tapcell.tcl
 
 # The edge RAM tiles of pen_codemem are placed around their output registers
-# (pen_codemem_macros.tcl gives the reason); other units use the macro placer
+# (pen_codemem_macros.tcl gives the reason), and its pins are kept off the
+# edges beside them; other units use the macro placer
 ifeq ($(DESIGN_NAME),pen_codemem)
-export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pen_codemem_macros.tcl
+export MACRO_PLACEMENT_TCL  = $(SYN_DIR)/pen_codemem_macros.tcl
+export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/pen_codemem_pins.tcl
 endif
 
 # ============================================================================
