@@ -62,6 +62,11 @@ export TAPCELL_TCL        = $(SYN_DIR)/pen_tapcell.tcl
 ifeq ($(DESIGN_NAME),pen_codemem)
 export MACRO_PLACEMENT_TCL  = $(SYN_DIR)/pen_codemem_macros.tcl
 export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/pen_codemem_pins.tcl
+
+# Its ports reach the logic over long wires around the tiles, and input
+# paths lost up to 0.65 ns of hold slack between the repair on global routes
+# and the extracted final wires, so the hold repairs aim further here
+export HOLD_SLACK_MARGIN = 0.9
 endif
 
 # ============================================================================
@@ -72,7 +77,7 @@ endif
 # macros came out 0.35 ns slower than the estimate on global routes, so the
 # repairs aim 0.3 ns past the clock
 export PLACE_DENSITY     ?= 0.60
-export HOLD_SLACK_MARGIN  = 0.2
+export HOLD_SLACK_MARGIN ?= 0.2
 export SETUP_SLACK_MARGIN = 0.3
 export TNS_END_PERCENT    = 100
 
