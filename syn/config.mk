@@ -69,6 +69,13 @@ export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/pen_codemem_pins.tcl
 export HOLD_SLACK_MARGIN = 0.9
 endif
 
+# The write data of the symbol buffers reaches the two-port macros from
+# registers beside them, and at the fast corner these paths came out up to
+# 0.23 ns short of the margin on the final wires
+ifeq ($(DESIGN_NAME),pen_xeng)
+export HOLD_SLACK_MARGIN = 0.5
+endif
+
 # ============================================================================
 # Placement, repair and routing
 # ============================================================================
