@@ -320,7 +320,12 @@ variable ``index`` (column port) or check ``index`` (row port) as a stream of
 with ``last`` (or ``empty``). Lists are returned in request order. After the
 pointer reads, a port gives one entry a cycle, and a new request may be taken
 while the previous list is being returned. Lookups have priority over loader
-writes. ``o_prof`` gives each slot's shape and validity.
+writes. ``o_prof`` gives each slot's shape and validity. The row port keeps
+the base of each slot's row pointers (Q + n + 1) in a register that is
+written with the slot's shape, so a slot must not be looked up between the
+write of its shape and the end of its load. The profile hazards of
+``pen_jobq`` give that order, and the assertion ``a_row_base_held`` checks
+it.
 
 The ports below connect ``pen_codemem`` to the job queue and the register
 file for aborts and scrubbing.
