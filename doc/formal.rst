@@ -46,10 +46,14 @@ the parameters of the unit in the proof. Times are the wall-clock seconds of
 one run of ``make formal NPROC=3`` on the shared 8-core build machine while
 it carried a load of 30 to 45 other processes, so they are several times
 those of an idle machine. In that run ``secded.w128`` and ``secded.w129``
-reached the time limit. A later run of ``make formal NPROC=3`` on the final
-RTL, beside coverage and mutant runs, proved all 36 tasks, with
-``secded.w128`` and ``secded.w129`` at 209 and 215 seconds and
-``axi_rd.cover`` at 256 seconds.
+reached the time limit. On the release RTL, the formal stage of ``.ci/run``
+ran while layouts, synthesis and the mutant stage loaded the machine, and
+``axi_rd_issue.prove_split`` reached its limit of 480 seconds there, after
+483 seconds. A second run of ``make formal NPROC=3`` on the same clean clone,
+beside two layouts, proved all 36 tasks in 213 seconds, with
+``axi_rd_issue.prove_split`` at 14 seconds, ``secded.w128`` and
+``secded.w129`` at 60 and 61 seconds and the fifo tasks at 2 to 6 seconds
+each.
 
 ========================  ==================  ==================  ==========  ============
 Task                      Unit and size       Kind                Engine      Time
