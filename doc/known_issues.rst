@@ -9,66 +9,56 @@ Peniche-FEC known issues
 1 Failing tests
 ===============
 
-No top-level test is listed as a known failure, and
-``dv/top/known_failures.list`` is empty.
+No test is listed as a known failure, and ``dv/top/known_failures.list`` is
+empty. On the release RTL ``make test`` passed 2,037 tests with none failed.
 
 2 Targets
 =========
 
-The acceptance figures below were measured with ``make top-cycles``, built
-with ``TOP_TOOL=verilator``. The requirements' targets are unchanged.
+The acceptance figures below were measured on the release RTL with ``make
+top-cycles``, built with ``TOP_TOOL=verilator``. The recovery measurement
+runs its 1,000 patterns as eight shards, which the target sums. Every target
+of the requirements is met.
 
 =================  ===============================  ============  ==========
 Measurement        Result                           Target        Status
 =================  ===============================  ============  ==========
-ira_decode         329,922 cycles                   800,000       met
-ira_encode         460,260 cycles                   500,000       met
-ira_recovery       996 of 1,000 (99.6%), earlier    99%           see 3
-                   RTL
+ira_decode         329,920 cycles                   800,000       met
+ira_encode         460,326 cycles                   500,000       met
+ira_recovery       998 of 1,000 (99.8%)             99%           met
 rs_decode          127,476 cycles                   150,000       met
 =================  ===============================  ============  ==========
 
 The codeword error rate is measured on the RTL by ``make top-cer`` with
-30 patterns a point, which resolves a rate no finer than 1 in 30. The
+100 patterns a point, which resolves a rate no finer than 1 in 100. The
 reference model gives the same table with more patterns (``make model-cer``).
 
 3 Sign-off
 ==========
 
-The release sign-off of the requirements is not complete. The points below
-are open, each with its best figure.
+Every sign-off step of the requirements passes on the release RTL
+(``syn/README.rst`` sections 3 and 4). The points below fall short of an aim
+of the project, not of a requirement, or were not run.
 
-* ``make pnr`` fails. Each of the ten units was laid out at full size, and
-  every layout routes with no router DRC violation, meets setup at the slow
-  corner and hold at both corners at 12.5 ns, and has its routed netlist
-  proved equal to its RTL (``syn/README.rst`` section 4). The target stops
-  because the synthesis builds of ``pen_codemem`` and ``pen_xeng`` miss the
-  check of their netlist as written, by 0.073 ns (the 32-bit edge sum of
-  ``pen_codemem_load``) and 0.069 ns (``p0_wr_start_r`` to ``o_op_ready``),
-  measured by ``make synth-layout-UNIT``. Their layouts were made from those
-  netlists by ``make pnr-only-UNIT``.
-* The whole block was not laid out to the end. A run on 4 cores stopped after
-  46 minutes at the clock tree, with a die of 9.7 mm a side and hold repair
-  at the flow's buffer limit with −3.23 ns left on input paths.
-* ``pen_regs`` was laid out before its last change (the statistics clear
-  delayed by one register stage), and ``pen_inact``, ``pen_dense`` and
-  ``pen_gfinv`` on RTL that has not changed since. ``pen_dense`` was laid out
-  with a setup margin of 0 ns instead of 0.3 ns.
-* The netlist of ``pen_top`` for layout misses 12.5 ns as written by
-  0.112 ns on the final RTL (``make synth-layout``), on the beat FIFO read of
-  the CRC check into the 128-bit CRC step of ``pen_xeng_crc``. On the RTL
-  before the release changes it met 12.5 ns with 0.123 ns, short of the 1 ns
-  aim. ``make synth`` and ``make synth-speed`` were not run on the final RTL,
-  and their figures in ``syn/README.rst`` are those of the earlier RTL.
-* The equivalence proof of the whole netlist (``make eq-synth``) and the
-  gate-level checks (``make gls``) passed on the netlist of the earlier RTL
-  and were not run again. The kit's DRC and LVS decks, the GDS merge and
-  gate-level simulation of routed netlists were not run.
-* The 1,000-pattern recovery measurement of ``make top-cycles`` did not
-  finish on the final RTL within the time available. The figure above is
-  from the RTL before the release changes. ``make test`` runs the same test
-  on 30 patterns. The error-rate table of ``make top-cer`` in the README is
-  also from the earlier RTL.
+* The netlists for layout keep less than the 1 ns of slack that section 1.1
+  of ``syn/README.rst`` aims at in ``pen_top`` (0.038 ns, the 32-bit cycle
+  counter of ``pen_jobq``), ``pen_xeng`` (0.448 ns), ``pen_codemem``
+  (0.539 ns) and ``pen_jobq`` (0.610 ns), measured by ``make synth-layout``
+  and ``make synth-layout-UNIT``. None has negative slack.
+* The block is laid out unit by unit, because a layout of the whole block
+  (about 650,000 cells and 85 macros) stopped after 46 minutes at the clock
+  tree, with a die of 9.7 mm a side and hold repair at the flow's buffer
+  limit with −3.23 ns left on input paths. Unit ports carry the budget of the
+  block's ports. The routed netlist of the whole block was therefore neither
+  timed nor proved.
+* ``pen_codemem`` and ``pen_xeng`` are laid out with larger hold margins than
+  the other units (0.9 ns and 0.5 ns instead of 0.2 ns), because paths into
+  their registers and macros lost up to 0.65 ns of hold slack between the
+  repair on global routes and the final extracted wires.
+* The kit's DRC and LVS decks and gate-level simulation of the routed
+  netlists were not run. Some cells of the SRAM macros' bit-cell kit
+  (corners, edges and taps) are empty in the kit's own GDS, and so in the
+  merged GDS, which a DRC or LVS run of the merged GDS would see.
 
 4 Implementation
 ================
@@ -113,6 +103,10 @@ this release.
 * The bitmap check pass reads the variable state of every segment once more
   before the bitmap is written, which adds n cycles to a job (2,048 for the
   team code).
+* ``pen_xeng`` raises ``o_op_ready`` in a cycle in which ``i_rst_n`` is low
+  once its skid register has been reset. No operation is taken then,
+  because ``pen_sched`` holds ``o_op_valid`` low in reset, but the port does
+  not follow the reset rule of ``doc/units.rst`` section 2.3 to the letter.
 * The equivalence references of ``pen_sched``, ``pen_codemem``, ``pen_gfinv``,
   ``pen_xeng`` and the whole block hold unknown values at the default of the
   select logic of registers that hold their value when no branch of an
@@ -122,10 +116,16 @@ this release.
 5 Verification
 ==============
 
-* ``.ci/run`` was not timed end to end on the final commit. Its stages,
-  measured in clean clones while other work ran on the machine, come to about
-  42 minutes (README), above the aim of half an hour.
-
+* ``.ci/run`` took 62 minutes end to end in a clean clone of the release RTL
+  with an empty ``HOME``, 32 minutes above the aim of half an hour, while
+  layouts, synthesis and the acceptance runs used the same eight cores.
+  ``make test`` alone took 44 minutes there, most of it in the top-level
+  tests and the reference model's cross-checks, and ``make coverage`` and
+  ``make mutants`` took 16 and 17 minutes. Under that load the proof
+  ``axi_rd_issue.prove_split`` reached its time limit of 480 seconds, so the
+  formal stage failed. Run again on the same clone, ``make formal`` proved
+  all 36 tasks, that proof in 14 seconds. Its time limit leaves no margin on
+  a heavily loaded machine.
 * The formal proofs of the ``pen_axi`` read path and write order are bounded
   (11 and 10 cycles), ``pen_xeng_fence`` is proved in full only at a depth
   of 2, and no proof shows that every job is eventually recorded. Properties
@@ -155,6 +155,17 @@ this release.
 * ``random_mix`` draws its double flip in the symbol buffer only for
   segments of 256 bytes or more, because with shorter stripes every read of
   the flipped word can be forwarded past the RAM.
+* No test loads a profile whose two edge orders differ only in the upper
+  half of an edge sum, or only in the second sum, so the carry between the
+  halves of the loader's edge sums is checked by the tests that agree and by
+  the assertion ``a_sums_settled``, not by a failing load.
+* The registered list bases of ``pen_codemem_lookup`` rely on no lookup of
+  a slot arriving between the write of its shape and the end of its load.
+  The profile hazards of ``pen_jobq`` keep it so, and the assertion
+  ``a_row_base_held`` checks it in simulation. No proof covers it.
+* No test reaches an abort of the CRC check while a beat waits in its head
+  register for a job whose CRC value is still being read. Without the clear
+  of the head register the phase would not end.
 * ``pen_codemem``, ``pen_sched`` and ``pen_sched_rs`` have no testbench of
   their own and are tested at the top level only.
 * Two cover points of the test plan are measured through a condition on the
