@@ -92,10 +92,14 @@ Built and tested at the top level:
 * ABORT of a queued job, of a running job or load in any phase, and of a
   completed one.
 
-This is not a release. The layout sign-off is incomplete (section
-"Layout" below), and [doc/known_issues.rst](doc/known_issues.rst) lists what
-is open: the sign-off points, the targets, the implementation points and the
-limits of verification.
+This is release 1.0. Every feature of the first release is built and
+tested, every acceptance target of the requirements is met, and every
+sign-off step passes on the same RTL: lint, the tests, elaboration,
+coverage, formal proofs and mutants, synthesis, the netlist checks and the
+layout of each unit (sections "Measured results" and "Layout" below).
+[doc/known_issues.rst](doc/known_issues.rst) lists what was not run, the aims
+of the project that are not met, the limits of the design and the limits of
+verification.
 
 ## Build and test
 
@@ -129,47 +133,62 @@ packages of `.ci/debian-packages`, among them `lcov` and `ccache`, and
 galois and reedsolo from PyPI in a virtual environment under `build/`),
 checks that the open tools are present, and runs lint, elab, test and
 coverage side by side, then formal and mutants. It gives itself a fresh home
-folder when `HOME` is unset or empty. In a clean clone of the final RTL with
-an empty `HOME`, on the 8-core machine while other work ran on it, `.ci/run`
-passed lint in 1.4 minutes, elab, `make test` in 28 minutes (2,037 passed,
-0 failed, no known failure) and `make coverage` in 12.7 minutes side by side,
-then `make formal` in 5.3 minutes. Its mutant stage ran an earlier mutant
-table and was stopped. `make mutants` on the final table, in a clean clone
-beside other work, passed in 14 minutes. The two stages together come to
-about 42 minutes on the loaded machine, above the aim of half an hour.
+folder when `HOME` is unset or empty. The table below gives the wall time of
+each stage in a clean clone of the release RTL with an empty `HOME`, on the
+8-core machine while layouts, synthesis and the acceptance runs used the
+same cores. The whole run took 62 minutes, above the aim of half an hour,
+and its formal stage failed because one proof (`axi_rd_issue.prove_split`)
+reached its time limit of 480 seconds under that load. `make formal` run
+again on the same clone afterwards proved all 36 tasks in 3.6 minutes, that
+proof in 14 seconds ([doc/formal.rst](doc/formal.rst)).
+
+| Stage | Result | Minutes |
+|---|---|---|
+| lint | pass | 1.0 |
+| elab | pass | 0.0 |
+| test | pass | 44.3 |
+| coverage | pass | 16.2 |
+| formal | fail (time-out under load), pass when run again | 10.0, 3.6 |
+| mutants | pass | 16.9 |
 
 ## Measured results
 
-The figures below were measured on the final RTL with the 150-cycle memory
+The figures below were measured on the release RTL with the 150-cycle memory
 model, on the team's (2,048, 1,024) IRA code and on RS (255, 223), unless the
 row says otherwise. `make top-cycles` was built with `TOP_TOOL=verilator`.
 
 | Measurement | Result | Target | Measured by |
 |---|---|---|---|
-| IRA decode, ε = 0.40, 1,024-byte segments | 329,922 cycles (structure phase 7,579) | under 800,000 | `make top-cycles` |
-| IRA encode, 1,024-byte segments | 460,260 cycles | under 500,000 | `make top-cycles` |
-| whole-block recovery at ε = 0.44 | 996 of 1,000, on the RTL before the release changes; not measured again | at least 99% | `make top-cycles` |
+| IRA decode, ε = 0.40, 1,024-byte segments | 329,920 cycles (structure phase 7,579) | under 800,000 | `make top-cycles` |
+| IRA encode, 1,024-byte segments | 460,326 cycles | under 500,000 | `make top-cycles` |
+| whole-block recovery at ε = 0.44 | 998 of 1,000 | at least 99% | `make top-cycles` |
 | RS (255, 223), 32 erased 1,024-byte segments | 127,476 cycles (structure phase 10,349) | under 150,000 | `make top-cycles` |
 | peeling rate, team code at ε = 0.40 | 1.81 cycles a peeled edge | one edge every two cycles | `make test-peel` |
-| structure phase of the team code, ε = 0.40 and 0.44 | 6,665 and 7,084 cycles, 10,407 for a 0.44 pattern with 4 inactivations | none | `make test-peel` |
 | sustained read rate, 16 reads, 150-cycle latency | 1.000 beat a cycle | at least 0.95 | `make test-axi` |
-| line and branch coverage of the RTL | 98.9% of lines and 98.3% of branches, every unit at least 95.5% and 91.7%, 71 of 71 cover points hit | at least 90% | `make coverage` |
+| tests | 2,037 passed, 0 failed, no known failure | every test | `make test` |
+| line and branch coverage of the RTL | 98.9% of lines and 98.3% of branches, 71 of 71 cover points hit | at least 90% | `make coverage` |
 | formal proofs | 36 of 36 tasks proved | every task | `make formal` |
 | mutants | 39 live rows of 45 killed or proved equivalent (15 at full size, 34 at 8 inactive columns), none survived, none waived, 6 with their lines gone | every row killed or proved, at most two waived | `make mutants` |
-| netlist for layout, slack at 12.5 ns as written | −0.112 ns | no negative slack | `make synth-layout` |
+| netlist of `pen_top` for layout, slack at 12.5 ns as written | 0.038 ns | no negative slack | `make synth-layout` |
+| netlist of `pen_top` equal to its RTL | equivalent | proved | `make eq-synth` |
+| netlist of `pen_top` from unknown values, and one top-level test on it | control outputs known after reset, `inactivation` passed | pass | `make gls` |
 
-The decode pattern at ε = 0.40 needs no inactivation, so its dense step and
-pass 2 fetch nothing, and its data phase fetched 217,216 beats. The encode is
-bound by the symbol engine, which executes one beat of one operation a cycle.
-Its data phase took 360,005 of the 460,260 cycles, for 227,392 fetched
-beats, 65,472 slot beats and 65,536 stored beats. The beat counts are made in
-simulation only, from the FETCH operations that the scheduler issues.
+The 1,000 patterns of the recovery measurement run as eight shards of 125,
+which `make top-cycles` sums. 404 of them needed inactivation, with 3,191
+inactivations in all, and the two that were not recovered end PARTIAL. The
+decode pattern at ε = 0.40 needs no inactivation, so its dense step and
+pass 2 fetch nothing, and its data phase fetched 217,216 beats. The encode
+is bound by the symbol engine, which executes one beat of one operation a
+cycle. Its data phase took 360,101 of the 460,326 cycles, for 227,392
+fetched beats, 65,472 slot beats and 65,536 stored beats. The beat counts
+are made in simulation only, from the FETCH operations that the scheduler
+issues. The synthesis figures of every unit are in
+[syn/README.rst](syn/README.rst).
 
 The codeword error rate of the IRA code against erasure probability, for
 iterative and ML decoding beside the Singleton bound, is measured on the RTL
-by `make top-cer` from the records of DECODE jobs, 30 patterns a point. The
-table below was measured on the RTL before the release changes and was not
-measured again. The reference model prints the same table with more patterns
+by `make top-cer` from the records of DECODE jobs, 100 patterns a point in
+eight shards. The reference model prints the same table with more patterns
 (`make model-cer`).
 
 | ε | iterative | ML | Singleton bound | inactivations (mean) |
@@ -178,47 +197,45 @@ measured again. The reference model prints the same table with more patterns
 | 0.35 | 0.0000 | 0.0000 | 2.34e-44 | 0.0 |
 | 0.38 | 0.0000 | 0.0000 | 1.14e-28 | 0.0 |
 | 0.40 | 0.0000 | 0.0000 | 2.44e-20 | 0.0 |
-| 0.42 | 0.0667 | 0.0000 | 1.33e-13 | 0.8 |
-| 0.44 | 0.3333 | 0.0000 | 2.21e-08 | 1.9 |
-| 0.46 | 0.8333 | 0.0667 | 1.32e-04 | 13.5 |
-| 0.48 | 0.9667 | 0.6000 | 3.34e-02 | 38.5 |
-| 0.50 | 1.0000 | 0.9667 | 4.91e-01 | 63.3 |
+| 0.42 | 0.0300 | 0.0000 | 1.33e-13 | 0.2 |
+| 0.44 | 0.4400 | 0.0000 | 2.21e-08 | 3.5 |
+| 0.46 | 0.9100 | 0.1400 | 1.32e-04 | 16.8 |
+| 0.48 | 1.0000 | 0.6900 | 3.34e-02 | 39.7 |
+| 0.50 | 1.0000 | 0.9800 | 4.91e-01 | 64.8 |
 
 ## Layout
 
 Each unit is laid out at full size by `make pnr` with the stock
 OpenROAD-flow-scripts on IHP SG13G2 at 12.5 ns, from one `syn/config.mk` and
-one SDC, because a layout of the whole block (about 650,000 cells and 85
+one SDC, and the final step merges each layout's GDS with the GDS of its SRAM
+macros. The block is laid out unit by unit, as the requirements allow past
+40,000 cells, because a layout of the whole block (about 650,000 cells and 85
 macros) did not finish on the 8-core machine. That run stopped after 46
-minutes at the clock tree. Every unit routes with no router DRC violation
-and meets setup at the slow corner and hold at both corners, and each routed
-netlist is proved equal to its RTL. `make pnr` still fails, because the
-synthesis builds of `pen_codemem` and `pen_xeng` miss the check of their
-netlist as written. The table below gives the worst slacks in ns, measured
-by `make pnr` (`make pnr-only-UNIT` and `make pnr-report` for those two);
+minutes at the clock tree, with hold repair at its buffer limit. Unit ports
+carry the budget of the block's ports.
+
+`make pnr` passed on the release RTL. Every layout routes every net with no
+router DRC violation, has no negative setup slack at the slow corner and no
+negative hold slack at either corner, has its GDS merged with every SRAM macro
+equal to the kit's, and has its routed netlist proved equal to its RTL. The
+table below gives the worst slacks in ns as `make pnr` printed them;
 `syn/README.rst` has the full figures.
 
-| Unit | Cells | Macros | Setup slow | Hold slow | Hold fast | DRC | Unrouted | Routed netlist |
-|---|---|---|---|---|---|---|---|---|
-| `pen_regs` | 11,158 | 0 | 1.254 | 0.315 | 0.182 | 0 | 0 | equivalent |
-| `pen_jobq` | 27,182 | 0 | 2.608 | 0.352 | 0.160 | 0 | 0 | equivalent |
-| `pen_axi` | 34,405 | 5 | 2.890 | 0.455 | 0.035 | 0 | 0 | equivalent |
-| `pen_codemem` | 29,978 | 20 | 0.162 | 0.144 | 0.037 | 0 | 0 | equivalent |
-| `pen_peel` | 30,340 | 16 | 0.515 | 0.705 | 0.147 | 0 | 0 | equivalent |
-| `pen_inact` | 7,546 | 9 | 2.287 | 0.329 | 0.157 | 0 | 0 | equivalent |
-| `pen_dense` | 420,206 | 0 | 0.540 | 0.730 | 0.167 | 0 | 0 | equivalent |
-| `pen_gfinv` | 195,239 | 4 | 2.256 | 0.322 | 0.170 | 0 | 0 | equivalent |
-| `pen_sched` | 39,746 | 0 | 2.314 | 0.372 | 0.176 | 0 | 0 | equivalent |
-| `pen_xeng` | 177,745 | 31 | 0.701 | 0.328 | 0.031 | 0 | 0 | equivalent |
+| Unit | Cells | Macros | Setup slow | Hold slow | Hold fast | DRC | Unrouted | GDS | Routed netlist |
+|---|---|---|---|---|---|---|---|---|---|
+| `pen_regs` | 11,341 | 0 | 1.656 | 0.283 | 0.179 | 0 | 0 | merged | equivalent |
+| `pen_jobq` | 27,182 | 0 | 2.608 | 0.352 | 0.160 | 0 | 0 | merged | equivalent |
+| `pen_axi` | 34,524 | 5 | 2.796 | 0.531 | 0.148 | 0 | 0 | merged | equivalent |
+| `pen_codemem` | 35,700 | 20 | 0.297 | 1.047 | 0.521 | 0 | 0 | merged | equivalent |
+| `pen_peel` | 30,528 | 16 | 0.318 | 0.706 | 0.183 | 0 | 0 | merged | equivalent |
+| `pen_inact` | 7,626 | 9 | 1.074 | 0.381 | 0.138 | 0 | 0 | merged | equivalent |
+| `pen_dense` | 372,055 | 0 | 0.859 | 0.594 | 0.170 | 0 | 0 | merged | equivalent |
+| `pen_gfinv` | 196,112 | 4 | 1.433 | 0.436 | 0.107 | 0 | 0 | merged | equivalent |
+| `pen_sched` | 39,810 | 0 | 2.319 | 0.367 | 0.154 | 0 | 0 | merged | equivalent |
+| `pen_xeng` | 205,821 | 31 | 0.813 | 0.771 | 0.229 | 0 | 0 | merged | equivalent |
 
-`pen_inact`, `pen_dense` and `pen_gfinv` were laid out on RTL that has not
-changed since, and `pen_dense` with a setup margin of 0 ns instead of 0.3 ns.
-`pen_regs` was laid out before its last change, which delays the statistics
-clear by one register stage.
-The netlist of the whole block was proved equal to its RTL (`make eq-synth`)
-and passed the gate-level checks (`make gls`) on the RTL before the release
-changes, and these were not run again. The kit's DRC and LVS decks, the GDS
-merge and gate-level simulation of routed netlists were not run.
+The kit's DRC and LVS decks, gate-level simulation of the routed netlists
+and a layout of the whole block were not run.
 
 ## Documents
 
