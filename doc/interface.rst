@@ -143,7 +143,7 @@ W1C (write one to clear) and WC (any write clears the register).
 Offset   Name             Access  Reset         Content
 =======  ===============  ======  ============  ===================================
 0x000    ID               RO      0x50454E46    block identifier
-0x004    VERSION          RO      0x00010000    major version 1, minor 0
+0x004    VERSION          RO      0x00010100    major version 1, minor 1
 0x008    CTRL             RW      0x00000000    [0] ENABLE
 0x00C    STATUS           RO      0x00000002    [0] BUSY, [1] IDLE, [2] RING_ERROR,
                                                 [7:4] PROFILE_VALID,
@@ -176,10 +176,11 @@ Offset   Name             Access  Reset         Content
 0x098    STAT_ECC_CE      WC      0x00000000    corrected SRAM words
 0x09C    STAT_ECC_UE      WC      0x00000000    uncorrectable SRAM words
 0x0A0    STAT_OUT_*       WC      0x00000000    records with outcome code c, at
-                                                0x0A0 + 4 * c for c = 0x00 to 0x0A
+                                                0x0A0 + 4 * c for c = 0x00 to 0x0B
 0x0E0    STAT_RECOV_SRC   WC      0x00000000    recovered source segments
 0x0E4    STAT_RESTORED    WC      0x00000000    restored parity segments
 0x0E8    STAT_RETRIES     WC      0x00000000    decoding attempts after the first
+0x0EC    STAT_LOCATED     WC      0x00000000    segments located by CHECK decoding
 0x100    STAT_CE_*        WC      0x00000000    corrected words of SEC-DED source
                                                 s, at 0x100 + 8 * s
 0x104    STAT_UE_*        WC      0x00000000    uncorrectable words of SEC-DED
@@ -221,13 +222,14 @@ cycle as a software clear stays set.
 The statistics counters saturate at 0xFFFFFFFF. Any write to a WC register
 clears the whole register whatever its strobes, and an event in the same
 cycle as the write is still counted. Addresses between the counters
-(0x0CC to 0x0DC, 0x0EC to 0x0FC and from 0x138 on) are not mapped.
+(0x0D0 to 0x0DC, 0x0F0 to 0x0FC and from 0x138 on) are not mapped.
 
 A record adds to STAT_JOBS and to exactly one STAT_OUT_* counter, the one of
 its outcome (section 6.1), when it becomes visible (section 4.3). Its
 ``recovered`` and ``restored`` counts add to STAT_RECOV_SRC and
 STAT_RESTORED, and their sum to STAT_RECOVERED. Its ``attempts`` minus one,
-when above zero, adds to STAT_RETRIES. A job discarded after a record write
+when above zero, adds to STAT_RETRIES, and its ``located`` count adds to
+STAT_LOCATED. A job discarded after a record write
 error adds to none of them. STAT_BUS_ERR counts AXI error responses, one for
 a read burst however many of its beats failed and one for a write response,
 whether or not a job ends because of them.
@@ -314,7 +316,10 @@ Offset  Bits    Field                   Use
 0x04    0       TRAILERS                segments carry a CRC trailer
 0x04    1       RESTORE_PARITY          DECODE also writes erased parity
 0x04    2       IRQ                     set IRQ_STATUS.DONE on completion
-0x04    11:8    retry limit             CRC re-decode attempts, 0 to 15
+0x04    3       CHECK                   DECODE: errors-and-erasures
+                                        decoding (section 10)
+0x04    11:8    retry limit             re-decode attempts after a CRC
+                                        failure or a located segment, 0 to 15
 0x08    16:0    segment size T          DECODE, ENCODE: payload bytes
 0x08    15:0    edge pool offset        LOAD_PROFILE
 0x0C    23:0    stride                  DECODE, ENCODE: bytes between segments
@@ -337,10 +342,14 @@ the following holds:
   or less than T + 16 with TRAILERS;
 * for DECODE or ENCODE, the block base, unrecovered bitmap address or scratch
   base is not 16-byte aligned, or for DECODE the erasure bitmap address is not;
-* for LOAD_PROFILE, the image address is not 16-byte aligned.
+* for LOAD_PROFILE, the image address is not 16-byte aligned;
+* an ENCODE has CHECK set.
 
 The profile is checked when the job is dispatched. A DECODE or ENCODE on a
-slot that is not valid at that point ends with PROFILE_INVALID.
+slot that is not valid at that point ends with PROFILE_INVALID. A DECODE with
+CHECK on a slot that holds an RS profile ends with BAD_DESCRIPTOR at
+dispatch, without running, because CHECK decoding is defined for binary
+profiles only.
 
 6 Completion record
 ===================
@@ -365,7 +374,13 @@ Offset  Bits    Field                Content
                                      over the attempts
 0x10    7:0     inactivations        inactivations in the last attempt
 0x10    15:8    rank                 rank of the leftover rows
+0x10    23:16   located              segments located by CHECK decoding,
+                                     summed over the attempts
 0x14    31:0    cycles               cycles from dispatch to the record
+0x18    15:0    residual             residual checks of the last attempt
+                                     (section 10.1)
+0x18    31:16   last located         index of the segment located last, 0
+                                     when ``located`` is 0
 0x1C    31      phase                section 4.2
 ======  ======  ===================  =========================================
 
@@ -394,6 +409,8 @@ Code  Name                Meaning
 0x08  SCRATCH_TOO_SMALL   fewer scratch slots than the job needs
 0x09  POOL_CONFLICT       profile image overlaps a reserved pool range
 0x0A  NOT_FOUND           ABORT target already completed
+0x0B  ERRORS_DETECTED     CHECK decoding found a residual check that fails and
+                          could not clear it (section 10.4)
 ====  ==================  =====================================================
 
 An ENCODE is COMPLETE when every parity segment was written. A DECODE is
@@ -411,10 +428,12 @@ unrecovered bitmap. A segment counts as written only when the job completes
 with COMPLETE or PARTIAL. A job that fails or is aborted in or after its
 structure phase reports recovered and restored as 0. ``inactivations`` and
 ``rank`` are 0 for RS profiles and for jobs that did not reach the end of a
-structure phase.
+structure phase. ``located``, ``last located`` and ``residual`` are 0 for a
+job without CHECK, and ``residual`` is 0 for a job whose last attempt did
+not reach the end of its structure phase.
 
-A DECODE without RESTORE_PARITY whose erased set holds no source segment
-requests no segment, so it has no data phase (section 7.3). It reads no
+A DECODE without CHECK and without RESTORE_PARITY whose erased set holds no
+source segment requests no segment, so it has no data phase (section 7.3). It reads no
 segment payload and no trailer, and writes only its unrecovered bitmap, all
 zero bits, and its record. Unless an error fails it, the record is COMPLETE
 with recovered, restored, unrecovered and CRC failures 0 and attempts 1, for
@@ -453,7 +472,8 @@ and the engine writes its bits at k and above as zero.
 
 The unrecovered bitmap is written for every DECODE or ENCODE that was
 dispatched to the coding datapath, before its record. Bit i is set when source
-segment i was erased, or failed its CRC in any attempt, and is not counted as
+segment i was erased, failed its CRC or was located (section 10.3) in any
+attempt, and is not counted as
 written (section 6.2). Bit i is also set when an uncorrectable SRAM word hides
 the state of source segment i from the engine. The one exception is an error
 met by the writing pass of the bitmap phase, described below, after which
@@ -497,7 +517,8 @@ an RS job needs e slots with TRAILERS and none without, where e is the number
 of erased segments in the attempt and r the rank of the leftover rows. A job
 has no data phase and needs no slots when its structure phase determines no
 erased segment, or when it is a DECODE without RESTORE_PARITY whose erased
-set holds no source segment (binary or RS). Such a job never ends with
+set holds no source segment (binary or RS), unless CHECK decoding runs its
+data phase (section 10.2). Such a job never ends with
 SCRATCH_TOO_SMALL. A job needing more slots than given ends with
 SCRATCH_TOO_SMALL before its data phase, having written nothing but its
 bitmap. The scratch area must not overlap the block or either bitmap.
@@ -642,3 +663,138 @@ The rules below fix the outcome wherever requests meet on one resource.
   records.
 * A job's record is written only after all of its write responses, so the next
   job never reads data that is still being written.
+
+10 Errors-and-erasures decoding
+===============================
+
+A DECODE with CHECK treats every received segment as possibly wrong, because
+a segment can arrive with an error that its CRC does not catch, or without a
+trailer. The engine tests the redundancy that the erasures leave over, locates
+a single wrong received segment, erases it and decodes the block again. Two or
+more wrong segments in one stripe are detected and, except in the cases of
+section 10.5, not located. CHECK decoding is defined for binary profiles
+(section 5). The erasure system is that of packet erasure codes in
+*Reliability Options for Data Communications in Future Deep-Space Missions*,
+section III-C.
+
+10.1 Residual checks
+--------------------
+
+At the end of each structure phase the checks of the code fall into the
+pivots, which determine erased variables, and the residual checks. A pivot is
+the check of a record entry (the check that resolved a peeled variable) or a
+pivot source of the dense elimination (section 7 of the unit specification).
+Every other check is residual, whatever the determinacy of its variables.
+This includes checks free of erasures, leftover rows that the elimination
+reduces to zero and leftover rows that it never receives because full rank
+was reached.
+
+When a capacity flag is set the job keeps the iterative result (section
+6.1), and a check is residual only when it is not the check of a kept record
+entry and every erased variable in it is resolved by the kept entries.
+
+The value of a residual check is the XOR of its segments over the decoded
+block: received segments as read, erased variables at the values the data
+phase computes, with free inactive variables taken as zero and undetermined
+peeled variables at their computed value. The value is zero on every byte when
+every received segment is right. The number of residual checks equals m minus
+the rank of the erased columns of H (m minus the rank of the kept entries'
+system under a capacity flag), so it does not depend on the order in which
+checks were peeled, and it is reported in the record's ``residual`` field.
+
+10.2 Data phase
+---------------
+
+A CHECK job runs its data phase whenever its attempt has at least one
+residual check, even where section 7.3 gives it none: a job with no erasures
+(every check is residual and every segment is read), a DECODE that lost only
+parity segments without RESTORE_PARITY, and a job whose structure phase
+determines no erased segment. A CHECK job with no residual check runs as a
+DECODE without CHECK would, with the commit step below.
+
+Every decoded value goes to the scratch area, as with TRAILERS, so a CHECK job
+with a data phase needs e + r scratch slots (section 7.3). For each stripe
+the engine computes, after the decoded values of the stripe, the value of
+every residual check on that stripe and tests it for zero. A commit step then
+copies every determined segment that the job writes from scratch to its slot
+(with its trailer under TRAILERS), only when no residual check of any stripe
+failed and no segment failed its CRC.
+
+Without TRAILERS, the attempt ends at the end of the first stripe in which a
+residual check fails. With TRAILERS, the attempt computes and tests nothing
+after that stripe, but still reads the remaining stripes of every received
+segment that the attempt reads, so that every trailer is compared.
+
+10.3 Location
+-------------
+
+An attempt in which a segment failed its CRC tries no location. The segments
+that failed are erased in the next attempt, as in section 8, and a residual
+check that failed in the same attempt is not acted on.
+
+Otherwise, when a residual check failed, location uses the residual checks
+that failed in the first failing stripe. Each check c has the label
+λ(c) defined by the steps below on 32-bit words, with ``*`` the product
+modulo 2^32 and ``>>`` a logical shift.
+
+.. code-block:: text
+
+   x = 0x9E370000 | c
+   x = x ^ (x >> 16)
+   x = x * 0x7FEB352D
+   x = x ^ (x >> 15)
+   x = x * 0x846CA68B
+   λ(c) = x ^ (x >> 16)
+
+For example λ(0) = 0x08C635AD and λ(1) = 0xF2A50E6A. The target Λ is the XOR
+of the labels of the failing checks of that stripe. Received segment j has the
+label sum μ_j, the XOR of λ(c) over the residual checks c whose value an error
+in segment j changes, that is over the non-zero entries of column j of the
+residual parity-check matrix H'. A segment is located when Λ is not zero and
+exactly one received segment has μ_j = Λ. A single wrong received segment
+whose error lies in the stripe and that some residual check sees is located,
+except when another received segment has the same column of H' (an error in
+either changes the same checks, and neither is located) or, with a
+probability near n / 2^32, when the labels of two columns collide.
+
+10.4 Attempts and outcome
+-------------------------
+
+A located segment is erased in the next attempt, as a segment that failed its
+CRC is, and the block is decoded again from the structure phase. Attempts
+after a located segment and after a CRC failure share the retry limit of the
+descriptor. The attempts are numbered from 0, and the outcome of an attempt is
+decided as follows.
+
+#. A segment failed its CRC: the next attempt follows, or at the retry limit
+   the job ends with CRC_ERROR (section 6.1).
+#. No residual check failed: the commit step runs and the job ends with
+   COMPLETE or PARTIAL.
+#. A residual check failed at the retry limit: the job ends with
+   ERRORS_DETECTED, without location.
+#. A residual check failed below the retry limit: location runs. With a
+   located segment the next attempt follows, and otherwise the job ends with
+   ERRORS_DETECTED.
+
+A job that ends with ERRORS_DETECTED writes no segment and writes its
+unrecovered bitmap as a CRC_ERROR job does, with the bit of every erased,
+failed or located source segment set. A located source segment that a later
+attempt determines is written with its decoded value, and a located parity
+segment only with RESTORE_PARITY. The record reports the located segments
+summed over the attempts, the index of the last one and the residual checks of
+the last attempt. The commit of an attempt follows only once every residual
+check of that attempt has passed.
+
+10.5 Limits
+-----------
+
+An error in a segment that no residual check sees cannot be detected (column
+j of H' is zero, for example when the erasures leave no residual check, or
+when a capacity flag leaves segment j in no residual check). The segments
+decoded from such a segment are then written with wrong values, and the record
+is COMPLETE or PARTIAL. Errors in several segments in one stripe change the
+XOR of their columns of H'. When that equals the column of a third segment,
+the third segment is located wrongly and erased, and the residual checks of
+the next attempt decide the outcome. If they all pass, the block is written
+with wrong values. Errors in different stripes are located one at a time,
+an attempt each. ``residual`` tells software how much redundancy was checked.

@@ -154,7 +154,9 @@ with ECC_ERROR through its own result.
 passes the ring and control registers to ``pen_jobq`` as ``o_cfg`` and
 counts the events of ``i_jq_evt``, ``i_bus_err_cnt`` and the SEC-DED inputs
 into the statistics. ``o_cfg.sq_reset`` and ``o_cfg.cq_reset`` pulse for one
-cycle when a ring base or size register is written. ``o_irq`` is a register.
+cycle when a ring base or size register is written. ``o_irq`` is a register. STAT_LOCATED
+adds ``i_jq_evt.located`` of every record, and STAT_OUT_ERRORS_DETECTED
+(0x0CC) counts the outcome 0x0B.
 
 5 Job queue (pen_jobq)
 ======================
@@ -199,7 +201,9 @@ bitmap phase and its check pass.
    determined one (``resolved`` 0 for a binary job, ``ok`` clear for an RS
    job), skips to step 5. So does a DECODE without RESTORE_PARITY whose
    ``i_peel_sum.erased_source`` is 0, after the binary structure phase and
-   before ``pen_gfinv`` for an RS job, which is not started. Its bitmap phase
+   before ``pen_gfinv`` for an RS job, which is not started. A CHECK job
+   whose ``i_peel_sum.residual`` is not 0 never skips, and goes on to step 2
+   (section 5.5). Its bitmap phase
    then finds nothing to list or count, because only requested segments are
    counted or make ``incomplete``.
 #. Scratch check: a binary job needs ``erased + rank`` scratch slots, and an
@@ -213,7 +217,7 @@ bitmap phase and its check pass.
    erased, and step 5 follows with ``failed``. This last structure phase is not
    counted in ``attempts``, and a bus or ECC error in it fails the job with
    ``unknown``.
-#. Commit phase (PH_COMMIT), only with TRAILERS.
+#. Commit phase (PH_COMMIT), only with TRAILERS or CHECK.
 #. Bitmap phase, then the record. A failed or aborted job runs the writing
    pass (PH_BITMAP) at once, with ``failed`` set, or ``unknown`` when the
    erasure set is not known (erasure bitmap unreadable, structure phase
@@ -246,6 +250,40 @@ Records are written on write port 1 as described in the interface
 specification: bitmap responses first, then beat 0, its response, beat 1, its
 response, then CQ_HEAD moves and ``o_evt.done`` pulses. A record write error
 halts the engine.
+
+The cycle count of the record is kept in two 16-bit halves with a registered
+carry, and the upper half takes the carry one cycle after the lower half
+wraps. The value captured for the record adds the pending carry, so it is
+exact in every cycle.
+
+5.5 CHECK jobs
+--------------
+
+A CHECK job follows the steps above with the changes below. ``o_job.flags.check``
+is set for the whole job, and ``o_job.crc_erase`` is set on every attempt
+after the first, whatever caused it.
+
+* After a data phase without ``crc_error`` and with
+  ``i_sched_res.check_error``, the job ends with ERRORS_DETECTED when the
+  attempt number equals the retry limit, and goes to step 5 with ``failed``.
+  Below the limit it runs a location phase: ``o_peel_locate`` pulses, and
+  ``i_peel_done`` answers with ``i_peel_loc``. An ECC error fails the job
+  with ECC_ERROR and ``failed``. ``LOC_ONE`` adds one to the located count,
+  keeps ``seg`` as the last located segment and starts the next attempt at
+  step 1 (``pen_peel`` has marked the segment in its failed-segment store).
+  ``LOC_NONE`` and ``LOC_MANY`` end the job with ERRORS_DETECTED and
+  ``failed``.
+* A data phase with ``crc_error`` is handled as before, whether or not
+  ``check_error`` is also set.
+* The record carries the located count, the last located segment and the
+  ``residual`` count of the structure phase of the last attempt. The extra
+  structure phase after a CRC_ERROR does not change it. ``o_evt.located``
+  carries the located count to ``pen_regs``.
+* An ABORT or a lost slot during the location phase stops it like any other
+  phase, and the bitmap phase follows with ``failed``, because the erasure set
+  is known.
+* A DECODE with CHECK on an RS slot ends at dispatch with BAD_DESCRIPTOR and
+  writes no bitmap.
 
 6 AXI master (pen_axi)
 ======================
@@ -598,6 +636,110 @@ i_dq_rsp               in    dense_info_t
 ``pen_sched`` by OR, because only one of them is active at a time. Each drives
 its valid and ready outputs low while it is not running.
 
+8.8 Residual checks
+-------------------
+
+A binary structure phase with ``i_job.flags.check`` set ends with the steps
+below, after the steps of sections 8.2 and 8.3. They make the count of every
+check that is not residual (interface specification, section 10.1) non-zero
+and list the residual checks, whose count is then zero.
+
+#. Pivot sources. With at least one inactivation and no capacity flag, the
+   check of every pivot source index s below the rank, ``src_check`` of the
+   query response of step 4 of section 8.3, is written with count 1, sum 0
+   and ``touched`` set.
+#. Kept result. With ``cap_inact``, the variable state of variables 0 to
+   n − 1 is walked, and every erased variable that is inactive, or lacks
+   ``resolved`` or ``zero_vec``, has its column list added to the check
+   state once more, as in the check build of section 8.2. With
+   ``cap_erasures`` nothing is done, because peeling without inactivation
+   leaves a count of zero exactly on the checks whose erased variables are
+   all resolved and that resolved none.
+#. Residual list. The check state of checks 0 to m − 1 is read in order, and
+   every check with a count of zero is written as record word
+   ``rec_len + r`` (``chk_index`` c, ``var_index`` 0), r counting from 0.
+   ``o_sum.residual`` is the final r. The list always fits, because the
+   record entries and the residual checks are at most m together.
+
+The phase reports ``done`` after the last list write. ``pen_sched`` reads the
+list through the record port. A job without CHECK runs none of these steps
+and reports ``residual`` 0.
+
+8.9 Location
+------------
+
+``i_locate`` starts a location phase of the attempt whose structure phase
+and data phase have just run. It uses the record, the variable state, the
+check labels, the coefficient vectors and the elimination state of that
+attempt, which nothing has changed since. It answers with ``o_done`` and the
+result ``o_loc`` (type ``loc_res_t``), which holds until the next ``i_start``
+or ``i_locate``.
+
+The label λ(c) of the interface specification is computed by
+``pen_peel_label``, a three-stage pipeline of ``label_step_a``,
+``label_step_b`` and ``label_step_c`` of ``pen_pkg``, one check a cycle. The
+target Λ is cleared by ``i_start``. Every ``i_chk_fail_valid`` of the data
+phase XORs the label of ``i_chk_fail_check`` into it. ``pen_xeng`` sends only
+the failing checks of the first failing stripe (section 13.5).
+
+The label sums are accumulated in the check label RAM, one 32-bit word a
+variable, by the steps below. Every update is a read-modify-write
+``label[u] ^= value`` of one word, and updates of one word keep their order.
+
+#. Clear. Words 0 to n − 1 are written with zero.
+#. Residual checks. For each residual list entry r (record word
+   ``rec_len + r``, check c), the row list of c is read and every variable u
+   of it gets ``label[u] ^= λ(c)``.
+#. Inactive columns, only with inactivations and no capacity flag. For each
+   record entry from ``rec_first`` to ``rec_len − 1`` (variable v), and for
+   each pivot column j (variable w), ``INACT_LABEL (ordinal, label)`` is sent
+   to ``pen_inact`` with the variable's ordinal and label word. ``INACT_LSEND``
+   follows, and once ``i_inact_idle`` is high, every pivot source index s
+   below the rank is queried, and every variable u of the row list of
+   ``src_check`` gets ``label[u] ^= src_label``.
+#. Reverse record walk. For record entries ``rec_len − 1`` down to 0
+   (variable v, check c), ``label[v]`` is read once every earlier update of
+   it has been written, and every other variable u of the row list of c gets
+   ``label[u] ^= label[v]``.
+#. Compare. The variable state and label of variables 0 to n − 1 are read,
+   and every variable that is not erased and whose label equals Λ is a match.
+   With Λ zero nothing matches.
+
+Updates of an inactive variable's word after step 3 are allowed, because it
+is never read again. The result is ``LOC_NONE``, ``LOC_ONE`` with the segment
+in ``seg``, or ``LOC_MANY``. With ``LOC_ONE`` the segment's bit in the
+failed-segment store is set before ``o_done``, so the next attempt with
+``crc_erase`` erases it. An uncorrectable word in any RAM read by the phase,
+or in a row list, sets ``ecc_error`` and ``LOC_NONE``, and no bit is set.
+``i_abort`` stops the phase as section 2.5 describes, with ``LOC_NONE`` and
+no bit set.
+
+A label word is read and written by a single-port SEC-DED RAM, so an update
+takes two cycles. A read of a word whose write is still in the pipeline gets
+the newer value forwarded. The phase costs about 2n cycles for the clear and
+the compare, plus two cycles an edge of the residual rows, the pivot source
+rows and the record rows, plus the wait before each read of step 4.
+
+8.10 CHECK ports
+----------------
+
+The ports below are added to ``pen_peel`` for sections 8.8 and 8.9.
+
+=====================  ====  ===============  ==================================
+Port                   Dir   Type             Function
+=====================  ====  ===============  ==================================
+i_locate               in    logic            start of a location phase, from
+                                              ``pen_jobq``
+o_loc                  out   loc_res_t        location result
+i_chk_fail_valid       in    logic            failing residual check of the
+i_chk_fail_check       in    [IDX_W-1:0]      data phase, from ``pen_xeng``, no
+                                              backpressure
+=====================  ====  ===============  ==================================
+
+``o_done`` answers ``i_locate`` as it answers ``i_start``. The check label RAM
+reports its SEC-DED events on ``o_ecc_ce`` and ``o_ecc_ue`` with the other
+RAMs of the unit.
+
 9 Coefficient vectors (pen_inact)
 =================================
 
@@ -646,6 +788,34 @@ i_dense_idle        in    logic
 o_idle              out   logic
 o_err               out   logic
 o_ecc_ce, o_ecc_ue  out   [ECC_CNT_W-1:0]  SEC-DED events
+==================  ====  ===============  ====================================
+
+9.1 Label array
+---------------
+
+For location (section 8.9) ``pen_inact`` holds a label array of 128 words of
+32 bits in flops, cleared by ``i_start``. Two further commands use it.
+
+===========  ===============================================================
+Command      Action
+===========  ===============================================================
+INACT_LABEL  label array[j] ^= ``label`` for every column j set in the
+             vector of ``ordinal``
+INACT_LSEND  label array entries 0 to 127 to ``pen_dense``, one a cycle
+===========  ===============================================================
+
+Commands keep their order, so an LSEND sends the array with every earlier
+LABEL applied. The label stream has no backpressure, and ``o_idle`` is low
+until its last entry has been sent and taken by ``pen_dense``. A LABEL reads
+the vector through the same RAM port as a TERM, and an uncorrectable vector
+sets ``o_err`` and leaves the array unchanged.
+
+==================  ====  ===============  ====================================
+Port                Dir   Type             Function
+==================  ====  ===============  ====================================
+o_lab_valid         out   logic            label array entry to ``pen_dense``
+o_lab_col           out   [COL_W-1:0]      its column
+o_lab               out   [LABEL_W-1:0]    its value
 ==================  ====  ===============  ====================================
 
 10 Dense elimination (pen_dense)
@@ -707,6 +877,28 @@ i_dq_valid          in    logic            result query
 i_dq_index          in    [COL_W-1:0]
 o_dq_rsp_valid      out   logic
 o_dq_rsp            out   dense_info_t
+==================  ====  ===============  ====================================
+
+10.1 Source labels
+------------------
+
+For location ``pen_dense`` holds a source label array of 128 words of 32
+bits in flops, cleared by ``i_start``. Each entry of the label stream of
+``pen_inact`` with column j, when j is a pivot column, XORs its value into
+the source label of every pivot source named by the transform of j:
+``src_label[s] ^= lab`` for every s with bit s of ``T[j]`` set. An entry of a
+column that is not a pivot changes nothing. The unit takes one entry a cycle,
+and ``o_idle`` is low while an entry is being applied. The query response of
+index i carries ``src_label[i]`` beside ``src_check``. The sums make the
+transposed transform of section 8.9: the label of a pivot source is the sum
+of the labels of the pivot columns whose transform names it.
+
+==================  ====  ===============  ====================================
+Port                Dir   Type             Function
+==================  ====  ===============  ====================================
+i_lab_valid         in    logic            label array entries of
+i_lab_col           in    [COL_W-1:0]      ``pen_inact``, no backpressure
+i_lab               in    [LABEL_W-1:0]
 ==================  ====  ===============  ====================================
 
 11 RS inversion (pen_gfinv)
@@ -945,6 +1137,47 @@ i_m_rsp            in    gfm_rsp_t
 i_rs_ok            in    logic         ``o_res.ok`` of ``pen_gfinv``
 =================  ====  ============  ==========================================
 
+12.7 CHECK program
+------------------
+
+With ``i_job.flags.check`` set, the binary data phase changes as follows.
+
+* Every erased variable's final home F(v) is scratch slot ``ordinal(v)``,
+  as with TRAILERS, and the commit phase runs as with TRAILERS. Its COPY
+  operations carry a trailer beat only with TRAILERS.
+* After pass 2 of each stripe (after pass 1 when the dense step and pass 2
+  do not run), the program adds one sum for each residual check. Residual r is
+  record word ``rec_len + r`` (``i_peel_sum.residual`` entries), read through
+  the record port. For every variable u in the row list of its check c, in
+  list order: u received, FETCH stripe s of segment u (with ``crc`` under
+  TRAILERS, as every FETCH of a received segment); u inactive with
+  ``zero_vec`` set, nothing; any other erased u, FETCH stripe s of F(u). The
+  first operation loads the slot and later ones accumulate, and a check with
+  no operation clears the slot with a SLOT of coefficient 0 and ``load``. A
+  TEST of the slot follows, with ``seg`` c, ``stripe`` s and the stripe's
+  ``beats``.
+* The data phase runs with ``residual`` not 0 even when no erased variable is
+  determined or nothing is erased. Pass 1 and the dense step then have no
+  entries.
+* ``i_check_failed`` from ``pen_xeng`` is high once a TEST of the phase has
+  failed. Without TRAILERS, ``pen_sched`` then ends the program with END at
+  the next operation boundary. With TRAILERS it issues no further STORE or
+  TEST, and completes every remaining stripe with a FETCH with ``crc`` of
+  every received segment that the program reads in a stripe, so that each
+  first read and trailer compare still happens, before the END. Operations
+  already issued when the flag rises are executed.
+
+A CHECK job has no commit when ``check_error`` or ``crc_error`` is set in
+``o_res``, because ``pen_jobq`` starts no commit phase then. ``o_res.check_error``
+is ``check_error`` of ``pen_xeng``.
+
+=================  ====  ============  ==========================================
+Port               Dir   Type          Function
+=================  ====  ============  ==========================================
+i_check_failed     in    logic         a TEST of the phase failed, from
+                                       ``pen_xeng``
+=================  ====  ============  ==========================================
+
 13 Symbol engine (pen_xeng)
 ===========================
 
@@ -1108,6 +1341,33 @@ one cycle before ``o_done`` and is counted in the ``o_res`` given with it.
 issued, the operations up to END are taken and dropped, and ``o_done``
 follows once every read has returned and every write has its response.
 
+13.5 TEST
+---------
+
+A TEST operation reads ``beats`` words of slot ``src_slot`` in program order,
+after every earlier update of the slot, and ORs them. The residual check
+``seg`` fails when the result is not zero. A TEST costs one cycle a beat and
+writes nothing. A poisoned word fails the job as in section 13.4, and the
+TEST is then not reported.
+
+The first failing TEST of a phase sets ``o_check_failed``, which stays high
+until the next phase starts, and keeps its ``stripe``. Each failing TEST of
+that same stripe pulses ``o_chk_fail_valid`` for one cycle with the check in
+``o_chk_fail_check``, in program order, at most one a cycle. A failing TEST of
+a later stripe is not reported. ``o_res.check_error`` is set at END when a
+TEST failed.
+
+=================  ====  ============  ==========================================
+Port               Dir   Type          Function
+=================  ====  ============  ==========================================
+o_check_failed     out   logic         a TEST of the phase has failed
+o_chk_fail_valid   out   logic         failing check of the first failing
+o_chk_fail_check   out   [IDX_W-1:0]   stripe, to ``pen_peel``
+=================  ====  ============  ==========================================
+
+The ready of the operation port is driven low in reset from a register (as
+section 2.3 requires of every port), not only from the skid register.
+
 14 RAMs
 =======
 
@@ -1129,9 +1389,12 @@ symbol buffer              pen_xeng      4 × 256 × 128       1 read, 1 write
 stripe state               pen_xeng      16,384 × 24         1
 CRC value                  pen_xeng      16,384 × 32         1
 reorder buffer             pen_axi       256 × 129           1 read, 1 write
+check labels               pen_peel      16,384 × 32         1
 =========================  ============  ==================  ===============
 
 The pivot rows and transforms of ``pen_dense`` (128 × 256 bits) are flops,
-as section 10 explains. The elimination rows of ``pen_gfinv`` (32 × 64 bytes)
+as section 10 explains. So are the label arrays of ``pen_inact`` and
+``pen_dense`` (128 × 32 bits each), which are updated on every column at
+once. The elimination rows of ``pen_gfinv`` (32 × 64 bytes)
 are flops too, because the recovery matrix build reads one column of X across
 every pivot row in each cycle.

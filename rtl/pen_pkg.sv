@@ -60,6 +60,8 @@ package pen_pkg;
   localparam int unsigned COL_W    = $clog2(INACT_MAX);   // inactive column
   localparam int unsigned RS_COL_W = 8;                   // RS segment index
   localparam int unsigned RS_GRP_W = $clog2(RS_R_MAX / LANES);
+  localparam int unsigned LABEL_W  = 32;  // check label of location
+  localparam int unsigned LOC_W    = 8;   // located segments of a job
 
   // ==========================================================================
   // Memory port numbering
@@ -108,7 +110,8 @@ package pen_pkg;
     OUT_PROFILE_INVAL  = 8'h07,
     OUT_SCRATCH_SMALL  = 8'h08,
     OUT_POOL_CONFLICT  = 8'h09,
-    OUT_NOT_FOUND      = 8'h0A
+    OUT_NOT_FOUND      = 8'h0A,
+    OUT_ERRORS_DET     = 8'h0B
   } outcome_e;
 
   typedef enum logic [7:0] {
@@ -153,6 +156,7 @@ package pen_pkg;
     logic [15:0]    unrecovered;
     logic [15:0]    crc_failures;
     logic [7:0]     attempts;
+    logic [LOC_W-1:0] located;
     logic           bus_error;
     logic           ring_error;
   } jq_evt_t;
@@ -165,6 +169,7 @@ package pen_pkg;
     logic               trailers;
     logic               restore_parity;
     logic               irq;
+    logic               check;     // errors-and-erasures decoding
   } job_flags_t;
 
   // A coding job as dispatched to the datapath, with its profile's shape
@@ -286,6 +291,7 @@ package pen_pkg;
     logic               cap_erasures;
     logic               cap_inact;
     logic               stalled;     // ripple emptied with erased variables left
+    logic [CNT_W-1:0]   residual;    // residual checks, listed from record word rec_len
     logic               bus_error;
     logic               ecc_error;
   } peel_sum_t;
@@ -296,7 +302,9 @@ package pen_pkg;
     INACT_TERM  = 3'd1,  // accumulator ^= vector of ordinal
     INACT_STORE = 3'd2,  // vector of ordinal := accumulator; accumulator := 0
     INACT_ROW   = 3'd3,  // accumulator to pen_dense as the row of check tag
-    INACT_TEST  = 3'd4   // vector of ordinal to the determinacy test, with tag
+    INACT_TEST  = 3'd4,  // vector of ordinal to the determinacy test, with tag
+    INACT_LABEL = 3'd5,  // label array ^= label on every column set in vector of ordinal
+    INACT_LSEND = 3'd6   // label array entries 0 to column - 1 to pen_dense
   } inact_op_e;
 
   typedef logic [INACT_MAX-1:0] gf2_vec_t;
@@ -306,6 +314,7 @@ package pen_pkg;
     logic [IORD_W-1:0] ordinal;
     logic [COL_W-1:0]  column;   // INACT_UNIT
     logic [IDX_W-1:0]  tag;      // INACT_ROW: check, INACT_TEST: variable
+    logic [LABEL_W-1:0] label;   // INACT_LABEL
   } inact_cmd_t;
 
   // Determinacy test result of pen_dense
@@ -321,7 +330,21 @@ package pen_pkg;
     logic [IDX_W-1:0] var_index;   // inactive variable of the column
     gf2_vec_t         transform;   // pivot sources summing to the column's pivot row
     logic [IDX_W-1:0] src_check;   // check of pivot source index
+    logic [LABEL_W-1:0] src_label; // location label of pivot source index
   } dense_info_t;
+
+  // Result of a location phase
+  typedef enum logic [1:0] {
+    LOC_NONE = 2'd0,  // no received segment matches the target
+    LOC_ONE  = 2'd1,  // exactly one matches
+    LOC_MANY = 2'd2   // more than one matches
+  } loc_match_e;
+
+  typedef struct packed {
+    loc_match_e       match;
+    logic [IDX_W-1:0] seg;        // the matching segment with LOC_ONE
+    logic             ecc_error;
+  } loc_res_t;
 
   // ==========================================================================
   // RS structure phase
@@ -372,7 +395,8 @@ package pen_pkg;
     XOP_STORE  = 3'd2,  // write a slot to memory
     XOP_COPY   = 3'd3,  // copy a whole segment, generating its trailer
     XOP_BITMAP = 3'd4,  // write one immediate beat
-    XOP_END    = 3'd5   // end of the phase
+    XOP_END    = 3'd5,  // end of the phase
+    XOP_TEST   = 3'd6   // test a slot for zero, residual check seg
   } xop_kind_e;
 
   typedef struct packed {
@@ -387,7 +411,7 @@ package pen_pkg;
     logic [ADDR_W-1:0]    addr;       // source of FETCH and COPY, target of STORE and BITMAP
     logic [ADDR_W-1:0]    dest;       // target of COPY
     logic [BEATS_W-1:0]   beats;      // payload beats
-    logic [IDX_W-1:0]     seg;        // segment of a FETCH, for its CRC state
+    logic [IDX_W-1:0]     seg;        // segment of a FETCH, check of a TEST
     logic [STRIPE_W-1:0]  stripe;
     logic                 crc;        // FETCH of a received segment with trailers
     logic                 last_stripe;
@@ -400,6 +424,7 @@ package pen_pkg;
   typedef struct packed {
     logic             crc_error;
     logic [CNT_W-1:0] crc_failures;
+    logic             check_error;  // a residual check was not zero
     logic             bus_error;
     logic             ecc_error;
   } xres_t;
@@ -409,6 +434,7 @@ package pen_pkg;
     logic             ecc_error;
     logic             crc_error;
     logic [CNT_W-1:0] crc_failures;
+    logic             check_error;  // a residual check was not zero
     logic [15:0]      recovered;
     logic [15:0]      restored;
     logic [15:0]      unrecovered;
@@ -418,6 +444,28 @@ package pen_pkg;
   // ==========================================================================
   // Functions
   // ==========================================================================
+
+  // Check label in three steps, one a pipeline stage
+  localparam logic [LABEL_W-1:0] LABEL_SEED   = 32'h9E37_0000;
+  localparam logic [LABEL_W-1:0] LABEL_MULT_A = 32'h7FEB_352D;
+  localparam logic [LABEL_W-1:0] LABEL_MULT_B = 32'h846C_A68B;
+
+  function automatic logic [LABEL_W-1:0] label_step_a(input logic [IDX_W-1:0] check);
+    logic [LABEL_W-1:0] x;
+    x = LABEL_SEED | LABEL_W'(check);
+    x = x ^ (x >> 16);
+    return x * LABEL_MULT_A;
+  endfunction
+
+  function automatic logic [LABEL_W-1:0] label_step_b(input logic [LABEL_W-1:0] x);
+    logic [LABEL_W-1:0] y;
+    y = x ^ (x >> 15);
+    return y * LABEL_MULT_B;
+  endfunction
+
+  function automatic logic [LABEL_W-1:0] label_step_c(input logic [LABEL_W-1:0] x);
+    return x ^ (x >> 16);
+  endfunction
 
   // Check bits of an extended Hamming code over w data bits
   function automatic int unsigned secded_bits(input int unsigned w);

@@ -580,6 +580,7 @@ module pen_xeng
         res_r <= '{
             crc_error: crc_failures_r != 0 || crc_fail,
             crc_failures: crc_failures_r + CNT_W'(crc_fail),
+            check_error: 1'b0,
             bus_error: bus_error_r,
             ecc_error: ecc_error_r && !bus_error_r
         };
