@@ -58,7 +58,8 @@ enum Outcome : uint8_t {
   OUT_PROFILE_INVALID   = 0x07,
   OUT_SCRATCH_TOO_SMALL = 0x08,
   OUT_POOL_CONFLICT     = 0x09,
-  OUT_NOT_FOUND         = 0x0A
+  OUT_NOT_FOUND         = 0x0A,
+  OUT_ERRORS_DETECTED   = 0x0B
 };
 
 enum ProfileKind : uint8_t {
@@ -98,6 +99,7 @@ struct Descriptor {
   bool     trailers       = false;
   bool     restore_parity = false;
   bool     irq            = false;
+  bool     check          = false;  // CHECK, DECODE only
   uint8_t  retry_limit    = 0;      // 0 to 15
   uint32_t seg_size       = 0;      // T, 17 bits
   uint32_t stride         = 0;      // 24 bits
@@ -132,12 +134,16 @@ enum RecordField : uint32_t {
   F_INACTIVATIONS = 1u << 11,
   F_RANK          = 1u << 12,
   F_CYCLES        = 1u << 13,
-  F_PHASE         = 1u << 14
+  F_PHASE         = 1u << 14,
+  F_LOCATED       = 1u << 15,
+  F_LAST_LOCATED  = 1u << 16,
+  F_RESIDUAL      = 1u << 17
 };
 
 // Fields that depend on timing when a job is stopped from outside
-constexpr uint32_t F_TIMING =
-    F_ATTEMPTS | F_CRC_FAILURES | F_INACTIVATIONS | F_RANK | F_CAP_ERASURES | F_CAP_INACT;
+constexpr uint32_t F_TIMING = F_ATTEMPTS | F_CRC_FAILURES | F_INACTIVATIONS | F_RANK |
+                              F_CAP_ERASURES | F_CAP_INACT | F_LOCATED | F_LAST_LOCATED |
+                              F_RESIDUAL;
 
 struct Record {
   uint16_t sequence      = 0;
@@ -153,7 +159,10 @@ struct Record {
   uint16_t crc_failures  = 0;
   uint8_t  inactivations = 0;
   uint8_t  rank          = 0;
+  uint8_t  located       = 0;      // summed over the attempts
   uint32_t cycles        = 0;
+  uint16_t residual      = 0;      // residual checks of the last attempt
+  uint16_t last_located  = 0;
   bool     phase         = false;
 
   void to_bytes(uint8_t out[RECORD_BYTES]) const;
@@ -302,6 +311,59 @@ struct RsStructure {
 RsStructure rs_structure(const Code& code, const std::vector<uint8_t>& erased);
 
 // ============================================================================
+// Residual checks of CHECK decoding
+// ============================================================================
+
+// Label of check c, a non-linear mix of its index
+uint32_t check_label(uint32_t check);
+
+// Residual parity-check matrix H' of a binary code and an erased set, from
+// the model's own elimination of the erased columns. Row r stands for the
+// check rows[r].check plus the model's pivot rows that cancel its erased
+// variables, so a row is the model's basis and not the engine's. Whether an
+// error is seen, where a single error is located and whether two columns
+// are equal hold in every basis of the same row space.
+struct ResidualRow {
+  uint32_t              check = 0;   // check whose label the row carries
+  std::vector<uint32_t> segments;    // received segments with a one, ascending
+};
+
+struct ResidualInfo {
+  bool     capacity = false;         // capacity rule of the iterative result
+  uint32_t count    = 0;             // residual checks, m - rank
+  uint32_t rank     = 0;             // rank of the erased columns of the system
+  std::vector<ResidualRow>           rows;
+  std::vector<std::vector<uint32_t>> columns;   // per segment: rows with a one
+  std::vector<uint32_t> mu;          // label sum of each segment, 0 when erased
+  std::vector<uint32_t> twin;        // lowest other received segment with an
+                                     // equal non-zero column, or n
+  std::vector<uint8_t>  detectable;  // single error seen: column not zero
+  std::vector<uint8_t>  locatable;   // single error located: column not zero,
+                                     // unique among received segments
+  std::vector<uint8_t>  read;        // received segment read by the data phase
+  bool     labels_unique = true;     // equal mu exactly where columns are equal
+};
+
+// capacity selects the narrower rule for a job with a capacity flag. The
+// second form takes the flags from the structure phase of the erased set.
+ResidualInfo residual_info(const Code& code, const std::vector<uint8_t>& erased, bool capacity);
+ResidualInfo residual_info(const Code& code, const std::vector<uint8_t>& erased);
+
+// An error injected into a received segment: pattern is XORed into the
+// payload from offset on. With recompute_trailer the trailer is rewritten to
+// the CRC of the corrupted payload, so the CRC does not catch it.
+struct SegmentError {
+  uint32_t             segment           = 0;
+  uint32_t             offset            = 0;
+  std::vector<uint8_t> pattern;
+  bool                 recompute_trailer = true;
+};
+
+// Applies the errors to memory as a test injects them. Every trailer is
+// taken as valid before the call. Throws when a pattern leaves the payload.
+void inject_errors(SparseMemory& mem, const Descriptor& desc, const std::vector<SegmentError>& errors);
+
+// ============================================================================
 // Dense elimination over the inactive columns
 // ============================================================================
 
@@ -350,12 +412,65 @@ struct WriteChunk {
   uint8_t              kind    = W_PAYLOAD;
   uint32_t             segment = 0;       // W_PAYLOAD and W_TRAILER
   std::vector<uint8_t> bytes;
+  bool                 correct = true;    // equals the decode without segment errors
 };
 
 // Faults the test injects and tells the model about
 struct Faults {
   std::vector<Range> read_errors;    // error response on any read overlapping
   std::vector<Range> write_errors;   // error response on any write overlapping
+  // Errors already in memory (inject_errors). The model decodes memory as it
+  // is and removes these only to judge whether a written value is correct.
+  std::vector<SegmentError> segment_errors;
+};
+
+// ============================================================================
+// CHECK decoding results
+// ============================================================================
+
+enum ErrorFate : uint8_t {
+  EF_ERASED   = 0,   // segment erased in every attempt, never read
+  EF_CRC      = 1,   // failed its CRC and was erased
+  EF_LOCATED  = 2,   // located and erased
+  EF_UNSEEN   = 3,   // still received when the job committed: undetected
+  EF_DETECTED = 4,   // still received when the job ended ERRORS_DETECTED
+  EF_OPEN     = 5    // job ended otherwise, or the prediction is not exact
+};
+
+struct ErrorClass {
+  uint32_t segment    = 0;
+  bool     detectable = false;   // its column of H' is not zero in the first attempt
+  uint8_t  fate       = EF_OPEN;
+};
+
+struct AttemptTrace {
+  std::vector<uint32_t> erased;            // erased set of the attempt
+  uint32_t              residual = 0;
+  int32_t               failing_stripe = -1;
+  std::vector<uint32_t> crc_failed;        // new in this attempt
+  int32_t               located = -1;
+  bool                  location_exact = true;
+};
+
+struct CheckPrediction {
+  bool        enabled = false;     // a DECODE with CHECK that was dispatched
+  // exact: the record, bitmap and writes hold whatever basis of H' the
+  // engine uses. Otherwise only the bounds below are firm, and record,
+  // bitmap and writes show one possible run.
+  bool        exact   = true;
+  std::string why;                 // reason when not exact
+  std::vector<AttemptTrace> attempts;
+  std::vector<uint32_t>     located;   // in attempt order
+  std::vector<ErrorClass>   errors;    // one per injected error
+  std::vector<uint32_t>     wrong;     // written segments whose value is not correct
+
+  // Bounds over every location the engine may make. Exact predictions hold
+  // their own outcome and writes here.
+  std::vector<uint8_t>  outcomes;              // possible outcomes, ascending
+  std::vector<uint32_t> may_write;             // segments possibly written
+  bool                  wrong_write_possible = false;
+  bool                  bounded = true;        // false: branch search cut short,
+                                               // so bounds are not complete
 };
 
 struct Prediction {
@@ -379,8 +494,13 @@ struct Prediction {
   std::vector<uint32_t> determined;   // erased and determined, ascending
   std::vector<uint32_t> written;      // segments written, ascending
   std::vector<uint32_t> crc_failed;   // segments that failed their CRC
-  std::vector<Range>    data_reads;   // block bytes read in the data phases
+  // Block bytes read in the data phase of the final attempt. A CHECK attempt
+  // without trailers that ends at a failing stripe lists its reads up to the
+  // end of that stripe, and later stripes may be read or not.
+  std::vector<Range>    data_reads;
   std::vector<Range>    meta_reads;   // erasure bitmap or profile image
+
+  CheckPrediction       check;        // DECODE with CHECK
 
   // Variants for a stop from outside (ABORT or an uncorrectable SRAM word)
   // after dispatch: outcome set by the caller, recovered and restored 0,
@@ -426,7 +546,8 @@ class Model {
   void reset();
 
   // Called in posting order when the descriptor is posted. The memory view
-  // must show what the engine will read.
+  // must show what the engine will read, segment errors included. A DECODE
+  // with CHECK also fills Prediction::check.
   Prediction predict(const Descriptor& desc, uint16_t seq, const MemView& mem,
                      const Faults& faults = {});
 

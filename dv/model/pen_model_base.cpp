@@ -44,8 +44,8 @@ const char* outcome_name(uint8_t outcome) {
   static const char* const names[] = {"COMPLETE",       "PARTIAL",         "CRC_ERROR",
                                       "BUS_ERROR",      "ECC_ERROR",       "ABORTED",
                                       "BAD_DESCRIPTOR", "PROFILE_INVALID", "SCRATCH_TOO_SMALL",
-                                      "POOL_CONFLICT",  "NOT_FOUND"};
-  return outcome <= OUT_NOT_FOUND ? names[outcome] : "UNKNOWN";
+                                      "POOL_CONFLICT",  "NOT_FOUND",       "ERRORS_DETECTED"};
+  return outcome <= OUT_ERRORS_DETECTED ? names[outcome] : "UNKNOWN";
 }
 
 const char* opcode_name(uint8_t opcode) {
@@ -68,7 +68,7 @@ void Descriptor::to_bytes(uint8_t out[DESC_BYTES]) const {
   std::memset(out, 0, DESC_BYTES);
   put32(out + 0x00, uint32_t(opcode) | (uint32_t(profile & 3u) << 8) | (uint32_t(tag) << 16));
   put32(out + 0x04, (trailers ? 1u : 0u) | (restore_parity ? 2u : 0u) | (irq ? 4u : 0u) |
-                        (uint32_t(retry_limit & 0xFu) << 8));
+                        (check ? 8u : 0u) | (uint32_t(retry_limit & 0xFu) << 8));
   if (opcode == OP_LOAD_PROFILE) {
     put32(out + 0x08, edge_offset);
     put32(out + 0x0C, ptr_offset & 0x7FFFu);
@@ -95,6 +95,7 @@ Descriptor Descriptor::from_bytes(const uint8_t in[DESC_BYTES]) {
   d.trailers = (w1 & 1u) != 0;
   d.restore_parity = (w1 & 2u) != 0;
   d.irq = (w1 & 4u) != 0;
+  d.check = (w1 & 8u) != 0;
   d.retry_limit = uint8_t((w1 >> 8) & 0xFu);
   d.seg_size = get32(in + 0x08) & 0x1FFFFu;
   d.edge_offset = uint16_t(get32(in + 0x08));
@@ -121,6 +122,7 @@ bool descriptor_bad(const Descriptor& d) {
     return true;
   }
   if (d.opcode == OP_DECODE && (d.erasure_addr & 15u) != 0) return true;
+  if (d.opcode == OP_ENCODE && d.check) return true;
   return false;
 }
 
@@ -135,8 +137,9 @@ void Record::to_bytes(uint8_t out[RECORD_BYTES]) const {
                         (cap_inact ? 1u << 17 : 0u) | (uint32_t(attempts) << 24));
   put32(out + 0x08, uint32_t(recovered) | (uint32_t(restored) << 16));
   put32(out + 0x0C, uint32_t(unrecovered) | (uint32_t(crc_failures) << 16));
-  put32(out + 0x10, uint32_t(inactivations) | (uint32_t(rank) << 8));
+  put32(out + 0x10, uint32_t(inactivations) | (uint32_t(rank) << 8) | (uint32_t(located) << 16));
   put32(out + 0x14, cycles);
+  put32(out + 0x18, uint32_t(residual) | (uint32_t(last_located) << 16));
   put32(out + 0x1C, phase ? 1u << 31 : 0u);
 }
 
@@ -160,7 +163,10 @@ Record Record::from_bytes(const uint8_t in[RECORD_BYTES]) {
   r.crc_failures = uint16_t(w3 >> 16);
   r.inactivations = uint8_t(w4);
   r.rank = uint8_t(w4 >> 8);
+  r.located = uint8_t(w4 >> 16);
   r.cycles = get32(in + 0x14);
+  r.residual = uint16_t(get32(in + 0x18));
+  r.last_located = uint16_t(get32(in + 0x18) >> 16);
   r.phase = (get32(in + 0x1C) >> 31) & 1u;
   return r;
 }
@@ -186,6 +192,9 @@ std::string Record::compare(const Record& a, uint32_t ignore) const {
   check(F_CRC_FAILURES, "crc_failures", crc_failures, a.crc_failures);
   check(F_INACTIVATIONS, "inactivations", inactivations, a.inactivations);
   check(F_RANK, "rank", rank, a.rank);
+  check(F_LOCATED, "located", located, a.located);
+  check(F_LAST_LOCATED, "last_located", last_located, a.last_located);
+  check(F_RESIDUAL, "residual", residual, a.residual);
   check(F_CYCLES, "cycles", cycles, a.cycles);
   check(F_PHASE, "phase", phase, a.phase);
   return s.str();
@@ -198,6 +207,9 @@ std::string Record::to_string() const {
     << " attempts " << unsigned(attempts) << " recovered " << recovered << " restored " << restored
     << " unrecovered " << unrecovered << " crc " << crc_failures << " inact "
     << unsigned(inactivations) << " rank " << unsigned(rank);
+  if (located || residual || last_located) {
+    s << " located " << unsigned(located) << " last " << last_located << " residual " << residual;
+  }
   return s.str();
 }
 
