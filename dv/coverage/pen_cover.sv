@@ -75,6 +75,7 @@ module pen_cover
   logic             abort_seen_r;
   logic             cq_full_seen_r;
   logic [RING_W-1:0] sq_head_r;
+  logic             locating_r;
   logic             cq_phase_r;
   logic             sq_reset_r;
   logic             cq_reset_r;
@@ -87,6 +88,8 @@ module pen_cover
   logic [RING_W-1:0] cq_mask;
   logic             cq_full;
   logic             rs_job;
+  logic             check_end;
+  logic             loc_done;
 
   assign ar_fire     = o_arvalid && i_arready;
   assign r_last_fire = i_rvalid && o_rready && i_rlast;
@@ -96,6 +99,11 @@ module pen_cover
   assign cq_mask     = RING_W'((1 << cfg.cq_log2) - 1);
   assign cq_full     = ((jq_stat.cq_head + RING_W'(1)) & cq_mask) == (cfg.cq_tail & cq_mask);
   assign rs_job      = (job.kind == KIND_RS);
+
+  // CHECK decoding, from the ports of pen_jobq
+  assign check_end   = sched_done && (sched_phase == PH_DATA) && job.flags.check &&
+                       u_jobq.i_sched_res.check_error && !u_jobq.i_sched_res.crc_error;
+  assign loc_done    = locating_r && u_jobq.i_peel_done;
 
   always_ff @(posedge i_clk) begin
     reset_prev_r <= !i_rst_n;
@@ -114,6 +122,7 @@ module pen_cover
       abort_seen_r   <= 1'b0;
       cq_full_seen_r <= 1'b0;
       sq_head_r      <= '0;
+      locating_r     <= 1'b0;
       cq_phase_r     <= 1'b1;
       sq_reset_r     <= 1'b0;
       cq_reset_r     <= 1'b0;
@@ -133,6 +142,8 @@ module pen_cover
       if (peel_done) inact_job_r <= (peel_sum.inactivations != '0);
       if (datapath_abort) abort_seen_r <= 1'b1;
       if (cq_full) cq_full_seen_r <= 1'b1;
+      if (u_jobq.o_peel_locate) locating_r <= 1'b1;
+      else if (u_jobq.i_peel_done) locating_r <= 1'b0;
       sq_head_r  <= jq_stat.sq_head;
       cq_phase_r <= jq_stat.cq_phase;
       sq_reset_r <= cfg.sq_reset;
@@ -241,6 +252,14 @@ module pen_cover
   `PEN_COVER_RUN(c_ce_gfinv, ecc_ce[ECC_GFINV] != '0)
   `PEN_COVER_RUN(c_ue_gfinv, ecc_ue[ECC_GFINV] != '0)
   `PEN_COVER_RUN(c_ue_bitmap_phase, (ecc_ue[ECC_PEEL] != '0) && in_sched_r && (sched_phase == PH_BITMAP))
+
+  // CHECK decoding
+  `PEN_COVER_RUN(c_loc_one, loc_done && (u_jobq.i_peel_loc.match == LOC_ONE))
+  `PEN_COVER_RUN(c_loc_none, loc_done && (u_jobq.i_peel_loc.match == LOC_NONE) && !u_jobq.i_peel_loc.ecc_error)
+  `PEN_COVER_RUN(c_loc_many, loc_done && (u_jobq.i_peel_loc.match == LOC_MANY))
+  `PEN_COVER_RUN(c_check_early_end, check_end && !job.flags.trailers && (job.seg_size > SIZE_W'(256)))
+  `PEN_COVER_RUN(c_check_early_end_trailers, check_end && job.flags.trailers && (job.seg_size > SIZE_W'(256)))
+  `PEN_COVER_RUN(c_check_retry_limit, check_end && (job.attempt == job.retry_limit))
 
   // scrubber
   `PEN_COVER_RUN(c_scrub_write_back,

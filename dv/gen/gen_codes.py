@@ -252,6 +252,28 @@ def write_binary(path, script, name, n, k, m, cols, seed, note):
             f.write("col %d %s\n" % (v, " ".join(str(x) for x in c)))
 
 
+def review_padded(core, n, k, extra_sources):
+    """Small review case embedded in a (32, 16) code.
+
+    core lists the checks of the case as source indices, and check i gets
+    parity k + i. The remaining checks each hold their own parity and two
+    sources of extra_sources, so they carry no erased variable of the case
+    and the block encodes by forward substitution.
+    """
+    m = n - k
+    rows = [sorted(c) + [k + i] for i, c in enumerate(core)]
+    for j in range(len(core), m):
+        at = j - len(core)
+        first = extra_sources[at % len(extra_sources)]
+        second = extra_sources[(at + 5) % len(extra_sources)]
+        rows.append(sorted({first, second}) + [k + j])
+    cols = [[] for _ in range(n)]
+    for c, row in enumerate(rows):
+        for v in row:
+            cols[v].append(c)
+    return cols
+
+
 # ============================================================================
 # GF(2^8) and RS tables
 # ============================================================================
@@ -390,6 +412,19 @@ def main():
     ring = [[i, (i + 1) % 4200] for i in range(4200)]
     write_binary(out("ring_4400_200.code"), script, "ring code (4400, 200)", 4400, 200, 4200,
                  info + ring, seed + 1, ["parity ring, does not peel on encode"])
+
+    # Review cases of CHECK decoding. With sources 0, 1 and 2 erased, ee1 peels
+    # 0, inactivates 1 and leaves a leftover row that reduces to zero, which
+    # alone sees an error in source 3. In ee2 source 0 is inactivated, and an
+    # error in parity 19 changes the same residual checks as parity 20.
+    write_binary(out("ee1_32_16.code"), script, "review case (32, 16) of a zero leftover row", 32, 16, 16,
+                 review_padded([[0, 3], [0, 1, 2], [1, 2]], 32, 16, list(range(4, 16))), 0,
+                 ["checks 0 to 2 hold sources 0 3, 0 1 2 and 1 2 with parities 16 to 18,",
+                  "the other checks sources 4 to 15 only"])
+    write_binary(out("ee2_32_16.code"), script, "review case (32, 16) of an inactive variable's labels", 32, 16, 16,
+                 review_padded([[0, 1], [1, 2], [0, 2], [0, 1, 2], [0, 1, 2]], 32, 16, list(range(3, 16))), 0,
+                 ["checks 0 to 4 hold sources 0 1, 1 2, 0 2, 0 1 2 and 0 1 2 with parities 16 to 20,",
+                  "the other checks sources 3 to 15 only"])
 
     # Stopping set of 128 inactivations, and 129 with source 0 erased too
     cols, seed = inact_cap_code(129)

@@ -18,7 +18,7 @@ namespace tb {
 const std::vector<RegInfo>& register_table() {
   static const std::vector<RegInfo> table = {
       {"ID",             R_ID,             ACC_RO,  0x50454E46, 0xFFFFFFFF},
-      {"VERSION",        R_VERSION,        ACC_RO,  0x00010000, 0xFFFFFFFF},
+      {"VERSION",        R_VERSION,        ACC_RO,  0x00010100, 0xFFFFFFFF},
       {"CTRL",           R_CTRL,           ACC_RW,  0x00000000, 0x00000001},
       {"STATUS",         R_STATUS,         ACC_RO,  0x00000002, 0x00000FF7},
       {"IRQ_STATUS",     R_IRQ_STATUS,     ACC_W1C, 0x00000000, 0x0000000F},
@@ -53,9 +53,11 @@ const std::vector<RegInfo>& register_table() {
       {"STAT_OUT_SCRATCH_SMALL",   0x0C0,            ACC_WC,  0x00000000, 0xFFFFFFFF},
       {"STAT_OUT_POOL_CONFLICT",   0x0C4,            ACC_WC,  0x00000000, 0xFFFFFFFF},
       {"STAT_OUT_NOT_FOUND",       0x0C8,            ACC_WC,  0x00000000, 0xFFFFFFFF},
+      {"STAT_OUT_ERRORS_DETECTED", 0x0CC,            ACC_WC,  0x00000000, 0xFFFFFFFF},
       {"STAT_RECOV_SRC",           0x0E0,            ACC_WC,  0x00000000, 0xFFFFFFFF},
       {"STAT_RESTORED",            0x0E4,            ACC_WC,  0x00000000, 0xFFFFFFFF},
       {"STAT_RETRIES",             0x0E8,            ACC_WC,  0x00000000, 0xFFFFFFFF},
+      {"STAT_LOCATED",             0x0EC,            ACC_WC,  0x00000000, 0xFFFFFFFF},
       {"STAT_CE_AXI",              0x100,            ACC_WC,  0x00000000, 0xFFFFFFFF},
       {"STAT_UE_AXI",              0x104,            ACC_WC,  0x00000000, 0xFFFFFFFF},
       {"STAT_CE_CODEMEM",          0x108,            ACC_WC,  0x00000000, 0xFFFFFFFF},
@@ -247,6 +249,11 @@ void Host::configure(uint64_t sq, uint32_t sq_bits, uint64_t cq, uint32_t cq_bit
   entry_state_.assign(cq_entries(), E_FREE);
 }
 
+void Host::inject(const pen::Descriptor& desc, const std::vector<pen::SegmentError>& errors) {
+  pen::inject_errors(env.axi.memory, desc, errors);
+  faults.segment_errors.insert(faults.segment_errors.end(), errors.begin(), errors.end());
+}
+
 void Host::enable(bool on) { checker().check(!env.apb_write(R_CTRL, on ? 1 : 0), "CTRL write refused"); }
 
 Job& Host::post(const pen::Descriptor& desc, bool doorbell, const Block* block) {
@@ -263,6 +270,8 @@ Job& Host::post(const pen::Descriptor& desc, bool doorbell, const Block* block) 
   job.block = block;
   job.pred = model.predict(desc, job.seq, env.axi.memory, faults);
   job.expect = job.pred.record;
+  job.segment_errors = std::move(faults.segment_errors);
+  faults.segment_errors.clear();
   job.post_cycle = env.cycle;
   if (job.pred.has_bitmap) {
     const pen::Code& code = block ? *block->code : model.slot(desc.profile).code;
@@ -276,6 +285,7 @@ Job& Host::post(const pen::Descriptor& desc, bool doorbell, const Block* block) 
         checker().fail("test setup: job " + std::to_string(job.seq) + " writes segments of a block that is no codeword");
         break;
       }
+  if (desc.check && job.pred.check.enabled) judge_check(job);
   if (job.pred.record.inactivations || job.pred.record.cap_inact)
     checker().note("job " + std::to_string(job.seq) + " needs " + std::to_string(job.pred.record.inactivations) +
                    " inactivations" + (job.pred.record.cap_inact ? " and exceeds 128" : ""));
@@ -394,8 +404,7 @@ void Host::consume_record(uint32_t entry, const uint8_t* bytes) {
   pen::Record record = pen::Record::from_bytes(bytes);
   uint32_t words[8];
   std::memcpy(words, bytes, sizeof words);
-  c.check((words[1] & 0x00FC0000u) == 0 && (words[4] & 0xFFFF0000u) == 0 && words[6] == 0 &&
-              (words[7] & 0x7FFFFFFFu) == 0,
+  c.check((words[1] & 0x00FC0000u) == 0 && (words[4] & 0xFF000000u) == 0 && (words[7] & 0x7FFFFFFFu) == 0,
           "record at entry " + std::to_string(entry) + " has reserved bits set");
   consumed_++;
   records_seen++;
@@ -431,7 +440,8 @@ void Host::check_job(Job& job) {
     c.note("expected " + job.expect.to_string());
     c.note("got      " + job.record.to_string());
   }
-  bool as_predicted = job.record.outcome == job.pred.record.outcome;
+  if (job.bounds_only) check_bounds(job);
+  bool as_predicted = job.record.outcome == job.pred.record.outcome && !job.bounds_only;
   if (job.check_bitmap && job.pred.has_bitmap && as_predicted) {
     std::vector<uint8_t> got(job.pred.bitmap.size());
     env.axi.memory.read_block(job.pred.bitmap_addr, got.data(), got.size());
@@ -504,7 +514,7 @@ void Host::on_ar(uint64_t addr, uint32_t beats, const uint8_t* data) {
     // fault. Later reads of attempts that overlap the failure are judged at
     // the record, against its attempts.
     auto& entry = job->beat_reads[at];
-    if (entry.first && job->failing_trailers == 0 && job->rereads++ == 0)
+    if (entry.first && job->failing_trailers == 0 && !job->multi_attempt && job->rereads++ == 0)
       checker().fail("job " + std::to_string(job->seq) + " read " + (trailer ? "the trailer beat" : "beat " +
                      std::to_string(offset / 16)) + " of segment " + std::to_string(segment) +
                      " again within one attempt");
@@ -606,7 +616,9 @@ void Host::on_write(uint64_t addr, const uint8_t* data, uint16_t strobes) {
     const Job* owner = nullptr;
     for (const Job& job : jobs) {
       if (job.done) continue;
-      if (job.pred.in_scratch(at)) {
+      bool free = job.pred.in_scratch(at);
+      for (const pen::Range& range : job.any_value) free |= range.contains(at);
+      if (free) {
         allowed = true;
         break;
       }
@@ -647,6 +659,7 @@ void Host::on_write(uint64_t addr, const uint8_t* data, uint16_t strobes) {
       uint64_t rel = at - block.base;
       uint32_t seg = static_cast<uint32_t>(rel / block.stride);
       uint32_t off = static_cast<uint32_t>(rel % block.stride);
+      if (owner->wrong_allowed.count(seg)) continue;
       uint8_t value = 0;
       bool known = true;
       if (off < block.T) {
@@ -664,6 +677,146 @@ void Host::on_write(uint64_t addr, const uint8_t* data, uint16_t strobes) {
       }
     }
   }
+}
+
+// ============================================================================
+// CHECK decoding
+// ============================================================================
+
+namespace {
+
+// Two errors touch one stripe of the same byte columns
+bool errors_share_stripe(const std::vector<pen::SegmentError>& errors) {
+  for (size_t a = 0; a < errors.size(); a++)
+    for (size_t b = a + 1; b < errors.size(); b++) {
+      const pen::SegmentError& x = errors[a];
+      const pen::SegmentError& y = errors[b];
+      if (x.segment == y.segment || x.pattern.empty() || y.pattern.empty()) continue;
+      uint32_t x_first = x.offset / pen::STRIPE_BYTES;
+      uint32_t x_last = (x.offset + static_cast<uint32_t>(x.pattern.size()) - 1) / pen::STRIPE_BYTES;
+      uint32_t y_first = y.offset / pen::STRIPE_BYTES;
+      uint32_t y_last = (y.offset + static_cast<uint32_t>(y.pattern.size()) - 1) / pen::STRIPE_BYTES;
+      if (x_first <= y_last && y_first <= x_last) return true;
+    }
+  return false;
+}
+
+}  // namespace
+
+// A written value may differ from the decode without errors only within
+// the limits of CHECK decoding: an error that no residual check of the
+// committing attempt sees, or errors in several segments of one stripe.
+void Host::judge_check(Job& job) {
+  Checker& c = checker();
+  const pen::CheckPrediction& check = job.pred.check;
+  std::string who = "job " + std::to_string(job.seq);
+  job.multi_attempt = !check.exact || job.pred.record.attempts > 1;
+  if (!job.block) {
+    c.fail("test setup: " + who + " decodes with CHECK without a testbench block");
+    return;
+  }
+  const Block& block = *job.block;
+  const pen::Code& code = *block.code;
+
+  // bounds only: codeword values of every segment the job may write
+  if (!check.exact) {
+    job.bounds_only = true;
+    job.ignore = ~static_cast<uint32_t>(pen::F_SEQUENCE | pen::F_TAG | pen::F_OPCODE);
+    job.check_bitmap = false;
+    job.pred.writes_required = false;
+    c.note(who + ": CHECK prediction holds bounds only (" + check.why + ")" +
+           (check.bounded ? "" : ", the model's search of locations was cut short"));
+    std::vector<pen::WriteChunk> writes;
+    for (uint32_t v : check.may_write) {
+      pen::WriteChunk payload;
+      payload.addr = block.segment(v);
+      payload.segment = v;
+      payload.bytes = block.data[v];
+      writes.push_back(payload);
+      if (block.trailers) {
+        pen::WriteChunk trailer;
+        trailer.addr = block.segment(v) + block.T;
+        trailer.kind = pen::W_TRAILER;
+        trailer.segment = v;
+        trailer.bytes.assign(16, 0);
+        uint32_t crc = pen::crc32(block.data[v].data(), block.T);
+        for (int b = 0; b < 4; b++) trailer.bytes[b] = static_cast<uint8_t>(crc >> (24 - 8 * b));
+        writes.push_back(trailer);
+      }
+    }
+    job.pred.writes = writes;
+    job.pred.build_index();
+    if (job.pred.has_bitmap) job.any_value.push_back({job.pred.bitmap_addr, job.pred.bitmap.size()});
+  }
+
+  std::set<uint32_t> wrong;
+  if (check.exact) {
+    for (const pen::WriteChunk& chunk : job.pred.writes)
+      if (!chunk.correct && chunk.kind != pen::W_BITMAP) wrong.insert(chunk.segment);
+  } else if (check.wrong_write_possible) {
+    wrong.insert(check.may_write.begin(), check.may_write.end());
+  }
+  if (wrong.empty()) return;
+
+  bool undetectable = false;
+  if (check.exact) {
+    std::vector<uint8_t> erased(code.n, 0);
+    for (uint32_t v : job.pred.erased) erased[v] = 1;
+    pen::ResidualInfo info = pen::residual_info(code, erased);
+    for (const pen::SegmentError& error : job.segment_errors)
+      undetectable |= !erased[error.segment] && !info.detectable[error.segment];
+  } else {
+    for (const pen::ErrorClass& error : check.errors) undetectable |= !error.detectable;
+  }
+  bool shared = errors_share_stripe(job.segment_errors);
+  if (!undetectable && !shared) {
+    c.fail(who + ": the model writes segment " + std::to_string(*wrong.begin()) +
+           " wrong although every injected error is detectable and no two share a stripe");
+    return;
+  }
+  job.wrong_allowed = wrong;
+  if (!check.exact)
+    for (uint32_t v : wrong) job.any_value.push_back({block.segment(v), block.T + (block.trailers ? 16u : 0u)});
+}
+
+// The weaker invariant of a job whose location depends on the engine's pivots
+void Host::check_bounds(Job& job) {
+  Checker& c = checker();
+  const pen::CheckPrediction& check = job.pred.check;
+  const pen::Record& record = job.record;
+  std::string who = "job " + std::to_string(job.seq);
+  if (std::find(check.outcomes.begin(), check.outcomes.end(), record.outcome) == check.outcomes.end())
+    c.fail(who + ": outcome " + pen::outcome_name(record.outcome) + " is not among the model's possible outcomes");
+  bool clean = record.outcome == pen::OUT_COMPLETE || record.outcome == pen::OUT_PARTIAL;
+  if (!clean)
+    c.check(record.recovered == 0 && record.restored == 0, who + ": a failed job counts written segments");
+  c.check(record.attempts >= 1 && record.attempts <= job.desc.retry_limit + 1u,
+          who + ": " + std::to_string(record.attempts) + " attempts with retry limit " +
+              std::to_string(job.desc.retry_limit));
+  c.check(record.located < record.attempts,
+          who + ": " + std::to_string(record.located) + " located segments in " + std::to_string(record.attempts) +
+              " attempts");
+  if (!job.block || !job.pred.has_bitmap) return;
+
+  // bitmap against the record and the erasures
+  const Block& block = *job.block;
+  std::vector<uint8_t> bitmap(job.pred.bitmap.size());
+  env.axi.memory.read_block(job.pred.bitmap_addr, bitmap.data(), bitmap.size());
+  uint32_t set = 0;
+  for (uint32_t v = 0; v < block.code->k; v++) {
+    bool listed = bitmap[v / 8] >> (v % 8) & 1;
+    set += listed;
+    bool may_write = std::find(check.may_write.begin(), check.may_write.end(), v) != check.may_write.end();
+    if (block.erased[v] && (!clean || !may_write) && !listed)
+      c.fail(who + ": erased source " + std::to_string(v) + " not listed in the unrecovered bitmap");
+  }
+  for (uint32_t v = block.code->k; v < bitmap.size() * 8; v++)
+    if (bitmap[v / 8] >> (v % 8) & 1) {
+      c.fail(who + ": unrecovered bitmap bit " + std::to_string(v) + " set at k or above");
+      break;
+    }
+  c.check(set == record.unrecovered, who + ": unrecovered " + std::to_string(record.unrecovered) +
+                                         " differs from the " + std::to_string(set) + " bits of the bitmap");
 }
 
 uint64_t Host::segment_reads(const Block& block) const {

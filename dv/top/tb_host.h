@@ -9,6 +9,7 @@
 #include <deque>
 #include <functional>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -51,10 +52,11 @@ enum Reg : uint32_t {
   R_STAT_RECOV_SRC = 0x0E0,
   R_STAT_RESTORED  = 0x0E4,
   R_STAT_RETRIES   = 0x0E8,
+  R_STAT_LOCATED   = 0x0EC,
   R_STAT_ECC_SRC   = 0x100    // corrected, then uncorrectable, a SEC-DED source
 };
 
-constexpr uint32_t STAT_OUTCOMES = 11;
+constexpr uint32_t STAT_OUTCOMES = 12;
 constexpr uint32_t ECC_SOURCES   = 7;
 inline uint32_t stat_outcome(uint32_t code) { return R_STAT_OUTCOME + 4 * code; }
 inline uint32_t stat_ecc_ce(uint32_t source) { return R_STAT_ECC_SRC + 8 * source; }
@@ -153,6 +155,14 @@ struct Job {
   uint32_t         rereads = 0;
   std::map<uint64_t, std::pair<uint32_t, uint32_t>> beat_reads;   // reads, failing trailers then
   std::vector<uint32_t> bitmap_writes;        // writes of each bitmap beat
+
+  // CHECK decoding. A located segment also starts an attempt, which the
+  // ports do not show, so such a job may read a trailer again at any time.
+  std::vector<pen::SegmentError> segment_errors;
+  std::set<uint32_t> wrong_allowed;           // written wrong within the limits of CHECK
+  bool             multi_attempt = false;
+  bool             bounds_only = false;       // prediction not exact, only its bounds hold
+  std::vector<pen::Range> any_value;          // bounds only: wrong values permitted here
 };
 
 enum CompletionMode { BY_POLL, BY_IRQ, BY_BOTH };
@@ -179,6 +189,9 @@ class Host : public WriteJudge {
   uint16_t next_seq = 0;
 
   void configure(uint64_t sq, uint32_t sq_bits, uint64_t cq, uint32_t cq_bits);
+
+  // Writes the errors into memory and hands them to the next post
+  void inject(const pen::Descriptor& desc, const std::vector<pen::SegmentError>& errors);
   void enable(bool on);
   void after_reset();
 
@@ -218,6 +231,8 @@ class Host : public WriteJudge {
   void judge_bitmap_write(uint64_t addr, uint32_t beats);
   void consume_record(uint32_t entry, const uint8_t* bytes);
   void check_job(Job& job);
+  void judge_check(Job& job);
+  void check_bounds(Job& job);
   void release(uint32_t count);
 };
 

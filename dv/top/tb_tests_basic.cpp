@@ -198,9 +198,16 @@ TB_TEST(reg_reset) {
   };
   for (const Pair& pair : offsets)
     c.check(pair.header == pair.spec, std::string("pen_regs.h places ") + pair.name + " at " + hex(pair.header));
+#if defined(PEN_STAT_LOCATED) && defined(PEN_STAT_OUT_ERRORS_DETECTED)
+  c.check(PEN_STAT_LOCATED == R_STAT_LOCATED, "pen_regs.h places STAT_LOCATED at " + hex(PEN_STAT_LOCATED));
+  c.check(PEN_STAT_OUT_ERRORS_DETECTED == stat_outcome(0x0B),
+          "pen_regs.h places STAT_OUT_ERRORS_DETECTED at " + hex(PEN_STAT_OUT_ERRORS_DETECTED));
+#else
+  c.fail("pen_regs.h defines no PEN_STAT_LOCATED or PEN_STAT_OUT_ERRORS_DETECTED");
+#endif
   const Pair fields[] = {
       {"ID value", PEN_ID_VALUE, 0x50454E46},
-      {"VERSION value", PEN_VERSION_VALUE, 0x00010000},
+      {"VERSION value", PEN_VERSION_VALUE, 0x00010100},
       {"STATUS reset", PEN_STATUS_RESET, 0x00000002},
       {"SQ_SIZE reset", PEN_SQ_SIZE_RESET, 4},
       {"CQ_SIZE reset", PEN_CQ_SIZE_RESET, 4},
@@ -293,7 +300,7 @@ TB_TEST(reg_access) {
   }
 
   // unmapped addresses
-  for (uint32_t offset : {0x018u, 0x01Cu, 0x034u, 0x054u, 0x064u, 0x0CCu, 0x0ECu, 0x138u, 0xFFCu}) {
+  for (uint32_t offset : {0x018u, 0x01Cu, 0x034u, 0x054u, 0x064u, 0x0D0u, 0x0F0u, 0x138u, 0xFFCu}) {
     uint32_t value = env.apb_read(offset, &err);
     c.check(err && value == 0, "unmapped " + hex(offset) + " read " + hex(value) + (err ? "" : " without PSLVERR"));
     c.check(env.apb_write(offset, 0xFFFFFFFF), "unmapped " + hex(offset) + " write without PSLVERR");

@@ -571,7 +571,7 @@ namespace {
 // model's prediction that the record was checked against
 struct Tally {
   uint32_t jobs = 0, failed = 0, recovered = 0, unrecovered = 0, crc = 0;
-  uint32_t source = 0, restored = 0, retries = 0;
+  uint32_t source = 0, restored = 0, retries = 0, located = 0;
   uint32_t outcomes[STAT_OUTCOMES] = {};
 
   void add(const Job& job) {
@@ -585,6 +585,7 @@ struct Tally {
     restored += record.restored;
     uint32_t attempts = (job.ignore & pen::F_ATTEMPTS) ? job.record.attempts : record.attempts;
     retries += attempts > 1 ? attempts - 1 : 0;
+    located += (job.ignore & pen::F_LOCATED) ? job.record.located : record.located;
     if (record.outcome < STAT_OUTCOMES) outcomes[record.outcome]++;
   }
 };
@@ -606,6 +607,7 @@ void compare_counters(Env& env, const Tally& tally, uint64_t bus_errors) {
       {R_STAT_RECOV_SRC, "STAT_RECOV_SRC", tally.source},
       {R_STAT_RESTORED, "STAT_RESTORED", tally.restored},
       {R_STAT_RETRIES, "STAT_RETRIES", tally.retries},
+      {R_STAT_LOCATED, "STAT_LOCATED", tally.located},
   };
   for (const Pair& pair : pairs) {
     uint32_t value = env.apb_read(pair.reg);

@@ -78,6 +78,10 @@ void check_recovered_set(Env& env, const Job& job, const Block& block, const std
       for (uint32_t b = 0; b < 4; b++) value[block.T + b] = static_cast<uint8_t>(crc >> (24 - 8 * b));
     }
 
+    // a value decoded from an error that CHECK cannot see is the model's
+    if (job.wrong_allowed.count(v))
+      for (uint32_t b = 0; b < span; b++) job.pred.expected(block.segment(v) + b, value[b]);
+
     // A failed job may have written erased segments in part, with their final values
     bool ok = true;
     for (uint32_t b = 0; b < span; b++) {

@@ -22,6 +22,7 @@ struct MixOptions {
   bool     ml;              // patterns that need inactivation
   bool     abort_running;   // ABORT of the running job
   bool     reset;           // one reset in mid-traffic
+  bool     check;           // DECODEs with CHECK, some with a wrong segment
 };
 
 // Each slot owns a quarter of both pools, so reloads never conflict
@@ -52,7 +53,7 @@ class Mix {
   Flipper           flipper_;
   Blocks            blocks_;
   const pen::Code*  slot_code_[4] = {};
-  uint32_t          counts_[10] = {};
+  uint32_t          counts_[12] = {};
   uint32_t          step_ = 0;
   uint64_t          bus_errors_base_ = 0;
 
@@ -155,6 +156,7 @@ void Mix::coding_job(uint8_t opcode) {
   const pen::Code& code = *slot_code_[slot];
   Block& block = make_block(code, opcode == pen::OP_ENCODE);
   pen::Descriptor desc = coding_desc(opcode, slot, block);
+  desc.check = options_.check && opcode == pen::OP_DECODE && code.kind == pen::KIND_BINARY && rng_.chance(0.5);
   pen::Model probe = host_.model;
   pen::Prediction plan = probe.predict(desc, host_.next_seq, env_.axi.memory);
   if (!options_.ml && needs_ml(plan)) return;
@@ -167,6 +169,30 @@ void Mix::coding_job(uint8_t opcode) {
         received.push_back(range);
         break;
       }
+  // a sporadic wrong segment, mostly with a trailer that matches it
+  if (desc.check) {
+    counts_[10]++;
+    std::vector<uint32_t> read;
+    for (uint32_t v = 0; v < code.n; v++) {
+      if (block.erased[v]) continue;
+      for (const pen::Range& range : plan.data_reads)
+        if (range.overlaps({block.segment(v), block.T})) {
+          read.push_back(v);
+          break;
+        }
+    }
+    if (!read.empty() && rng_.chance(0.6)) {
+      pen::SegmentError error;
+      error.segment = read[rng_.below(static_cast<uint32_t>(read.size()))];
+      uint32_t bytes = 1 + rng_.below(std::min<uint32_t>(16, block.T));
+      error.offset = rng_.below(block.T - bytes + 1);
+      for (uint32_t b = 0; b < bytes; b++) error.pattern.push_back(static_cast<uint8_t>(1 + rng_.below(255)));
+      error.recompute_trailer = rng_.chance(0.85);
+      host_.inject(desc, {error});
+      counts_[11]++;
+    }
+  }
+
   uint32_t fault = rng_.below(100);
   bool flip_fits = code.kind == pen::KIND_BINARY && !plan.written.empty() &&
                    plan.record.outcome <= pen::OUT_PARTIAL && plan.crc_failed.empty() && block.T >= 256;
@@ -444,19 +470,23 @@ void Mix::run() {
   c.check(env_.apb_read(R_STAT_CRC_FAIL) == crc, "STAT_CRC_FAIL differs from the records");
   c.check(env_.apb_read(R_STAT_BUS_ERR) == env_.axi.error_responses - bus_errors_base_,
           "STAT_BUS_ERR differs from the error responses");
+  uint32_t located = 0;
+  for (const Job& job : host_.jobs) located += job.record.located;
+  c.check(env_.apb_read(R_STAT_LOCATED) == located, "STAT_LOCATED differs from the records");
 
-  uint32_t outcomes[11] = {};
+  uint32_t outcomes[STAT_OUTCOMES] = {};
   for (const Job& job : host_.jobs)
-    if (job.record.outcome < 11) outcomes[job.record.outcome]++;
+    if (job.record.outcome < STAT_OUTCOMES) outcomes[job.record.outcome]++;
   std::string tally;
-  for (uint8_t outcome = 0; outcome < 11; outcome++)
+  for (uint8_t outcome = 0; outcome < STAT_OUTCOMES; outcome++)
     if (outcomes[outcome]) tally += std::string(" ") + pen::outcome_name(outcome) + "=" + std::to_string(outcomes[outcome]);
   c.note(std::to_string(host_.jobs.size()) + " jobs:" + tally);
   c.note("loads " + std::to_string(counts_[0]) + ", coding " + std::to_string(counts_[5]) + ", CRC faults " +
          std::to_string(counts_[1]) + ", read errors " + std::to_string(counts_[2]) + ", bitmap write errors " +
          std::to_string(counts_[8]) + ", double flips " + std::to_string(counts_[3]) + ", single flips " +
          std::to_string(counts_[4]) + ", queued aborts " + std::to_string(counts_[6]) + ", running aborts " +
-         std::to_string(counts_[7]) + ", resets " + std::to_string(counts_[9]));
+         std::to_string(counts_[7]) + ", resets " + std::to_string(counts_[9]) + ", CHECK decodes " +
+         std::to_string(counts_[10]) + " with " + std::to_string(counts_[11]) + " wrong segments");
 
   // the stream must have drawn every fault it stands for
   c.check(counts_[2] > 0, "the stream drew no read error response");
@@ -464,6 +494,7 @@ void Mix::run() {
   c.check(counts_[4] > 0, "the stream drew no single flip");
   c.check(counts_[6] + counts_[7] > 0, "the stream drew no ABORT");
   c.check(counts_[9] == (options_.reset ? 1u : 0u), "the stream did not reset as asked");
+  if (options_.check) c.check(counts_[11] > 0, "the stream drew no CHECK decode with a wrong segment");
 }
 
 }  // namespace
@@ -475,6 +506,7 @@ TB_TEST(random_mix) {
   options.ml = args.get("ml", 0) != 0;
   options.abort_running = args.get("abort_running", 0) != 0;
   options.reset = args.get("reset", 1) != 0;
+  options.check = args.get("check", 0) != 0;
   Mix mix(env, host, options);
   mix.run();
 }

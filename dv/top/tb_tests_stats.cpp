@@ -31,6 +31,7 @@ struct Tally {
   uint32_t source = 0;
   uint32_t restored = 0;
   uint32_t retries = 0;
+  uint32_t located = 0;
   uint32_t outcome[STAT_OUTCOMES] = {};
 };
 
@@ -59,6 +60,7 @@ Tally tally(const Host& host) {
     sum.unrecovered += field(job, pen::F_UNRECOVERED, want.unrecovered, got.unrecovered);
     sum.crc_failures += field(job, pen::F_CRC_FAILURES, want.crc_failures, got.crc_failures);
     sum.retries += attempts > 1 ? attempts - 1 : 0;
+    sum.located += field(job, pen::F_LOCATED, want.located, got.located);
   }
   return sum;
 }
@@ -72,7 +74,7 @@ void expect_counter(Env& env, const std::string& name, uint32_t offset, uint32_t
 void check_job_counters(Env& env, const Host& host) {
   static const char* const OUTCOME_NAMES[STAT_OUTCOMES] = {
       "COMPLETE", "PARTIAL",         "CRC_ERROR",         "BUS_ERROR",     "ECC_ERROR", "ABORTED",
-      "BAD_DESC", "PROFILE_INVALID", "SCRATCH_TOO_SMALL", "POOL_CONFLICT", "NOT_FOUND"};
+      "BAD_DESC", "PROFILE_INVALID", "SCRATCH_TOO_SMALL", "POOL_CONFLICT", "NOT_FOUND", "ERRORS_DETECTED"};
   Tally sum = tally(host);
   expect_counter(env, "STAT_JOBS", R_STAT_JOBS, sum.jobs);
   expect_counter(env, "STAT_FAILED", R_STAT_FAILED, sum.failed);
@@ -82,6 +84,7 @@ void check_job_counters(Env& env, const Host& host) {
   expect_counter(env, "STAT_RECOV_SRC", R_STAT_RECOV_SRC, sum.source);
   expect_counter(env, "STAT_RESTORED", R_STAT_RESTORED, sum.restored);
   expect_counter(env, "STAT_RETRIES", R_STAT_RETRIES, sum.retries);
+  expect_counter(env, "STAT_LOCATED", R_STAT_LOCATED, sum.located);
   for (uint32_t code = 0; code < STAT_OUTCOMES; code++) {
     expect_counter(env, std::string("STAT_OUT_") + OUTCOME_NAMES[code], stat_outcome(code),
                    sum.outcome[code]);

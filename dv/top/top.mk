@@ -29,6 +29,7 @@ TOP_INC       := -I$(TOP_ROOT)/dv/top -I$(TOP_ROOT)/dv/model -I$(TOP_ROOT)/dv/mo
 TOP_LIST      ?= $(TOP_ROOT)/dv/top/tests.list
 TOP_KNOWN     ?= $(TOP_ROOT)/dv/top/known_failures.list
 TOP_JOBS      ?= 4
+TOP_BUILD_JOBS ?= 8
 
 ifeq ($(TOP_TOOL),verilator)
 TOP_VERILATE  := $(VERILATOR)
@@ -36,7 +37,7 @@ else
 TOP_VERILATE  := $(SIM_VERILATE)
 endif
 
-TOP_FLAGS     := --cc --exe --build -j 8 --assert --top-module pen_top \
+TOP_FLAGS     := --cc --exe --build -j $(TOP_BUILD_JOBS) --assert --top-module pen_top \
                  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
                  -CFLAGS "-O2 -std=c++17 $(TOP_INC)" $(TOP_VERILATE_EXTRA)
 
@@ -44,7 +45,7 @@ TOP_FLAGS     := --cc --exe --build -j 8 --assert --top-module pen_top \
 # Targets
 # ============================================================================
 
-.PHONY: test-top top-build top-run top-cycles top-cer
+.PHONY: test-top top-build top-run top-cycles top-cer top-check-cycles
 
 TEST_TARGETS += test-top
 
@@ -87,4 +88,14 @@ top-cer: $(TOP_BIN)
 	  $(TOP_BUILD)/cer $(TOP_JOBS) $(TOP_ROOT)/dv/tests/cases || status=1; \
 	python3 $(TOP_ROOT)/dv/top/sum_shards.py cer $(TOP_ROOT)/dv/top/cer.list $(TOP_BUILD)/cer \
 	  --total $(TOP_CER_PATTERNS) || status=1; \
+	exit $$status
+
+# CHECK decoding of the team code, without and with a located error, and a
+# block with no erasures. The requirements set no target for these figures.
+top-check-cycles: $(TOP_BIN)
+	@rm -rf $(TOP_BUILD)/check_cycles
+	status=0; \
+	$(TOP_ROOT)/dv/top/run_tests.sh $(TOP_BIN) $(TOP_ROOT)/dv/top/check_cycles.list $(TOP_KNOWN) \
+	  $(TOP_BUILD)/check_cycles $(TOP_JOBS) $(TOP_ROOT)/dv/tests/cases || status=1; \
+	grep -h '^MEASURE' $(TOP_BUILD)/check_cycles/*.log || { echo "no measurement lines"; status=1; }; \
 	exit $$status
