@@ -36,7 +36,7 @@ processor model   tb_host.cpp         rings, descriptors, doorbell,
                                       completion by phase bit and interrupt,
                                       release through CQ_TAIL, write judge
 codes and blocks  tb_host.cpp         code construction, codewords, trailers,
-                                      erasure patterns
+                                      erasure patterns, segment errors
 phase triggers    tb_ctl.cpp          job phases seen at the ports, flips
 and word flips                        of one chosen SRAM word
 tests             tb_tests_*.cpp      one named function a test
@@ -58,7 +58,18 @@ to reads that overlap a range, which holds a job in its profile or erasure
 bitmap read. During reset the testbench can drive an APB write and every AXI
 valid and ready input high, to show that no transfer is taken.
 
-1.2 Processor model
+1.2 Segment errors
+------------------
+
+A test of CHECK decoding makes received segments wrong in memory before it
+posts the job. An error is a byte pattern XORed into the payload at an
+offset. In a block with trailers the trailer is either rewritten to the CRC
+of the wrong payload, so the CRC passes and only the residual checks can find
+the error, or left as it was, so the segment fails its CRC. The harness keeps
+the codeword it built, hands the errors to the model with the descriptor
+(``Faults::segment_errors``), and the model decodes memory as it stands.
+
+1.3 Processor model
 -------------------
 
 The processor model writes descriptors into the submission ring and rings the
@@ -77,7 +88,11 @@ Check                       Rule
 ==========================  ==================================================
 segment values              every byte written to a block equals the model's
                             predicted final value and the harness codeword,
-                            trailer beats included
+                            trailer beats included. Where the model writes a
+                            value decoded from an injected error, the value
+                            must be the model's, and the case must lie within
+                            the limits of interface specification section
+                            10.5 (below)
 permitted writes            every write lands in a predicted segment, the
                             unrecovered bitmap, the scratch area of a running
                             job or a released completion entry
@@ -106,9 +121,10 @@ reset                       from the second reset cycle on, no valid, ready,
                             PREADY or interrupt is high
 trailer reads               before the job has read a trailer that fails its
                             CRC, no trailer beat of a segment and no beat of
-                            an RS segment is read twice. At the record no
-                            such beat has been read more often than the
-                            record's ``attempts``
+                            an RS segment is read twice, except in a CHECK
+                            job that the model gives more than one attempt.
+                            At the record no such beat has been read more
+                            often than the record's ``attempts``
 bitmap writes               every unrecovered bitmap beat holds its final value
                             and is written once in a job
 ==========================  ==================================================
@@ -121,7 +137,27 @@ boundaries between attempts are not visible at the ports. Only the total
 reads of each beat are then compared with the record's ``attempts``. The
 block reads are those of the oldest coding job that has not yet issued a
 bitmap write, because coding jobs run one at a time and the bitmap follows
-the data phase.
+the data phase. In CHECK decoding a located segment also starts an attempt,
+without any port showing it, so the strict rule is kept only for CHECK jobs
+that the model runs in one attempt.
+
+A written value that differs from the codeword is accepted only where the
+model predicts it and the specification permits it. When a CHECK prediction
+holds such a value, the harness finds the erased set of the committing
+attempt, asks the model for the residual matrix H' of that set, and accepts
+the value only when an injected error lies in a received segment whose column
+of H' is zero, or when two injected errors share a stripe. Any other wrong
+value in a prediction fails the test as a fault of the model.
+
+Where two errors with different values share a stripe, the failing checks,
+and so the location, depend on the pivots the engine chooses, and the model
+marks its prediction as not exact. Such a job is held to the model's bounds
+only: its outcome is one of the model's possible outcomes, it writes only
+segments that some location lets it write, with their codeword values unless
+the model allows a wrong value, a failed job counts nothing as written, it
+runs at most the retry limit plus one attempts and locates fewer segments
+than it runs attempts, every erased source it does not write is listed, no
+bitmap bit is set at k or above, and ``unrecovered`` equals the bits set.
 
 3 Tests
 =======
@@ -457,6 +493,105 @@ holds the trailer read last. ``review_abort_record`` holds every write
 response (``b_valid`` 0) from the moment the target's bitmap or record write
 is seen until 300 cycles after the ABORT descriptor is read.
 
+3.3 CHECK decoding tests
+------------------------
+
+Every CHECK test posts DECODEs with the CHECK flag, checks before the run
+that the model predicts the outcome, located count and last located segment
+it sets out to exercise (a test that cannot set up its case fails), and after
+the records checks the recovered set and bitmap against the model. The
+segments to make wrong are chosen from the model's residual matrix H' of the
+erased set: a segment that one error would locate has a column that is not
+zero and that no other received segment shares. The tests are listed in the
+table below.
+
+==========================  =====================================================
+Test                        Case
+==========================  =====================================================
+check_one_peel,             one wrong source without trailers, one wrong parity
+check_one_inact,            with its trailer made valid, the same parity with
+check_one_deficient         RESTORE_PARITY, located and decoded again, on peeled
+                            patterns of a (128, 64) IRA code, full-rank
+                            inactivation patterns of a (200, 100) code, and
+                            rank-deficient patterns in which only residual
+                            checks holding erased variables see the segment
+check_ee1                   ``ee1_32_16`` with sources 0 to 2 erased: rank 0,
+                            a wrong source 3 seen only by the leftover row that
+                            reduces to zero, ERRORS_DETECTED at retry limits 0
+                            and 2. A wrong source 5 is located (PARTIAL)
+check_ee2                   ``ee2_32_16`` with sources 0 to 2 erased and source
+                            0 inactive: wrong parity 19, 20 or 16, each sharing
+                            its column of H', ERRORS_DETECTED. A wrong source 5
+                            is located (COMPLETE)
+check_one_stripe            an error confined to stripe 2 of four
+check_one_byte              a one-byte error, with and without trailers
+check_short_last_stripe     T = 272, the error in the one-beat last stripe
+check_two_same              identical error bytes at the same offsets of two
+                            segments, whose failing checks do not depend on the
+                            pivots, three blocks
+check_two_limit0            two wrong segments at retry limit 0:
+                            ERRORS_DETECTED without location
+check_two_mixed             two wrong segments with different values in one
+                            stripe, retry limits 1 to 4, peeled and inactivated
+                            patterns, held to the model's bounds where it gives
+                            them
+check_two_stripes           wrong segments in stripes 0 and 2, located one at a
+                            time in three attempts
+check_ee4                   trailers, T = 1,024: segment 9 fails its CRC and 7
+                            is wrong with a valid trailer, both in stripe 0.
+                            Retry limit 2: COMPLETE with 9 erased and 7 located.
+                            Retry limit 0: CRC_ERROR, and every trailer of a
+                            segment the attempt reads has been read
+check_located_limit0        a located error at retry limit 0: ERRORS_DETECTED
+                            in one attempt
+check_no_erasures           no erasures: every segment is read and every check
+                            is residual, then a wrong source and a wrong parity
+                            are located
+check_parity_only           parity-only loss without RESTORE_PARITY and a wrong
+                            source, which is located and written
+check_nothing_determined    a pattern that determines no erased segment but
+                            leaves residual checks, with a located error
+check_unseen                every parity erased with RESTORE_PARITY (no
+                            residual check) and a wrong source, then a pattern
+                            with residual checks in which the wrong segment's
+                            column of H' is zero: COMPLETE with the parities or
+                            sources decoded from it written wrong, as the model
+                            predicts
+check_cap_inact,            the 129th inactivation and more than 4,096 erasures
+check_cap_erasures          with a wrong segment that the kept result's
+                            residual checks locate
+check_bad_descriptor        ENCODE with CHECK, and DECODE with CHECK on an RS
+                            slot: BAD_DESCRIPTOR, no read of the block, no
+                            bitmap
+check_abort_check_pass      ABORT with 16 reads in flight in a CHECK job without
+                            erasures, whose data phase is all residual sums
+check_abort_location,       ABORT or reset once the first data phase of a
+check_reset_location        located error on the team code has ended, with
+                            nothing outstanding for 100 cycles or more: the
+                            target ends ABORTED without reading its block
+                            again, or after the reset a fresh CHECK job locates
+check_flip1_label,          single and double flip of the located segment's
+check_flip2_label           word of the check label RAM from the start of
+                            location: result unchanged with STAT_CE_PEEL, or
+                            ECC_ERROR with STAT_UE_PEEL and the block unchanged
+check_slverr_residual       SLVERR on stripe 1 of a segment that only checks
+                            without erasures hold: BUS_ERROR, block unchanged
+check_stats                 a located error, ERRORS_DETECTED at limit 0, two
+                            located errors, a clean CHECK job and a DECODE
+                            without CHECK: STAT_LOCATED,
+                            STAT_OUT_ERRORS_DETECTED, STAT_RETRIES,
+                            STAT_FAILED and STAT_JOBS, and a clear of each
+random_mix (``+check=1``)   half the binary DECODEs with CHECK, 60 % of those
+                            with a wrong segment of 1 to 16 bytes, 15 % of the
+                            wrong segments failing their CRC, on seeds 9 and 10
+                            (10 with inactivation patterns)
+==========================  =====================================================
+
+The codes ``ee1_32_16`` and ``ee2_32_16`` are written by
+``dv/gen/gen_codes.py``. Each holds the checks of its review case with a
+parity each, and the other checks hold only sources that the case does not
+erase.
+
 4 Cover points
 ==============
 
@@ -544,7 +679,25 @@ scrubber skips unwritten words and  c_scrub_during_load         scrub_unwritten
 slots being loaded
 slot lost to the scrubber during a  c_scrub_slot_lost           scrub_double
 data phase
+location with one match, no match   c_loc_one, c_loc_none,      check_one_*, check_ee1,
+and more than one match             c_loc_many                  check_ee2,
+                                                                check_two_mixed
+CHECK data phase ended early by a   c_check_early_end,          check_one_stripe,
+failing residual check, without     c_check_early_end_trailers  check_ee4
+and with trailers
+residual check failing at the       c_check_retry_limit         check_located_limit0,
+retry limit                                                     check_two_limit0
+ABORT of a CHECK job in its data    c_abort_check_pass,         check_abort_check_pass,
+phase and in location, reset in     c_abort_location,           check_abort_location,
+location                            c_reset_location            check_reset_location
 ==================================  ==========================  ====================
+
+The CHECK points are sampled on the ports of ``pen_jobq`` (``o_peel_locate``,
+``i_peel_done``, ``i_peel_loc`` and ``i_sched_res``). A location phase runs
+from ``o_peel_locate`` to ``i_peel_done``. An early end is a data phase of a
+CHECK job of more than one stripe that ends with ``check_error`` and no CRC
+failure, and it reaches the retry limit when ``attempt`` equals the retry
+limit.
 
 The cases below are not cover points, because ``pen_cover.sv`` cannot tell
 them apart on the nets between the units. Each named test builds its case

@@ -260,6 +260,9 @@ module pen_cover
   `PEN_COVER_RUN(c_check_early_end, check_end && !job.flags.trailers && (job.seg_size > SIZE_W'(256)))
   `PEN_COVER_RUN(c_check_early_end_trailers, check_end && job.flags.trailers && (job.seg_size > SIZE_W'(256)))
   `PEN_COVER_RUN(c_check_retry_limit, check_end && (job.attempt == job.retry_limit))
+  `PEN_COVER_RUN(c_abort_check_pass, datapath_abort && in_sched_r && (sched_phase == PH_DATA) && job.flags.check)
+  `PEN_COVER_RUN(c_abort_location, datapath_abort && locating_r)
+  `PEN_COVER(c_reset_location, !i_rst_n && !reset_prev_r && locating_r)
 
   // scrubber
   `PEN_COVER_RUN(c_scrub_write_back,
