@@ -207,36 +207,8 @@ Prediction Model::predict_load(const Descriptor& desc, const MemView& mem, const
 // DECODE and ENCODE
 // ============================================================================
 
-namespace {
-
-struct Job {
-  const Descriptor& d;
-  const Code& code;
-  const MemView& mem;
-
-  uint64_t segment_addr(uint32_t i) const { return d.block_base + uint64_t(i) * d.stride; }
-
-  std::vector<uint8_t> payload(uint32_t i) const {
-    std::vector<uint8_t> b(d.seg_size);
-    mem.read_block(segment_addr(i), b.data(), b.size());
-    return b;
-  }
-
-  bool crc_ok(uint32_t i) const {
-    std::vector<uint8_t> b = payload(i);
-    uint8_t t[4];
-    mem.read_block(segment_addr(i) + d.seg_size, t, 4);
-    uint32_t stored = (uint32_t(t[0]) << 24) | (uint32_t(t[1]) << 16) | (uint32_t(t[2]) << 8) | t[3];
-    return crc32(b.data(), b.size()) == stored;
-  }
-
-  Range read_range(uint32_t i) const {
-    return {segment_addr(i), uint64_t(d.seg_size) + (d.trailers ? BEAT_BYTES : 0)};
-  }
-};
-
 // Values of the written binary segments by the rank rule
-void binary_values_ml(const Job& job, const std::vector<uint8_t>& erased,
+void binary_values_ml(const JobMemory& job, const std::vector<uint8_t>& erased,
                       const std::vector<uint32_t>& wanted,
                       std::vector<std::vector<uint8_t>>& values) {
   const Code& code = job.code;
@@ -273,7 +245,7 @@ void binary_values_ml(const Job& job, const std::vector<uint8_t>& erased,
 }
 
 // Values of the written binary segments in peeling order
-void binary_values_peel(const Job& job, const std::vector<uint8_t>& erased,
+void binary_values_peel(const JobMemory& job, const std::vector<uint8_t>& erased,
                         const std::vector<uint32_t>& wanted,
                         std::vector<std::vector<uint8_t>>& values) {
   const Code& code = job.code;
@@ -299,8 +271,6 @@ void binary_values_peel(const Job& job, const std::vector<uint8_t>& erased,
   for (uint32_t i = 0; i < wanted.size(); i++) values[i] = value(wanted[i]);
 }
 
-}  // namespace
-
 Prediction Model::predict_coding(const Descriptor& desc, const MemView& mem, const Faults& faults) {
   Prediction p;
   Record& rec = p.record;
@@ -310,11 +280,18 @@ Prediction Model::predict_coding(const Descriptor& desc, const MemView& mem, con
     return p;
   }
   const Code& code = slot.code;
+  if (desc.check && desc.opcode == OP_DECODE) {
+    if (code.kind != KIND_BINARY) {
+      rec.outcome = OUT_BAD_DESCRIPTOR;
+      return p;
+    }
+    return predict_check(desc, code, mem, faults);
+  }
   const uint32_t n = code.n;
   const uint32_t k = code.k;
   const bool encode = desc.opcode == OP_ENCODE;
   const bool want_parity = encode || desc.restore_parity;
-  Job job{desc, code, mem};
+  JobMemory job{desc, code, mem};
 
   p.scratch = {desc.scratch_base, uint64_t(desc.scratch_slots) * desc.stride};
   p.has_bitmap = true;

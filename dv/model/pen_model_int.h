@@ -44,6 +44,45 @@ struct PeelRun {
 
 PeelRun peel(const Code& code, const std::vector<uint8_t>& erased, bool allow_inactivation);
 
+// Segments of a coding job in memory
+struct JobMemory {
+  const Descriptor& d;
+  const Code& code;
+  const MemView& mem;
+
+  uint64_t segment_addr(uint32_t i) const { return d.block_base + uint64_t(i) * d.stride; }
+
+  std::vector<uint8_t> payload(uint32_t i) const {
+    std::vector<uint8_t> b(d.seg_size);
+    mem.read_block(segment_addr(i), b.data(), b.size());
+    return b;
+  }
+
+  bool crc_ok(uint32_t i) const {
+    std::vector<uint8_t> b = payload(i);
+    uint8_t t[4];
+    mem.read_block(segment_addr(i) + d.seg_size, t, 4);
+    uint32_t stored = (uint32_t(t[0]) << 24) | (uint32_t(t[1]) << 16) | (uint32_t(t[2]) << 8) | t[3];
+    return crc32(b.data(), b.size()) == stored;
+  }
+
+  Range read_range(uint32_t i) const {
+    return {segment_addr(i), uint64_t(d.seg_size) + (d.trailers ? BEAT_BYTES : 0)};
+  }
+};
+
+// Values of written binary segments, by the rank rule and by plain peeling
+void binary_values_ml(const JobMemory& job, const std::vector<uint8_t>& erased,
+                      const std::vector<uint32_t>& wanted,
+                      std::vector<std::vector<uint8_t>>& values);
+void binary_values_peel(const JobMemory& job, const std::vector<uint8_t>& erased,
+                        const std::vector<uint32_t>& wanted,
+                        std::vector<std::vector<uint8_t>>& values);
+
+// DECODE with CHECK on a binary profile
+Prediction predict_check(const Descriptor& desc, const Code& code, const MemView& mem,
+                         const Faults& faults);
+
 }  // namespace pen
 
 #endif  // PEN_MODEL_INT_H
