@@ -122,6 +122,103 @@ def check_rs(case, tables, cases_dir):
     return errors
 
 
+# ============================================================================
+# GF(2): residual parity-check matrix of CHECK decoding
+# ============================================================================
+
+
+def label(check):
+    x = 0x9E370000 | check
+    x ^= x >> 16
+    x = (x * 0x7FEB352D) & 0xFFFFFFFF
+    x ^= x >> 15
+    x = (x * 0x846CA68B) & 0xFFFFFFFF
+    return x ^ (x >> 16)
+
+
+def peel_closure(rows, erased):
+    resolved = set()
+    changed = True
+    while changed:
+        changed = False
+        for row in rows:
+            open_vars = [v for v in row if v in erased and v not in resolved]
+            if len(open_vars) == 1:
+                resolved.add(open_vars[0])
+                changed = True
+    return resolved
+
+
+def check_residual(case):
+    n, m = case["shape"]
+    rows = [[int(x) for x in w[1:]] for w in case["lines"] if w[0] == "h"]
+    fields = {w[0]: [int(x) for x in w[1:]] for w in case["lines"] if w[0] not in ("h", "hp")}
+    model_rows = [[int(x) for x in w[1:]] for w in case["lines"] if w[0] == "hp"]
+    erased = fields["erased"]
+    erased_set = set(erased)
+    received = [j for j in range(n) if j not in erased_set]
+    position = {j: i for i, j in enumerate(received)}
+    if fields["capacity"][0]:
+        kept = peel_closure(rows, erased_set)
+        system = [c for c in range(m) if all(v in kept for v in rows[c] if v in erased_set)]
+    else:
+        system = list(range(m))
+    h = np.zeros((m, n), dtype=np.uint8)
+    for c, row in enumerate(rows):
+        for v in row:
+            h[c, v] ^= 1
+    hs = GF2(h[system, :])
+    if erased:
+        he = hs[:, erased]
+        rank = int(np.linalg.matrix_rank(he))
+        null = he.T.null_space()
+    else:
+        rank = 0
+        null = GF2(np.eye(len(system), dtype=np.uint8))
+    errors = []
+    count = len(system) - rank
+    if count != fields["count"][0] or rank != fields["rank"][0]:
+        errors.append("count %d rank %d, model %d and %d" % (count, rank, fields["count"][0], fields["rank"][0]))
+        return errors
+    if null.shape[0] != count or len(model_rows) != count:
+        errors.append("left null space %d rows, model %d" % (null.shape[0], len(model_rows)))
+        return errors
+    if not received:
+        return errors
+    reference = null @ hs[:, received] if count else GF2(np.zeros((0, len(received)), dtype=np.uint8))
+    model = np.zeros((count, len(received)), dtype=np.uint8)
+    for r, row in enumerate(model_rows):
+        for j in row[1:]:
+            if j not in position:
+                errors.append("row of check %d holds erased segment %d" % (row[0], j))
+                return errors
+            model[r, position[j]] = 1
+    model = GF2(model)
+    if count:
+        a = int(np.linalg.matrix_rank(model))
+        b = int(np.linalg.matrix_rank(reference))
+        both = int(np.linalg.matrix_rank(np.concatenate([model, reference], axis=0)))
+        if not a == b == both:
+            errors.append("row spaces differ: ranks %d, %d and %d together" % (a, b, both))
+    seen = [j for i, j in enumerate(received) if count and np.any(reference[:, i])]
+    if seen != fields.get("detectable", []):
+        errors.append("detectable segments differ")
+    columns = {}
+    for i, j in enumerate(received):
+        if j in seen:
+            columns.setdefault(tuple(int(x) for x in reference[:, i]), []).append(j)
+    unique = sorted(js[0] for js in columns.values() if len(js) == 1)
+    if unique != fields.get("locatable", []):
+        errors.append("locatable segments differ")
+    mu = [0] * n
+    for row in model_rows:
+        for j in row[1:]:
+            mu[j] ^= label(row[0])
+    if mu != fields["mu"]:
+        errors.append("label sums differ")
+    return errors
+
+
 def main():
     args = sys.argv[1:]
     rs_only = bool(args) and args[0] == "--rs-only"
@@ -151,7 +248,21 @@ def main():
         failed += bool(errors)
         for e in errors:
             print("FAIL gf256 %s: %s" % (case["name"], e))
-    print("galois %s: %d GF(2) cases, %d GF(2^8) cases" % (galois.__version__, len(gf2), len(rs)))
+    residual = [] if rs_only else read_cases("%s/residual_cases.txt" % out)
+    if not rs_only and not residual:
+        print("FAIL no residual cases dumped by the model self-test")
+        failed += 1
+    if label(0) != 0x08C635AD or label(1) != 0xF2A50E6A:
+        print("FAIL label function of the check differs from its examples")
+        failed += 1
+    for case in residual:
+        errors = check_residual(case)
+        passed += not errors
+        failed += bool(errors)
+        for e in errors:
+            print("FAIL residual %s: %s" % (case["name"], e))
+    print("galois %s: %d GF(2) cases, %d GF(2^8) cases, %d residual cases" %
+          (galois.__version__, len(gf2), len(rs), len(residual)))
     print("%d passed, %d failed" % (passed, failed))
     sys.exit(1 if failed else 0)
 

@@ -4,6 +4,7 @@
 
 #include <algorithm>
 #include <cstring>
+#include <functional>
 #include <map>
 #include <set>
 #include <stdexcept>
@@ -309,6 +310,12 @@ class CheckJob {
 
   const Bits& payload(uint32_t j);
   void stripes(Attempt& a);
+
+ public:
+  Range job_range(uint32_t j) const { return job_.read_range(j); }
+  std::vector<Bits> syndrome_basis(const ResidualInfo& res);
+
+ private:
   void locate(Attempt& a, const std::vector<Bits>& values, uint32_t words);
 };
 
@@ -411,6 +418,73 @@ void CheckJob::stripes(Attempt& a) {
       return;
     }
   }
+}
+
+// GF(2) basis of the bit-plane syndromes of every stripe, each reduced
+// against the earlier ones and kept with its leading row
+namespace {
+
+bool reduce_into(std::vector<std::pair<uint32_t, Bits>>& basis, Bits v) {
+  for (const auto& b : basis) {
+    if (bit(v, b.first)) {
+      for (size_t w = 0; w < v.size(); w++) v[w] ^= b.second[w];
+    }
+  }
+  for (size_t w = 0; w < v.size(); w++) {
+    if (v[w]) {
+      uint32_t lead = uint32_t(w * 64 + __builtin_ctzll(v[w]));
+      for (auto& b : basis) {
+        if (bit(b.second, lead)) {
+          for (size_t x = 0; x < v.size(); x++) b.second[x] ^= v[x];
+        }
+      }
+      basis.emplace_back(lead, std::move(v));
+      return true;
+    }
+  }
+  return false;
+}
+
+bool in_span(const std::vector<std::pair<uint32_t, Bits>>& basis, Bits v) {
+  for (const auto& b : basis) {
+    if (bit(v, b.first)) {
+      for (size_t w = 0; w < v.size(); w++) v[w] ^= b.second[w];
+    }
+  }
+  for (uint64_t x : v) {
+    if (x) return false;
+  }
+  return true;
+}
+
+}  // namespace
+
+std::vector<Bits> CheckJob::syndrome_basis(const ResidualInfo& res) {
+  const uint32_t total = d_.seg_size / 8;
+  const uint32_t rows = res.count;
+  const uint32_t row_words = (rows + 63) / 64;
+  std::vector<std::pair<uint32_t, Bits>> basis;
+  std::vector<uint64_t> acc(total);
+  std::vector<Bits> planes(total * 64, Bits(row_words, 0));
+  for (uint32_t r = 0; r < rows; r++) {
+    std::fill(acc.begin(), acc.end(), 0);
+    for (uint32_t j : res.rows[r].segments) {
+      const Bits& x = payload(j);
+      for (uint32_t w = 0; w < total; w++) acc[w] ^= x[w];
+    }
+    for (uint32_t w = 0; w < total; w++) {
+      uint64_t x = acc[w];
+      while (x) {
+        uint32_t b = uint32_t(__builtin_ctzll(x));
+        x &= x - 1;
+        flip(planes[w * 64 + b], r);
+      }
+    }
+  }
+  for (Bits& v : planes) reduce_into(basis, std::move(v));
+  std::vector<Bits> out;
+  for (auto& b : basis) out.push_back(std::move(b.second));
+  return out;
 }
 
 // Location by labels in the model's basis, judged against the rule that
@@ -578,6 +652,102 @@ class BranchSearch {
   }
 };
 
+// Bounds without visiting the branches, from the first attempt whose
+// location depends on the basis of H'. Erasing a set S of received segments
+// leaves the errors undetected exactly when every syndrome of the block lies
+// in the span of the columns of S, so a wrong commit needs such an S of at
+// most the remaining retries that does not hold every wrong segment. The
+// rule holds below capacity only, so a job that may reach a capacity limit
+// on the way gets no bound on wrong writes.
+constexpr uint64_t SUBSET_BUDGET = 300000;
+
+void closed_bounds(CheckJob& run, const std::vector<uint8_t>& erased, uint32_t attempt,
+                   const Prediction& p, CheckPrediction& chk) {
+  const Descriptor& d = run.d_;
+  const Code& code = run.code_;
+  const Attempt& a = run.attempt(erased);
+  const uint32_t left = d.retry_limit > attempt ? d.retry_limit - attempt : 0;
+  std::set<uint8_t> outcomes = {p.record.outcome, OUT_ERRORS_DETECTED};
+  std::set<uint32_t> may;
+  for (uint32_t i = 0; i < code.n; i++) {
+    bool requested = i < code.k || d.restore_parity;
+    if (requested && (erased[i] || a.res.detectable[i])) may.insert(i);
+  }
+  for (uint32_t i : p.written) may.insert(i);
+  std::vector<uint32_t> wrong_segments;
+  for (const SegmentError& e : run.faults_.segment_errors) {
+    bool any = std::any_of(e.pattern.begin(), e.pattern.end(), [](uint8_t x) { return x != 0; });
+    if (any && !erased[e.segment]) wrong_segments.push_back(e.segment);
+  }
+  std::sort(wrong_segments.begin(), wrong_segments.end());
+  wrong_segments.erase(std::unique(wrong_segments.begin(), wrong_segments.end()), wrong_segments.end());
+  if (wrong_segments.size() <= left) {
+    outcomes.insert(OUT_COMPLETE);
+    outcomes.insert(OUT_PARTIAL);
+  }
+  if (d.scratch_slots < a.erased.size() + left + INACT_MAX) outcomes.insert(OUT_SCRATCH_TOO_SMALL);
+  for (uint32_t j = 0; j < code.n; j++) {
+    if (a.res.read[j] && any_overlap(run.faults_.read_errors, run.job_range(j))) outcomes.insert(OUT_BUS_ERROR);
+  }
+  if (!run.faults_.write_errors.empty()) outcomes.insert(OUT_BUS_ERROR);
+
+  // Search for a set that hides the errors
+  bool known = !a.res.capacity && a.erased.size() + left <= ERASED_MAX &&
+               a.inactivations + 4 * left <= INACT_MAX;
+  bool wrong = false;
+  if (known) {
+    std::vector<Bits> syndromes = run.syndrome_basis(a.res);
+    const uint32_t row_words = (a.res.count + 63) / 64;
+    std::vector<uint32_t> candidates;
+    std::vector<Bits> column;
+    for (uint32_t j = 0; j < code.n; j++) {
+      if (!a.res.detectable[j]) continue;
+      candidates.push_back(j);
+      Bits c(row_words, 0);
+      for (uint32_t r : a.res.columns[j]) flip(c, r);
+      column.push_back(std::move(c));
+    }
+    const uint32_t total = uint32_t(candidates.size());
+    uint64_t spent = 0;
+    std::vector<uint32_t> pick;
+    std::function<bool(uint32_t, uint32_t)> search = [&](uint32_t from, uint32_t size) -> bool {
+      if (pick.size() == size) {
+        if (++spent > SUBSET_BUDGET) return false;
+        bool holds_all = std::all_of(wrong_segments.begin(), wrong_segments.end(), [&](uint32_t z) {
+          return std::any_of(pick.begin(), pick.end(), [&](uint32_t i) { return candidates[i] == z; });
+        });
+        if (holds_all) return false;
+        std::vector<std::pair<uint32_t, Bits>> basis;
+        for (uint32_t i : pick) reduce_into(basis, column[i]);
+        for (const Bits& v : syndromes) {
+          if (!in_span(basis, v)) return false;
+        }
+        return true;
+      }
+      for (uint32_t i = from; i < total && spent <= SUBSET_BUDGET; i++) {
+        pick.push_back(i);
+        bool found = search(i + 1, size);
+        pick.pop_back();
+        if (found) return true;
+      }
+      return false;
+    };
+    uint32_t smallest = std::max<uint32_t>(1, uint32_t(syndromes.size()));
+    for (uint32_t size = smallest; size <= left && !wrong && spent <= SUBSET_BUDGET; size++) {
+      wrong = search(0, size);
+    }
+    known = spent <= SUBSET_BUDGET;
+  }
+  if (wrong) {
+    outcomes.insert(OUT_COMPLETE);
+    outcomes.insert(OUT_PARTIAL);
+  }
+  chk.outcomes.assign(outcomes.begin(), outcomes.end());
+  chk.may_write.assign(may.begin(), may.end());
+  chk.wrong_write_possible = wrong || !known;
+  if (!known) chk.why += "; no bound on wrong writes";
+}
+
 uint32_t popcount(const std::vector<uint8_t>& bytes) {
   uint32_t c = 0;
   for (uint8_t b : bytes) c += uint32_t(__builtin_popcount(b));
@@ -654,6 +824,8 @@ Prediction predict_check(const Descriptor& desc, const Code& code, const MemView
   bool writes = false;
   bool exact = true;
   bool late_bus = false;
+  std::vector<uint8_t> inexact_erased;
+  uint32_t inexact_attempt = 0;
   for (uint32_t attempt = 0;; attempt++) {
     const Attempt& a = run.attempt(erased);
     rec.attempts = uint8_t(attempt + 1);
@@ -738,6 +910,8 @@ Prediction predict_check(const Descriptor& desc, const Code& code, const MemView
     if (!a.location_exact && exact) {
       exact = false;
       chk.why = a.why;
+      inexact_erased = erased;
+      inexact_attempt = attempt;
     }
     if (a.located < 0) {
       fail(OUT_ERRORS_DETECTED);
@@ -838,11 +1012,14 @@ Prediction predict_check(const Descriptor& desc, const Code& code, const MemView
       chk.outcomes.assign(b.outcomes.begin(), b.outcomes.end());
       chk.may_write.assign(b.may_write.begin(), b.may_write.end());
       chk.wrong_write_possible = b.wrong;
+    } else if (!inexact_erased.empty()) {
+      closed_bounds(run, inexact_erased, inexact_attempt, p, chk);
     } else {
       chk.outcomes = {OUT_COMPLETE, OUT_PARTIAL, OUT_CRC_ERROR, OUT_BUS_ERROR, OUT_SCRATCH_TOO_SMALL,
                       OUT_ERRORS_DETECTED};
       for (uint32_t i = 0; i < n; i++) chk.may_write.push_back(i);
       chk.wrong_write_possible = true;
+      chk.why += "; no bound on wrong writes";
     }
   }
 

@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <cstring>
 #include <fstream>
+#include <iterator>
 #include <random>
 #include <string>
 #include <vector>
@@ -599,6 +600,696 @@ void test_rs(const std::string& name, int trials, std::ofstream& dump) {
   }
 }
 
+// ============================================================================
+// CHECK decoding
+// ============================================================================
+
+Code make_binary(uint32_t n, uint32_t k, const std::vector<std::vector<uint16_t>>& rows) {
+  Code code;
+  code.kind = KIND_BINARY;
+  code.n = n;
+  code.k = k;
+  code.m = uint32_t(rows.size());
+  code.rows = rows;
+  code.build_cols();
+  code.build_rows();
+  return code;
+}
+
+std::vector<uint8_t> erased_set(uint32_t n, const std::vector<uint32_t>& list) {
+  std::vector<uint8_t> erased(n, 0);
+  for (uint32_t i : list) erased[i] = 1;
+  return erased;
+}
+
+bool has_bit(const std::vector<uint8_t>& bitmap, uint32_t i) { return (bitmap[i / 8] >> (i % 8)) & 1u; }
+
+// A DECODE with CHECK of a codeword in slot, errors injected after the trailers
+struct CheckBench {
+  Bench&                                   b;
+  const Code&                              code;
+  uint32_t                                 slot;
+  uint32_t                                 t;
+  const std::vector<std::vector<uint8_t>>& cw;
+
+  Descriptor desc(bool trailers, uint8_t retry, bool restore) const {
+    Descriptor d = coding(OP_DECODE, slot, t, trailers);
+    d.check = true;
+    d.retry_limit = retry;
+    d.restore_parity = restore;
+    return d;
+  }
+
+  Prediction run(const std::vector<uint8_t>& erased, const std::vector<SegmentError>& errors,
+                 bool trailers, uint8_t retry, bool restore = false, Faults f = {}) {
+    Descriptor d = desc(trailers, retry, restore);
+    for (uint32_t i = 0; i < code.n; i++) {
+      write_segment(b, d, i, erased[i] ? std::vector<uint8_t>(t, 0xEE) : cw[i]);
+    }
+    write_erasures(b, erased);
+    inject_errors(b.mem, d, errors);
+    f.segment_errors = errors;
+    return b.run(d, f);
+  }
+
+  // Every payload flagged correct holds the codeword and every other one does not
+  bool values_judged(const Prediction& p) const {
+    for (const WriteChunk& w : p.writes) {
+      if (w.kind != W_PAYLOAD) continue;
+      if ((w.bytes == cw[w.segment]) != w.correct) return false;
+    }
+    return true;
+  }
+};
+
+SegmentError random_error(std::mt19937& rng, uint32_t segment, uint32_t t, int32_t stripe = -1) {
+  SegmentError e;
+  e.segment = segment;
+  uint32_t stripes = (t + STRIPE_BYTES - 1) / STRIPE_BYTES;
+  uint32_t s = stripe >= 0 ? uint32_t(stripe) : uint32_t(rng() % stripes);
+  uint32_t begin = s * STRIPE_BYTES;
+  uint32_t size = std::min(STRIPE_BYTES, t - begin);
+  uint32_t length = 1 + rng() % std::min(16u, size);
+  e.offset = begin + rng() % (size - length + 1);
+  e.pattern.resize(length);
+  for (auto& x : e.pattern) x = uint8_t(rng());
+  e.pattern[rng() % length] |= uint8_t(1u << (rng() % 8));
+  return e;
+}
+
+// Case dump for check_galois.py: full H, erased set, the model's H' and labels
+void dump_residual(std::ofstream& dump, const std::string& name, const Code& code,
+                   const std::vector<uint8_t>& erased, const ResidualInfo& res) {
+  if (!dump) return;
+  dump << "case " << name << " " << code.n << " " << code.m << "\n";
+  for (uint32_t c = 0; c < code.m; c++) {
+    dump << "h";
+    for (uint16_t v : code.rows[c]) dump << " " << v;
+    dump << "\n";
+  }
+  dump << "erased";
+  for (uint32_t v = 0; v < code.n; v++) {
+    if (erased[v]) dump << " " << v;
+  }
+  dump << "\ncapacity " << (res.capacity ? 1 : 0) << "\ncount " << res.count << "\nrank " << res.rank << "\n";
+  for (const ResidualRow& r : res.rows) {
+    dump << "hp " << r.check;
+    for (uint32_t j : r.segments) dump << " " << j;
+    dump << "\n";
+  }
+  dump << "mu";
+  for (uint32_t j = 0; j < code.n; j++) dump << " " << res.mu[j];
+  dump << "\ndetectable";
+  for (uint32_t j = 0; j < code.n; j++) {
+    if (res.detectable[j]) dump << " " << j;
+  }
+  dump << "\nlocatable";
+  for (uint32_t j = 0; j < code.n; j++) {
+    if (res.locatable[j]) dump << " " << j;
+  }
+  dump << "\nend\n";
+}
+
+void test_check_formats() {
+  check(check_label(0) == 0x08C635ADu && check_label(1) == 0xF2A50E6Au, "labels of checks 0 and 1");
+  bool distinct = true;
+  std::vector<uint32_t> seen;
+  for (uint32_t c = 0; c < CHK_MAX; c++) seen.push_back(check_label(c));
+  std::sort(seen.begin(), seen.end());
+  distinct = std::adjacent_find(seen.begin(), seen.end()) == seen.end() && seen.front() != 0;
+  check(distinct, "labels of every check index distinct and not zero");
+
+  Descriptor d = coding(OP_DECODE, 1, 256, false);
+  d.check = true;
+  d.retry_limit = 4;
+  uint8_t bytes[64];
+  d.to_bytes(bytes);
+  check(bytes[4] == 8 && bytes[5] == 4 && Descriptor::from_bytes(bytes).check, "descriptor CHECK bit");
+
+  Record r;
+  r.located = 0xA5;
+  r.residual = 0x1234;
+  r.last_located = 0x3FFF;
+  uint8_t rb[32];
+  r.to_bytes(rb);
+  Record s = Record::from_bytes(rb);
+  check(r.compare(s, 0).empty() && rb[0x12] == 0xA5 && rb[0x18] == 0x34 && rb[0x19] == 0x12 &&
+            rb[0x1A] == 0xFF && rb[0x1B] == 0x3F,
+        "record located, residual and last located");
+  s.residual = 1;
+  check(r.compare(s).find("residual") == 0, "record compare names residual");
+  check(std::string(outcome_name(OUT_ERRORS_DETECTED)) == "ERRORS_DETECTED", "outcome 0x0B name");
+
+  Descriptor enc = coding(OP_ENCODE, 0, 256, false);
+  enc.check = true;
+  check(descriptor_bad(enc), "ENCODE with CHECK is a bad descriptor");
+}
+
+// The rank-deficient block of review finding EE1
+void test_check_ee1(std::ofstream& dump) {
+  Code code = make_binary(7, 4, {{0, 3, 4}, {0, 1, 2, 5}, {1, 2, 6}});
+  Bench b;
+  b.model.install_profile(0, code, 0, 0);
+  std::mt19937 rng(71);
+  bool complete = false;
+  auto cw = make_codeword(b, code, 0, 32, rng, &complete);
+  check(complete && codeword_valid(code, cw), "EE1 codeword");
+  std::vector<uint8_t> erased = erased_set(7, {0, 1, 2});
+  ResidualInfo res = residual_info(code, erased);
+  dump_residual(dump, "ee1", code, erased, res);
+  BinaryStructure s = binary_structure(code, erased);
+  check(s.ml_rank == 2 && res.rank == 2 && res.count == 1, "EE1 rank 2 and one residual check");
+  check(res.rows.size() == 1 && res.rows[0].segments == std::vector<uint32_t>({3, 4, 5, 6}),
+        "EE1 residual row is c0 + c1 + c2 on segments 3 to 6");
+  check(res.detectable[3] && !res.locatable[3] && res.twin[3] == 4 && res.mu[3] == res.mu[6],
+        "EE1 segment 3 seen but shares its column");
+
+  CheckBench cb{b, code, 0, 32, cw};
+  Prediction p = cb.run(erased, {}, false, 2);
+  check(p.record.outcome == OUT_PARTIAL && p.record.recovered == 1 && p.record.residual == 1 &&
+            p.record.attempts == 1 && p.record.located == 0 && p.written == std::vector<uint32_t>({0}) &&
+            p.check.exact && cb.values_judged(p),
+        "EE1 clean block: source 0 recovered, residual 1: " + p.record.to_string());
+  p = cb.run(erased, {random_error(rng, 3, 32)}, false, 2);
+  check(p.record.outcome == OUT_ERRORS_DETECTED && p.record.attempts == 1 && p.record.located == 0 &&
+            p.record.residual == 1 && p.record.recovered == 0 && p.written.empty() &&
+            p.writes.size() == 1 && p.record.unrecovered == 3 && has_bit(p.bitmap, 0) &&
+            p.check.exact && p.check.errors.size() == 1 && p.check.errors[0].detectable &&
+            p.check.errors[0].fate == EF_DETECTED,
+        "EE1 error on segment 3 detected by c2: " + p.record.to_string());
+
+  // Without CHECK the same error is written into source 0
+  Descriptor d = cb.desc(false, 2, false);
+  d.check = false;
+  Faults f;
+  p = b.run(d, f);
+  bool wrong = false;
+  for (const WriteChunk& w : p.writes) wrong |= w.kind == W_PAYLOAD && w.segment == 0 && w.bytes != cw[0];
+  check(p.record.outcome == OUT_PARTIAL && wrong, "EE1 without CHECK writes source 0 wrong");
+}
+
+// The inactive variable of review finding EE2
+void test_check_ee2(std::ofstream& dump) {
+  Code code = make_binary(8, 3, {{0, 1, 3}, {1, 2, 4}, {0, 2, 5}, {0, 1, 2, 6}, {0, 1, 2, 7}});
+  Bench b;
+  b.model.install_profile(0, code, 0, 0);
+  std::mt19937 rng(72);
+  bool complete = false;
+  auto cw = make_codeword(b, code, 0, 32, rng, &complete);
+  check(complete && codeword_valid(code, cw), "EE2 codeword");
+  std::vector<uint8_t> erased = erased_set(8, {0, 1, 2});
+  ResidualInfo res = residual_info(code, erased);
+  dump_residual(dump, "ee2", code, erased, res);
+  check(res.count == 2 && res.rank == 3, "EE2 rank 3 and two residual checks");
+  check(res.columns[6] == res.columns[7] && !res.columns[6].empty() && res.mu[6] == res.mu[7] &&
+            res.twin[6] == 7 && res.twin[7] == 6 && !res.locatable[6] && !res.locatable[7],
+        "EE2 segments 6 and 7 share their column of H'");
+  check(res.columns[3] == res.columns[4] && res.columns[3] == res.columns[5] &&
+            res.columns[3] != res.columns[6],
+        "EE2 segments 3, 4 and 5 share the other column");
+
+  CheckBench cb{b, code, 0, 32, cw};
+  Prediction p = cb.run(erased, {}, false, 2);
+  check(p.record.outcome == OUT_COMPLETE && p.record.recovered == 3 && p.record.inactivations == 1 &&
+            p.record.residual == 2 && cb.values_judged(p),
+        "EE2 clean block with one inactivation: " + p.record.to_string());
+  p = cb.run(erased, {random_error(rng, 6, 32)}, false, 2);
+  check(p.record.outcome == OUT_ERRORS_DETECTED && p.record.located == 0 && p.written.empty() &&
+            p.record.unrecovered == 3 && p.check.exact,
+        "EE2 error on segment 6 matches 6 and 7, so nothing is located: " + p.record.to_string());
+
+  // Erasing 7 as well would hide the error on 6
+  ResidualInfo wrong = residual_info(code, erased_set(8, {0, 1, 2, 7}));
+  check(wrong.count == 1 && !wrong.detectable[6], "EE2 segment 6 unseen once 7 is erased");
+}
+
+// Single errors on a code of the case folder
+void test_check_single(const std::string& name, int trials, double p_erase, bool trailers, uint32_t t,
+                       std::ofstream& dump) {
+  Bench b;
+  Code code = Code::load(g_cases + "/" + name);
+  b.load(code, 0);
+  std::mt19937 rng(uint32_t(code.n * 31 + trials));
+  bool complete = false;
+  auto cw = make_codeword(b, code, 0, t, rng, &complete);
+  CheckBench cb{b, code, 0, t, cw};
+  int located = 0, twins = 0, unseen = 0, bad = 0;
+  for (int trial = 0; trial < trials; trial++) {
+    std::vector<uint8_t> erased(code.n, 0);
+    std::bernoulli_distribution coin(p_erase);
+    for (auto& x : erased) x = coin(rng) ? 1 : 0;
+    uint32_t j = 0;
+    do {
+      j = rng() % code.n;
+    } while (erased[j]);
+    ResidualInfo res = residual_info(code, erased);
+    BinaryStructure s = binary_structure(code, erased);
+    if (trial < 12) dump_residual(dump, name, code, erased, res);
+    bool normal = !s.cap_erasures && !s.cap_inact;
+    if (normal && res.count != code.m - s.ml_rank) bad++;
+    bool restore = (trial & 1) != 0;
+    SegmentError e = random_error(rng, j, t);
+    Prediction p = cb.run(erased, {e}, trailers, 2, restore);
+    const std::string what = name + " trial " + std::to_string(trial) + " segment " + std::to_string(j);
+    check(p.check.exact == res.labels_unique && cb.values_judged(p) && p.check.errors.size() == 1 &&
+              p.check.errors[0].detectable == (res.detectable[j] != 0),
+          what + " prediction exact and values judged");
+    if (res.locatable[j]) {
+      located++;
+      std::vector<uint8_t> after = erased;
+      after[j] = 1;
+      Prediction q = cb.run(after, {}, trailers, 2, restore);
+      Record want = q.record;
+      want.sequence = p.record.sequence;
+      want.attempts = 2;
+      want.located = 1;
+      want.last_located = uint16_t(j);
+      check(want.compare(p.record).empty() && p.check.located == std::vector<uint32_t>({j}) &&
+                p.check.wrong.empty() && p.check.errors[0].fate == EF_LOCATED && p.bitmap == q.bitmap &&
+                p.written == q.written,
+            what + " located and decoded as if erased: " + want.compare(p.record));
+    } else if (res.detectable[j]) {
+      twins++;
+      check(p.record.outcome == OUT_ERRORS_DETECTED && p.record.located == 0 && p.written.empty() &&
+                p.check.errors[0].fate == EF_DETECTED,
+            what + " shares its column: " + p.record.to_string());
+    } else {
+      unseen++;
+      check((p.record.outcome == OUT_COMPLETE || p.record.outcome == OUT_PARTIAL) &&
+                p.record.attempts == 1 && p.check.errors[0].fate == EF_UNSEEN,
+            what + " unseen: " + p.record.to_string());
+    }
+  }
+  check(bad == 0, name + " residual count is m minus the rank on every trial");
+  check(located >= trials / 3, name + " " + std::to_string(located) + " of " + std::to_string(trials) +
+                                   " single errors located (" + std::to_string(twins) + " shared columns, " +
+                                   std::to_string(unseen) + " unseen)");
+}
+
+// Residual values are the plain check sums over the block that the model's
+// own pivots decode, whatever the received data
+void test_check_residual_values() {
+  Bench b;
+  Code code = Code::load(g_cases + "/ldpc_irr_96.code");
+  b.load(code, 0);
+  std::mt19937 rng(96);
+  bool complete = false;
+  const uint32_t t = 32;
+  auto cw = make_codeword(b, code, 0, t, rng, &complete);
+  int cases = 0, good = 0;
+  for (int trial = 0; trial < 40 && cases < 10; trial++) {
+    std::vector<uint8_t> erased(code.n, 0);
+    for (auto& x : erased) x = (rng() % 100) < 25;
+    BinaryStructure s = binary_structure(code, erased);
+    if (s.ml_rank != s.erased_count) continue;
+    cases++;
+    Descriptor d = coding(OP_DECODE, 0, t, false);
+    for (uint32_t i = 0; i < code.n; i++) {
+      std::vector<uint8_t> x(t);
+      for (auto& y : x) y = uint8_t(rng());
+      write_segment(b, d, i, x);
+    }
+    std::vector<std::vector<uint8_t>> block(code.n);
+    for (uint32_t i = 0; i < code.n; i++) block[i] = read_segment(b, d, i);
+    std::vector<uint32_t> wanted;
+    for (uint32_t i = 0; i < code.n; i++) {
+      if (erased[i]) wanted.push_back(i);
+    }
+    std::vector<std::vector<uint8_t>> values(wanted.size(), std::vector<uint8_t>(t));
+    JobMemory job{d, code, b.mem};
+    binary_values_ml(job, erased, wanted, values);
+    for (size_t w = 0; w < wanted.size(); w++) block[wanted[w]] = values[w];
+    ResidualInfo res = residual_info(code, erased, false);
+    bool ok = true;
+    for (const ResidualRow& r : res.rows) {
+      std::vector<uint8_t> plain(t, 0), row(t, 0);
+      for (uint16_t v : code.rows[r.check]) {
+        for (uint32_t y = 0; y < t; y++) plain[y] ^= block[v][y];
+      }
+      for (uint32_t v : r.segments) {
+        for (uint32_t y = 0; y < t; y++) row[y] ^= block[v][y];
+      }
+      ok &= plain == row;
+    }
+    good += ok;
+  }
+  check(cases == 10 && good == cases, "residual rows equal plain check sums over the decoded block");
+}
+
+// Jobs that section 7.3 gives no data phase
+void test_check_no_skip() {
+  Bench b;
+  Code code = Code::load(g_cases + "/ira_128_64.code");
+  b.load(code, 0);
+  std::mt19937 rng(128);
+  const uint32_t t = 64;
+  bool complete = false;
+  auto cw = make_codeword(b, code, 0, t, rng, &complete);
+  CheckBench cb{b, code, 0, t, cw};
+
+  // No erasures: every check is residual and every segment is read
+  std::vector<uint8_t> none(code.n, 0);
+  Prediction p = cb.run(none, {}, true, 1);
+  check(p.record.outcome == OUT_COMPLETE && p.record.residual == code.m && p.record.attempts == 1 &&
+            p.data_reads.size() == code.n && p.written.empty() && p.record.crc_failures == 0,
+        "no erasures: residual m and every segment read: " + p.record.to_string());
+  ResidualInfo all = residual_info(code, none);
+  uint32_t source = 0;
+  while (!all.locatable[source]) source++;
+  p = cb.run(none, {random_error(rng, source, t)}, true, 1);
+  check(p.record.outcome == OUT_COMPLETE && p.record.attempts == 2 && p.record.located == 1 &&
+            p.record.last_located == source && p.record.recovered == (source < code.k ? 1 : 0) &&
+            p.check.exact && p.check.wrong.empty() && cb.values_judged(p),
+        "no erasures: a wrong segment is located and rewritten: " + p.record.to_string());
+  p = cb.run(none, {random_error(rng, source, t)}, true, 0);
+  check(p.record.outcome == OUT_ERRORS_DETECTED && p.record.attempts == 1 && p.record.located == 0 &&
+            p.record.unrecovered == 0 && p.writes.size() == 1,
+        "no erasures, retry limit 0: ERRORS_DETECTED: " + p.record.to_string());
+
+  // Parity lost without RESTORE_PARITY
+  std::vector<uint8_t> parity(code.n, 0);
+  for (uint32_t i = code.k; i < code.n; i += 3) parity[i] = 1;
+  ResidualInfo res = residual_info(code, parity);
+  p = cb.run(parity, {}, false, 1);
+  check(p.record.outcome == OUT_COMPLETE && p.record.residual == res.count && res.count > 0 &&
+            !p.data_reads.empty() && p.written.empty() && p.record.recovered == 0,
+        "parity-only loss keeps its data phase: " + p.record.to_string());
+  uint32_t victim = 0;
+  while (!res.locatable[victim] || victim >= code.k) victim++;
+  p = cb.run(parity, {random_error(rng, victim, t)}, false, 1);
+  check(p.record.outcome == OUT_COMPLETE && p.record.located == 1 && p.record.last_located == victim &&
+            p.written == std::vector<uint32_t>({victim}) && cb.values_judged(p) && p.check.wrong.empty(),
+        "parity-only loss: wrong source located and rewritten: " + p.record.to_string());
+  Descriptor d = cb.desc(false, 1, false);
+  d.scratch_slots = uint16_t(p.erased.size() + p.record.rank - 1);
+  check(b.run(d).record.outcome == OUT_SCRATCH_TOO_SMALL, "CHECK data phase needs its scratch slots");
+
+  // Nothing determined, yet residual checks remain
+  Code small = make_binary(7, 4, {{0, 3, 4}, {0, 1, 2, 5}, {1, 2, 6}});
+  Bench b2;
+  b2.model.install_profile(0, small, 0, 0);
+  auto cw2 = make_codeword(b2, small, 0, 16, rng, &complete);
+  CheckBench cb2{b2, small, 0, 16, cw2};
+  std::vector<uint8_t> erased = erased_set(7, {1, 2});
+  ResidualInfo r2 = residual_info(small, erased);
+  p = cb2.run(erased, {}, false, 0);
+  check(r2.count == 2 && p.record.outcome == OUT_PARTIAL && p.record.residual == 2 && p.written.empty() &&
+            !p.data_reads.empty() && p.record.unrecovered == 2,
+        "nothing determined keeps its data phase: " + p.record.to_string());
+  p = cb2.run(erased, {random_error(rng, 0, 16)}, false, 0);
+  check(p.record.outcome == OUT_ERRORS_DETECTED && p.record.unrecovered == 2,
+        "nothing determined: an error is still detected: " + p.record.to_string());
+}
+
+// No residual check: the errors reach the written values
+void test_check_unseen() {
+  Bench b;
+  Code code = Code::load(g_cases + "/ira_32_16.code");
+  b.load(code, 0);
+  std::mt19937 rng(32);
+  const uint32_t t = 32;
+  bool complete = false;
+  auto cw = make_codeword(b, code, 0, t, rng, &complete);
+  CheckBench cb{b, code, 0, t, cw};
+  std::vector<uint8_t> parity(code.n, 0);
+  for (uint32_t i = code.k; i < code.n; i++) parity[i] = 1;
+  ResidualInfo res = residual_info(code, parity);
+  Prediction p = cb.run(parity, {random_error(rng, 3, t)}, false, 2, true);
+  check(res.count == 0 && p.record.residual == 0 && p.record.outcome == OUT_COMPLETE &&
+            p.record.restored == code.n - code.k && !p.check.wrong.empty() && p.check.exact &&
+            p.check.wrong_write_possible && !p.check.errors[0].detectable &&
+            p.check.errors[0].fate == EF_UNSEEN && cb.values_judged(p),
+        "no residual check: error unseen and parity written wrong: " + p.record.to_string());
+  bool flagged = false;
+  for (const WriteChunk& w : p.writes) flagged |= !w.correct;
+  check(flagged, "wrong writes flagged on their chunks");
+
+  // Without RESTORE_PARITY and no erased source, there is no data phase
+  p = cb.run(parity, {random_error(rng, 3, t)}, false, 2, false);
+  check(p.record.outcome == OUT_COMPLETE && p.data_reads.empty() && p.writes.size() == 1,
+        "no residual check and nothing requested: no data phase: " + p.record.to_string());
+}
+
+// Two wrong segments
+void test_check_two_errors() {
+  Bench b;
+  Code code = Code::load(g_cases + "/ldpc_reg_64.code");
+  b.load(code, 0);
+  std::mt19937 rng(64);
+  const uint32_t t = 512;
+  bool complete = false;
+  auto cw = make_codeword(b, code, 0, t, rng, &complete);
+  CheckBench cb{b, code, 0, t, cw};
+  int detected = 0, inexact = 0, equal_exact = 0, apart = 0, trials = 0;
+  for (int trial = 0; trial < 60; trial++) {
+    std::vector<uint8_t> erased(code.n, 0);
+    for (auto& x : erased) x = (rng() % 100) < 15;
+    ResidualInfo res = residual_info(code, erased);
+    std::vector<uint32_t> seen;
+    for (uint32_t j = 0; j < code.n; j++) {
+      if (res.locatable[j]) seen.push_back(j);
+    }
+    if (seen.size() < 2) continue;
+    std::shuffle(seen.begin(), seen.end(), rng);
+    uint32_t i = seen[0], j = seen[1];
+    trials++;
+
+    // Different values in one stripe, retry limit 0: detected, exact
+    Prediction p = cb.run(erased, {random_error(rng, i, t, 0), random_error(rng, j, t, 0)}, false, 0);
+    detected += p.record.outcome == OUT_ERRORS_DETECTED && p.check.exact && p.written.empty();
+
+    // The same with retries: only bounds
+    p = cb.run(erased, {random_error(rng, i, t, 1), random_error(rng, j, t, 1)}, false, 2);
+    bool bounds = std::find(p.check.outcomes.begin(), p.check.outcomes.end(), p.record.outcome) !=
+                  p.check.outcomes.end();
+    uint32_t thirds = 0;
+    for (uint32_t v = 0; v < code.n; v++) {
+      std::vector<uint32_t> sum;
+      std::set_symmetric_difference(res.columns[i].begin(), res.columns[i].end(), res.columns[j].begin(),
+                                    res.columns[j].end(), std::back_inserter(sum));
+      thirds += !erased[v] && res.columns[v] == sum;
+    }
+    bool inexact_ok = !p.check.exact && bounds && !p.check.why.empty() &&
+                      p.check.wrong_write_possible == (thirds > 0) &&
+                      std::find(p.check.outcomes.begin(), p.check.outcomes.end(), OUT_ERRORS_DETECTED) !=
+                          p.check.outcomes.end();
+    if (!inexact_ok) {
+      std::printf("note: two errors, retry 2: exact %d bounded %d in bounds %d wrong %d thirds %u %s\n",
+                  p.check.exact, p.check.bounded, bounds, p.check.wrong_write_possible, thirds,
+                  p.record.to_string().c_str());
+    }
+    inexact += inexact_ok;
+
+    // Identical bytes at the same offsets: the failing set is the XOR of the columns
+    SegmentError a = random_error(rng, i, t, 0);
+    SegmentError c = a;
+    c.segment = j;
+    p = cb.run(erased, {a, c}, false, 2);
+    std::vector<uint32_t> sum;
+    std::set_symmetric_difference(res.columns[i].begin(), res.columns[i].end(), res.columns[j].begin(),
+                                  res.columns[j].end(), std::back_inserter(sum));
+    uint32_t third = code.n, count = 0;
+    for (uint32_t v = 0; v < code.n; v++) {
+      if (!erased[v] && res.columns[v] == sum) {
+        third = v;
+        count++;
+      }
+    }
+    bool ok = p.check.exact && cb.values_judged(p);
+    if (count == 1) {
+      ok &= !p.check.located.empty() && p.check.located[0] == third;
+    } else {
+      ok &= p.record.outcome == OUT_ERRORS_DETECTED && p.record.located == 0;
+    }
+    equal_exact += ok;
+
+    // Different stripes: one located an attempt
+    SegmentError first = random_error(rng, i, t, 0), second = random_error(rng, j, t, 1);
+    p = cb.run(erased, {first, second}, false, 3);
+    std::vector<uint8_t> after = erased;
+    after[i] = 1;
+    ResidualInfo next = residual_info(code, after);
+    if (next.locatable[j]) {
+      apart += p.check.exact && p.check.located == std::vector<uint32_t>({i, j}) &&
+               p.record.attempts == 3 && p.record.last_located == j && p.check.wrong.empty() &&
+               (p.record.outcome == OUT_COMPLETE || p.record.outcome == OUT_PARTIAL);
+    } else {
+      apart++;
+    }
+  }
+  check(trials >= 30, "two-error trials set up: " + std::to_string(trials));
+  check(detected == trials, "two errors in one stripe detected at retry limit 0");
+  check(inexact == trials, "two errors of different values give bounds only");
+  check(equal_exact == trials, "two equal errors follow the XOR of their columns");
+  check(apart == trials, "errors in different stripes located one an attempt");
+}
+
+// CRC failures are erased before any location
+void test_check_crc_first() {
+  Bench b;
+  Code code = Code::load(g_cases + "/ira_128_64.code");
+  b.load(code, 0);
+  std::mt19937 rng(44);
+  const uint32_t t = 1024;
+  bool complete = false;
+  auto cw = make_codeword(b, code, 0, t, rng, &complete);
+  CheckBench cb{b, code, 0, t, cw};
+  int cases = 0;
+  for (int trial = 0; trial < 40 && cases < 8; trial++) {
+    std::vector<uint8_t> erased(code.n, 0);
+    for (auto& x : erased) x = (rng() % 100) < 20;
+    uint32_t crc = rng() % code.n, hidden = rng() % code.n;
+    if (erased[crc] || erased[hidden] || crc == hidden) continue;
+    std::vector<uint8_t> after = erased;
+    after[crc] = 1;
+    ResidualInfo res = residual_info(code, after);
+    if (!res.locatable[hidden] || !residual_info(code, erased).read[crc]) continue;
+    cases++;
+    SegmentError loud = random_error(rng, crc, t, 0);
+    loud.recompute_trailer = false;
+    SegmentError quiet = random_error(rng, hidden, t, 0);
+    Prediction p = cb.run(erased, {loud, quiet}, true, 2);
+    check(p.record.outcome <= OUT_PARTIAL && p.record.attempts == 3 && p.record.crc_failures == 1 &&
+              p.record.located == 1 && p.record.last_located == hidden && p.check.exact &&
+              p.check.attempts.size() == 3 && p.check.attempts[0].located < 0 &&
+              p.check.attempts[0].failing_stripe == 0 && p.check.errors[0].fate == EF_CRC &&
+              p.check.errors[1].fate == EF_LOCATED && p.check.wrong.empty() && cb.values_judged(p),
+          "CRC failure erased first, then the hidden error located: " + p.record.to_string());
+    p = cb.run(erased, {loud, quiet}, true, 0);
+    check(p.record.outcome == OUT_CRC_ERROR && p.record.attempts == 1 && p.record.located == 0 &&
+              p.written.empty() && has_bit(p.bitmap, crc) == (crc < code.k),
+          "CRC failure at retry limit 0 is CRC_ERROR: " + p.record.to_string());
+    p = cb.run(erased, {loud, quiet}, true, 1);
+    check(p.record.outcome == OUT_ERRORS_DETECTED && p.record.attempts == 2 && p.record.crc_failures == 1,
+          "hidden error at the retry limit is ERRORS_DETECTED: " + p.record.to_string());
+  }
+  check(cases == 8, "CRC-first cases set up");
+
+  // A read error in a stripe after the failing one may or may not be met
+  std::vector<uint8_t> erased(code.n, 0);
+  erased[5] = 1;
+  ResidualInfo res = residual_info(code, erased);
+  uint32_t victim = 0;
+  while (!res.locatable[victim]) victim++;
+  uint32_t other = victim + 1;
+  while (!res.read[other]) other++;
+  Faults f;
+  f.read_errors.push_back({cb.desc(false, 0, false).block_base + uint64_t(other) * (t + 32) + 600, 16});
+  Prediction p = cb.run(erased, {random_error(rng, victim, t, 0)}, false, 0, false, f);
+  check(!p.check.exact && p.record.outcome == OUT_ERRORS_DETECTED &&
+            std::find(p.check.outcomes.begin(), p.check.outcomes.end(), OUT_BUS_ERROR) != p.check.outcomes.end(),
+        "read error after the failing stripe: both outcomes allowed: " + p.record.to_string());
+  p = cb.run(erased, {random_error(rng, victim, t, 2)}, false, 0, false, f);
+  check(p.check.exact && p.record.outcome == OUT_BUS_ERROR && p.written.empty() && p.writes.size() == 1,
+        "read error before the failing stripe is BUS_ERROR without writes: " + p.record.to_string());
+}
+
+// Capacity flags keep the iterative result and its narrower residual rule
+void test_check_capacity(std::ofstream& dump) {
+  auto narrow = [](const Code& code, const std::vector<uint8_t>& erased, const BinaryStructure& s) {
+    uint32_t kept = 0, rows = 0;
+    for (uint32_t v = 0; v < code.n; v++) kept += erased[v] && s.iter_state[v] == VS_DETERMINED;
+    for (uint32_t c = 0; c < code.m; c++) {
+      bool in = true;
+      for (uint16_t v : code.rows[c]) in &= !erased[v] || s.iter_state[v] == VS_DETERMINED;
+      rows += in;
+    }
+    return rows - kept;
+  };
+
+  // 129th inactivation
+  {
+    Bench b;
+    Code code = Code::load(g_cases + "/inact_cap_448_256.code");
+    b.load(code, 0);
+    std::mt19937 rng(448);
+    const uint32_t t = 32;
+    bool complete = false;
+    auto cw = make_codeword(b, code, 0, t, rng, &complete);
+    CheckBench cb{b, code, 0, t, cw};
+    std::vector<uint8_t> erased(code.n, 0);
+    for (uint32_t i = 0; i <= 136; i++) erased[i] = 1;
+    for (uint32_t i = 240; i <= 247; i++) erased[i] = 1;
+    BinaryStructure s = binary_structure(code, erased);
+    ResidualInfo res = residual_info(code, erased);
+    dump_residual(dump, "inact_cap_448_256", code, erased, res);
+    check(s.cap_inact && res.capacity && res.count == narrow(code, erased, s),
+          "129th inactivation: residual checks of the iterative result, " + std::to_string(res.count));
+    check(res.count < code.m - s.ml_rank, "capacity rule is narrower than m minus the rank");
+    Prediction p = cb.run(erased, {}, false, 1, true);
+    check(p.record.cap_inact && p.record.residual == res.count && p.check.exact && cb.values_judged(p) &&
+              (p.record.outcome == OUT_PARTIAL || p.record.outcome == OUT_COMPLETE),
+          "129th inactivation with CHECK: " + p.record.to_string());
+    uint32_t hidden = code.n, seen = code.n;
+    for (uint32_t j = 0; j < code.n; j++) {
+      if (erased[j]) continue;
+      if (!res.read[j] && hidden == code.n) hidden = j;
+      if (res.locatable[j] && seen == code.n) seen = j;
+    }
+    if (hidden < code.n) {
+      p = cb.run(erased, {random_error(rng, hidden, t)}, false, 1, true);
+      check(!p.check.errors[0].detectable && p.check.errors[0].fate == EF_UNSEEN && p.check.wrong.empty() &&
+                p.record.attempts == 1,
+            "capacity: a segment outside the kept checks is neither read nor seen");
+    }
+    check(seen < code.n, "capacity: some received segment is locatable");
+    p = cb.run(erased, {random_error(rng, seen, t)}, false, 1, true);
+    check(p.check.exact && p.record.located == 1 && p.record.last_located == seen && p.check.wrong.empty() &&
+              cb.values_judged(p),
+          "capacity: single error located: " + p.record.to_string());
+  }
+
+  // More than 4,096 erasures
+  {
+    Bench b;
+    Code code = Code::load(g_cases + "/ira_4400_200.code");
+    b.load(code, 0);
+    std::mt19937 rng(4400);
+    const uint32_t t = 16;
+    bool complete = false;
+    auto cw = make_codeword(b, code, 0, t, rng, &complete);
+    CheckBench cb{b, code, 0, t, cw};
+    std::vector<uint8_t> erased(code.n, 0);
+    for (uint32_t i = code.k; i < code.n; i++) erased[i] = (i % 80) != 7;
+    BinaryStructure s = binary_structure(code, erased);
+    ResidualInfo res = residual_info(code, erased);
+    uint32_t received_parity = 0;
+    for (uint32_t i = code.k; i < code.n; i++) received_parity += !erased[i];
+    check(s.cap_erasures && res.capacity && res.count == narrow(code, erased, s) &&
+              res.count == received_parity,
+          "more than 4,096 erasures: one residual check a received parity segment, " +
+              std::to_string(res.count));
+    Prediction p = cb.run(erased, {}, false, 1, true);
+    check(p.record.cap_erasures && p.record.outcome == OUT_COMPLETE && p.record.residual == res.count &&
+              cb.values_judged(p),
+          "more than 4,096 erasures with CHECK: " + p.record.to_string());
+    uint32_t seen = 0;
+    while (seen < code.k && !res.locatable[seen]) seen++;
+    check(seen < code.k, "more than 4,096 erasures: a source is locatable");
+    p = cb.run(erased, {random_error(rng, seen, t)}, false, 1, true);
+    check(p.check.exact && p.record.located == 1 && p.record.last_located == seen && p.check.wrong.empty() &&
+              cb.values_judged(p),
+          "more than 4,096 erasures: single error located: " + p.record.to_string());
+  }
+}
+
+// Dispatch rules
+void test_check_dispatch() {
+  Bench b;
+  Code rs = Code::load(g_cases + "/rs_15_11_sys.code");
+  b.load(rs, 1);
+  Descriptor d = coding(OP_DECODE, 1, 32, false);
+  d.check = true;
+  Prediction p = b.run(d);
+  check(p.record.outcome == OUT_BAD_DESCRIPTOR && !p.has_bitmap && p.writes.empty() && p.record.attempts == 0,
+        "CHECK on an RS slot: BAD_DESCRIPTOR without a bitmap");
+  d.profile = 2;
+  check(b.run(d).record.outcome == OUT_PROFILE_INVALID, "CHECK on an empty slot: PROFILE_INVALID");
+  d.profile = 1;
+  d.check = false;
+  check(b.run(d).record.residual == 0, "no residual count without CHECK");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -628,6 +1319,22 @@ int main(int argc, char** argv) {
                              "rs_255_223_root.code", "rs_255_223_sys.code"}) {
       test_rs(name, 12, rs);
     }
+    std::ofstream residual(g_out + "/residual_cases.txt");
+    test_check_formats();
+    test_check_dispatch();
+    test_check_ee1(residual);
+    test_check_ee2(residual);
+    test_check_single("ira_32_16.code", 40, 0.25, false, 64, residual);
+    test_check_single("ira_128_64.code", 40, 0.30, true, 512, residual);
+    test_check_single("ldpc_reg_64.code", 40, 0.20, false, 64, residual);
+    test_check_single("ldpc_irr_96.code", 40, 0.30, true, 64, residual);
+    test_check_single("ira_256_128.code", 20, 0.35, false, 256, residual);
+    test_check_residual_values();
+    test_check_no_skip();
+    test_check_unseen();
+    test_check_two_errors();
+    test_check_crc_first();
+    test_check_capacity(residual);
   } catch (const std::exception& e) {
     std::printf("FAIL exception: %s\n", e.what());
     g_fail++;
