@@ -373,3 +373,95 @@ are listed in the table below.
        FIFO. Unit specification section 8.1 states only the last of these.
      - ``test-peel`` (hazard_0, hazard_1 and rate_ira_2048_decode, each
        against the model).
+
+4 Review of errors-and-erasures decoding
+========================================
+
+The plan for DECODE with CHECK (residual checks, location by check labels
+and the attempt that follows a located segment) was reviewed the same way,
+by a reviewer who had no part in it and read the requirements and the whole
+plan. The cases EE1 to EE6 it found are listed in the table below. Unless a
+row says otherwise, the tests named are CHECK tests of ``test-top``
+(``doc/verification.rst`` section 3.3), each against the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - EE1
+     - Checks {0, 3, 4}, {0, 1, 2, 5} and {1, 2, 6} with segments 0, 1 and 2
+       erased. Segment 0 peels, 1 is inactivated, 2 is resolved with vector
+       e0, and the last check reduces to zero (rank 0). A rule that keeps
+       only checks whose variables are all determined tests nothing, so an
+       error in segment 3 is committed into segment 0, although that last
+       check sees it.
+     - high
+     - Every check that is neither the check of a record entry nor a pivot
+       source of the dense elimination is residual, whatever the determinacy
+       of its variables, with free inactive variables taken as zero
+       (interface specification section 10.1).
+     - check_ee1 (the case in a (32, 16) code, ERRORS_DETECTED at retry
+       limits 0 and 2), check_one_deficient (rank-deficient patterns with the
+       error in a segment that only residual checks holding erased variables
+       see).
+   * - EE2
+     - Checks {0, 1, 3}, {1, 2, 4}, {0, 2, 5}, {0, 1, 2, 6} and
+       {0, 1, 2, 7}, segments 0, 1 and 2 erased, segment 0 inactive. The
+       labels of an inactive variable reach its inactive array entry both
+       directly and through its vector e0 and cancel, so an error in segment
+       6 matches segment 7 alone, 7 is erased, and sources 0 to 2 are
+       committed wrong.
+     - high
+     - Every variable's labels go into the label RAM, the inactive array
+       starts cleared, and each variable with a non-zero vector, inactive
+       ones included, adds its accumulator once (unit specification section
+       8.9).
+     - check_ee2 (the case in a (32, 16) code: errors in the two parities of
+       the equal columns, and in the third column of the other residual
+       row, end ERRORS_DETECTED, and an error elsewhere is located), and
+       ``test-model`` (the eight-segment case against the model's explicit
+       H').
+   * - EE3
+     - RS (255, 223) with 30 erasures leaves two residual checks. Two wrong
+       segments give a syndrome proportional to one third column in about
+       87 % of cases, which is erased, and 31 segments are committed wrong.
+     - high
+     - CHECK decoding is defined for binary profiles only. A DECODE with
+       CHECK on an RS slot ends with BAD_DESCRIPTOR at dispatch and writes
+       no bitmap (interface specification section 5).
+     - check_bad_descriptor. No RS location exists to test.
+   * - EE4
+     - With trailers, segment 9 has a CRC-detectable error and segment 7 an
+       undetected one, both in stripe 0 of four. An attempt that ends at
+       stripe 0 reads no trailer, so location sees both errors, finds no
+       column and ends ERRORS_DETECTED.
+     - medium
+     - With trailers, the attempt issues no further store or test after a
+       failing stripe but still makes the first reads of the remaining
+       stripes, so every trailer is compared, and location runs only when no
+       CRC failed (interface specification sections 10.2 and 10.3).
+     - check_ee4 (retry limit 2: COMPLETE with 9 erased and 7 located;
+       retry limit 0: CRC_ERROR, with every trailer read).
+   * - EE5
+     - The team code loses parity segment 1,500 and source 7 arrives wrong.
+       Without RESTORE_PARITY the job has no data phase and completes with
+       nothing located.
+     - medium
+     - In CHECK mode the data phase runs whenever a residual check exists:
+       with no erasures, after a parity-only loss and when nothing is
+       determined (interface specification section 10.2).
+     - check_no_erasures, check_parity_only and check_nothing_determined,
+       binary only (see EE3).
+   * - EE6
+     - The check sums of the team code at erasure probability 0.40 cost about
+       80,000 cycles, 30 % of the decode, and a block with no erasures about
+       400,000 cycles.
+     - low
+     - Estimates corrected in the plan. The requirements set no target for
+       CHECK decoding, so the figures are measured and reported.
+     - ``make top-check-cycles`` (``doc/verification.rst`` section 5.1).

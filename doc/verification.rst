@@ -748,7 +748,36 @@ rs_decode            RS (255, 223), 32 erased, T = 1,024            150,000
 sample of 30 patterns to keep the run short under the simulator. The sample
 checks the same 99 % rate but is not the acceptance figure.
 
-5.1 Pattern shards
+5.1 CHECK decoding
+------------------
+
+The requirements set no target for DECODE with CHECK, so ``make
+top-check-cycles`` measures it and reports the figures as they are. Each
+case decodes the team code with T = 1,024 and trailers on the same memory
+model, first a DECODE without CHECK of the block and then a DECODE with
+CHECK of a copy of it. The runs are listed below.
+
+========================  ====================================================
+Run                       Case
+========================  ====================================================
+check_cycles_decode       ε = 0.40, no wrong segment
+check_cycles_located      ε = 0.40, one wrong source in stripe 0 with a valid
+                          trailer, located and decoded again
+check_cycles_no_erasures  no erasures and no wrong segment, so every check is
+                          residual and every segment is read
+========================  ====================================================
+
+Each run prints a ``MEASURE`` line with the record's cycles, attempts,
+located count and residual count, and one with the phases seen at the ports:
+the erasure bitmap read to the first segment read (structure phase), the
+first segment read to the record (data phases and everything between them),
+and the longest gap between two block reads. For a located error that gap
+holds the end of the first attempt, the location phase and the structure
+phase of the next attempt, which the ports do not separate unless the next
+attempt reads the erasure bitmap again. A figure counts only when the job
+completes as the model predicts.
+
+5.2 Pattern shards
 ------------------
 
 Every erasure pattern of ``accept_recovery`` and of the error-rate test
@@ -792,6 +821,8 @@ Target                                 Action
                                        the recovery patterns in shards
 ``make top-cer``                       the codeword error-rate table, in
                                        shards
+``make top-check-cycles``              the CHECK decoding measurements of
+                                       section 5.1
 =====================================  =======================================
 
 A test listed in ``dv/top/known_failures.list`` is run and reported as a
@@ -858,6 +889,26 @@ Where the specification leaves a choice, the testbench decides as follows.
   ``+jobs=N`` sets the stream length (36 steps by default, about two minutes
   of simulation). A fault kind not yet drawn is preferred in the second half
   of the stream.
+
+* CHECK tests place a job in its location phase by the ports alone: after
+  its first block read, the test waits until no read or write has been
+  outstanding for a given number of cycles (100 for an ABORT, 32 for a label
+  flip, up to 500 for a reset). On the team code the first attempt then has
+  ended after stripe 0, and location takes more than 2n cycles, so an ABORT
+  descriptor read 150 cycles later still finds location running. The cover
+  points ``c_abort_location`` and ``c_reset_location`` confirm the placement
+  in ``make coverage``.
+* The check label RAM is found by the fragments ``peel`` and ``label`` of
+  its wrapper's path. The unit specification lists the RAM (section 14) but
+  not its instance name, and its word layout is taken to be one word a
+  variable, as section 8.9 describes.
+* Without trailers, the specification ends the attempt at the end of the
+  first failing stripe, and operations already issued still run. The
+  harness does not bound the reads of later stripes, because the model lists
+  them as free (``Prediction::data_reads``).
+* ``pen_regs.h`` is expected to name the new counters
+  ``PEN_STAT_LOCATED`` and ``PEN_STAT_OUT_ERRORS_DETECTED``, after the
+  pattern of the other counters.
 
 7.1 Chosen SRAM words
 ---------------------

@@ -196,21 +196,6 @@ void check_trailers_read(Env& env, const Job& job, const Block& block) {
   }
 }
 
-// Highest stripe of the block read by the job
-int32_t last_stripe_read(const Env& env, const Job& job, const Block& block) {
-  int32_t last = -1;
-  for (const ReadLog& log : env.axi.reads) {
-    if (log.cycle < job.post_cycle || log.cycle > job.done_cycle) continue;
-    for (uint32_t b = 0; b < log.beats; b++) {
-      uint64_t at = log.addr + 16ull * b;
-      if (at < block.base || at >= block.base + block.bytes()) continue;
-      uint32_t offset = static_cast<uint32_t>((at - block.base) % block.stride);
-      if (offset < block.T) last = std::max<int32_t>(last, static_cast<int32_t>(offset / pen::STRIPE_BYTES));
-    }
-  }
-  return last;
-}
-
 // ============================================================================
 // Phases seen at the ports
 // ============================================================================
