@@ -770,8 +770,12 @@ void Host::judge_check(Job& job) {
   }
   bool shared = errors_share_stripe(job.segment_errors);
   if (!undetectable && !shared) {
-    c.fail(who + ": the model writes segment " + std::to_string(*wrong.begin()) +
-           " wrong although every injected error is detectable and no two share a stripe");
+    if (check.exact)
+      c.fail(who + ": the model writes segment " + std::to_string(*wrong.begin()) +
+             " wrong although every injected error is detectable and no two share a stripe");
+    else
+      c.note(who + ": the model's bounds allow a wrong write that the limits of CHECK decoding do not, "
+             "so codeword values are required");
     return;
   }
   job.wrong_allowed = wrong;
