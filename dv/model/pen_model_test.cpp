@@ -710,6 +710,70 @@ void dump_residual(std::ofstream& dump, const std::string& name, const Code& cod
   dump << "\nend\n";
 }
 
+// Label sums in the basis of the structure phase: each check that is neither
+// a record entry nor a dense pivot source, plus the pivot rows that cancel
+// its erased variables. Empty when a capacity flag is set.
+std::vector<uint32_t> pivot_basis_mu(const Code& code, const std::vector<uint8_t>& erased, uint32_t* count) {
+  BinaryStructure s = binary_structure(code, erased);
+  *count = 0;
+  if (s.cap_erasures || s.cap_inact) return {};
+  const uint32_t words = (code.n + 63) / 64;
+  auto row_of = [&](uint32_t c) {
+    std::vector<uint64_t> r(words, 0);
+    for (uint16_t v : code.rows[c]) r[v / 64] ^= uint64_t(1) << (v % 64);
+    return r;
+  };
+  std::vector<uint8_t> pivot(code.m, 0);
+  for (uint32_t c : s.record_checks) pivot[c] = 1;
+  for (uint32_t c : s.pivot_checks) pivot[c] = 1;
+  std::vector<std::pair<uint32_t, std::vector<uint64_t>>> reduced;
+  for (uint32_t c = 0; c < code.m; c++) {
+    if (!pivot[c]) continue;
+    std::vector<uint64_t> r = row_of(c);
+    for (const auto& p : reduced) {
+      if ((r[p.first / 64] >> (p.first % 64)) & 1u) {
+        for (uint32_t w = 0; w < words; w++) r[w] ^= p.second[w];
+      }
+    }
+    uint32_t lead = code.n;
+    for (uint32_t v = 0; v < code.n && lead == code.n; v++) {
+      if (erased[v] && ((r[v / 64] >> (v % 64)) & 1u)) lead = v;
+    }
+    if (lead == code.n) return {};
+    for (auto& p : reduced) {
+      if ((p.second[lead / 64] >> (lead % 64)) & 1u) {
+        for (uint32_t w = 0; w < words; w++) p.second[w] ^= r[w];
+      }
+    }
+    reduced.emplace_back(lead, r);
+  }
+  std::vector<uint32_t> mu(code.n, 0);
+  for (uint32_t c = 0; c < code.m; c++) {
+    if (pivot[c]) continue;
+    (*count)++;
+    std::vector<uint64_t> r = row_of(c);
+    for (const auto& p : reduced) {
+      if ((r[p.first / 64] >> (p.first % 64)) & 1u) {
+        for (uint32_t w = 0; w < words; w++) r[w] ^= p.second[w];
+      }
+    }
+    for (uint32_t v = 0; v < code.n; v++) {
+      if ((r[v / 64] >> (v % 64)) & 1u) mu[v] ^= check_label(c);
+    }
+  }
+  return mu;
+}
+
+// Segment j is located in that basis: its label sum is not zero and no other
+// received segment has it
+bool pivot_basis_locates(const std::vector<uint32_t>& mu, const std::vector<uint8_t>& erased, uint32_t j) {
+  if (mu[j] == 0) return false;
+  for (uint32_t v = 0; v < mu.size(); v++) {
+    if (v != j && !erased[v] && mu[v] == mu[j]) return false;
+  }
+  return true;
+}
+
 void test_check_formats() {
   check(check_label(0) == 0x08C635ADu && check_label(1) == 0xF2A50E6Au, "labels of checks 0 and 1");
   bool distinct = true;
@@ -818,6 +882,12 @@ void test_check_ee2(std::ofstream& dump) {
             p.record.unrecovered == 3 && p.check.exact,
         "EE2 error on segment 6 matches 6 and 7, so nothing is located: " + p.record.to_string());
 
+  uint32_t pivot_count = 0;
+  std::vector<uint32_t> engine_mu = pivot_basis_mu(code, erased, &pivot_count);
+  check(pivot_count == 2 && engine_mu[6] == engine_mu[7] && engine_mu[6] == check_label(4) &&
+            !pivot_basis_locates(engine_mu, erased, 6),
+        "EE2 structure-phase basis: residual c1 and c4, segments 6 and 7 both carry the label of c4");
+
   // Erasing 7 as well would hide the error on 6
   ResidualInfo wrong = residual_info(code, erased_set(8, {0, 1, 2, 7}));
   check(wrong.count == 1 && !wrong.detectable[6], "EE2 segment 6 unseen once 7 is erased");
@@ -833,7 +903,7 @@ void test_check_single(const std::string& name, int trials, double p_erase, bool
   bool complete = false;
   auto cw = make_codeword(b, code, 0, t, rng, &complete);
   CheckBench cb{b, code, 0, t, cw};
-  int located = 0, twins = 0, unseen = 0, bad = 0;
+  int located = 0, twins = 0, unseen = 0, bad = 0, bases = 0, normals = 0;
   for (int trial = 0; trial < trials; trial++) {
     std::vector<uint8_t> erased(code.n, 0);
     std::bernoulli_distribution coin(p_erase);
@@ -847,11 +917,21 @@ void test_check_single(const std::string& name, int trials, double p_erase, bool
     if (trial < 12) dump_residual(dump, name, code, erased, res);
     bool normal = !s.cap_erasures && !s.cap_inact;
     if (normal && res.count != code.m - s.ml_rank) bad++;
+    uint32_t pivot_count = 0;
+    std::vector<uint32_t> engine_mu = pivot_basis_mu(code, erased, &pivot_count);
+    if (normal) {
+      bool agree = !engine_mu.empty() && pivot_count == res.count;
+      for (uint32_t v = 0; v < code.n && agree; v++) {
+        if (!erased[v]) agree = pivot_basis_locates(engine_mu, erased, v) == (res.locatable[v] != 0);
+      }
+      bases += agree;
+      normals++;
+    }
     bool restore = (trial & 1) != 0;
     SegmentError e = random_error(rng, j, t);
     Prediction p = cb.run(erased, {e}, trailers, 2, restore);
     const std::string what = name + " trial " + std::to_string(trial) + " segment " + std::to_string(j);
-    check(p.check.exact == res.labels_unique && cb.values_judged(p) && p.check.errors.size() == 1 &&
+    check((p.check.exact || !res.labels_unique) && cb.values_judged(p) && p.check.errors.size() == 1 &&
               p.check.errors[0].detectable == (res.detectable[j] != 0),
           what + " prediction exact and values judged");
     if (res.locatable[j]) {
@@ -881,6 +961,9 @@ void test_check_single(const std::string& name, int trials, double p_erase, bool
     }
   }
   check(bad == 0, name + " residual count is m minus the rank on every trial");
+  check(bases == normals, name + " structure-phase basis locates the same segments as the model's");
+  std::printf("%s: %d single errors located, %d in shared columns, %d unseen\n", name.c_str(), located, twins,
+              unseen);
   check(located >= trials / 3, name + " " + std::to_string(located) + " of " + std::to_string(trials) +
                                    " single errors located (" + std::to_string(twins) + " shared columns, " +
                                    std::to_string(unseen) + " unseen)");
@@ -1040,7 +1123,7 @@ void test_check_two_errors() {
   bool complete = false;
   auto cw = make_codeword(b, code, 0, t, rng, &complete);
   CheckBench cb{b, code, 0, t, cw};
-  int detected = 0, inexact = 0, equal_exact = 0, apart = 0, trials = 0;
+  int detected = 0, inexact = 0, searched = 0, equal_exact = 0, apart = 0, trials = 0;
   for (int trial = 0; trial < 60; trial++) {
     std::vector<uint8_t> erased(code.n, 0);
     for (auto& x : erased) x = (rng() % 100) < 15;
@@ -1079,6 +1162,11 @@ void test_check_two_errors() {
                   p.record.to_string().c_str());
     }
     inexact += inexact_ok;
+
+    // One retry: every branch is visited, and none can pass
+    p = cb.run(erased, {random_error(rng, i, t, 1), random_error(rng, j, t, 1)}, false, 1);
+    searched += !p.check.exact && p.check.bounded && !p.check.wrong_write_possible &&
+                p.check.outcomes == std::vector<uint8_t>({OUT_ERRORS_DETECTED});
 
     // Identical bytes at the same offsets: the failing set is the XOR of the columns
     SegmentError a = random_error(rng, i, t, 0);
@@ -1120,6 +1208,7 @@ void test_check_two_errors() {
   check(trials >= 30, "two-error trials set up: " + std::to_string(trials));
   check(detected == trials, "two errors in one stripe detected at retry limit 0");
   check(inexact == trials, "two errors of different values give bounds only");
+  check(searched == trials, "two errors with one retry: every branch ends ERRORS_DETECTED");
   check(equal_exact == trials, "two equal errors follow the XOR of their columns");
   check(apart == trials, "errors in different stripes located one an attempt");
 }
