@@ -168,6 +168,15 @@ this release.
   of the head register the phase would not end.
 * ``pen_codemem``, ``pen_sched`` and ``pen_sched_rs`` have no testbench of
   their own and are tested at the top level only.
+* The reference model predicts a CHECK job exactly only where the location
+  does not depend on the basis of H' (section 12 of ``doc/verification.rst``).
+  Two wrong segments with different error bytes in one stripe and a retry
+  left get bounds only. The bound on wrong writes assumes that the job stays
+  below both capacity limits while the retries are spent, judged with a
+  margin of four inactivations a located segment, and it is void past
+  300,000 searched sets.
+* The model assumes no collision of label sums in the engine's basis, whose
+  probability is near n / 2^32 for a single error.
 * Two cover points of the test plan are measured through a condition on the
   nets between units rather than inside the unit ("determined variable
   depending on a free inactive one", "reset in the dense step"), as

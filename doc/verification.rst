@@ -973,6 +973,88 @@ Target                  Content
                         pending
 ``make test-model``     the reference model: record fields, structure phases
                         against the rank rule with galois, RS root and
-                        systematic tables, capacity rules
+                        systematic tables, capacity rules, and CHECK
+                        decoding (section 12)
 ``make test-top``       the top-level tests of sections 2 to 5
 ======================  ======================================================
+
+12 Reference model of CHECK decoding
+====================================
+
+The model forms the residual parity-check matrix H' of each attempt by its
+own Gauss-Jordan elimination of the erased columns (``residual_info`` in
+``dv/model/pen_model_check.cpp``), without the decoding program. Row r of H'
+is a check that is not one of the model's pivots plus the pivot rows that
+cancel its erased variables, and it carries that check's label. Under a
+capacity flag the system holds only the checks whose erased variables plain
+peeling resolves. The engine's H' can be another basis of the same row
+space, because its pivots follow the peeling order.
+
+The predictions below hold in every basis, and the model makes only these.
+
+* A stripe fails when some byte of it gives a non-zero syndrome, so the
+  first failing stripe and the detection of any error pattern are exact.
+* A segment is located when every non-zero bit-plane syndrome of the first
+  failing stripe is one vector s and exactly one received segment has s as
+  its column. A single wrong segment, or several with equal error bytes at
+  the same offsets, are predicted so.
+* The model also locates by label sums in its own basis, as the
+  specification defines it, and marks the prediction inexact where the two
+  disagree (a label collision in its basis).
+
+Where the stripe holds more than one distinct syndrome and a retry is left,
+the failing set depends on the basis and ``Prediction::check.exact`` is
+clear. ``check.outcomes``, ``check.may_write`` and
+``check.wrong_write_possible`` then bound every run. The model visits every
+location the engine could make (any received segment with a non-zero
+column) while at most 400 erased sets are needed, and ``check.bounded`` is
+set. Past that it uses the rule that erasing a set S of received segments
+hides the errors exactly when every syndrome of the block lies in the span
+of the columns of S, and searches the sets S of at most the remaining retries
+that do not hold every wrong segment. That search covers at most 300,000
+sets and assumes that the job stays below both capacity limits, with a
+margin of four inactivations a located segment. Otherwise wrong writes are
+reported as possible.
+
+The model decodes the memory as it is, errors included. Every predicted
+payload and trailer carries ``correct``, which is set when its value equals
+the decode of the same erased set with the injected errors taken out
+(``Faults::segment_errors``). ``check.errors`` gives each injected error its
+detectability by the first attempt's H' and its fate (erased, CRC failure,
+located, unseen at commit, present at ERRORS_DETECTED).
+
+The self-test checks the cases below, and ``dv/check/check_galois.py``
+recomputes, for 63 dumped erased sets, the residual count, the row space of
+H' as the left null space of the erased columns applied to the received
+ones, the detectable and locatable segments and every label sum.
+
+=========================  ===================================================
+Case                       Content
+=========================  ===================================================
+labels and formats         λ(0) and λ(1), every label of 16,384 checks
+                           distinct and not zero, the CHECK bit, the record
+                           fields, ENCODE with CHECK and CHECK on an RS slot
+review case EE1            rank 1 short, c0 + c1 + c2 residual on segments 3
+                           to 6, an error on segment 3 detected
+review case EE2            segments 6 and 7 share their column in the model's
+                           basis and in the structure phase's, so an error on
+                           6 ends ERRORS_DETECTED with nothing located
+single errors              five codes of 32 to 256 segments: located segments
+                           decode as if erased, shared columns end
+                           ERRORS_DETECTED, unseen errors commit, and the
+                           structure phase's basis locates the same segments
+residual values            each row of H' equals the plain sum of its check
+                           over the block that the model's pivots decode
+no skipped data phase      no erasures, parity lost without RESTORE_PARITY and
+                           nothing determined, with and without an error
+unseen errors              no residual check: parity written wrong and flagged
+two errors                 detection at retry limit 0, bounds with retries,
+                           equal errors by the XOR of their columns, errors
+                           in different stripes located one an attempt
+CRC first                  a CRC failure and a hidden error in stripe 0, retry
+                           limits 0, 1 and 2, and read errors before and after
+                           a failing stripe
+capacity                   the 129th inactivation and more than 4,096 erasures:
+                           the narrower residual count, unseen and located
+                           errors
+=========================  ===================================================
