@@ -988,7 +988,10 @@ is a check that is not one of the model's pivots plus the pivot rows that
 cancel its erased variables, and it carries that check's label. Under a
 capacity flag the system holds only the checks whose erased variables plain
 peeling resolves. The engine's H' can be another basis of the same row
-space, because its pivots follow the peeling order.
+space, because its pivots follow the peeling order. ``residual_info_pivots``
+gives H' in the basis that a given pivot set fixes, so a unit testbench that
+reads the record and the dense pivot sources of ``pen_peel`` gets the
+engine's own label sums.
 
 The predictions below hold in every basis, and the model makes only these.
 

@@ -349,6 +349,15 @@ struct ResidualInfo {
 ResidualInfo residual_info(const Code& code, const std::vector<uint8_t>& erased, bool capacity);
 ResidualInfo residual_info(const Code& code, const std::vector<uint8_t>& erased);
 
+// H' in the basis that a set of pivot checks fixes: every other check of the
+// system plus the pivot rows that cancel its erased variables. Given the
+// engine's pivots (its record checks and dense pivot sources, or the kept
+// record checks under a capacity flag) the label sums are the engine's own.
+// Throws when the pivots are not independent on the erased columns or do not
+// span them.
+ResidualInfo residual_info_pivots(const Code& code, const std::vector<uint8_t>& erased, bool capacity,
+                                  const std::vector<uint32_t>& pivots);
+
 // An error injected into a received segment: pattern is XORed into the
 // payload from offset on. With recompute_trailer the trailer is rewritten to
 // the CRC of the corrupted payload, so the CRC does not catch it.

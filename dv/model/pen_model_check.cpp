@@ -69,7 +69,13 @@ std::vector<uint8_t> peel_closure(const Code& code, const std::vector<uint8_t>& 
 // Residual parity-check matrix
 // ============================================================================
 
-ResidualInfo residual_info(const Code& code, const std::vector<uint8_t>& erased, bool capacity) {
+namespace {
+
+// Without given pivots the model picks its own, lowest row first. Given
+// pivots must be checks of the system that are independent on the erased
+// columns and span them.
+ResidualInfo build_residual(const Code& code, const std::vector<uint8_t>& erased, bool capacity,
+                            const std::vector<uint32_t>* given) {
   if (code.kind != KIND_BINARY) throw std::runtime_error("residual_info on an RS code");
   const uint32_t n = code.n;
   const uint32_t m = code.m;
@@ -104,25 +110,58 @@ ResidualInfo residual_info(const Code& code, const std::vector<uint8_t>& erased,
     if (any) active.push_back(c);
   }
 
-  // Elimination of the erased columns, lowest row first
+  // Elimination of the erased columns
   std::vector<uint8_t> pivot(m, 0);
-  for (uint32_t v = 0; v < n; v++) {
-    if (!erased[v]) continue;
-    size_t at = active.size();
-    for (size_t i = 0; i < active.size(); i++) {
-      if (bit(row[active[i]], v)) {
-        at = i;
-        break;
+  if (given) {
+    std::vector<std::pair<uint32_t, uint32_t>> lead;
+    for (uint32_t p : *given) {
+      if (p >= m || !in_system[p] || pivot[p]) throw std::runtime_error("residual_info: bad pivot check");
+      for (const auto& q : lead) {
+        if (bit(row[p], q.first)) {
+          for (uint32_t w = 0; w < words; w++) row[p][w] ^= row[q.second][w];
+        }
+      }
+      uint32_t v = n;
+      for (uint32_t u = 0; u < n && v == n; u++) {
+        if (erased[u] && bit(row[p], u)) v = u;
+      }
+      if (v == n) throw std::runtime_error("residual_info: dependent pivot check");
+      for (const auto& q : lead) {
+        if (bit(row[q.second], v)) {
+          for (uint32_t w = 0; w < words; w++) row[q.second][w] ^= row[p][w];
+        }
+      }
+      lead.emplace_back(v, p);
+      pivot[p] = 1;
+      info.rank++;
+    }
+    for (uint32_t c : active) {
+      if (pivot[c]) continue;
+      for (const auto& q : lead) {
+        if (bit(row[c], q.first)) {
+          for (uint32_t w = 0; w < words; w++) row[c][w] ^= row[q.second][w];
+        }
       }
     }
-    if (at == active.size()) continue;
-    uint32_t p = active[at];
-    pivot[p] = 1;
-    info.rank++;
-    active.erase(active.begin() + long(at));
-    for (uint32_t c : active) {
-      if (!bit(row[c], v)) continue;
-      for (uint32_t w = 0; w < words; w++) row[c][w] ^= row[p][w];
+  } else {
+    for (uint32_t v = 0; v < n; v++) {
+      if (!erased[v]) continue;
+      size_t at = active.size();
+      for (size_t i = 0; i < active.size(); i++) {
+        if (bit(row[active[i]], v)) {
+          at = i;
+          break;
+        }
+      }
+      if (at == active.size()) continue;
+      uint32_t p = active[at];
+      pivot[p] = 1;
+      info.rank++;
+      active.erase(active.begin() + long(at));
+      for (uint32_t c : active) {
+        if (!bit(row[c], v)) continue;
+        for (uint32_t w = 0; w < words; w++) row[c][w] ^= row[p][w];
+      }
     }
   }
   if (capacity && info.rank != resolved_count) {
@@ -139,7 +178,7 @@ ResidualInfo residual_info(const Code& code, const std::vector<uint8_t>& erased,
       while (x) {
         uint32_t j = w * 64 + uint32_t(__builtin_ctzll(x));
         x &= x - 1;
-        if (erased[j]) throw std::logic_error("residual_info: erased column left in a residual row");
+        if (erased[j]) throw std::runtime_error("residual_info: pivots leave an erased column in a residual row");
         r.segments.push_back(j);
       }
     }
@@ -185,9 +224,20 @@ ResidualInfo residual_info(const Code& code, const std::vector<uint8_t>& erased,
   return info;
 }
 
+}  // namespace
+
+ResidualInfo residual_info(const Code& code, const std::vector<uint8_t>& erased, bool capacity) {
+  return build_residual(code, erased, capacity, nullptr);
+}
+
 ResidualInfo residual_info(const Code& code, const std::vector<uint8_t>& erased) {
   BinaryStructure b = binary_structure(code, erased);
   return residual_info(code, erased, b.cap_erasures || b.cap_inact);
+}
+
+ResidualInfo residual_info_pivots(const Code& code, const std::vector<uint8_t>& erased, bool capacity,
+                                  const std::vector<uint32_t>& pivots) {
+  return build_residual(code, erased, capacity, &pivots);
 }
 
 // ============================================================================

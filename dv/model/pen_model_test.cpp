@@ -924,6 +924,11 @@ void test_check_single(const std::string& name, int trials, double p_erase, bool
       for (uint32_t v = 0; v < code.n && agree; v++) {
         if (!erased[v]) agree = pivot_basis_locates(engine_mu, erased, v) == (res.locatable[v] != 0);
       }
+      std::vector<uint32_t> pivots = s.record_checks;
+      pivots.insert(pivots.end(), s.pivot_checks.begin(), s.pivot_checks.end());
+      ResidualInfo engine = residual_info_pivots(code, erased, false, pivots);
+      agree &= engine.mu == engine_mu && engine.count == res.count && engine.detectable == res.detectable &&
+               engine.locatable == res.locatable && engine.twin == res.twin;
       bases += agree;
       normals++;
     }
@@ -1305,6 +1310,9 @@ void test_check_capacity(std::ofstream& dump) {
     check(s.cap_inact && res.capacity && res.count == narrow(code, erased, s),
           "129th inactivation: residual checks of the iterative result, " + std::to_string(res.count));
     check(res.count < code.m - s.ml_rank, "capacity rule is narrower than m minus the rank");
+    ResidualInfo kept = residual_info_pivots(code, erased, true, s.record_checks);
+    check(kept.count == res.count && kept.detectable == res.detectable && kept.locatable == res.locatable,
+          "capacity: the kept record entries as pivots give the same row space");
     Prediction p = cb.run(erased, {}, false, 1, true);
     check(p.record.cap_inact && p.record.residual == res.count && p.check.exact && cb.values_judged(p) &&
               (p.record.outcome == OUT_PARTIAL || p.record.outcome == OUT_COMPLETE),
