@@ -511,27 +511,30 @@ bool in_span(const std::vector<std::pair<uint32_t, Bits>>& basis, Bits v) {
 
 std::vector<Bits> CheckJob::syndrome_basis(const ResidualInfo& res) {
   const uint32_t total = d_.seg_size / 8;
+  const uint32_t per_stripe = STRIPE_BYTES / 8;
   const uint32_t rows = res.count;
   const uint32_t row_words = (rows + 63) / 64;
   std::vector<std::pair<uint32_t, Bits>> basis;
-  std::vector<uint64_t> acc(total);
-  std::vector<Bits> planes(total * 64, Bits(row_words, 0));
-  for (uint32_t r = 0; r < rows; r++) {
-    std::fill(acc.begin(), acc.end(), 0);
-    for (uint32_t j : res.rows[r].segments) {
-      const Bits& x = payload(j);
-      for (uint32_t w = 0; w < total; w++) acc[w] ^= x[w];
-    }
-    for (uint32_t w = 0; w < total; w++) {
-      uint64_t x = acc[w];
-      while (x) {
-        uint32_t b = uint32_t(__builtin_ctzll(x));
-        x &= x - 1;
-        flip(planes[w * 64 + b], r);
+  for (uint32_t first = 0; first < total; first += per_stripe) {
+    uint32_t words = std::min(per_stripe, total - first);
+    std::vector<Bits> planes(words * 64, Bits(row_words, 0));
+    for (uint32_t r = 0; r < rows; r++) {
+      Bits acc(words, 0);
+      for (uint32_t j : res.rows[r].segments) {
+        const Bits& x = payload(j);
+        for (uint32_t w = 0; w < words; w++) acc[w] ^= x[first + w];
+      }
+      for (uint32_t w = 0; w < words; w++) {
+        uint64_t x = acc[w];
+        while (x) {
+          uint32_t b = uint32_t(__builtin_ctzll(x));
+          x &= x - 1;
+          flip(planes[w * 64 + b], r);
+        }
       }
     }
+    for (Bits& v : planes) reduce_into(basis, std::move(v));
   }
-  for (Bits& v : planes) reduce_into(basis, std::move(v));
   std::vector<Bits> out;
   for (auto& b : basis) out.push_back(std::move(b.second));
   return out;
