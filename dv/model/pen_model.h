@@ -330,7 +330,7 @@ struct ResidualRow {
 
 struct ResidualInfo {
   bool     capacity = false;         // capacity rule of the iterative result
-  uint32_t count    = 0;             // residual checks, m - rank
+  uint32_t count    = 0;             // residual checks: system rows minus rank
   uint32_t rank     = 0;             // rank of the erased columns of the system
   std::vector<ResidualRow>           rows;
   std::vector<std::vector<uint32_t>> columns;   // per segment: rows with a one
@@ -478,8 +478,9 @@ struct CheckPrediction {
   std::vector<uint8_t>  outcomes;              // possible outcomes, ascending
   std::vector<uint32_t> may_write;             // segments possibly written
   bool                  wrong_write_possible = false;
-  bool                  bounded = true;        // false: branch search cut short,
-                                               // so bounds are not complete
+  // Set when every branch was visited. Otherwise the bounds follow a wider
+  // rule, and wrong_write_possible is also set where that rule gives none.
+  bool                  bounded = true;
 };
 
 struct Prediction {
