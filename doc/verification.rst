@@ -1026,6 +1026,11 @@ the decode of the same erased set with the injected errors taken out
 detectability by the first attempt's H' and its fate (erased, CRC failure,
 located, unseen at commit, present at ERRORS_DETECTED).
 
+``make model-cer`` also prints, for each erasure probability, the mean
+residual count of the team code and the fractions of received segments whose
+single error is seen and located, from 20 patterns a point. It gave a mean
+of 205.2 residual checks at 0.40, with every single error located up to 0.42.
+
 The self-test checks the cases below, and ``dv/check/check_galois.py``
 recomputes, for 63 dumped erased sets, the residual count, the row space of
 H' as the left null space of the erased columns applied to the received

@@ -2,6 +2,7 @@
 // pen_model_cer.cpp : codeword error rate against erasure probability
 // ============================================================================
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -76,6 +77,30 @@ int main(int argc, char** argv) {
                 singleton(code.n, code.k, eps), inact / trials);
   }
   std::printf("\nThe engine column applies the capacity of 4,096 erasures and 128 inactivations.\n");
+
+  // CHECK decoding: residual checks and single errors that are seen and located
+  int check_trials = std::max(1, trials / 15);
+  std::printf("\nCHECK decoding, %d trials a point, fractions of the received segments.\n\n", check_trials);
+  std::printf("%8s  %14s  %10s  %10s\n", "epsilon", "residual (mean)", "seen", "located");
+  for (double eps : points) {
+    std::mt19937_64 rng(seed * 7919ull + uint64_t(eps * 1000));
+    std::bernoulli_distribution coin(eps);
+    double residual = 0, seen = 0, located = 0, received = 0;
+    for (int t = 0; t < check_trials; t++) {
+      std::vector<uint8_t> erased(code.n);
+      for (auto& x : erased) x = coin(rng) ? 1 : 0;
+      ResidualInfo res = residual_info(code, erased);
+      residual += res.count;
+      for (uint32_t j = 0; j < code.n; j++) {
+        if (erased[j]) continue;
+        received += 1;
+        seen += res.detectable[j];
+        located += res.locatable[j];
+      }
+    }
+    std::printf("%8.2f  %14.1f  %10.4f  %10.4f\n", eps, residual / check_trials, seen / received,
+                located / received);
+  }
   if (inconsistent) {
     std::printf("FAIL %d trials where inactivation and rank disagree\n", inconsistent);
     return 1;
