@@ -330,7 +330,7 @@ struct ResidualRow {
 
 struct ResidualInfo {
   bool     capacity = false;         // capacity rule of the iterative result
-  uint32_t count    = 0;             // residual checks, m - rank
+  uint32_t count    = 0;             // residual checks: system rows minus rank
   uint32_t rank     = 0;             // rank of the erased columns of the system
   std::vector<ResidualRow>           rows;
   std::vector<std::vector<uint32_t>> columns;   // per segment: rows with a one
@@ -348,6 +348,15 @@ struct ResidualInfo {
 // second form takes the flags from the structure phase of the erased set.
 ResidualInfo residual_info(const Code& code, const std::vector<uint8_t>& erased, bool capacity);
 ResidualInfo residual_info(const Code& code, const std::vector<uint8_t>& erased);
+
+// H' in the basis that a set of pivot checks fixes: every other check of the
+// system plus the pivot rows that cancel its erased variables. Given the
+// engine's pivots (its record checks and dense pivot sources, or the kept
+// record checks under a capacity flag) the label sums are the engine's own.
+// Throws when the pivots are not independent on the erased columns or do not
+// span them.
+ResidualInfo residual_info_pivots(const Code& code, const std::vector<uint8_t>& erased, bool capacity,
+                                  const std::vector<uint32_t>& pivots);
 
 // An error injected into a received segment: pattern is XORed into the
 // payload from offset on. With recompute_trailer the trailer is rewritten to
@@ -469,8 +478,9 @@ struct CheckPrediction {
   std::vector<uint8_t>  outcomes;              // possible outcomes, ascending
   std::vector<uint32_t> may_write;             // segments possibly written
   bool                  wrong_write_possible = false;
-  bool                  bounded = true;        // false: branch search cut short,
-                                               // so bounds are not complete
+  // Set when every branch was visited. Otherwise the bounds follow a wider
+  // rule, and wrong_write_possible is also set where that rule gives none.
+  bool                  bounded = true;
 };
 
 struct Prediction {
