@@ -32,6 +32,7 @@ Source   Testbench             Runs
 =======  ====================  ================================================
 axi      ``dv/units/axi``      ``AXI_RUN_ARGS`` of its ``unit.mk``
 peel     ``dv/units/peel``     ``PEEL_RUN_ARGS`` of its ``unit.mk``
+inact    ``dv/units/inact``    ``INACT_RUN_ARGS`` of its ``unit.mk``
 xeng     ``dv/units/xeng``     ``XENG_RUN_ARGS`` of its ``unit.mk``
 edac     ``dv/units/edac``     seed ``EDAC_SEED`` of its ``unit.mk``
 dense    ``dv/units/dense``    ``DENSE_RUN_ARGS`` of its ``unit.mk``

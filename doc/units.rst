@@ -810,6 +810,13 @@ until its last entry has been sent and taken by ``pen_dense``. A LABEL reads
 the vector through the same RAM port as a TERM, and an uncorrectable vector
 sets ``o_err`` and leaves the array unchanged.
 
+An LSEND is taken once the reads of earlier TERMs and LABELs have returned,
+no row is held for ``pen_dense`` and ``i_dense_idle`` is high, so every
+earlier row has been reduced before the first entry. Its entries leave in
+column order, one a cycle, from the second cycle after the LSEND is taken. A
+LABEL or ROW waits while an LSEND is sending. The array keeps its values, so
+a later LSEND sends them again with the LABELs taken since.
+
 ==================  ====  ===============  ====================================
 Port                Dir   Type             Function
 ==================  ====  ===============  ====================================
@@ -892,6 +899,12 @@ and ``o_idle`` is low while an entry is being applied. The query response of
 index i carries ``src_label[i]`` beside ``src_check``. The sums make the
 transposed transform of section 8.9: the label of a pivot source is the sum
 of the labels of the pivot columns whose transform names it.
+
+An entry selects the transform of its column through the multiplexer of the
+query port, so a query must not be requested in the cycle of an entry. An
+entry must also not arrive while a row is held or being reduced. The
+transform is registered with the label and the source labels are updated in
+the next cycle, so a query from the second cycle after an entry sees it.
 
 ==================  ====  ===============  ====================================
 Port                Dir   Type             Function

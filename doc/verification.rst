@@ -801,17 +801,35 @@ query               response exactly one cycle after each request, pivot and
                     section 10 of the unit specification gives them
 transform           the XOR of the accepted rows named by the transform
                     equals the model's pivot row of the column
-idle                low in the cycle after a row or test is accepted, high
-                    before each ``i_start``
+source labels       the source label of each source below the rank equals
+                    the harness's own solution of the transposed transform,
+                    zero at and above the rank and in a phase without
+                    label entries
+idle                low in the cycle after a row or test is accepted and in
+                    the cycle after a label entry, high before each
+                    ``i_start``
 reset               ready outputs low in every reset cycle, test and query
                     valids low from the second
 ==================  ==========================================================
+
+The harness finds the expected source labels without the model's transforms.
+With S the sources and P the pivot columns, the pivot rows restricted to P are
+the identity, so the transform is the inverse of S restricted to P, and the
+source labels x solve, for each pivot column p, the XOR of x[s] over the
+sources with bit p set equal to the label sum of column p. The harness solves
+this system by Gauss-Jordan elimination over GF(2). After the rows and
+tests, most cases send one to three label streams, alternating whole streams
+of columns 0 to 127 one a cycle with streams of random columns at a random
+rate, before the queries.
 
 The cases are listed below.
 
 =========================  ===================================================
 Case                       Content
 =========================  ===================================================
+labels_worked_case         rows {0,1}, {1,2} and {0,2} over 3 columns, label
+                           entries on columns 0, 1, 2 and 5, source labels
+                           compared with values worked by hand
 full_rank_*                128 columns, rank 128 from 150 and from 400 dense
                            rows, and a staircase whose every insertion
                            substitutes back into earlier pivot rows
@@ -827,6 +845,8 @@ contention_*               rows and tests offered together every cycle
 reset_mid_*, after_reset*  reset during the rows, a phase without
                            ``i_start`` that registers a column in the first
                            cycle after reset, then one with it
+labels_full_rate*          label entries every cycle at rank 128 and at rank
+                           90 of 128
 rate_rows                  200 rows and 200 tests offered every cycle
 =========================  ===================================================
 
@@ -957,6 +977,14 @@ Target                  Content
                         in a stale stripe-state word, CRC across one-beat
                         last stripes in RS order, and a CRC failure on the
                         last read with the check trailing the read data
+``make test-inact``     ``pen_inact`` label array against a model of the
+                        commands of section 9 of the unit specification:
+                        a worked case, LABELs next to an LSEND, a start that
+                        clears the array, an LSEND behind rows held by
+                        ``pen_dense``, corrected and uncorrectable vectors
+                        with the error flag and SEC-DED events, random
+                        programs of every command with random readiness of
+                        ``pen_dense``, and reset in mid-stream
 ``make test-regs``      ``pen_regs``: reset values, the register map of the
                         interface specification, every statistics counter
                         saturating at 0xFFFFFFFF (``saturate_each``), the

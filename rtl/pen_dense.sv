@@ -34,6 +34,11 @@ module pen_dense
     output logic [INACT_W-1:0] o_rank,
     output logic               o_idle,
 
+    // label array entries of pen_inact
+    input logic               i_lab_valid,
+    input logic [  COL_W-1:0] i_lab_col,
+    input logic [LABEL_W-1:0] i_lab,
+
     // result query
     input  logic                    i_dq_valid,
     input  logic        [COL_W-1:0] i_dq_index,
@@ -48,62 +53,72 @@ module pen_dense
   // ==========================================================================
 
   // column registration
-  logic        [INACT_W-1:0]            cols_r;
-  logic        [INACT_W-1:0]            cols_nxt;
-  logic        [   COLS-1:0][IDX_W-1:0] col_var_r;
-  gf2_vec_t                             col_mask;
+  logic        [INACT_W-1:0]              cols_r;
+  logic        [INACT_W-1:0]              cols_nxt;
+  logic        [   COLS-1:0][  IDX_W-1:0] col_var_r;
+  gf2_vec_t                               col_mask;
 
   // pivot rows, transforms and sources
-  logic        [   COLS-1:0]            pivot_r;
-  logic        [   COLS-1:0]            pivot_nxt;
-  gf2_vec_t    [   COLS-1:0]            prow_r;
-  gf2_vec_t    [   COLS-1:0]            ptrans_r;
-  logic        [   COLS-1:0][IDX_W-1:0] src_check_r;
-  logic        [INACT_W-1:0]            rank_r;
-  logic        [INACT_W-1:0]            rank_nxt;
+  logic        [   COLS-1:0]              pivot_r;
+  logic        [   COLS-1:0]              pivot_nxt;
+  gf2_vec_t    [   COLS-1:0]              prow_r;
+  gf2_vec_t    [   COLS-1:0]              ptrans_r;
+  logic        [   COLS-1:0][  IDX_W-1:0] src_check_r;
+  logic        [INACT_W-1:0]              rank_r;
+  logic        [INACT_W-1:0]              rank_nxt;
 
   // row pipeline
-  logic                                 row_take;
-  logic                                 row_in_valid_r;
-  gf2_vec_t                             row_in_r;
-  logic        [  IDX_W-1:0]            row_in_check_r;
-  logic                                 row_reduce;
-  logic                                 red_valid_r;
-  gf2_vec_t                             red_row_r;
-  gf2_vec_t                             red_trans_r;
-  logic        [  IDX_W-1:0]            red_check_r;
+  logic                                   row_take;
+  logic                                   row_in_valid_r;
+  gf2_vec_t                               row_in_r;
+  logic        [  IDX_W-1:0]              row_in_check_r;
+  logic                                   row_reduce;
+  logic                                   red_valid_r;
+  gf2_vec_t                               red_row_r;
+  gf2_vec_t                               red_trans_r;
+  logic        [  IDX_W-1:0]              red_check_r;
 
   // reduction trees
-  gf2_vec_t                             tree_in;
-  logic        [   COLS-1:0]            tree_select;
-  gf2_vec_t                             tree_row;
-  gf2_vec_t                             tree_trans;
-  gf2_vec_t    [ 2*COLS-1:1]            row_node;
-  gf2_vec_t    [ 2*COLS-1:1]            trans_node;
-  gf2_vec_t                             rank_unit;
+  gf2_vec_t                               tree_in;
+  logic        [   COLS-1:0]              tree_select;
+  gf2_vec_t                               tree_row;
+  gf2_vec_t                               tree_trans;
+  gf2_vec_t    [ 2*COLS-1:1]              row_node;
+  gf2_vec_t    [ 2*COLS-1:1]              trans_node;
+  gf2_vec_t                               rank_unit;
 
   // insertion
-  gf2_vec_t                             prefix;
-  logic        [   COLS-1:0]            lowest;
-  logic        [   COLS-1:0]            hit;
-  logic                                 insert;
+  gf2_vec_t                               prefix;
+  logic        [   COLS-1:0]              lowest;
+  logic        [   COLS-1:0]              hit;
+  logic                                   insert;
 
   // test pipeline
-  logic                                 test_take;
-  logic                                 test_in_valid_r;
-  gf2_vec_t                             test_in_r;
-  logic        [  IDX_W-1:0]            test_in_tag_r;
-  logic                                 test_red_valid_r;
-  gf2_vec_t                             test_red_r;
-  logic        [  IDX_W-1:0]            test_red_tag_r;
-  logic                                 test_out_valid_r;
-  dense_test_t                          test_out_r;
+  logic                                   test_take;
+  logic                                   test_in_valid_r;
+  gf2_vec_t                               test_in_r;
+  logic        [  IDX_W-1:0]              test_in_tag_r;
+  logic                                   test_red_valid_r;
+  gf2_vec_t                               test_red_r;
+  logic        [  IDX_W-1:0]              test_red_tag_r;
+  logic                                   test_out_valid_r;
+  dense_test_t                            test_out_r;
+
+  // transform selection of the query port and the label stream
+  logic        [  COL_W-1:0]              sel_index;
+  gf2_vec_t                               sel_trans;
+
+  // source labels
+  logic                                   lab_valid_r;
+  gf2_vec_t                               lab_trans_r;
+  logic        [LABEL_W-1:0]              lab_r;
+  logic        [   COLS-1:0][LABEL_W-1:0] src_label_r;
 
   // query
-  gf2_vec_t                             free_cols;
-  logic                                 dq_pivot;
-  logic                                 dq_valid_r;
-  dense_info_t                          dq_rsp_r;
+  gf2_vec_t                               free_cols;
+  logic                                   dq_pivot;
+  logic                                   dq_valid_r;
+  dense_info_t                            dq_rsp_r;
 
   // ==========================================================================
   // Column registration
@@ -240,6 +255,7 @@ module pen_dense
       test_in_valid_r  <= 1'b0;
       test_red_valid_r <= 1'b0;
       test_out_valid_r <= 1'b0;
+      lab_valid_r      <= 1'b0;
       dq_valid_r       <= 1'b0;
     end else begin
       cols_r           <= cols_nxt;
@@ -250,6 +266,7 @@ module pen_dense
       test_in_valid_r  <= test_take;
       test_red_valid_r <= test_in_valid_r;
       test_out_valid_r <= test_red_valid_r;
+      lab_valid_r      <= i_lab_valid;
       dq_valid_r       <= i_dq_valid;
     end
   end
@@ -269,14 +286,42 @@ module pen_dense
   assign o_test = test_out_r;
   assign o_rank = rank_r;
   assign o_idle       = !row_in_valid_r && !red_valid_r && !test_in_valid_r
-                        && !test_red_valid_r && !test_out_valid_r;
+                        && !test_red_valid_r && !test_out_valid_r && !lab_valid_r;
+
+  // ==========================================================================
+  // Source labels
+  // ==========================================================================
+
+  // The label stream borrows the transform multiplexer of the query port to
+  // keep the unit small. pen_peel queries only once the stream has ended, and
+  // pen_sched only in the data phase, so the two never meet.
+  assign sel_index = i_lab_valid ? i_lab_col : i_dq_index;
+  assign sel_trans = ptrans_r[sel_index];
+
+  // A column without pivot has no transform and adds nothing
+  always_ff @(posedge i_clk) begin
+    if (i_lab_valid) begin
+      lab_trans_r <= pivot_r[i_lab_col] ? sel_trans : '0;
+      lab_r       <= i_lab;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < COLS; s++) begin
+      if (!i_rst_n || i_start) begin
+        src_label_r[s] <= '0;
+      end else if (lab_valid_r && lab_trans_r[s]) begin
+        src_label_r[s] <= src_label_r[s] ^ lab_r;
+      end
+    end
+  end
 
   // ==========================================================================
   // Result query
   // ==========================================================================
 
   assign free_cols = col_mask & ~pivot_r;
-  assign dq_pivot = pivot_r[i_dq_index];
+  assign dq_pivot  = pivot_r[i_dq_index];
 
   // Fields that belong to no registered column, pivot or source read as zero,
   // so stale flops of an earlier phase never reach the port.
@@ -285,8 +330,9 @@ module pen_dense
       dq_rsp_r.pivot      <= dq_pivot;
       dq_rsp_r.determined <= dq_pivot && ((prow_r[i_dq_index] & free_cols) == '0);
       dq_rsp_r.var_index  <= col_mask[i_dq_index] ? col_var_r[i_dq_index] : '0;
-      dq_rsp_r.transform  <= dq_pivot ? ptrans_r[i_dq_index] : '0;
+      dq_rsp_r.transform  <= dq_pivot ? sel_trans : '0;
       dq_rsp_r.src_check  <= (INACT_W'(i_dq_index) < rank_r) ? src_check_r[i_dq_index] : '0;
+      dq_rsp_r.src_label  <= (INACT_W'(i_dq_index) < rank_r) ? src_label_r[i_dq_index] : '0;
     end
   end
 
@@ -300,10 +346,11 @@ module pen_dense
 `ifndef SYNTHESIS
   // assertions and their helpers, never synthesized
   // verilator coverage_off
-  logic [INACT_W-1:0] pivot_count;
-  logic [   COLS-1:0] diagonal;
-  logic [   COLS-1:0] reduced;
-  logic [   COLS-1:0] in_columns;
+  logic     [INACT_W-1:0] pivot_count;
+  logic     [   COLS-1:0] diagonal;
+  logic     [   COLS-1:0] reduced;
+  logic     [   COLS-1:0] in_columns;
+  gf2_vec_t               below_rank;
 
   always_comb begin
     pivot_count = '0;
@@ -312,6 +359,7 @@ module pen_dense
       diagonal[c]   = prow_r[c][c];
       reduced[c]    = (prow_r[c] & pivot_r) == (gf2_vec_t'(1) << c);
       in_columns[c] = (prow_r[c] & ~col_mask) == '0;
+      below_rank[c] = (INACT_W'(c) < rank_r);
     end
   end
 
@@ -369,6 +417,18 @@ module pen_dense
 
   a_pivot_rows_in_columns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (in_columns | ~pivot_r) == '1);
+
+  // label entries only once every row is in, never beside a query
+  a_lab_rows_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_lab_valid |-> !row_in_valid_r && !red_valid_r);
+
+  a_lab_no_query :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_lab_valid && i_dq_valid));
+
+  a_lab_sources :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lab_valid_r |-> (lab_trans_r & ~below_rank) == '0);
 
   a_idle_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> !insert && !o_test_valid);

@@ -28,6 +28,11 @@ module pen_inact
     output logic     [IDX_W-1:0] o_test_tag,
     input  logic                 i_test_ready,
 
+    // label array entries to pen_dense
+    output logic               o_lab_valid,
+    output logic [  COL_W-1:0] o_lab_col,
+    output logic [LABEL_W-1:0] o_lab,
+
     input  logic i_dense_idle,
     output logic o_idle,
     output logic o_err,
@@ -46,45 +51,61 @@ module pen_inact
   // ==========================================================================
 
   // command execution
-  logic                      exec;
-  logic                      reads_clear;
-  logic                      term_issue;
-  logic                      test_issue;
-  logic     [           1:0] pend_r;
-  logic     [           1:0] pend_nxt;
-  logic     [TEST_CNT_W-1:0] test_pend_r;
-  logic     [TEST_CNT_W-1:0] test_pend_nxt;
+  logic                                   exec;
+  logic                                   reads_clear;
+  logic                                   term_issue;
+  logic                                   test_issue;
+  logic                                   label_issue;
+  logic                                   lsend_issue;
+  logic     [           1:0]              pend_r;
+  logic     [           1:0]              pend_nxt;
+  logic     [TEST_CNT_W-1:0]              test_pend_r;
+  logic     [TEST_CNT_W-1:0]              test_pend_nxt;
 
   // read pipeline
-  logic                      s1_term_r;
-  logic                      s1_test_r;
-  logic     [     IDX_W-1:0] s1_tag_r;
-  logic                      s2_term_r;
-  logic                      s2_test_r;
-  logic     [     IDX_W-1:0] s2_tag_r;
+  logic                                   s1_term_r;
+  logic                                   s1_test_r;
+  logic     [     IDX_W-1:0]              s1_tag_r;
+  logic                                   s2_term_r;
+  logic                                   s2_test_r;
+  logic     [     IDX_W-1:0]              s2_tag_r;
+  logic                                   s1_label_r;
+  logic                                   s2_label_r;
+  logic     [   LABEL_W-1:0]              s1_label_value_r;
+  logic     [   LABEL_W-1:0]              s2_label_value_r;
 
   // RAM port
-  logic                      ram_req;
-  logic                      ram_we;
-  logic     [    VEC_AW-1:0] ram_addr;
-  gf2_vec_t                  ram_wdata;
-  logic                      ram_rvalid;
-  gf2_vec_t                  ram_rdata;
-  logic                      ram_ce;
-  logic                      ram_ue;
+  logic                                   ram_req;
+  logic                                   ram_we;
+  logic     [    VEC_AW-1:0]              ram_addr;
+  gf2_vec_t                               ram_wdata;
+  logic                                   ram_rvalid;
+  gf2_vec_t                               ram_rdata;
+  logic                                   ram_ce;
+  logic                                   ram_ue;
 
   // accumulator and outputs
-  gf2_vec_t                  acc_r;
-  gf2_vec_t                  acc_nxt;
-  logic                      row_valid_r;
-  logic                      row_valid_nxt;
-  gf2_vec_t                  row_r;
-  logic     [     IDX_W-1:0] row_check_r;
-  logic                      test_push;
-  logic                      test_valid;
-  logic     [ TEST_BITS-1:0] test_head;
-  logic     [TEST_CNT_W-1:0] test_free;
-  logic                      err_r;
+  gf2_vec_t                               acc_r;
+  gf2_vec_t                               acc_nxt;
+  logic                                   row_valid_r;
+  logic                                   row_valid_nxt;
+  gf2_vec_t                               row_r;
+  logic     [     IDX_W-1:0]              row_check_r;
+  logic                                   test_push;
+  logic                                   test_valid;
+  logic     [ TEST_BITS-1:0]              test_head;
+  logic     [TEST_CNT_W-1:0]              test_free;
+  logic                                   err_r;
+
+  // label array and its stream to pen_dense
+  logic     [ INACT_MAX-1:0][LABEL_W-1:0] label_r;
+  logic                                   label_apply;
+  logic                                   send_active_r;
+  logic     [     COL_W-1:0]              send_col_r;
+  logic                                   send_last;
+  logic                                   lab_valid_r;
+  logic     [     COL_W-1:0]              lab_col_r;
+  logic     [   LABEL_W-1:0]              lab_r;
 
   // ==========================================================================
   // Command execution
@@ -92,6 +113,7 @@ module pen_inact
 
   // A STORE or ROW takes the accumulator only after every TERM read before it
   // has returned. A TERM issued after a STORE then reads the stored word.
+  // LABEL reads are counted with the TERMs, so an LSEND also waits for them.
   assign reads_clear = (pend_r == '0);
 
   always_comb begin
@@ -101,16 +123,20 @@ module pen_inact
         INACT_UNIT:  o_cmd_ready = 1'b1;
         INACT_TERM:  o_cmd_ready = 1'b1;
         INACT_STORE: o_cmd_ready = reads_clear;
-        INACT_ROW:   o_cmd_ready = reads_clear && !row_valid_r;
+        INACT_ROW:   o_cmd_ready = reads_clear && !row_valid_r && !send_active_r;
         INACT_TEST:  o_cmd_ready = (test_free > test_pend_r);
+        INACT_LABEL: o_cmd_ready = !send_active_r;
+        INACT_LSEND: o_cmd_ready = reads_clear && !send_active_r && !row_valid_r && i_dense_idle;
         default:     o_cmd_ready = 1'b1;
       endcase
     end
   end
 
-  assign exec       = i_cmd_valid && o_cmd_ready;
-  assign term_issue = exec && (i_cmd.op == INACT_TERM);
-  assign test_issue = exec && (i_cmd.op == INACT_TEST);
+  assign exec        = i_cmd_valid && o_cmd_ready;
+  assign term_issue  = exec && (i_cmd.op == INACT_TERM);
+  assign test_issue  = exec && (i_cmd.op == INACT_TEST);
+  assign label_issue = exec && (i_cmd.op == INACT_LABEL);
+  assign lsend_issue = exec && (i_cmd.op == INACT_LSEND);
 
   always_comb begin
     ram_req   = 1'b0;
@@ -129,7 +155,7 @@ module pen_inact
           ram_we    = 1'b1;
           ram_wdata = acc_r;
         end
-        INACT_TERM, INACT_TEST: begin
+        INACT_TERM, INACT_TEST, INACT_LABEL: begin
           ram_req = 1'b1;
         end
         default: begin
@@ -158,30 +184,36 @@ module pen_inact
   // Read pipeline
   // ==========================================================================
 
-  assign pend_nxt = pend_r + 2'(term_issue) - 2'(s2_term_r);
+  assign pend_nxt = pend_r + 2'(term_issue || label_issue) - 2'(s2_term_r || s2_label_r);
   assign test_pend_nxt = test_pend_r + TEST_CNT_W'(test_issue) - TEST_CNT_W'(s2_test_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_term_r   <= 1'b0;
       s1_test_r   <= 1'b0;
+      s1_label_r  <= 1'b0;
       s2_term_r   <= 1'b0;
       s2_test_r   <= 1'b0;
+      s2_label_r  <= 1'b0;
       pend_r      <= '0;
       test_pend_r <= '0;
     end else begin
       s1_term_r   <= term_issue;
       s1_test_r   <= test_issue;
+      s1_label_r  <= label_issue;
       s2_term_r   <= s1_term_r;
       s2_test_r   <= s1_test_r;
+      s2_label_r  <= s1_label_r;
       pend_r      <= pend_nxt;
       test_pend_r <= test_pend_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s1_tag_r <= i_cmd.tag;
-    s2_tag_r <= s1_tag_r;
+    s1_tag_r         <= i_cmd.tag;
+    s2_tag_r         <= s1_tag_r;
+    s1_label_value_r <= i_cmd.label;
+    s2_label_value_r <= s1_label_value_r;
   end
 
   // ==========================================================================
@@ -259,15 +291,67 @@ module pen_inact
   );
 
   assign o_test_valid = test_valid && i_rst_n;
-  assign o_test_vec = test_head[TEST_BITS-1:IDX_W];
-  assign o_test_tag = test_head[IDX_W-1:0];
+  assign o_test_vec   = test_head[TEST_BITS-1:IDX_W];
+  assign o_test_tag   = test_head[IDX_W-1:0];
+
+  // ==========================================================================
+  // Label array
+  // ==========================================================================
+
+  // An uncorrectable vector leaves the array unchanged. The phase fails on o_err.
+  assign label_apply  = s2_label_r && !ram_ue;
+
+  always_ff @(posedge i_clk) begin
+    for (int col = 0; col < INACT_MAX; col++) begin
+      if (!i_rst_n || i_start) begin
+        label_r[col] <= '0;
+      end else if (label_apply && ram_rdata[col]) begin
+        label_r[col] <= label_r[col] ^ s2_label_value_r;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Label stream
+  // ==========================================================================
+
+  assign send_last = (send_col_r == COL_W'(INACT_MAX - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      send_active_r <= 1'b0;
+      send_col_r    <= '0;
+      lab_valid_r   <= 1'b0;
+    end else begin
+      if (lsend_issue) begin
+        send_active_r <= 1'b1;
+      end else if (send_active_r && send_last) begin
+        send_active_r <= 1'b0;
+      end
+      if (send_active_r) begin
+        send_col_r <= send_last ? '0 : send_col_r + 1'b1;
+      end
+      lab_valid_r <= send_active_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (send_active_r) begin
+      lab_col_r <= send_col_r;
+      lab_r     <= label_r[send_col_r];
+    end
+  end
+
+  assign o_lab_valid = lab_valid_r && i_rst_n;
+  assign o_lab_col = lab_col_r;
+  assign o_lab = lab_r;
 
   // ==========================================================================
   // Status and SEC-DED events
   // ==========================================================================
 
   assign o_idle = !i_cmd_valid && (pend_r == '0) && (test_pend_r == '0) && !row_valid_r
-                  && !test_valid && i_dense_idle;
+                  && !test_valid && !send_active_r && !lab_valid_r && i_dense_idle;
   assign o_err = err_r;
   assign o_ecc_ce = ECC_CNT_W'(ram_rvalid && ram_ce);
   assign o_ecc_ue = ECC_CNT_W'(ram_rvalid && ram_ue);
@@ -283,7 +367,8 @@ module pen_inact
   ));
 
   a_read_returns :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_term_r || s2_test_r |-> ram_rvalid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_term_r || s2_test_r || s2_label_r |-> ram_rvalid);
 
   a_term_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_r <= 2'd2);
@@ -298,5 +383,28 @@ module pen_inact
   ) && $stable(
       o_row_check
   ));
+
+  // label stream: entries 0 to 127 in order, one a cycle, none skipped
+  a_lsend_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(lab_valid_r) |-> lab_col_r == '0);
+
+  a_lsend_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lab_valid_r && (lab_col_r != COL_W'(INACT_MAX - 1)) && !i_start |=>
+      lab_valid_r && (lab_col_r == $past(
+      lab_col_r
+  ) + 1'b1));
+
+  a_lsend_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lab_valid_r && (lab_col_r == COL_W'(INACT_MAX - 1)) |=> !lab_valid_r);
+
+  // no array update while it is sent, no row to pen_dense beside the stream
+  a_lsend_array_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    send_active_r |-> !s1_label_r && !s2_label_r);
+
+  a_lsend_no_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lab_valid |-> !o_row_valid);
 
 endmodule

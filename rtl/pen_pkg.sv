@@ -304,7 +304,7 @@ package pen_pkg;
     INACT_ROW   = 3'd3,  // accumulator to pen_dense as the row of check tag
     INACT_TEST  = 3'd4,  // vector of ordinal to the determinacy test, with tag
     INACT_LABEL = 3'd5,  // label array ^= label on every column set in vector of ordinal
-    INACT_LSEND = 3'd6   // label array entries 0 to column - 1 to pen_dense
+    INACT_LSEND = 3'd6   // label array entries 0 to 127 to pen_dense
   } inact_op_e;
 
   typedef logic [INACT_MAX-1:0] gf2_vec_t;

@@ -198,6 +198,9 @@ module pen_top
   dense_test_t                            dense_res;
   logic       [INACT_W-1:0]               dense_rank;
   logic                                   dense_idle;
+  logic                                   label_valid;
+  logic       [COL_W-1:0]                 label_col;
+  logic       [LABEL_W-1:0]               label_value;
   logic                                   dq_valid;
   logic       [COL_W-1:0]                 dq_index;
   logic                                   dq_rsp_valid;
@@ -546,6 +549,9 @@ module pen_top
     .o_test_vec   (dense_test_vec),
     .o_test_tag   (dense_test_tag),
     .i_test_ready (dense_test_ready),
+    .o_lab_valid  (label_valid),
+    .o_lab_col    (label_col),
+    .o_lab        (label_value),
     .i_dense_idle (dense_idle),
     .o_idle       (inact_idle),
     .o_err        (inact_err),
@@ -572,6 +578,9 @@ module pen_top
     .o_test         (dense_res),
     .o_rank         (dense_rank),
     .o_idle         (dense_idle),
+    .i_lab_valid    (label_valid),
+    .i_lab_col      (label_col),
+    .i_lab          (label_value),
     .i_dq_valid     (dq_valid),
     .i_dq_index     (dq_index),
     .o_dq_rsp_valid (dq_rsp_valid),

@@ -15,7 +15,7 @@ COV_TIMEOUT ?= 1800
 LCOV_FLAGS  := --branch-coverage --quiet
 
 # Every testbench that builds with Verilator
-COV_SOURCES := axi peel xeng edac dense gfinv regs scrub top
+COV_SOURCES := axi peel inact xeng edac dense gfinv regs scrub top
 
 COV_FLAGS   := --coverage-line --coverage-user
 COV_DUMP    := $(COV_DIR)/pen_cov_dump.sv $(COV_DIR)/pen_cov_dump.cpp
@@ -93,6 +93,11 @@ $(COV_BUILD)/peel/simv: $(PEEL_DEPS)
 	$(VERILATOR) $(PEEL_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
 	  $(addprefix $(COV_ROOT)/,$(PEEL_RTL)) -F dv/models/models.f $(PEEL_DIR)/tb_peel.sv $(PEEL_CPP) -o ../simv
 
+$(COV_BUILD)/inact/simv: $(INACT_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(INACT_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
+	  $(addprefix $(COV_ROOT)/,$(INACT_RTL)) -F dv/models/models.f $(INACT_DIR)/tb_inact.sv $(INACT_CPP) -o ../simv
+
 $(COV_BUILD)/xeng/simv: $(XENG_DEPS)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(XENG_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
@@ -143,6 +148,9 @@ cov-axi: $(COV_BUILD)/axi/simv
 
 cov-peel: $(COV_BUILD)/peel/simv
 	$(call COV_UNIT_RUN,peel,$(PEEL_RUN_ARGS))
+
+cov-inact: $(COV_BUILD)/inact/simv
+	$(call COV_UNIT_RUN,inact,$(INACT_RUN_ARGS))
 
 cov-xeng: $(COV_BUILD)/xeng/simv
 	$(call COV_UNIT_RUN,xeng,$(XENG_RUN_ARGS))

@@ -3,6 +3,7 @@
 // ============================================================================
 
 #include <algorithm>
+#include <array>
 #include <bitset>
 #include <cstdint>
 #include <cstdio>
@@ -83,6 +84,48 @@ Vec combination(std::mt19937_64 &rng, const std::vector<Vec> &basis) {
 }
 
 // ============================================================================
+// Source labels
+// ============================================================================
+
+using Labels = std::array<uint32_t, COLS>;
+
+// With S the sources (the rows that raised the rank) and P the pivot columns,
+// pivot row p is the sum of T[p][s] S[s], and the pivot rows restricted to P
+// form the identity, so T is the inverse of S restricted to P. The source
+// labels T^t lambda therefore solve, for every pivot column p, the equation
+// XOR of x[s] over the sources s with bit p set = lambda[p]. Gauss-Jordan
+// elimination over GF(2) with 32-bit right-hand sides gives x. Returns false
+// when the system is singular.
+bool solve_source_labels(const std::vector<Vec> &sources, const std::vector<int> &pivots,
+                         const Labels &lambda, Labels *labels) {
+  const size_t rank = sources.size();
+  labels->fill(0);
+  if (pivots.size() != rank) return false;
+  std::vector<Vec> coef(rank);
+  std::vector<uint32_t> rhs(rank);
+  for (size_t e = 0; e < rank; ++e) {
+    for (size_t s = 0; s < rank; ++s)
+      if (sources[s].test(pivots[e])) coef[e].set(s);
+    rhs[e] = lambda[pivots[e]];
+  }
+  for (size_t unknown = 0; unknown < rank; ++unknown) {
+    size_t found = unknown;
+    while (found < rank && !coef[found].test(unknown)) ++found;
+    if (found == rank) return false;
+    std::swap(coef[found], coef[unknown]);
+    std::swap(rhs[found], rhs[unknown]);
+    for (size_t e = 0; e < rank; ++e) {
+      if (e != unknown && coef[e].test(unknown)) {
+        coef[e] ^= coef[unknown];
+        rhs[e] ^= rhs[unknown];
+      }
+    }
+  }
+  for (size_t s = 0; s < rank; ++s) (*labels)[s] = rhs[s];
+  return true;
+}
+
+// ============================================================================
 // Bench
 // ============================================================================
 
@@ -91,6 +134,16 @@ struct Knobs {
   int row_pct = 100;
   int test_pct = 100;
   int query_pct = 100;
+  int label_pct = 100;
+};
+
+// Label entries after the rows: whole streams of columns 0 to 127 in order,
+// as pen_inact sends them, alternating with streams of random columns
+struct LabelPlan {
+  int streams = 0;
+  bool in_order_only = false;
+  std::vector<std::pair<int, uint32_t>> directed;  // sent first, one a cycle
+  std::vector<uint32_t> expect;                     // source labels worked by hand
 };
 
 enum TestTiming { TESTS_AFTER_IDLE, TESTS_WITH_ROWS, TESTS_MIDWAY };
@@ -107,6 +160,7 @@ struct Phase {
   bool expect_deficient = false;
   bool measure = false;
   Knobs knobs;
+  LabelPlan labels;
 };
 
 struct TestEvent {
@@ -149,6 +203,10 @@ class Bench {
   std::vector<TestEvent> test_log_;
   int rank_seen_ = 0;
   bool reset_fault_ = false;
+  Labels lambda_{};
+  Labels expect_labels_{};
+  int label_entries_ = 0;
+  bool labels_defined_ = false;  // source labels are cleared only by a start
 
   bool pct(int p) { return std::uniform_int_distribution<int>(0, 99)(rng_) < p; }
   void fail(const std::string &what) {
@@ -161,6 +219,7 @@ class Bench {
     top_->i_row_valid = 0;
     top_->i_test_valid = 0;
     top_->i_dq_valid = 0;
+    top_->i_lab_valid = 0;
   }
 
   void edge() {
@@ -175,8 +234,10 @@ class Bench {
 
   void check_outputs_before_edge();
   void check_query(int index, bool pivot, bool determined, uint32_t var, const Vec &transform,
-                   uint32_t src_check);
+                   uint32_t src_check, uint32_t src_label);
   bool query_all(const Phase &phase);
+  void send_labels(const Phase &phase);
+  void expect_source_labels(const Phase &phase);
   void dump_phase(const Phase &phase);
 };
 
@@ -196,6 +257,8 @@ void Bench::reset(int cycles) {
   sources_.clear();
   pending_tests_.clear();
   rank_seen_ = 0;
+  lambda_.fill(0);
+  expect_labels_.fill(0);
 }
 
 // Test results come in order, one a cycle, and only for taken tests
@@ -219,7 +282,7 @@ void Bench::check_outputs_before_edge() {
 }
 
 void Bench::check_query(int index, bool pivot, bool determined, uint32_t var, const Vec &transform,
-                        uint32_t src_check) {
+                        uint32_t src_check, uint32_t src_label) {
   std::string tag = "query " + std::to_string(index) + ": ";
   bool in_cols = index < static_cast<int>(model_.columns());
   bool want_pivot = in_cols && model_.pivot(index);
@@ -248,6 +311,68 @@ void Bench::check_query(int index, bool pivot, bool determined, uint32_t var, co
   uint32_t want_check = index < static_cast<int>(model_.rank()) ? model_.source_check(index) : 0;
   if (src_check != want_check)
     fail(tag + "source check " + std::to_string(src_check) + ", expected " + std::to_string(want_check));
+
+  uint32_t want_label = index < static_cast<int>(sources_.size()) ? expect_labels_[index] : 0;
+  if (labels_defined_ && src_label != want_label) {
+    char text[96];
+    std::snprintf(text, sizeof text, "source label 0x%08x, expected 0x%08x", src_label, want_label);
+    fail(tag + text);
+  }
+}
+
+// Label entries at the offered rate, none beside a row or a query. The unit
+// must not report idle while an entry is being applied.
+void Bench::send_labels(const Phase &phase) {
+  const LabelPlan &plan = phase.labels;
+  std::uniform_int_distribution<int> col_pick(0, COLS - 1);
+  std::uniform_int_distribution<uint32_t> value_pick;
+  bool in_flight = false;
+  auto cycle = [&](bool issue, int col, uint32_t value) {
+    idle_inputs();
+    if (issue) {
+      top_->i_lab_valid = 1;
+      top_->i_lab_col = col;
+      top_->i_lab = value;
+      lambda_[col] ^= value;
+      label_entries_++;
+    }
+    top_->eval();
+    if (in_flight && top_->o_idle) fail("idle with a label entry in flight");
+    check_outputs_before_edge();
+    edge();
+    in_flight = issue;
+  };
+
+  for (const auto &entry : plan.directed) cycle(true, entry.first, entry.second);
+  for (int stream = 0; stream < plan.streams; ++stream) {
+    if (stream % 2 == 0 || plan.in_order_only) {
+      for (int col = 0; col < COLS; ++col) cycle(true, col, value_pick(rng_));
+    } else {
+      int count = std::uniform_int_distribution<int>(1, 300)(rng_);
+      while (count > 0) {
+        bool issue = pct(phase.knobs.label_pct);
+        cycle(issue, col_pick(rng_), value_pick(rng_));
+        count -= issue;
+      }
+    }
+  }
+  cycle(false, 0, 0);
+  idle_inputs();
+  top_->eval();
+  if (!top_->o_idle) fail("not idle after the label entries");
+}
+
+void Bench::expect_source_labels(const Phase &phase) {
+  std::vector<int> pivots;
+  for (uint32_t c = 0; c < model_.columns(); ++c)
+    if (model_.pivot(c)) pivots.push_back(static_cast<int>(c));
+  if (!solve_source_labels(sources_, pivots, lambda_, &expect_labels_))
+    fail("sources restricted to the pivot columns are singular");
+  const std::vector<uint32_t> &hand = phase.labels.expect;
+  for (size_t s = 0; s < hand.size(); ++s) {
+    if (s >= sources_.size() || expect_labels_[s] != hand[s])
+      fail("source label " + std::to_string(s) + " of the GF(2) solution differs from the worked case");
+  }
 }
 
 // Every index once in random order, then random indices, with random gaps.
@@ -274,7 +399,7 @@ bool Bench::query_all(const Phase &phase) {
     }
     if (top_->o_dq_rsp_valid && due >= 0)
       check_query(due, top_->o_dq_pivot, top_->o_dq_determined, top_->o_dq_var,
-                  get_vec(top_->o_dq_transform), top_->o_dq_src_check);
+                  get_vec(top_->o_dq_transform), top_->o_dq_src_check, top_->o_dq_src_label);
     check_outputs_before_edge();
     edge();
     due = issue ? order[next++] : -1;
@@ -296,6 +421,8 @@ bool Bench::run(const Phase &phase) {
   errors_.clear();
   test_log_.clear();
   reset_fault_ = false;
+  label_entries_ = 0;
+  labels_defined_ = phase.start;
   const Knobs &kn = phase.knobs;
   const uint64_t begin = cycle_;
   const uint64_t limit = begin + 200 + 12ull * (phase.cols + phase.rows.size() + phase.tests.size());
@@ -312,6 +439,8 @@ bool Bench::run(const Phase &phase) {
     taken_rows_.clear();
     sources_.clear();
     rank_seen_ = 0;
+    lambda_.fill(0);
+    expect_labels_.fill(0);
   }
 
   // column registration
@@ -414,6 +543,8 @@ bool Bench::run(const Phase &phase) {
            std::to_string(phase.expect_rank));
     if (phase.expect_deficient && model_.rank() >= static_cast<uint32_t>(phase.cols))
       fail("case not reached: the rows have full rank");
+    send_labels(phase);
+    expect_source_labels(phase);
     if (!query_all(phase)) fail("query watchdog");
     dump_phase(phase);
   }
@@ -433,8 +564,8 @@ bool Bench::run(const Phase &phase) {
     for (const auto &e : errors_) std::printf("       %s\n", e.c_str());
     return false;
   }
-  std::printf("pass %s: %d columns, %zu rows, rank %u, %zu tests, %llu cycles\n", phase.name.c_str(), phase.cols,
-              taken_rows_.size(), model_.rank(), test_log_.size(),
+  std::printf("pass %s: %d columns, %zu rows, rank %u, %zu tests, %d label entries, %llu cycles\n",
+              phase.name.c_str(), phase.cols, taken_rows_.size(), model_.rank(), test_log_.size(), label_entries_,
               static_cast<unsigned long long>(cycle_ - begin));
   return true;
 }
@@ -446,6 +577,7 @@ Knobs random_knobs(std::mt19937_64 &rng) {
   k.row_pct = r(20, 100);
   k.test_pct = r(20, 100);
   k.query_pct = r(30, 100);
+  k.label_pct = r(20, 100);
   return k;
 }
 
@@ -491,6 +623,7 @@ int main(int argc, char **argv) {
     for (int i = 0; i < rows; ++i) p.rows.push_back(random_vec(rng, cols, density));
     add_tests(p, 48);
     p.knobs = random_knobs(rng);
+    p.labels.streams = r(1, 3);
     return p;
   };
 
@@ -504,8 +637,28 @@ int main(int argc, char **argv) {
     add_tests(p, 64);
     p.expect_deficient = true;
     p.knobs = random_knobs(rng);
+    p.labels.streams = r(1, 3);
     return p;
   };
+
+  // Source labels worked by hand. Rows {0,1}, {1,2} and {0,2}: the third is
+  // dropped, column 0 gets T = {0,1} and column 1 gets T = {1}, so source 0
+  // carries lambda[0] and source 1 carries lambda[0] ^ lambda[1]. Column 2 is
+  // free and column 5 is not registered, so their entries add nothing.
+  {
+    Phase p;
+    p.name = "labels_worked_case";
+    p.cols = 3;
+    Vec a, b, c;
+    a.set(0).set(1);
+    b.set(1).set(2);
+    c.set(0).set(2);
+    p.rows = {a, b, c};
+    p.labels.directed = {{0, 0x0000A5A5u}, {1, 0x3C000000u}, {2, 0x00FF0000u}, {5, 0x12345678u}, {0, 0x00000001u}};
+    p.labels.expect = {0x0000A5A4u, 0x3C00A5A4u};
+    p.expect_rank = 2;
+    tally(bench.run(p));
+  }
 
   // full rank and more than 128 rows
   {
@@ -587,6 +740,8 @@ int main(int argc, char **argv) {
                            : deficient_phase("back_to_back_" + std::to_string(i), r(1, 40), 1, r(1, 10));
     p.timing = static_cast<TestTiming>(r(0, 2));
     p.expect_deficient = false;
+    // the small phases send no labels, so their source labels must read zero
+    if (i % 2 == 1) p.labels.streams = 0;
     tally(bench.run(p));
   }
 
@@ -612,6 +767,21 @@ int main(int argc, char **argv) {
     Phase next = dense_phase("after_reset_start_" + std::to_string(i), r(1, COLS), 60, 0.3);
     ok = bench.run(next) && ok;
     tally(ok);
+  }
+
+  // label entries one a cycle, whole streams and random columns, at full
+  // rank and rank deficient
+  {
+    Phase p = dense_phase("labels_full_rate", COLS, 140, 0.5);
+    p.expect_rank = COLS;
+    p.knobs = Knobs();
+    p.labels.streams = 4;
+    tally(bench.run(p));
+    Phase q = deficient_phase("labels_full_rate_deficient", COLS, 90, 120);
+    q.knobs = Knobs();
+    q.labels.streams = 3;
+    q.labels.in_order_only = true;
+    tally(bench.run(q));
   }
 
   // rates at full offer

@@ -33,15 +33,21 @@ module tb_dense
     output logic [INACT_W-1:0] o_rank,
     output logic               o_idle,
 
+    // label stream
+    input logic               i_lab_valid,
+    input logic [  COL_W-1:0] i_lab_col,
+    input logic [LABEL_W-1:0] i_lab,
+
     // query
-    input  logic                 i_dq_valid,
-    input  logic     [COL_W-1:0] i_dq_index,
-    output logic                 o_dq_rsp_valid,
-    output logic                 o_dq_pivot,
-    output logic                 o_dq_determined,
-    output logic     [IDX_W-1:0] o_dq_var,
-    output gf2_vec_t             o_dq_transform,
-    output logic     [IDX_W-1:0] o_dq_src_check
+    input  logic                   i_dq_valid,
+    input  logic     [  COL_W-1:0] i_dq_index,
+    output logic                   o_dq_rsp_valid,
+    output logic                   o_dq_pivot,
+    output logic                   o_dq_determined,
+    output logic     [  IDX_W-1:0] o_dq_var,
+    output gf2_vec_t               o_dq_transform,
+    output logic     [  IDX_W-1:0] o_dq_src_check,
+    output logic     [LABEL_W-1:0] o_dq_src_label
 );
 
   dense_test_t test;
@@ -66,6 +72,9 @@ module tb_dense
       .o_test        (test),
       .o_rank        (o_rank),
       .o_idle        (o_idle),
+      .i_lab_valid   (i_lab_valid),
+      .i_lab_col     (i_lab_col),
+      .i_lab         (i_lab),
       .i_dq_valid    (i_dq_valid),
       .i_dq_index    (i_dq_index),
       .o_dq_rsp_valid(o_dq_rsp_valid),
@@ -79,5 +88,6 @@ module tb_dense
   assign o_dq_var          = info.var_index;
   assign o_dq_transform    = info.transform;
   assign o_dq_src_check    = info.src_check;
+  assign o_dq_src_label    = info.src_label;
 
 endmodule

@@ -167,6 +167,11 @@ module tb_peel
   logic        test_valid;
   logic        dq_rsp_valid;
 
+  // label stream of pen_inact to pen_dense
+  logic               label_valid;
+  logic [  COL_W-1:0] label_col;
+  logic [LABEL_W-1:0] label_value;
+
   // Fields the unit must not use are filled from the sequence number.
   always_comb begin
     job              = '0;
@@ -280,6 +285,9 @@ module tb_peel
       .o_test_vec  (o_dtest_vec),
       .o_test_tag  (o_dtest_tag),
       .i_test_ready(dtest_ready),
+      .o_lab_valid (label_valid),
+      .o_lab_col   (label_col),
+      .o_lab       (label_value),
       .i_dense_idle(dense_idle),
       .o_idle      (inact_idle),
       .o_err       (inact_err),
@@ -306,6 +314,9 @@ module tb_peel
       .o_test        (test),
       .o_rank        (o_rank),
       .o_idle        (dense_idle),
+      .i_lab_valid   (label_valid),
+      .i_lab_col     (label_col),
+      .i_lab         (label_value),
       .i_dq_valid    (o_dq_valid),
       .i_dq_index    (o_dq_index),
       .o_dq_rsp_valid(dq_rsp_valid),
