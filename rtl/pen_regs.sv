@@ -58,7 +58,7 @@ module pen_regs
 
   // verilog_format: off
   localparam logic [31:0] ID_VALUE      = 32'h5045_4E46;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
   // verilog_format: on
 
   // verilog_format: off
@@ -70,7 +70,7 @@ module pen_regs
   // verilog_format: on
 
   // verilog_format: off
-  localparam int unsigned OUTCOMES     = 11;
+  localparam int unsigned OUTCOMES     = 12;
   localparam int unsigned STAT_W       = 32;
   localparam int unsigned STAT_INC_W   = 17;
   localparam int unsigned SCRUB_W      = 24;
@@ -86,13 +86,14 @@ module pen_regs
   localparam int unsigned ST_SOURCE    = ST_OUTCOME + OUTCOMES;
   localparam int unsigned ST_RESTORED  = ST_SOURCE + 1;
   localparam int unsigned ST_RETRIES   = ST_SOURCE + 2;
-  localparam int unsigned ST_ECC_SRC   = ST_SOURCE + 3;
+  localparam int unsigned ST_LOCATED   = ST_SOURCE + 3;
+  localparam int unsigned ST_ECC_SRC   = ST_SOURCE + 4;
   localparam int unsigned STATS        = ST_ECC_SRC + 2 * ECC_SRCS;
   // verilog_format: on
 
   // Counter offsets: the first eight, one a record outcome, then source
-  // segments, restored segments and retries, then a corrected and an
-  // uncorrectable counter for each SEC-DED source
+  // segments, restored segments, retries and located segments, then a
+  // corrected and an uncorrectable counter for each SEC-DED source
   // called with constant arguments only, folded at elaboration
   // verilator coverage_off
   function automatic logic [11:0] stat_addr(input int unsigned stat);
@@ -430,6 +431,7 @@ module pen_regs
       stat_inc[ST_SOURCE]    = STAT_INC_W'(i_jq_evt.recovered);
       stat_inc[ST_RESTORED]  = STAT_INC_W'(i_jq_evt.restored);
       stat_inc[ST_RETRIES]   = STAT_INC_W'(evt_retries);
+      stat_inc[ST_LOCATED]   = STAT_INC_W'(i_jq_evt.located);
       for (int code = 0; code < OUTCOMES; code++) begin
         if (i_jq_evt.outcome == outcome_e'(code)) begin
           stat_inc[ST_OUTCOME+code] = STAT_INC_W'(1);

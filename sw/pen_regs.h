@@ -47,9 +47,11 @@
 #define PEN_STAT_OUT_SCRATCH_SMALL      0x0C0u
 #define PEN_STAT_OUT_POOL_CONFLICT      0x0C4u
 #define PEN_STAT_OUT_NOT_FOUND          0x0C8u
+#define PEN_STAT_OUT_ERRORS_DETECTED    0x0CCu
 #define PEN_STAT_RECOV_SRC              0x0E0u
 #define PEN_STAT_RESTORED               0x0E4u
 #define PEN_STAT_RETRIES                0x0E8u
+#define PEN_STAT_LOCATED                0x0ECu
 #define PEN_STAT_CE_AXI                 0x100u
 #define PEN_STAT_UE_AXI                 0x104u
 #define PEN_STAT_CE_CODEMEM             0x108u
@@ -75,7 +77,7 @@
  * ============================================================================ */
 
 #define PEN_ID_VALUE            0x50454E46u
-#define PEN_VERSION_VALUE       0x00010000u
+#define PEN_VERSION_VALUE       0x00010100u
 #define PEN_STATUS_RESET        0x00000002u
 #define PEN_SQ_SIZE_RESET       0x00000004u
 #define PEN_CQ_SIZE_RESET       0x00000004u
@@ -128,6 +130,7 @@
 #define PEN_DESC_TRAILERS               (1u << 0)
 #define PEN_DESC_RESTORE_PARITY         (1u << 1)
 #define PEN_DESC_IRQ                    (1u << 2)
+#define PEN_DESC_CHECK                  (1u << 3)
 #define PEN_DESC_RETRY_SHIFT            8
 #define PEN_DESC_RETRY_MASK             0x00000F00u
 
@@ -197,8 +200,16 @@
 #define PEN_REC_INACTIVATIONS_MASK      0x000000FFu
 #define PEN_REC_RANK_SHIFT              8
 #define PEN_REC_RANK_MASK               0x0000FF00u
+#define PEN_REC_LOCATED_SHIFT           16
+#define PEN_REC_LOCATED_MASK            0x00FF0000u
 
 #define PEN_REC_CYCLES_OFS              0x14u
+
+#define PEN_REC_CHECK_OFS               0x18u
+#define PEN_REC_RESIDUAL_SHIFT          0
+#define PEN_REC_RESIDUAL_MASK           0x0000FFFFu
+#define PEN_REC_LAST_LOCATED_SHIFT      16
+#define PEN_REC_LAST_LOCATED_MASK       0xFFFF0000u
 
 #define PEN_REC_PHASE_OFS               0x1Cu
 #define PEN_REC_PHASE                   (1u << 31)
@@ -223,6 +234,7 @@
 #define PEN_OUT_SCRATCH_TOO_SMALL       0x08u
 #define PEN_OUT_POOL_CONFLICT           0x09u
 #define PEN_OUT_NOT_FOUND               0x0Au
+#define PEN_OUT_ERRORS_DETECTED         0x0Bu
 
 #define PEN_ECC_SRC_AXI                 0u
 #define PEN_ECC_SRC_CODEMEM             1u

@@ -18,7 +18,7 @@ namespace tb {
 const std::vector<RegInfo>& register_table() {
   static const std::vector<RegInfo> table = {
       {"ID",             R_ID,             ACC_RO,  0x50454E46, 0xFFFFFFFF},
-      {"VERSION",        R_VERSION,        ACC_RO,  0x00010000, 0xFFFFFFFF},
+      {"VERSION",        R_VERSION,        ACC_RO,  0x00010100, 0xFFFFFFFF},
       {"CTRL",           R_CTRL,           ACC_RW,  0x00000000, 0x00000001},
       {"STATUS",         R_STATUS,         ACC_RO,  0x00000002, 0x00000FF7},
       {"IRQ_STATUS",     R_IRQ_STATUS,     ACC_W1C, 0x00000000, 0x0000000F},
@@ -53,9 +53,11 @@ const std::vector<RegInfo>& register_table() {
       {"STAT_OUT_SCRATCH_SMALL",   0x0C0,            ACC_WC,  0x00000000, 0xFFFFFFFF},
       {"STAT_OUT_POOL_CONFLICT",   0x0C4,            ACC_WC,  0x00000000, 0xFFFFFFFF},
       {"STAT_OUT_NOT_FOUND",       0x0C8,            ACC_WC,  0x00000000, 0xFFFFFFFF},
+      {"STAT_OUT_ERRORS_DETECTED", 0x0CC,            ACC_WC,  0x00000000, 0xFFFFFFFF},
       {"STAT_RECOV_SRC",           0x0E0,            ACC_WC,  0x00000000, 0xFFFFFFFF},
       {"STAT_RESTORED",            0x0E4,            ACC_WC,  0x00000000, 0xFFFFFFFF},
       {"STAT_RETRIES",             0x0E8,            ACC_WC,  0x00000000, 0xFFFFFFFF},
+      {"STAT_LOCATED",             0x0EC,            ACC_WC,  0x00000000, 0xFFFFFFFF},
       {"STAT_CE_AXI",              0x100,            ACC_WC,  0x00000000, 0xFFFFFFFF},
       {"STAT_UE_AXI",              0x104,            ACC_WC,  0x00000000, 0xFFFFFFFF},
       {"STAT_CE_CODEMEM",          0x108,            ACC_WC,  0x00000000, 0xFFFFFFFF},

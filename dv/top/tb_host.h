@@ -51,10 +51,11 @@ enum Reg : uint32_t {
   R_STAT_RECOV_SRC = 0x0E0,
   R_STAT_RESTORED  = 0x0E4,
   R_STAT_RETRIES   = 0x0E8,
+  R_STAT_LOCATED   = 0x0EC,
   R_STAT_ECC_SRC   = 0x100    // corrected, then uncorrectable, a SEC-DED source
 };
 
-constexpr uint32_t STAT_OUTCOMES = 11;
+constexpr uint32_t STAT_OUTCOMES = 12;
 constexpr uint32_t ECC_SOURCES   = 7;
 inline uint32_t stat_outcome(uint32_t code) { return R_STAT_OUTCOME + 4 * code; }
 inline uint32_t stat_ecc_ce(uint32_t source) { return R_STAT_ECC_SRC + 8 * source; }

@@ -190,6 +190,8 @@ TB_TEST(reg_reset) {
       {"STAT_RECOV_SRC", PEN_STAT_RECOV_SRC, R_STAT_RECOV_SRC},
       {"STAT_RESTORED", PEN_STAT_RESTORED, R_STAT_RESTORED},
       {"STAT_RETRIES", PEN_STAT_RETRIES, R_STAT_RETRIES},
+      {"STAT_LOCATED", PEN_STAT_LOCATED, R_STAT_LOCATED},
+      {"STAT_OUT_ERRORS_DETECTED", PEN_STAT_OUT_ERRORS_DETECTED, stat_outcome(0x0B)},
       {"STAT_CE_AXI", PEN_STAT_CE_AXI, stat_ecc_ce(0)},
       {"STAT_UE_CODEMEM", PEN_STAT_UE_CODEMEM, stat_ecc_ue(1)},
       {"STAT_CE_OF(XENG)", PEN_STAT_CE_OF(PEN_ECC_SRC_XENG), stat_ecc_ce(3)},
@@ -200,7 +202,7 @@ TB_TEST(reg_reset) {
     c.check(pair.header == pair.spec, std::string("pen_regs.h places ") + pair.name + " at " + hex(pair.header));
   const Pair fields[] = {
       {"ID value", PEN_ID_VALUE, 0x50454E46},
-      {"VERSION value", PEN_VERSION_VALUE, 0x00010000},
+      {"VERSION value", PEN_VERSION_VALUE, 0x00010100},
       {"STATUS reset", PEN_STATUS_RESET, 0x00000002},
       {"SQ_SIZE reset", PEN_SQ_SIZE_RESET, 4},
       {"CQ_SIZE reset", PEN_CQ_SIZE_RESET, 4},
@@ -224,6 +226,7 @@ TB_TEST(reg_reset) {
       {"descriptor TRAILERS", PEN_DESC_TRAILERS, 1},
       {"descriptor RESTORE_PARITY", PEN_DESC_RESTORE_PARITY, 2},
       {"descriptor IRQ", PEN_DESC_IRQ, 4},
+      {"descriptor CHECK", PEN_DESC_CHECK, 8},
       {"descriptor retry", PEN_DESC_RETRY_MASK, 0xF00},
       {"descriptor segment size", PEN_DESC_SEG_SIZE_MASK, 0x1FFFF},
       {"descriptor stride", PEN_DESC_STRIDE_MASK, 0xFFFFFF},
@@ -238,10 +241,15 @@ TB_TEST(reg_reset) {
       {"record CAP_INACT", PEN_REC_CAP_INACT, 1u << 17},
       {"record attempts", PEN_REC_ATTEMPTS_MASK, 0xFF000000},
       {"record rank", PEN_REC_RANK_MASK, 0xFF00},
+      {"record located", PEN_REC_LOCATED_MASK, 0xFF0000},
+      {"record residual word", PEN_REC_CHECK_OFS, 0x18},
+      {"record residual", PEN_REC_RESIDUAL_MASK, 0xFFFF},
+      {"record last located", PEN_REC_LAST_LOCATED_MASK, 0xFFFF0000},
       {"record cycles", PEN_REC_CYCLES_OFS, 0x14},
       {"record phase", PEN_REC_PHASE, 1u << 31},
       {"record phase word", PEN_REC_PHASE_OFS, 0x1C},
       {"NOT_FOUND", PEN_OUT_NOT_FOUND, 0x0A},
+      {"ERRORS_DETECTED", PEN_OUT_ERRORS_DETECTED, 0x0B},
       {"POOL_CONFLICT", PEN_OUT_POOL_CONFLICT, 0x09},
       {"SCRATCH_TOO_SMALL", PEN_OUT_SCRATCH_TOO_SMALL, 0x08},
       {"image edges mask", PEN_IMG_EDGES_MASK, 0x1FFFF},
@@ -293,7 +301,7 @@ TB_TEST(reg_access) {
   }
 
   // unmapped addresses
-  for (uint32_t offset : {0x018u, 0x01Cu, 0x034u, 0x054u, 0x064u, 0x0CCu, 0x0ECu, 0x138u, 0xFFCu}) {
+  for (uint32_t offset : {0x018u, 0x01Cu, 0x034u, 0x054u, 0x064u, 0x0D0u, 0x0DCu, 0x0F0u, 0x0FCu, 0x138u, 0xFFCu}) {
     uint32_t value = env.apb_read(offset, &err);
     c.check(err && value == 0, "unmapped " + hex(offset) + " read " + hex(value) + (err ? "" : " without PSLVERR"));
     c.check(env.apb_write(offset, 0xFFFFFFFF), "unmapped " + hex(offset) + " write without PSLVERR");

@@ -72,7 +72,8 @@ void expect_counter(Env& env, const std::string& name, uint32_t offset, uint32_t
 void check_job_counters(Env& env, const Host& host) {
   static const char* const OUTCOME_NAMES[STAT_OUTCOMES] = {
       "COMPLETE", "PARTIAL",         "CRC_ERROR",         "BUS_ERROR",     "ECC_ERROR", "ABORTED",
-      "BAD_DESC", "PROFILE_INVALID", "SCRATCH_TOO_SMALL", "POOL_CONFLICT", "NOT_FOUND"};
+      "BAD_DESC", "PROFILE_INVALID", "SCRATCH_TOO_SMALL", "POOL_CONFLICT", "NOT_FOUND",
+      "ERRORS_DETECTED"};
   Tally sum = tally(host);
   expect_counter(env, "STAT_JOBS", R_STAT_JOBS, sum.jobs);
   expect_counter(env, "STAT_FAILED", R_STAT_FAILED, sum.failed);

@@ -26,7 +26,7 @@ namespace {
 // ============================================================================
 
 constexpr int      SOURCES  = 7;
-constexpr int      OUTCOMES = 11;
+constexpr int      OUTCOMES = 12;
 constexpr uint32_t FULL     = 0xFFFFFFFFu;
 
 constexpr int OUT_COMPLETE = 0x00;
@@ -41,6 +41,7 @@ struct Event {
   uint32_t unrecovered  = 0;
   uint32_t crc_failures = 0;
   uint32_t attempts     = 0;
+  uint32_t located      = 0;
   bool     irq          = false;
   uint32_t bus_err      = 0;
   std::array<uint32_t, SOURCES> ce{};
@@ -82,6 +83,7 @@ std::vector<Counter> counters() {
   list.push_back({0x0E8, "STAT_RETRIES", [](const Event& e) {
                     return e.done && e.attempts > 1 ? e.attempts - 1 : 0;
                   }});
+  list.push_back({0x0EC, "STAT_LOCATED", [](const Event& e) { return e.done ? e.located : 0; }});
   for (int source = 0; source < SOURCES; ++source) {
     list.push_back({uint32_t(0x100 + 8 * source), "STAT_CE_" + std::to_string(source),
                     [source](const Event& e) { return uint64_t(e.ce[source]); }});
@@ -92,8 +94,8 @@ std::vector<Counter> counters() {
 }
 
 // Addresses between and after the counters, not mapped
-const std::vector<uint32_t> UNMAPPED = {0x0CC, 0x0D0, 0x0D8, 0x0DC, 0x0EC, 0x0F0,
-                                        0x0FC, 0x138, 0x13C, 0x200, 0xFFC};
+const std::vector<uint32_t> UNMAPPED = {0x064, 0x07C, 0x0D0, 0x0D4, 0x0D8, 0x0DC, 0x0F0, 0x0F4,
+                                        0x0F8, 0x0FC, 0x138, 0x13C, 0x140, 0x200, 0xFFC};
 
 // ============================================================================
 // Random numbers
@@ -321,6 +323,7 @@ class Bench {
     top_->i_unrecovered = event.unrecovered;
     top_->i_crc_failures = event.crc_failures;
     top_->i_attempts = event.attempts;
+    top_->i_located = event.located;
     top_->i_bus_err_cnt = event.bus_err;
     uint32_t ce = 0;
     uint32_t ue = 0;
@@ -374,6 +377,9 @@ Event event_for(const Counter& counter, uint32_t amount) {
   } else if (n == "STAT_RETRIES") {
     e.done = true;
     e.attempts = (a + 1) & 0xFF;
+  } else if (n == "STAT_LOCATED") {
+    e.done = true;
+    e.located = a & 0xFF;
   } else if (n == "STAT_BUS_ERR") {
     e.bus_err = a & 3;
   } else if (n == "STAT_ECC_CE") {
@@ -409,6 +415,7 @@ Event random_event(Rng& rng, double p_done, double p_ecc) {
     e.unrecovered = field();
     e.crc_failures = field();
     e.attempts = rng.chance(0.3) ? 0xFF - rng.below(3) : rng.below(4);
+    e.located = rng.chance(0.3) ? 0xFF - rng.below(3) : rng.below(4);
   }
   e.bus_err = rng.chance(0.2) ? rng.below(4) : 0;
   for (int source = 0; source < SOURCES; ++source) {
@@ -427,6 +434,7 @@ Event largest_event() {
   e.unrecovered = 0xFFFF;
   e.crc_failures = 0xFFFF;
   e.attempts = 0xFF;
+  e.located = 0xFF;
   e.bus_err = 3;
   e.ce.fill(7);
   e.ue.fill(7);
@@ -559,7 +567,7 @@ void case_register_map(Bench& bench, Rng& rng) {
 
   // read-only registers
   expect(0x000, 0x50454E46, false, "ID");
-  expect(0x004, 0x00010000, false, "VERSION");
+  expect(0x004, 0x00010100, false, "VERSION");
   expect(0x00C, 0x00000002, false, "STATUS");
   expect(0x030, 0, false, "SQ_HEAD");
   expect(0x04C, 0, false, "CQ_HEAD");
