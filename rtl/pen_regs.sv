@@ -604,6 +604,20 @@ module pen_regs
     (ring_reg_r == ring_reg) && (size_reg_r == size_reg) &&
     (!size_reg_r || (size_new == merged[RING_LOG2_W-1:0])));
 
+  // every record counts under exactly one outcome
+  logic [OUTCOMES-1:0] outcome_counted;
+
+  always_comb begin
+    for (int code = 0; code < OUTCOMES; code++) begin
+      outcome_counted[code] = stat_inc[ST_OUTCOME+code] != '0;
+    end
+  end
+
+  a_one_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_jq_evt.done |-> $onehot(
+      outcome_counted
+  ));
+
   a_stat_write_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_access && stat_reg |-> write_ok);
 
