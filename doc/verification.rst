@@ -898,10 +898,11 @@ Where the specification leaves a choice, the testbench decides as follows.
   descriptor read 150 cycles later still finds location running. The cover
   points ``c_abort_location`` and ``c_reset_location`` confirm the placement
   in ``make coverage``.
-* The check label RAM is found by the fragments ``peel`` and ``label`` of
-  its wrapper's path. The unit specification lists the RAM (section 14) but
-  not its instance name, and its word layout is taken to be one word a
-  variable, as section 8.9 describes.
+* The check label RAM is found by the fragments ``peel`` and ``u_lram`` of
+  its wrapper's path (``u_peel.u_locate.u_lram`` in the flip registry). The
+  unit specification lists the RAM (section 14) but not its instance name,
+  and its word layout is taken to be one word a variable, as section 8.9
+  describes.
 * Without trailers, the specification ends the attempt at the end of the
   first failing stripe, and operations already issued still run. The
   harness does not bound the reads of later stripes, because the model lists

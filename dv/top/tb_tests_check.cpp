@@ -932,7 +932,7 @@ namespace {
 void label_flip(Env& env, Host& host, int bits) {
   bring_up_team(host);
   Flipper flipper(env);
-  int array = find_ram({"peel", "label"});
+  int array = find_ram({"peel", "u_lram"});
   LocationCase setup;
   Job& job = location_job(env, host, setup);
   std::vector<uint8_t> before = block_image(env, *setup.block);
