@@ -698,8 +698,9 @@ block: received segments as read, erased variables at the values the data
 phase computes, with free inactive variables taken as zero and undetermined
 peeled variables at their computed value. The value is zero on every byte when
 every received segment is right. The number of residual checks equals m minus
-the rank of the erased columns of H (m minus the rank of the kept entries'
-system under a capacity flag), so it does not depend on the order in which
+the rank of the erased columns of H. Under a capacity flag it equals the number
+of checks whose erased variables the kept entries all resolve, minus the
+number of kept entries. Either way it does not depend on the order in which
 checks were peeled, and it is reported in the record's ``residual`` field.
 
 10.2 Data phase
@@ -792,9 +793,12 @@ An error in a segment that no residual check sees cannot be detected (column
 j of H' is zero, for example when the erasures leave no residual check, or
 when a capacity flag leaves segment j in no residual check). The segments
 decoded from such a segment are then written with wrong values, and the record
-is COMPLETE or PARTIAL. Errors in several segments in one stripe change the
-XOR of their columns of H'. When that equals the column of a third segment,
-the third segment is located wrongly and erased, and the residual checks of
-the next attempt decide the outcome. If they all pass, the block is written
-with wrong values. Errors in different stripes are located one at a time,
+is COMPLETE or PARTIAL. Errors in several segments in one stripe make a
+residual check fail when any byte of its value is not zero. With the same
+error bytes in every wrong segment, the failing checks are the XOR of their
+columns of H'. With different bytes they depend on the bytes and on the
+pivots that the structure phase chose, which this specification leaves free.
+When the failing checks match the column of another segment, that segment is
+located wrongly and erased, and the residual checks of the next attempt decide
+the outcome. If they all pass, the block is written with wrong values. Errors in different stripes are located one at a time,
 an attempt each. ``residual`` tells software how much redundancy was checked.
