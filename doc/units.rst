@@ -201,11 +201,11 @@ bitmap phase and its check pass.
    determined one (``resolved`` 0 for a binary job, ``ok`` clear for an RS
    job), skips to step 5. So does a DECODE without RESTORE_PARITY whose
    ``i_peel_sum.erased_source`` is 0, after the binary structure phase and
-   before ``pen_gfinv`` for an RS job, which is not started. A CHECK job
-   whose ``i_peel_sum.residual`` is not 0 never skips, and goes on to step 2
-   (section 5.5). Its bitmap phase
+   before ``pen_gfinv`` for an RS job, which is not started. Its bitmap phase
    then finds nothing to list or count, because only requested segments are
-   counted or make ``incomplete``.
+   counted or make ``incomplete``. A CHECK job whose
+   ``i_peel_sum.residual`` is not 0 never skips, and goes on to step 2
+   (section 5.5).
 #. Scratch check: a binary job needs ``erased + rank`` scratch slots, and an
    RS job ``erased`` with TRAILERS and none without. A job needing more than
    it has ends with SCRATCH_TOO_SMALL and goes to step 5 with ``failed``.
@@ -1170,15 +1170,19 @@ With ``i_job.flags.check`` set, the binary data phase changes as follows.
   TEST of the slot follows, with ``seg`` c, ``stripe`` s and the stripe's
   ``beats``.
 * The data phase runs with ``residual`` not 0 even when no erased variable is
-  determined or nothing is erased. Pass 1 and the dense step then have no
-  entries.
+  determined or nothing is erased. Pass 1 still computes every record entry,
+  because a residual check may read an undetermined peeled variable from its
+  home, and with nothing erased the program holds only the residual sums.
 * ``i_check_failed`` from ``pen_xeng`` is high once a TEST of the phase has
-  failed. Without TRAILERS, ``pen_sched`` then ends the program with END at
-  the next operation boundary. With TRAILERS it issues no further STORE or
-  TEST, and completes every remaining stripe with a FETCH with ``crc`` of
-  every received segment that the program reads in a stripe, so that each
-  first read and trailer compare still happens, before the END. Operations
-  already issued when the flag rises are executed.
+  failed. ``pen_sched`` then completes the stripe it is issuing, through the
+  last TEST of that stripe, so that every TEST of the first failing stripe is
+  executed whatever the latency of the reads. Without TRAILERS it then ends
+  the program with END. With TRAILERS it issues no STORE or TEST in any later
+  stripe, and completes every later stripe with a FETCH with ``crc`` of every
+  received segment that the program reads in a stripe, in the order of the
+  program's first reads, so that each claim and trailer compare still happens
+  in stripe order, before the END. Such a FETCH has no valid lane, and
+  ``pen_xeng`` reads and checks it and applies it to no slot.
 
 A CHECK job has no commit when ``check_error`` or ``crc_error`` is set in
 ``o_res``, because ``pen_jobq`` starts no commit phase then. ``o_res.check_error``
@@ -1363,8 +1367,9 @@ after every earlier update of the slot, and ORs them. The residual check
 writes nothing. A poisoned word fails the job as in section 13.4, and the
 TEST is then not reported.
 
-The first failing TEST of a phase sets ``o_check_failed``, which stays high
-until the next phase starts, and keeps its ``stripe``. Each failing TEST of
+The first failing TEST of a phase sets ``o_check_failed`` and keeps its
+``stripe``. Both are cleared in the cycle of ``o_done``, so the flag is low
+when the next phase starts, and ``o_res.check_error`` keeps the result. Each failing TEST of
 that same stripe pulses ``o_chk_fail_valid`` for one cycle with the check in
 ``o_chk_fail_check``, in program order, at most one a cycle. A failing TEST of
 a later stripe is not reported. ``o_res.check_error`` is set at END when a
