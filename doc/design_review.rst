@@ -464,4 +464,6 @@ row says otherwise, the tests named are CHECK tests of ``test-top``
      - low
      - Estimates corrected in the plan. The requirements set no target for
        CHECK decoding, so the figures are measured and reported.
-     - ``make top-check-cycles`` (``doc/verification.rst`` section 5.1).
+     - ``make top-check-cycles`` (``doc/verification.rst`` section 5.1):
+       419,503 cycles with CHECK against 329,920 without (89,583 more, 27 %),
+       438,830 cycles with no erasures, 713,272 with one located error.

@@ -183,3 +183,21 @@ this release.
   ``doc/coverage.rst`` says. The lcov branch figure counts Verilator's
   coverage points per line and per parameter set of a module, not source
   branch arms.
+* A CHECK job without trailers ends its attempt after the first failing
+  stripe, but operations already issued still run, and the specification
+  bounds neither at the ports. The top-level tests therefore do not check
+  which later stripes are read, only the outcome, the records and the
+  writes. With trailers, ``check_ee4`` checks that every trailer of a
+  segment the attempt reads is read.
+* The location phase is not visible at the ports. ``check_abort_location``,
+  ``check_reset_location`` and the label flips place themselves in it by a
+  quiet period after the first data phase (``doc/verification.rst`` section
+  7), and only the cover points ``c_abort_location`` and
+  ``c_reset_location`` of ``make coverage`` confirm the placement.
+* ``check_two_mixed`` and ``random_mix`` with ``+check=1`` hold jobs with two
+  wrong segments of different values in one stripe to the model's bounds
+  only. For three of the four jobs of ``check_two_mixed`` the model's search
+  of locations was cut short, so their bounds come from its closed rule
+  (section 12 of ``doc/verification.rst``).
+* CHECK decoding of RS profiles ends with BAD_DESCRIPTOR, so RS location
+  (two and three residual checks of the review finding EE3) is not tested.

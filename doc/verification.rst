@@ -777,6 +777,31 @@ phase of the next attempt, which the ports do not separate unless the next
 attempt reads the erasure bitmap again. A figure counts only when the job
 completes as the model predicts.
 
+The figures below were measured by ``make top-check-cycles`` on the
+simulator build of the RTL with CHECK decoding. The DECODE without CHECK of
+the same block took 329,920 cycles. The next attempt reads the erasure bitmap
+again, so the located run separates location from the second structure
+phase.
+
+========================  ============  ========  ========  ==================
+Run                       Cycles        Attempts  Residual  Phases at the ports
+========================  ============  ========  ========  ==================
+check_cycles_decode       419,503       1         216       structure 8,607,
+                                                            data 411,206
+check_cycles_located      713,272       2         215       structure 8,607,
+                                                            end of attempt 0 to
+                                                            next bitmap read
+                                                            16,458, second
+                                                            structure 8,617
+check_cycles_no_erasures  438,830       1         1,024     structure 4,310,
+                                                            data 434,830
+========================  ============  ========  ========  ==================
+
+The residual sums add 89,583 cycles (27 %) to the decode at ε = 0.40. The
+located run costs more than two clean decodes would suggest only in part,
+because its first attempt, with trailers, still reads the first beats of
+every stripe after the failing one.
+
 5.2 Pattern shards
 ------------------
 
