@@ -798,9 +798,10 @@ check_cycles_no_erasures  438,830       1         1,024     structure 4,310,
 ========================  ============  ========  ========  ==================
 
 The residual sums add 89,583 cycles (27 %) to the decode at ε = 0.40. The
-located run costs more than two clean decodes would suggest only in part,
-because its first attempt, with trailers, still reads the first beats of
-every stripe after the failing one.
+located run takes less than two clean CHECK decodes, because its first
+attempt ends its sums after stripe 0. With trailers that attempt still reads
+every later stripe of each received segment once, so that every trailer is
+compared.
 
 5.2 Pattern shards
 ------------------
