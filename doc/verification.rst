@@ -567,7 +567,7 @@ check_abort_check_pass      ABORT with 16 reads in flight in a CHECK job without
                             erasures, whose data phase is all residual sums
 check_abort_location,       ABORT or reset once the first data phase of a
 check_reset_location        located error on the team code has ended, with
-                            nothing outstanding for 100 cycles or more: the
+                            nothing outstanding for 1,000 cycles or more: the
                             target ends ABORTED without reading its block
                             again, or after the reset a fresh CHECK job locates
 check_flip1_label,          single and double flip of the located segment's
@@ -694,7 +694,8 @@ location                            c_reset_location            check_reset_loca
 
 The CHECK points are sampled on the ports of ``pen_jobq`` (``o_peel_locate``,
 ``i_peel_done``, ``i_peel_loc`` and ``i_sched_res``). A location phase runs
-from ``o_peel_locate`` to ``i_peel_done``. An early end is a data phase of a
+from ``o_peel_locate`` to ``i_peel_done``, and one stopped by an ABORT, which
+ends with no match, does not count as ``c_loc_none``. An early end is a data phase of a
 CHECK job of more than one stripe that ends with ``check_error`` and no CRC
 failure, and it reaches the retry limit when ``attempt`` equals the retry
 limit.
@@ -918,12 +919,13 @@ Where the specification leaves a choice, the testbench decides as follows.
 
 * CHECK tests place a job in its location phase by the ports alone: after
   its first block read, the test waits until no read or write has been
-  outstanding for a given number of cycles (100 for an ABORT, 32 for a label
-  flip, up to 500 for a reset). On the team code the first attempt then has
-  ended after stripe 0, and location takes more than 2n cycles, so an ABORT
-  descriptor read 150 cycles later still finds location running. The cover
-  points ``c_abort_location`` and ``c_reset_location`` confirm the placement
-  in ``make coverage``.
+  outstanding for 1,000 cycles (1,000 to 5,000 for a reset). The data phase
+  goes on for some hundred cycles after its last transfer, with the
+  operations it read ahead, and a quiet period of 100 to 500 cycles was seen
+  to end inside it. Location of the team code takes about 18,000 cycles, so
+  it is still running after the quiet period and the ABORT descriptor read.
+  The cover points ``c_abort_location`` and ``c_reset_location`` confirm the
+  placement in ``make coverage``.
 * The check label RAM is found by the fragments ``peel`` and ``u_lram`` of
   its wrapper's path (``u_peel.u_locate.u_lram`` in the flip registry). The
   unit specification lists the RAM (section 14) but not its instance name,

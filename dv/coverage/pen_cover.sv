@@ -76,6 +76,7 @@ module pen_cover
   logic             cq_full_seen_r;
   logic [RING_W-1:0] sq_head_r;
   logic             locating_r;
+  logic             loc_stopped_r;
   logic             cq_phase_r;
   logic             sq_reset_r;
   logic             cq_reset_r;
@@ -123,6 +124,7 @@ module pen_cover
       cq_full_seen_r <= 1'b0;
       sq_head_r      <= '0;
       locating_r     <= 1'b0;
+      loc_stopped_r  <= 1'b0;
       cq_phase_r     <= 1'b1;
       sq_reset_r     <= 1'b0;
       cq_reset_r     <= 1'b0;
@@ -144,6 +146,8 @@ module pen_cover
       if (cq_full) cq_full_seen_r <= 1'b1;
       if (u_jobq.o_peel_locate) locating_r <= 1'b1;
       else if (u_jobq.i_peel_done) locating_r <= 1'b0;
+      if (u_jobq.o_peel_locate) loc_stopped_r <= 1'b0;
+      else if (locating_r && datapath_abort) loc_stopped_r <= 1'b1;
       sq_head_r  <= jq_stat.sq_head;
       cq_phase_r <= jq_stat.cq_phase;
       sq_reset_r <= cfg.sq_reset;
@@ -255,7 +259,9 @@ module pen_cover
 
   // CHECK decoding
   `PEN_COVER_RUN(c_loc_one, loc_done && (u_jobq.i_peel_loc.match == LOC_ONE))
-  `PEN_COVER_RUN(c_loc_none, loc_done && (u_jobq.i_peel_loc.match == LOC_NONE) && !u_jobq.i_peel_loc.ecc_error)
+  `PEN_COVER_RUN(c_loc_none,
+                 loc_done && (u_jobq.i_peel_loc.match == LOC_NONE) && !u_jobq.i_peel_loc.ecc_error &&
+                 !loc_stopped_r && !datapath_abort)
   `PEN_COVER_RUN(c_loc_many, loc_done && (u_jobq.i_peel_loc.match == LOC_MANY))
   `PEN_COVER_RUN(c_check_early_end, check_end && !job.flags.trailers && (job.seg_size > SIZE_W'(256)))
   `PEN_COVER_RUN(c_check_early_end_trailers, check_end && job.flags.trailers && (job.seg_size > SIZE_W'(256)))

@@ -200,8 +200,11 @@ void check_trailers_read(Env& env, const Job& job, const Block& block) {
 // Phases seen at the ports
 // ============================================================================
 
-// The first data phase has ended and nothing is outstanding, which places
-// the job in its location phase when the model predicts one
+// Nothing has been outstanding for a while after the first data phase.
+// The data phase still runs the operations it read ahead for some hundred
+// cycles after its last memory transfer, while location of the team code
+// takes about 18,000 cycles, so a quiet period of 1,000 cycles or more
+// places the job in its location phase when the model predicts one.
 void wait_quiet_after_data(Env& env, Host& host, const Job& job, const Block& block, uint32_t quiet) {
   ReadCursor data(env);
   wait_until(env, host, [&] { return data.seen(block_range(block)) || job.done; }, 4000000, "the data phase");
@@ -880,7 +883,7 @@ TB_TEST(check_abort_location) {
   LocationCase setup;
   Job& target = location_job(env, host, setup);
   std::vector<uint8_t> before = block_image(env, *setup.block);
-  wait_quiet_after_data(env, host, target, *setup.block, 100);
+  wait_quiet_after_data(env, host, target, *setup.block, 1000);
   uint64_t quiet = env.cycle;
   pen::Descriptor abort;
   abort.opcode = pen::OP_ABORT;
@@ -903,7 +906,7 @@ TB_TEST(check_reset_location) {
   bring_up_team(host);
   LocationCase setup;
   Job& target = location_job(env, host, setup);
-  wait_quiet_after_data(env, host, target, *setup.block, 100 + env.rng.below(400));
+  wait_quiet_after_data(env, host, target, *setup.block, 1000 + env.rng.below(4000));
   env.reset(3 + env.rng.below(5));
   host.after_reset();
 
@@ -943,7 +946,7 @@ void label_flip(Env& env, Host& host, int bits) {
   flip.stop = [&job] { return job.done; };
   bool started = false;
   flip.start = [&started] { return started; };
-  wait_quiet_after_data(env, host, job, *setup.block, 32);
+  wait_quiet_after_data(env, host, job, *setup.block, 1000);
   started = true;
   if (bits == 2) stop_expected(job, pen::OUT_ECC_ERROR);
   host.wait_all();
