@@ -681,12 +681,14 @@ slot lost to the scrubber during a  c_scrub_slot_lost           scrub_double
 data phase
 location with one match, no match   c_loc_one, c_loc_none,      check_one_*, check_ee1,
 and more than one match             c_loc_many                  check_ee2,
+                                                                check_two_same,
                                                                 check_two_mixed
 CHECK data phase ended early by a   c_check_early_end,          check_one_stripe,
-failing residual check, without     c_check_early_end_trailers  check_ee4
-and with trailers
+failing residual check, without     c_check_early_end_trailers  check_one_*,
+and with trailers                                               check_ee4
 residual check failing at the       c_check_retry_limit         check_located_limit0,
-retry limit                                                     check_two_limit0
+retry limit                                                     check_two_limit0,
+                                                                check_ee1, check_stats
 ABORT of a CHECK job in its data    c_abort_check_pass,         check_abort_check_pass,
 phase and in location, reset in     c_abort_location,           check_abort_location,
 location                            c_reset_location            check_reset_location
