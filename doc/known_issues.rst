@@ -184,11 +184,12 @@ this release.
   coverage points per line and per parameter set of a module, not source
   branch arms.
 * A CHECK job without trailers ends its attempt after the first failing
-  stripe, but operations already issued still run, and the specification
-  bounds neither at the ports. The top-level tests therefore do not check
-  which later stripes are read, only the outcome, the records and the
-  writes. With trailers, ``check_ee4`` checks that every trailer of a
-  segment the attempt reads is read.
+  stripe, but ``pen_sched`` may finish the stripe it is issuing first, and
+  the interface specification does not say so. ``check_early_end_reads``
+  allows one stripe after the failing one, on a code whose stripe program
+  is long, and no other test checks which later stripes are read. With
+  trailers, ``check_ee4`` checks that every trailer of a segment the attempt
+  reads is read.
 * The location phase is not visible at the ports. ``check_abort_location``,
   ``check_reset_location`` and the label flips place themselves in it by a
   quiet period after the first data phase (``doc/verification.rst`` section

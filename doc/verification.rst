@@ -544,6 +544,9 @@ check_ee4                   trailers, T = 1,024: segment 9 fails its CRC and 7
                             segment the attempt reads has been read
 check_located_limit0        a located error at retry limit 0: ERRORS_DETECTED
                             in one attempt
+check_early_end_reads       no trailers, T = 4,096, retry limit 0, the error in
+                            stripe 0, 5 or 14: ERRORS_DETECTED, and no stripe
+                            after the next one is read (section 7)
 check_no_erasures           no erasures: every segment is read and every check
                             is residual, then a wrong source and a wrong parity
                             are located
@@ -933,10 +936,14 @@ Where the specification leaves a choice, the testbench decides as follows.
   unit specification lists the RAM (section 14) but not its instance name,
   and its word layout is taken to be one word a variable, as section 8.9
   describes.
-* Without trailers, the specification ends the attempt at the end of the
-  first failing stripe, and operations already issued still run. The
-  harness does not bound the reads of later stripes, because the model lists
-  them as free (``Prediction::data_reads``).
+* Without trailers, the interface specification ends the attempt at the end
+  of the first failing stripe, while ``pen_sched`` may first finish the
+  stripe it is issuing (unit specification section 12.7), so the model lists
+  the reads of later stripes as free (``Prediction::data_reads``).
+  ``check_early_end_reads`` allows the next stripe and no later one. The
+  program of one stripe of its (128, 64) code is far longer than the 16
+  reads and two operations that ``pen_sched`` can run ahead of the engine,
+  so the stripe being issued is the failing one or the next.
 * ``pen_regs.h`` is expected to name the new counters
   ``PEN_STAT_LOCATED`` and ``PEN_STAT_OUT_ERRORS_DETECTED``, after the
   pattern of the other counters.

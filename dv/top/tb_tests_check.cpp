@@ -603,6 +603,46 @@ TB_TEST(check_ee4) {
   check_tracked(env, tracked);
 }
 
+// Without trailers the attempt stops after the failing stripe. pen_sched
+// may finish the stripe it is issuing when the failure is seen, which is
+// at most the next one, because it runs less than one stripe's program
+// ahead of the engine. No stripe after that may be read.
+TB_TEST(check_early_end_reads) {
+  (void)args;
+  noisy_memory(env);
+  bring_up(host);
+  const pen::Code& code = peel_code();
+  host.load_profile(0, code, 0, 0);
+  Blocks blocks;
+  Checker& c = checker();
+  for (uint32_t failing : {0u, 5u, 14u}) {
+    std::vector<uint8_t> erased = peelable_erasures(code, 16, env.rng);
+    pen::ResidualInfo info = pen::residual_info(code, erased);
+    Block& block = blocks.add(host, code, 4096, 4096, false, erased);
+    uint32_t segment = pick_locatable(code, info, env.rng, failing != 5);
+    Job& job = check_decode(host, 0, block, {stripe_error(segment, 4096, failing, env.rng)}, 0);
+    expect_check(job, pen::OUT_ERRORS_DETECTED, 0);
+    c.check(!job.pred.check.attempts.empty() &&
+                job.pred.check.attempts[0].failing_stripe == static_cast<int32_t>(failing),
+            "test setup: the model's attempt does not fail in stripe " + std::to_string(failing));
+    std::vector<uint8_t> before = block_image(env, block);
+    host.wait_all();
+    check_recovered_set(env, job, block, before);
+
+    uint32_t late = 0;
+    for (const ReadLog& log : env.axi.reads) {
+      if (log.cycle < job.post_cycle || log.cycle > job.done_cycle) continue;
+      for (uint32_t b = 0; b < log.beats; b++) {
+        uint64_t at = log.addr + 16ull * b;
+        if (at < block.base || at >= block.base + block.bytes()) continue;
+        late += ((at - block.base) % block.stride) / pen::STRIPE_BYTES > failing + 1;
+      }
+    }
+    c.check(late == 0, "job " + std::to_string(job.seq) + " failing in stripe " + std::to_string(failing) + " read " +
+                           std::to_string(late) + " beats of later stripes than the next one");
+  }
+}
+
 // A located error at retry limit 0 ends the job without location
 TB_TEST(check_located_limit0) {
   (void)args;
