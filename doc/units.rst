@@ -1147,29 +1147,67 @@ With ``i_job.flags.check`` set, the binary data phase changes as follows.
   operations carry a trailer beat only with TRAILERS.
 * After pass 2 of each stripe (after pass 1 when the dense step and pass 2
   do not run), the program adds one sum for each residual check. Residual r is
-  record word ``rec_len + r`` (``i_peel_sum.residual`` entries), read through
-  the record port. For every variable u in the row list of its check c, in
-  list order: u received, FETCH stripe s of segment u (with ``crc`` under
-  TRAILERS, as every FETCH of a received segment); u inactive with
-  ``zero_vec`` set, nothing; any other erased u, FETCH stripe s of F(u). The
-  first operation loads the slot and later ones accumulate, and a check with
-  no operation clears the slot with a SLOT of coefficient 0 and ``load``. A
-  TEST of the slot follows, with ``seg`` c, ``stripe`` s and the stripe's
-  ``beats``.
+  record word ``i = rec_len + r`` (``i_peel_sum.residual`` entries), read
+  through the record port, and its sum uses symbol slot ``i mod 64``. For
+  every variable u in the row list of its check c, in list order:
+
+  * u received: FETCH stripe s of segment u, with ``crc`` under TRAILERS, as
+    every FETCH of a received segment;
+  * u inactive with ``zero_vec`` set: nothing;
+  * u peeled at entry ``p = rec_index(u)`` with ``0 < i − p < 64``, when the
+    dense step does not run or ``rec_first ≤ p``: SLOT from slot ``p mod 64``,
+    which still holds its final value;
+  * any other erased u: FETCH stripe s of F(u).
+
+  The first operation loads the slot and later ones accumulate, and a check
+  with no operation clears the slot with a SLOT of coefficient 0 and
+  ``load``. A TEST of the slot follows, with ``seg`` c, ``stripe`` s and the
+  stripe's ``beats``. The residual sums are a fifth walk of
+  ``pen_sched_walk``, read ahead as the record walks are.
 * The data phase runs with ``residual`` not 0 even when no erased variable is
-  determined or nothing is erased. Pass 1 and the dense step then have no
-  entries.
-* ``i_check_failed`` from ``pen_xeng`` is high once a TEST of the phase has
-  failed. Without TRAILERS, ``pen_sched`` then ends the program with END at
-  the next operation boundary. With TRAILERS it issues no further STORE or
-  TEST, and completes every remaining stripe with a FETCH with ``crc`` of
-  every received segment that the program reads in a stripe, so that each
-  first read and trailer compare still happens, before the END. Operations
-  already issued when the flag rises are executed.
+  determined or nothing is erased. Pass 1 and the dense step then walk
+  whatever the record holds, which is nothing when nothing is erased.
+
+The slot rule keeps the values stored by the last entries before the
+residual sums on chip. Their STORE operations are the ones most likely to be
+still waiting for a write response, and a FETCH of them would be held by the
+address fence of ``pen_xeng``.
+
+``i_check_failed`` from ``pen_xeng`` is high once a TEST of the phase has
+failed. ``pen_sched`` takes it only after a TEST of the phase has been
+accepted, because the flag can still be high from the previous data phase
+until ``pen_xeng`` sees the next phase begin. Location needs every failing
+check of the first failing stripe (interface specification, section 10.3),
+so that stripe's residual walk is completed. When the flag is taken, the
+residual walk in progress is finished if one of its TESTs has already been
+made, because the failure may be its own. Otherwise the failure is of an
+earlier stripe, whose TESTs have all been made. This can finish the residual
+walk of the stripe after the failing one, whose failures ``pen_xeng`` does
+not report. After that point the program continues as follows.
+
+* Without TRAILERS, no further request is made, the walk drains, and the
+  program ends with END.
+* With TRAILERS, no STORE, SLOT or TEST is made, and the walk goes
+  on to the last stripe so that every first read and trailer compare still
+  happens. Every FETCH of a received segment that the program makes in pass
+  1, the syndromes and the residual sums is still made, with ``crc``, and
+  loads its slot instead of adding to it, so that no slot word is read. The
+  columns and pass 2 are skipped, because the rows of pass 2 are those of
+  pass 1 in the same stripe and the columns read no segment. Each received
+  segment that the program reads thus still gets its first read of every
+  stripe, in increasing stripe order. A segment in several of these rows is
+  read again, as in the full program.
+
+Up to three operations that were already in the output pipeline when the
+flag is taken are still sent. They can include a STORE, which writes scratch
+only, or a TEST, which ``pen_xeng`` reports only when it belongs to the
+failing stripe.
 
 A CHECK job has no commit when ``check_error`` or ``crc_error`` is set in
 ``o_res``, because ``pen_jobq`` starts no commit phase then. ``o_res.check_error``
 is ``check_error`` of ``pen_xeng``.
+
+The port below is added to ``pen_sched``.
 
 =================  ====  ============  ==========================================
 Port               Dir   Type          Function

@@ -65,7 +65,8 @@ module pen_sched
     output xop_t  o_op,
     input  logic  i_op_ready,
     input  logic  i_xdone,
-    input  xres_t i_xres
+    input  xres_t i_xres,
+    input  logic  i_check_failed
 );
 
   // ==========================================================================
@@ -85,6 +86,7 @@ module pen_sched
   logic         [ BEATS_W-1:0] seg_beats_r;
   logic         [     REC_W:0] rec_first_r;
   logic         [   IDX_W-1:0] erased_r;
+  logic                        dense_r;
   logic                        err_r;
   logic                        err_nxt;
   logic                        abort_r;
@@ -101,6 +103,13 @@ module pen_sched
   logic                        walk_record;
   logic         [ BEATS_W-1:0] job_beats;
   logic         [ BEATS_W-1:0] job_beats_less;
+
+  // failed residual checks
+  logic                        test_seen_r;
+  logic                        check_failed;
+  logic                        halt;
+  logic                        keep_valid;
+  logic         [STRIPE_W-1:0] keep_stripe;
 
   // items
   item_t                       item_head;
@@ -234,6 +243,7 @@ module pen_sched
       seg_beats_r   <= '0;
       rec_first_r   <= '0;
       erased_r      <= '0;
+      dense_r       <= 1'b0;
       err_r         <= 1'b0;
       abort_r       <= 1'b0;
       done_r        <= 1'b0;
@@ -251,6 +261,7 @@ module pen_sched
         rec_first_r   <= i_peel_sum.rec_first;
         // syndrome slots are used only within capacity, with at most 4,096 erased
         erased_r      <= IDX_W'(i_peel_sum.erased);
+        dense_r       <= (i_peel_sum.inactivations != '0) && !i_peel_sum.cap_inact;
         last_stripe_r <= STRIPE_W'(job_beats_less >> STRIPE_BEAT_W);
         last_beats_r  <= BEATS_W'(job_beats_less[STRIPE_BEAT_W-1:0]) + BEATS_W'(1);
         seg_beats_r   <= job_beats;
@@ -270,6 +281,7 @@ module pen_sched
       res_nxt.ecc_error    = i_xres.ecc_error || err_r || (rs_prog && rs_err);
       res_nxt.crc_error    = i_xres.crc_error;
       res_nxt.crc_failures = i_xres.crc_failures;
+      res_nxt.check_error  = i_xres.check_error;
     end
     if (phase_r == PH_BITMAP) begin
       res_nxt.recovered   = gen_recovered;
@@ -285,6 +297,25 @@ module pen_sched
   assign o_res  = res_r;
 
   // ==========================================================================
+  // Failed residual checks
+  // ==========================================================================
+
+  // The flag is taken only once a TEST of this phase has been accepted, so
+  // that a value left from the previous data phase is never seen.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      test_seen_r <= 1'b0;
+    end else if (i_start) begin
+      test_seen_r <= 1'b0;
+    end else if (o_op_valid && i_op_ready && (o_op.kind == XOP_TEST)) begin
+      test_seen_r <= 1'b1;
+    end
+  end
+
+  assign check_failed = i_check_failed && test_seen_r && i_job.flags.check
+                        && (phase_r == PH_DATA) && (state_r == SCHED_RUN);
+
+  // ==========================================================================
   // Record and elimination walks
   // ==========================================================================
 
@@ -298,6 +329,9 @@ module pen_sched
       .i_walk_record  (walk_record),
       .i_stop         (stop),
       .i_last_stripe  (last_stripe_r),
+      .i_halt         (halt),
+      .i_keep_valid   (keep_valid),
+      .i_keep_stripe  (keep_stripe),
       .o_rec_req_valid(o_rec_req_valid),
       .o_rec_req      (o_rec_req),
       .i_rec_req_ready(i_rec_req_ready),
@@ -398,8 +432,8 @@ module pen_sched
           tok_in.last = 1'b1;
         end
         ITEM_ENTRY: begin
-          // a syndrome has no variable of its own
-          if (item_head.walk == WALK_SYND) begin
+          // a syndrome or a residual check has no variable of its own
+          if ((item_head.walk == WALK_SYND) || (item_head.walk == WALK_RESID)) begin
             item_pop       = 1'b1;
             tok_push       = 1'b1;
             tok_in.kind    = TOK_HEAD;
@@ -543,33 +577,38 @@ module pen_sched
   // ==========================================================================
 
   pen_sched_gen u_gen (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_job        (i_job),
-      .i_start      (i_start),
-      .i_phase      (phase_r),
-      .i_check      (check_r),
-      .i_failed     (failed_r),
-      .i_unknown    (unknown_r),
-      .i_err        (stop),
-      .i_last_stripe(last_stripe_r),
-      .i_last_beats (last_beats_r),
-      .i_seg_beats  (seg_beats_r),
-      .i_rec_first  (rec_first_r),
-      .i_erased     (erased_r),
-      .i_tok_valid  (tok_valid),
-      .i_tok        (tok_head),
-      .o_tok_pop    (tok_pop),
-      .i_var_valid  (var_valid),
-      .i_var        (var_head),
-      .o_var_pop    (var_pop),
-      .o_op_valid   (gen_op_valid),
-      .o_op         (gen_op),
-      .i_op_ready   (op_ready && !rs_prog),
-      .o_recovered  (gen_recovered),
-      .o_restored   (gen_restored),
-      .o_unrecovered(gen_unrecovered),
-      .o_incomplete (gen_incomplete)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_job         (i_job),
+      .i_start       (i_start),
+      .i_phase       (phase_r),
+      .i_check       (check_r),
+      .i_failed      (failed_r),
+      .i_unknown     (unknown_r),
+      .i_err         (stop),
+      .i_last_stripe (last_stripe_r),
+      .i_last_beats  (last_beats_r),
+      .i_seg_beats   (seg_beats_r),
+      .i_rec_first   (rec_first_r),
+      .i_erased      (erased_r),
+      .i_dense       (dense_r),
+      .i_check_failed(check_failed),
+      .o_halt        (halt),
+      .o_keep_valid  (keep_valid),
+      .o_keep_stripe (keep_stripe),
+      .i_tok_valid   (tok_valid),
+      .i_tok         (tok_head),
+      .o_tok_pop     (tok_pop),
+      .i_var_valid   (var_valid),
+      .i_var         (var_head),
+      .o_var_pop     (var_pop),
+      .o_op_valid    (gen_op_valid),
+      .o_op          (gen_op),
+      .i_op_ready    (op_ready && !rs_prog),
+      .o_recovered   (gen_recovered),
+      .o_restored    (gen_restored),
+      .o_unrecovered (gen_unrecovered),
+      .o_incomplete  (gen_incomplete)
   );
 
   // ==========================================================================

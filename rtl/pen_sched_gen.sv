@@ -23,6 +23,13 @@ module pen_sched_gen
     input logic   [ BEATS_W-1:0] i_seg_beats,
     input logic   [     REC_W:0] i_rec_first,
     input logic   [   IDX_W-1:0] i_erased,
+    input logic                  i_dense,
+
+    // Failed residual check, and the residual walk still to be tested
+    input  logic                i_check_failed,
+    output logic                o_halt,
+    output logic                o_keep_valid,
+    output logic [STRIPE_W-1:0] o_keep_stripe,
 
     // Tokens and their variable states
     input  logic       i_tok_valid,
@@ -63,8 +70,19 @@ module pen_sched_gen
   logic      [   IDX_W-1:0] ent_home_index_nxt;
   logic                     ent_acc_r;
   logic                     ent_acc_nxt;
-  logic                     store_pend_r;
-  logic                     store_pend_nxt;
+  logic                     close_pend_r;
+  logic                     close_pend_nxt;
+
+  // failed residual check
+  logic                     tested_r;
+  logic                     tested_nxt;
+  logic                     halt_r;
+  logic                     halt_nxt;
+  logic                     keep_valid_r;
+  logic                     keep_valid_nxt;
+  logic      [STRIPE_W-1:0] keep_stripe_r;
+  logic      [STRIPE_W-1:0] keep_stripe_nxt;
+  logic                     keep_entry;
 
   // bitmap phase
   logic      [  DATA_W-1:0] bm_word_r;
@@ -124,6 +142,9 @@ module pen_sched_gen
   op_req_t                  op_acc;
   op_req_t                  op_clear;
   op_req_t                  op_store;
+  op_req_t                  op_test;
+  op_req_t                  op_close;
+  op_req_t                  op_first_read;
   op_req_t                  op_copy;
   op_req_t                  op_bitmap;
   op_req_t                  op_end;
@@ -142,7 +163,7 @@ module pen_sched_gen
 
   assign tok_ready     = i_tok_valid && (!i_tok.read || i_var_valid);
   assign req_free      = !req_valid_r || mul_advance;
-  assign pop           = req_free && !store_pend_r && tok_ready;
+  assign pop           = req_free && !close_pend_r && tok_ready;
   assign o_tok_pop     = pop;
   assign o_var_pop     = pop && i_tok.read;
   assign bad           = i_err || i_tok.ecc || (i_tok.read && i_var.ecc);
@@ -154,7 +175,7 @@ module pen_sched_gen
   // Final home, and the pass-1 home of a variable with a non-zero
   // coefficient vector, which keeps partial values out of the segments
   always_comb begin
-    if (i_job.flags.trailers || !tok_written) begin
+    if (i_job.flags.trailers || i_job.flags.check || !tok_written) begin
       final_base  = BASE_SCRATCH;
       final_index = IDX_W'(state.ordinal);
     end else begin
@@ -192,7 +213,9 @@ module pen_sched_gen
   end
 
   // Slot p mod 64 still holds entry p while fewer than 64 entries followed
-  // it. Pass 2 trusts only the slots it wrote itself.
+  // it. Pass 2 trusts only the slots it wrote itself. Residual r is numbered
+  // rec_len + r, so it follows the last entry of pass 2, or of pass 1 when
+  // there is no dense step.
   assign distance = {1'b0, ent_entry_r} - {1'b0, state.rec_index};
   assign near     = !distance[REC_W] && (distance[REC_W-1:SLOT_W] == '0)
                     && (distance[SLOT_W-1:0] != '0);
@@ -200,12 +223,13 @@ module pen_sched_gen
     unique case (ent_walk_r)
       WALK_PASS1: resident = near;
       WALK_PASS2: resident = near && ({1'b0, state.rec_index} >= i_rec_first);
+      WALK_RESID: resident = near && (!i_dense || ({1'b0, state.rec_index} >= i_rec_first));
       default:    resident = 1'b0;
     endcase
   end
 
   // Source of a member. Inactive variables count as zero in pass 1 and the
-  // dense step, and free ones in pass 2 too.
+  // dense step, and free ones in pass 2 and the residual sums too.
   always_comb begin
     member_adds  = 1'b1;
     member_base  = final_base;
@@ -217,8 +241,8 @@ module pen_sched_gen
       member_base  = BASE_BLOCK;
       member_index = i_tok.index;
     end else if (state.inactive) begin
-      member_adds = (ent_walk_r == WALK_PASS2) && !state.zero_vec;
-    end else if (ent_walk_r != WALK_PASS2) begin
+      member_adds = ((ent_walk_r == WALK_PASS2) || (ent_walk_r == WALK_RESID)) && !state.zero_vec;
+    end else if ((ent_walk_r != WALK_PASS2) && (ent_walk_r != WALK_RESID)) begin
       member_base  = first_base;
       member_index = first_index;
     end
@@ -277,36 +301,52 @@ module pen_sched_gen
     end
 
     // store the entry's slot to its home
-    op_store             = op_blank;
-    op_store.kind        = XOP_STORE;
-    op_store.base        = ent_home_base_r;
-    op_store.index       = ent_home_index_r;
-    op_store.offset      = stripe_offset;
-    op_store.beats       = stripe_beats;
-    op_store.seg         = ent_var_r;
-    op_store.stripe      = ent_stripe_r;
-    op_store.last_stripe = last_stripe;
-    op_store.src_slot    = target_slot;
+    op_store               = op_blank;
+    op_store.kind          = XOP_STORE;
+    op_store.base          = ent_home_base_r;
+    op_store.index         = ent_home_index_r;
+    op_store.offset        = stripe_offset;
+    op_store.beats         = stripe_beats;
+    op_store.seg           = ent_var_r;
+    op_store.stripe        = ent_stripe_r;
+    op_store.last_stripe   = last_stripe;
+    op_store.src_slot      = target_slot;
+
+    // test the residual sum in the entry's slot
+    op_test                = op_blank;
+    op_test.kind           = XOP_TEST;
+    op_test.beats          = stripe_beats;
+    op_test.seg            = ent_var_r;
+    op_test.stripe         = ent_stripe_r;
+    op_test.last_stripe    = last_stripe;
+    op_test.src_slot       = target_slot;
+
+    op_close               = (ent_walk_r == WALK_RESID) ? op_test : op_store;
+
+    // first read of a received member after a failed check, loaded so that
+    // no slot word is read
+    op_first_read          = op_acc;
+    op_first_read.grp.load = op_acc.grp.valid;
 
     // commit copy from scratch to the segment
-    op_copy              = op_blank;
-    op_copy.kind         = XOP_COPY;
-    op_copy.base         = BASE_SCRATCH;
-    op_copy.index        = IDX_W'(state.ordinal);
-    op_copy.dest_index   = i_tok.index;
-    op_copy.beats        = i_seg_beats;
-    op_copy.seg          = i_tok.index;
+    op_copy                = op_blank;
+    op_copy.kind           = XOP_COPY;
+    op_copy.base           = BASE_SCRATCH;
+    op_copy.index          = IDX_W'(state.ordinal);
+    op_copy.dest_index     = i_tok.index;
+    op_copy.beats          = i_seg_beats;
+    op_copy.seg            = i_tok.index;
 
     // unrecovered bitmap word
-    op_bitmap            = op_blank;
-    op_bitmap.kind       = XOP_BITMAP;
-    op_bitmap.base       = BASE_UNREC;
-    op_bitmap.offset     = OFFSET_W'({i_tok.index[IDX_W-1:WORD_BIT_W], BEAT_SHIFT'(0)});
-    op_bitmap.beats      = BEATS_W'(1);
-    op_bitmap.imm        = bm_word_new;
+    op_bitmap              = op_blank;
+    op_bitmap.kind         = XOP_BITMAP;
+    op_bitmap.base         = BASE_UNREC;
+    op_bitmap.offset       = OFFSET_W'({i_tok.index[IDX_W-1:WORD_BIT_W], BEAT_SHIFT'(0)});
+    op_bitmap.beats        = BEATS_W'(1);
+    op_bitmap.imm          = bm_word_new;
 
-    op_end               = op_blank;
-    op_end.kind          = XOP_END;
+    op_end                 = op_blank;
+    op_end.kind            = XOP_END;
   end
 
   // ==========================================================================
@@ -335,7 +375,8 @@ module pen_sched_gen
     ent_home_base_nxt  = ent_home_base_r;
     ent_home_index_nxt = ent_home_index_r;
     ent_acc_nxt        = ent_acc_r;
-    store_pend_nxt     = store_pend_r;
+    close_pend_nxt     = close_pend_r;
+    tested_nxt         = tested_r;
     bm_word_nxt        = bm_word_r;
     recovered_nxt      = recovered_r;
     restored_nxt       = restored_r;
@@ -344,10 +385,10 @@ module pen_sched_gen
     req_valid_nxt      = 1'b0;
     req_nxt            = op_blank;
 
-    if (req_free && store_pend_r) begin
-      store_pend_nxt = 1'b0;
-      req_valid_nxt  = !i_err;
-      req_nxt        = op_store;
+    if (req_free && close_pend_r) begin
+      close_pend_nxt = 1'b0;
+      req_valid_nxt  = !i_err && keep_entry;
+      req_nxt        = op_close;
     end else if (pop) begin
       if (i_tok.kind == TOK_END) begin
         req_valid_nxt = 1'b1;
@@ -365,22 +406,32 @@ module pen_sched_gen
               ent_home_base_nxt  = head_base;
               ent_home_index_nxt = head_index;
               ent_acc_nxt        = 1'b0;
+              if ((i_tok.walk != WALK_RESID) || (i_tok.stripe != ent_stripe_r)) begin
+                tested_nxt = 1'b0;
+              end
+            end else if (!keep_entry) begin
+              // after a failed check, only the reads of received segments
+              // that carry their CRC
+              if (i_job.flags.trailers && (i_tok.kind == TOK_MEMBER) && !state.erased) begin
+                req_valid_nxt = !bad;
+                req_nxt       = op_first_read;
+              end
             end else begin
               if ((i_tok.kind == TOK_SYND) || (i_tok.kind == TOK_MEMBER && member_adds)) begin
                 req_valid_nxt = !bad;
                 req_nxt       = op_acc;
                 ent_acc_nxt   = 1'b1;
                 if (i_tok.last) begin
-                  store_pend_nxt = !bad;
+                  close_pend_nxt = !bad;
                 end
               end else if (i_tok.last) begin
                 if (ent_acc_r) begin
                   req_valid_nxt = !bad;
-                  req_nxt       = op_store;
+                  req_nxt       = op_close;
                 end else begin
                   req_valid_nxt  = !bad;
                   req_nxt        = op_clear;
-                  store_pend_nxt = !bad;
+                  close_pend_nxt = !bad;
                 end
               end
             end
@@ -420,8 +471,13 @@ module pen_sched_gen
       end
     end
 
+    if (req_valid_nxt && (req_nxt.kind == XOP_TEST)) begin
+      tested_nxt = 1'b1;
+    end
+
     if (i_start) begin
-      store_pend_nxt  = 1'b0;
+      close_pend_nxt  = 1'b0;
+      tested_nxt      = 1'b0;
       ent_acc_nxt     = 1'b0;
       recovered_nxt   = '0;
       restored_nxt    = '0;
@@ -439,7 +495,8 @@ module pen_sched_gen
       ent_home_base_r  <= BASE_NONE;
       ent_home_index_r <= '0;
       ent_acc_r        <= 1'b0;
-      store_pend_r     <= 1'b0;
+      close_pend_r     <= 1'b0;
+      tested_r         <= 1'b0;
       bm_word_r        <= '0;
       recovered_r      <= '0;
       restored_r       <= '0;
@@ -453,7 +510,8 @@ module pen_sched_gen
       ent_home_base_r  <= ent_home_base_nxt;
       ent_home_index_r <= ent_home_index_nxt;
       ent_acc_r        <= ent_acc_nxt;
-      store_pend_r     <= store_pend_nxt;
+      close_pend_r     <= close_pend_nxt;
+      tested_r         <= tested_nxt;
       bm_word_r        <= bm_word_nxt;
       recovered_r      <= recovered_nxt;
       restored_r       <= restored_nxt;
@@ -463,11 +521,54 @@ module pen_sched_gen
   end
 
   // ==========================================================================
+  // Failed residual check
+  // ==========================================================================
+
+  // Every failing check of the failing stripe must be tested, so the
+  // residual walk in progress is finished when one of its TESTs has been made,
+  // because the failure may be its own. Otherwise the failure is of an
+  // earlier stripe, whose TESTs are all made. Everything after that is
+  // dropped, or reduced to the reads of received segments with trailers.
+  assign keep_entry = !halt_r || (keep_valid_r && (ent_walk_r == WALK_RESID)
+                                  && (ent_stripe_r == keep_stripe_r));
+
+  always_comb begin
+    halt_nxt        = halt_r;
+    keep_valid_nxt  = keep_valid_r;
+    keep_stripe_nxt = keep_stripe_r;
+    if (i_check_failed && !halt_r) begin
+      halt_nxt        = 1'b1;
+      keep_valid_nxt  = tested_nxt;
+      keep_stripe_nxt = ent_stripe_nxt;
+    end
+    if (i_start) begin
+      halt_nxt       = 1'b0;
+      keep_valid_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      halt_r        <= 1'b0;
+      keep_valid_r  <= 1'b0;
+      keep_stripe_r <= '0;
+    end else begin
+      halt_r        <= halt_nxt;
+      keep_valid_r  <= keep_valid_nxt;
+      keep_stripe_r <= keep_stripe_nxt;
+    end
+  end
+
+  assign o_halt        = halt_r;
+  assign o_keep_valid  = keep_valid_r;
+  assign o_keep_stripe = keep_stripe_r;
+
+  // ==========================================================================
   // Address pipeline
   // ==========================================================================
 
-  assign out_advance = !out_valid_r || i_op_ready;
-  assign mul_advance = !mul_valid_r || out_advance;
+  assign out_advance   = !out_valid_r || i_op_ready;
+  assign mul_advance   = !mul_valid_r || out_advance;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -552,6 +653,9 @@ module pen_sched_gen
   longint unsigned beats_pass2;
   longint unsigned beats_slot;
   longint unsigned beats_store;
+  longint unsigned beats_resid;
+  longint unsigned beats_drain;
+  longint unsigned tests;
   longint unsigned cycles_held;
   longint unsigned cycles_empty;
   logic            op_made;
@@ -566,16 +670,25 @@ module pen_sched_gen
       beats_pass2  <= 0;
       beats_slot   <= 0;
       beats_store  <= 0;
+      beats_resid  <= 0;
+      beats_drain  <= 0;
+      tests        <= 0;
       cycles_held  <= 0;
       cycles_empty <= 0;
       running      <= 1'b1;
     end else if (running) begin
-      if (op_made && req_nxt.kind == XOP_FETCH) begin
+      if (op_made && req_nxt.kind == XOP_FETCH && !keep_entry) begin
+        beats_drain <= beats_drain + longint'(req_nxt.beats);
+      end else if (op_made && req_nxt.kind == XOP_FETCH) begin
         unique case (ent_walk_r)
           WALK_PASS1: beats_pass1 <= beats_pass1 + longint'(req_nxt.beats);
           WALK_PASS2: beats_pass2 <= beats_pass2 + longint'(req_nxt.beats);
+          WALK_RESID: beats_resid <= beats_resid + longint'(req_nxt.beats);
           default:    beats_dense <= beats_dense + longint'(req_nxt.beats);
         endcase
+      end
+      if (op_made && req_nxt.kind == XOP_TEST) begin
+        tests <= tests + 1;
       end
       if (op_made && req_nxt.kind == XOP_SLOT) begin
         beats_slot <= beats_slot + longint'(req_nxt.beats);
@@ -598,6 +711,11 @@ module pen_sched_gen
         $display("MEASURE %-16s slot=%0d store=%0d held=%0d empty=%0d %s", "data_ops", beats_slot,
                  beats_store, cycles_held, cycles_empty,
                  "(slot and store beats, cycles with an operation held or none offered)");
+        if (i_job.flags.check) begin
+          $display("MEASURE %-16s resid=%0d tests=%0d drain=%0d halted=%0d %s", "check_beats",
+                   beats_resid, tests, beats_drain, halt_r,
+                   "(beats fetched by the residual sums and after a failed check)");
+        end
       end
     end
   end
@@ -639,10 +757,14 @@ module pen_sched_gen
     end else if (accumulate) begin
       open_r      <= 1'b1;
       open_slot_r <= out_slot;
-    end else if (accept && o_op.kind == XOP_STORE) begin
+    end else if (accept && (o_op.kind == XOP_STORE || o_op.kind == XOP_TEST)) begin
       open_r <= 1'b0;
     end
   end
+
+  // Operations made by the generator
+  logic made;
+  assign made = req_free && req_valid_nxt;
 
   a_op_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) op_hold |=> o_op_valid && $stable(o_op));
@@ -658,23 +780,48 @@ module pen_sched_gen
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     accumulate && !open_r |-> (o_op.grp.load == o_op.grp.valid));
 
+  // A first read after a failed check loads its slot wherever it falls
   a_later_accumulates :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accumulate && open_r |-> (o_op.grp.load == '0) && (out_slot == open_slot_r));
+    accumulate && open_r |-> ((o_op.grp.load == '0) && (out_slot == open_slot_r))
+                             || (halt_r && o_op.crc && (o_op.grp.load == o_op.grp.valid)));
 
-  a_store_closes_entry :
+  a_close_ends_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept && o_op.kind == XOP_STORE |-> open_r && (o_op.src_slot == open_slot_r));
+    accept && (o_op.kind == XOP_STORE || o_op.kind == XOP_TEST)
+    |-> open_r && (o_op.src_slot == open_slot_r));
 
   a_entry_closed_at_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept && o_op.kind == XOP_END && !i_err |-> !open_r);
+    accept && o_op.kind == XOP_END && !i_err && !halt_r |-> !open_r);
+
+  a_test_check_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept && o_op.kind == XOP_TEST |-> i_job.flags.check && i_phase == PH_DATA);
+
+  a_no_store_after_halt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    made && halt_r |-> req_nxt.kind != XOP_STORE);
+
+  a_test_after_halt_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    made && halt_r && req_nxt.kind == XOP_TEST |-> keep_valid_r && req_nxt.stripe == keep_stripe_r);
+
+  a_drain_first_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    made && !keep_entry |-> (req_nxt.kind == XOP_END)
+                            || (i_job.flags.trailers && req_nxt.kind == XOP_FETCH
+                                && req_nxt.base == BASE_BLOCK && req_nxt.crc));
+
+  a_halt_check_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    halt_r |-> i_job.flags.check && i_phase == PH_DATA);
 
   a_no_nested_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     accept && (o_op.kind == XOP_COPY || o_op.kind == XOP_BITMAP) |-> !open_r);
 
-  a_store_pend_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) store_pend_r |-> i_phase == PH_DATA);
+  a_close_pend_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_pend_r |-> i_phase == PH_DATA);
 
 endmodule

@@ -40,14 +40,15 @@ package pen_sched_pkg;
   // Walks of a stripe, in the order they run
   // ==========================================================================
 
-  typedef enum logic [1:0] {
-    WALK_PASS1 = 2'd0,  // record entries from 0, pass-1 values
-    WALK_SYND  = 2'd1,  // syndromes of the pivot sources
-    WALK_COL   = 2'd2,  // pivot columns from their transforms
-    WALK_PASS2 = 2'd3   // record entries from rec_first, final values
+  typedef enum logic [2:0] {
+    WALK_PASS1 = 3'd0,  // record entries from 0, pass-1 values
+    WALK_SYND  = 3'd1,  // syndromes of the pivot sources
+    WALK_COL   = 3'd2,  // pivot columns from their transforms
+    WALK_PASS2 = 3'd3,  // record entries from rec_first, final values
+    WALK_RESID = 3'd4   // residual checks of a CHECK job, from record word rec_len
   } walk_e;
 
-  localparam int unsigned WALKS = 4;
+  localparam int unsigned WALKS = 5;
 
   // Record read or elimination query in flight, in issue order
   typedef struct packed {
@@ -61,7 +62,7 @@ package pen_sched_pkg;
   // ==========================================================================
 
   typedef enum logic [1:0] {
-    ITEM_ENTRY = 2'd0,  // data phase: record entry or syndrome with its row list
+    ITEM_ENTRY = 2'd0,  // data phase: record entry, syndrome or residual with its row list
     ITEM_COL   = 2'd1,  // data phase: pivot column with its transform
     ITEM_VAR   = 2'd2,  // commit or bitmap phase: one variable
     ITEM_END   = 2'd3
@@ -70,8 +71,8 @@ package pen_sched_pkg;
   typedef struct packed {
     item_kind_e          kind;
     walk_e               walk;
-    logic [IDX_W-1:0]    var_index;
-    logic [REC_W-1:0]    entry;      // record entry, pivot source or column
+    logic [IDX_W-1:0]    var_index;  // variable, or the check of a residual
+    logic [REC_W-1:0]    entry;      // record entry or word, pivot source or column
     logic [STRIPE_W-1:0] stripe;
     gf2_vec_t            transform;
   } item_t;

@@ -10,7 +10,7 @@ module pen_sched_walk
     input logic i_rst_n,
 
     // Job control
-    // Only the profile and n of the job are read
+    // Only the profile, n and flags of the job are read
     /* verilator lint_off UNUSEDSIGNAL */
     input job_t                     i_job,
     input peel_sum_t                i_peel_sum,
@@ -20,6 +20,11 @@ module pen_sched_walk
     input logic                     i_walk_record,
     input logic                     i_stop,
     input logic      [STRIPE_W-1:0] i_last_stripe,
+
+    // Failed residual check of a CHECK job
+    input logic                i_halt,
+    input logic                i_keep_valid,
+    input logic [STRIPE_W-1:0] i_keep_stripe,
 
     // Record reads
     output logic             o_rec_req_valid,
@@ -55,11 +60,16 @@ module pen_sched_walk
   logic                          commit_r;
   logic        [        REC_W:0] rec_len_r;
   logic        [      REC_W-1:0] rec_first_r;
+  logic        [      REC_W-1:0] resid_first_r;
+  logic        [      REC_W-1:0] resid_last_r;
   logic        [    INACT_W-1:0] cols_r;
   logic        [    INACT_W-1:0] rank_r;
   logic        [      WALKS-1:0] present_r;
   logic        [      WALKS-1:0] present_new;
+  logic        [      WALKS-1:0] live;
   logic                          dense_new;
+  logic                          halt_end;
+  logic                          halt_drain;
 
   // sequencer
   logic                          sq_active_r;
@@ -72,11 +82,17 @@ module pen_sched_walk
   logic        [   STRIPE_W-1:0] sq_stripe_nxt;
   logic        [      REC_W-1:0] sq_last_index;
   logic                          sq_rec;
+  logic                          sq_hold;
+  logic                          sq_skip;
   logic                          sq_advance;
+  logic                          sq_step;
   logic        [      WALKS-1:0] later;
   walk_e                         later_walk;
   walk_e                         first_walk;
   walk_e                         start_walk;
+  logic        [      REC_W-1:0] later_index;
+  logic        [      REC_W-1:0] first_index;
+  logic        [      REC_W-1:0] start_index;
 
   // record reads
   logic                          rec_issue;
@@ -145,25 +161,31 @@ module pen_sched_walk
       if (i_phase == PH_DATA) begin
         present_new[WALK_SYND]  = dense_new && (i_peel_sum.rank != '0);
         present_new[WALK_PASS2] = dense_new && (i_peel_sum.rec_first != i_peel_sum.rec_len);
+        present_new[WALK_RESID] = i_job.flags.check && (i_peel_sum.residual != '0);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      commit_r    <= 1'b0;
-      rec_len_r   <= '0;
-      rec_first_r <= '0;
-      cols_r      <= '0;
-      rank_r      <= '0;
-      present_r   <= '0;
+      commit_r      <= 1'b0;
+      rec_len_r     <= '0;
+      rec_first_r   <= '0;
+      resid_first_r <= '0;
+      resid_last_r  <= '0;
+      cols_r        <= '0;
+      rank_r        <= '0;
+      present_r     <= '0;
     end else if (i_start) begin
-      commit_r    <= (i_phase == PH_COMMIT);
-      rec_len_r   <= i_peel_sum.rec_len;
-      rec_first_r <= REC_W'(i_peel_sum.rec_first);
-      cols_r      <= i_peel_sum.inactivations;
-      rank_r      <= i_peel_sum.rank;
-      present_r   <= present_new;
+      commit_r      <= (i_phase == PH_COMMIT);
+      rec_len_r     <= i_peel_sum.rec_len;
+      rec_first_r   <= REC_W'(i_peel_sum.rec_first);
+      // the record and the residual list together never exceed m words
+      resid_first_r <= REC_W'(i_peel_sum.rec_len);
+      resid_last_r  <= REC_W'(i_peel_sum.rec_len + i_peel_sum.residual - 1'b1);
+      cols_r        <= i_peel_sum.inactivations;
+      rank_r        <= i_peel_sum.rank;
+      present_r     <= present_new;
     end
   end
 
@@ -171,17 +193,32 @@ module pen_sched_walk
   // Sequencer
   // ==========================================================================
 
-  // Lowest present walk, and the lowest after the current one
+  // After a failed residual check, a program without trailers stops once the
+  // residual walk of the failing stripe is issued. With trailers it reads on
+  // for the first reads of the received segments and skips the columns and
+  // pass 2, whose rows repeat those of pass 1 in the same stripe.
+  assign halt_end   = i_halt && !i_job.flags.trailers;
+  assign halt_drain = i_halt && i_job.flags.trailers;
+
   always_comb begin
-    later      = present_r & ~((WALKS'(2) << sq_walk_r) - 1'b1);
-    later_walk = WALK_PASS2;
-    first_walk = WALK_PASS2;
-    start_walk = WALK_PASS2;
+    live = present_r;
+    if (halt_drain) begin
+      live[WALK_COL]   = 1'b0;
+      live[WALK_PASS2] = 1'b0;
+    end
+  end
+
+  // Lowest live walk, and the lowest after the current one
+  always_comb begin
+    later      = live & ~((WALKS'(2) << sq_walk_r) - 1'b1);
+    later_walk = WALK_RESID;
+    first_walk = WALK_RESID;
+    start_walk = WALK_RESID;
     for (int walk = WALKS - 1; walk >= 0; walk--) begin
       if (later[walk]) begin
         later_walk = walk_e'(walk);
       end
-      if (present_r[walk]) begin
+      if (live[walk]) begin
         first_walk = walk_e'(walk);
       end
       if (present_new[walk]) begin
@@ -190,21 +227,47 @@ module pen_sched_walk
     end
   end
 
+  // First index of each walk
+  always_comb begin
+    unique case (later_walk)
+      WALK_PASS2: later_index = rec_first_r;
+      WALK_RESID: later_index = resid_first_r;
+      default:    later_index = '0;
+    endcase
+    unique case (first_walk)
+      WALK_PASS2: first_index = rec_first_r;
+      WALK_RESID: first_index = resid_first_r;
+      default:    first_index = '0;
+    endcase
+    unique case (start_walk)
+      WALK_PASS2: start_index = REC_W'(i_peel_sum.rec_first);
+      WALK_RESID: start_index = REC_W'(i_peel_sum.rec_len);
+      default:    start_index = '0;
+    endcase
+  end
+
   always_comb begin
     unique case (sq_walk_r)
       WALK_PASS1, WALK_PASS2: sq_last_index = REC_W'(rec_len_r - 1'b1);
       WALK_SYND:              sq_last_index = REC_W'(rank_r - 1'b1);
+      WALK_RESID:             sq_last_index = resid_last_r;
       default:                sq_last_index = REC_W'(cols_r - 1'b1);
     endcase
   end
 
-  assign sq_rec = (sq_walk_r == WALK_PASS1) || (sq_walk_r == WALK_PASS2);
-  assign rec_issue  = sq_active_r && !i_stop && sq_rec && !tag_full
+  assign sq_rec  = (sq_walk_r == WALK_PASS1) || (sq_walk_r == WALK_PASS2)
+                   || (sq_walk_r == WALK_RESID);
+  assign sq_hold = halt_end && !(i_keep_valid && (sq_walk_r == WALK_RESID)
+                                 && (sq_stripe_r == i_keep_stripe));
+  assign sq_skip = sq_active_r && !i_stop && halt_drain
+                   && ((sq_walk_r == WALK_COL) || (sq_walk_r == WALK_PASS2));
+  assign rec_issue  = sq_active_r && !i_stop && !sq_hold && !sq_skip && sq_rec && !tag_full
                       && (!rec_req_valid_r || i_rec_req_ready)
                       && (rec_inflight_r < CREDIT_W'(PORT_CREDITS));
-  assign dq_issue   = sq_active_r && !i_stop && !sq_rec && !tag_full
+  assign dq_issue   = sq_active_r && !i_stop && !sq_hold && !sq_skip && !sq_rec && !tag_full
                       && (dq_inflight_r < DQ_CREDIT_W'(DQ_CREDITS));
   assign sq_advance = rec_issue || dq_issue;
+  assign sq_step = sq_advance || sq_skip;
 
   always_comb begin
     sq_active_nxt = sq_active_r;
@@ -212,28 +275,28 @@ module pen_sched_walk
     sq_index_nxt  = sq_index_r;
     sq_stripe_nxt = sq_stripe_r;
 
-    if (sq_advance) begin
-      if (sq_index_r != sq_last_index) begin
+    if (sq_step) begin
+      if (!sq_skip && (sq_index_r != sq_last_index)) begin
         sq_index_nxt = sq_index_r + 1'b1;
       end else if (later != '0) begin
         sq_walk_nxt  = later_walk;
-        sq_index_nxt = (later_walk == WALK_PASS2) ? rec_first_r : '0;
+        sq_index_nxt = later_index;
       end else if (!commit_r && (sq_stripe_r != i_last_stripe)) begin
         sq_walk_nxt   = first_walk;
-        sq_index_nxt  = (first_walk == WALK_PASS2) ? rec_first_r : '0;
+        sq_index_nxt  = first_index;
         sq_stripe_nxt = sq_stripe_r + 1'b1;
       end else begin
         sq_active_nxt = 1'b0;
       end
     end
-    if (i_stop) begin
+    if (i_stop || sq_hold) begin
       sq_active_nxt = 1'b0;
     end
 
     if (i_start) begin
       sq_active_nxt = (i_phase != PH_BITMAP) && (present_new != '0);
       sq_walk_nxt   = start_walk;
-      sq_index_nxt  = (start_walk == WALK_PASS2) ? REC_W'(i_peel_sum.rec_first) : '0;
+      sq_index_nxt  = start_index;
       sq_stripe_nxt = '0;
     end
   end
@@ -366,7 +429,8 @@ module pen_sched_walk
   // After a stop or an uncorrectable record word, responses are taken and
   // dropped until every request has returned, and then END is queued.
   assign row_free = !row_req_valid_r || i_row_req_ready;
-  assign head_rec = (tag_head.walk == WALK_PASS1) || (tag_head.walk == WALK_PASS2);
+  assign head_rec = (tag_head.walk == WALK_PASS1) || (tag_head.walk == WALK_PASS2)
+                    || (tag_head.walk == WALK_RESID);
   assign head_ready = tag_valid && (head_rec ? rec_valid : dq_valid);
   assign head_drop  = i_stop || (head_rec && rec_head.ecc)
                       || (!head_rec && (tag_head.walk == WALK_COL) && !dq_head.pivot);
@@ -415,6 +479,17 @@ module pen_sched_walk
               tag_pop           = 1'b1;
               item_push         = 1'b1;
               item_in.kind      = ITEM_ENTRY;
+              row_req_valid_nxt = 1'b1;
+              row_req_nxt.slot  = i_job.profile;
+              row_req_nxt.index = rec_head.rec.chk_index;
+            end
+          end
+          WALK_RESID: begin
+            if (row_free) begin
+              tag_pop           = 1'b1;
+              item_push         = 1'b1;
+              item_in.kind      = ITEM_ENTRY;
+              item_in.var_index = rec_head.rec.chk_index;
               row_req_valid_nxt = 1'b1;
               row_req_nxt.slot  = i_job.profile;
               row_req_nxt.index = rec_head.rec.chk_index;
@@ -533,6 +608,19 @@ module pen_sched_walk
   a_pop_matches_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     tag_pop |-> (head_rec ? rec_valid : dq_valid));
+
+  a_resid_in_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_issue && sq_walk_r == WALK_RESID |-> sq_index_r >= resid_first_r
+                                             && sq_index_r <= resid_last_r);
+
+  a_resid_data_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sq_active_r && sq_walk_r == WALK_RESID |-> !commit_r && i_job.flags.check);
+
+  a_drain_skips_pass2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sq_advance && halt_drain |-> sq_walk_r != WALK_COL && sq_walk_r != WALK_PASS2);
 
   a_end_after_requests :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
