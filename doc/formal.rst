@@ -119,13 +119,18 @@ pen_jobq_sva          window: contexts, pointers and free contexts match the
                       after its outcome is fixed, and ends exactly once, one
                       coding job and one load at a time. Records: written in
                       posting order, each for a job whose outcome is fixed, with
-                      that job's sequence number, tag, opcode and outcome.
-                      ABORT: dispatch is held in the evaluation cycle. A queued
-                      target ends ABORTED without running, a running coding job
-                      is stopped with ABORTED, a running load gets its abort,
-                      and the ABORT ends COMPLETE when it found its target and
-                      NOT_FOUND otherwise (a target already completed, in its
-                      bitmap phase, finishing in that cycle or never fetched)
+                      that job's sequence number, tag, opcode and outcome, and
+                      with a cycle count equal to that of a plain 32-bit counter
+                      since dispatch. The proof starts from any counter value,
+                      so it covers the carry between the counter's halves. A
+                      CHECK decode of an RS slot ends BAD_DESCRIPTOR at dispatch
+                      without running. ABORT: dispatch is held in the evaluation
+                      cycle. A queued target ends ABORTED without running, a
+                      running coding job is stopped with ABORTED, a running load
+                      gets its abort, and the ABORT ends COMPLETE when it found
+                      its target and NOT_FOUND otherwise (a target already
+                      completed, in its bitmap phase, finishing in that cycle or
+                      never fetched)
 ====================  ==========================================================
 
 The properties below are stated only in the harnesses, because each needs a

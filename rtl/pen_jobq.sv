@@ -38,8 +38,10 @@ module pen_jobq
   output job_t                      o_job,
   output logic                      o_abort,
   output logic                      o_peel_start,
+  output logic                      o_peel_locate,
   input  logic                      i_peel_done,
   input  peel_sum_t                 i_peel_sum,
+  input  loc_res_t                  i_peel_loc,
   output logic                      o_gfinv_start,
   input  logic                      i_gfinv_done,
   input  gfinv_res_t                i_gfinv_res,
@@ -58,93 +60,96 @@ module pen_jobq
   // Contexts are used in sequence order, so context j holds the job whose
   // sequence number ends in j. The pointers are the sequence numbers of the
   // next job to reserve, to receive its descriptor, to dispatch and to record.
-  logic        [    SEQ_W-1:0]              alloc_r;
-  logic        [    SEQ_W-1:0]              alloc_nxt;
-  logic        [    SEQ_W-1:0]              fill_r;
-  logic        [    SEQ_W-1:0]              fill_nxt;
-  logic        [    SEQ_W-1:0]              disp_r;
-  logic        [    SEQ_W-1:0]              disp_nxt;
-  logic        [    SEQ_W-1:0]              cpl_r;
-  logic        [    SEQ_W-1:0]              cpl_nxt;
+  logic        [     SEQ_W-1:0]              alloc_r;
+  logic        [     SEQ_W-1:0]              alloc_nxt;
+  logic        [     SEQ_W-1:0]              fill_r;
+  logic        [     SEQ_W-1:0]              fill_nxt;
+  logic        [     SEQ_W-1:0]              disp_r;
+  logic        [     SEQ_W-1:0]              disp_nxt;
+  logic        [     SEQ_W-1:0]              cpl_r;
+  logic        [     SEQ_W-1:0]              cpl_nxt;
 
-  ctx_state_e  [ CONTEXTS-1:0]              ctx_state_r;
-  ctx_state_e  [ CONTEXTS-1:0]              ctx_state_nxt;
-  desc_t       [ CONTEXTS-1:0]              ctx_desc_r;
-  desc_t       [ CONTEXTS-1:0]              ctx_desc_nxt;
-  outcome_e    [ CONTEXTS-1:0]              ctx_outcome_r;
-  outcome_e    [ CONTEXTS-1:0]              ctx_outcome_nxt;
-  logic        [ CONTEXTS-1:0]              ctx_coded_r;
-  logic        [ CONTEXTS-1:0]              ctx_coded_nxt;
-  logic        [ CONTEXTS-1:0][CYCLE_W-1:0] ctx_stamp_r;
-  logic        [ CONTEXTS-1:0][CYCLE_W-1:0] ctx_stamp_nxt;
+  ctx_state_e  [  CONTEXTS-1:0]              ctx_state_r;
+  ctx_state_e  [  CONTEXTS-1:0]              ctx_state_nxt;
+  desc_t       [  CONTEXTS-1:0]              ctx_desc_r;
+  desc_t       [  CONTEXTS-1:0]              ctx_desc_nxt;
+  outcome_e    [  CONTEXTS-1:0]              ctx_outcome_r;
+  outcome_e    [  CONTEXTS-1:0]              ctx_outcome_nxt;
+  logic        [  CONTEXTS-1:0]              ctx_coded_r;
+  logic        [  CONTEXTS-1:0]              ctx_coded_nxt;
+  logic        [  CONTEXTS-1:0][CYCLE_W-1:0] ctx_stamp_r;
+  logic        [  CONTEXTS-1:0][CYCLE_W-1:0] ctx_stamp_nxt;
 
-  logic                                     abort_pend_r;
-  logic                                     abort_pend_nxt;
-  logic        [    SEQ_W-1:0]              abort_seq_r;
-  logic        [    SEQ_W-1:0]              abort_seq_nxt;
-  logic        [    SEQ_W-1:0]              abort_target_r;
-  logic        [    SEQ_W-1:0]              abort_target_nxt;
+  logic                                      abort_pend_r;
+  logic                                      abort_pend_nxt;
+  logic        [     SEQ_W-1:0]              abort_seq_r;
+  logic        [     SEQ_W-1:0]              abort_seq_nxt;
+  logic        [     SEQ_W-1:0]              abort_target_r;
+  logic        [     SEQ_W-1:0]              abort_target_nxt;
 
-  load_state_e                              ld_state_r;
-  load_state_e                              ld_state_nxt;
-  logic                                     load_active;
-  load_cmd_t                                load_cmd_r;
-  load_cmd_t                                load_cmd_nxt;
-  logic        [    CTX_W-1:0]              load_ctx_r;
-  logic        [    CTX_W-1:0]              load_ctx_nxt;
-  logic                                     load_abort_r;
-  logic                                     load_abort_nxt;
+  load_state_e                               ld_state_r;
+  load_state_e                               ld_state_nxt;
+  logic                                      load_active;
+  load_cmd_t                                 load_cmd_r;
+  load_cmd_t                                 load_cmd_nxt;
+  logic        [     CTX_W-1:0]              load_ctx_r;
+  logic        [     CTX_W-1:0]              load_ctx_nxt;
+  logic                                      load_abort_r;
+  logic                                      load_abort_nxt;
 
-  logic                                     coding_hold_r;
-  logic                                     coding_hold_nxt;
-  logic        [    CTX_W-1:0]              coding_ctx_r;
-  logic        [    CTX_W-1:0]              coding_ctx_nxt;
+  logic                                      coding_hold_r;
+  logic                                      coding_hold_nxt;
+  logic        [     CTX_W-1:0]              coding_ctx_r;
+  logic        [     CTX_W-1:0]              coding_ctx_nxt;
 
-  logic                                     halted_r;
-  logic                                     halted_nxt;
-  logic                                     clear_armed_r;
-  logic                                     clear_armed_nxt;
-  logic        [  CYCLE_W-1:0]              now_r;
+  logic                                      halted_r;
+  logic                                      halted_nxt;
+  logic                                      clear_armed_r;
+  logic                                      clear_armed_nxt;
+  logic        [CYCLE_HALF-1:0]              cycles_low_r;
+  logic        [CYCLE_HALF-1:0]              cycles_high_r;
+  logic                                      cycles_carry_r;
+  logic        [   CYCLE_W-1:0]              now;
 
   // ==========================================================================
   // Submodule nets
   // ==========================================================================
 
-  logic                                     reserve;
-  logic        [CTX_CNT_W-1:0]              reserve_count;
-  logic        [   RING_W-1:0]              sq_head;
-  logic                                     fill_valid;
-  desc_t                                    fill_desc;
-  logic                                     fill_done;
-  outcome_e                                 fill_outcome;
+  logic                                      reserve;
+  logic        [ CTX_CNT_W-1:0]              reserve_count;
+  logic        [    RING_W-1:0]              sq_head;
+  logic                                      fill_valid;
+  desc_t                                     fill_desc;
+  logic                                      fill_done;
+  outcome_e                                  fill_outcome;
 
-  logic                                     exec_start;
-  logic                                     exec_stop;
-  outcome_e                                 exec_stop_outcome;
-  logic                                     exec_stoppable;
-  logic                                     exec_busy;
-  logic                                     exec_done;
-  outcome_e                                 exec_outcome;
-  cres_t                                    exec_res;
+  logic                                      exec_start;
+  logic                                      exec_stop;
+  outcome_e                                  exec_stop_outcome;
+  logic                                      exec_stoppable;
+  logic                                      exec_busy;
+  logic                                      exec_done;
+  outcome_e                                  exec_outcome;
+  cres_t                                     exec_res;
 
-  logic                                     rec_valid;
-  cpl_rec_t                                 rec;
-  logic                                     rec_done;
-  logic        [    SEQ_W-1:0]              rec_seq;
-  logic                                     ring_error;
-  logic                                     cpl_busy;
-  logic        [   RING_W-1:0]              cq_head;
-  logic                                     cq_phase;
+  logic                                      rec_valid;
+  cpl_rec_t                                  rec;
+  logic                                      rec_done;
+  logic        [     SEQ_W-1:0]              rec_seq;
+  logic                                      ring_error;
+  logic                                      cpl_busy;
+  logic        [    RING_W-1:0]              cq_head;
+  logic                                      cq_phase;
 
   // ==========================================================================
   // Occupancy
   // ==========================================================================
 
-  logic        [CTX_CNT_W-1:0]              used;
-  logic        [CTX_CNT_W-1:0]              free;
-  logic        [    CTX_W-1:0]              fill_idx;
-  logic        [    CTX_W-1:0]              disp_idx;
-  logic        [    CTX_W-1:0]              cpl_idx;
+  logic        [ CTX_CNT_W-1:0]              used;
+  logic        [ CTX_CNT_W-1:0]              free;
+  logic        [     CTX_W-1:0]              fill_idx;
+  logic        [     CTX_W-1:0]              disp_idx;
+  logic        [     CTX_W-1:0]              cpl_idx;
 
   assign used     = CTX_CNT_W'(alloc_r - cpl_r);
   assign free     = CTX_CNT_W'(CONTEXTS) - used;
@@ -242,6 +247,8 @@ module pen_jobq
   logic                    coding_ok;
   logic                    coding_go;
   logic                    coding_invalid;
+  logic                    coding_bad;
+  logic                    check_rs;
   logic                    dispatch;
 
   assign disp_desc = ctx_desc_r[disp_idx];
@@ -258,10 +265,15 @@ module pen_jobq
 
   assign coding_ok = disp_ready && (disp_state == CTX_QUEUED) && disp_coding && !coding_hold_r &&
       !(load_active && (load_cmd_r.slot == disp_slot));
-  assign coding_go = coding_ok && i_prof[disp_slot].valid;
-  assign coding_invalid = coding_ok && !i_prof[disp_slot].valid;
+  // CHECK decoding of an RS profile is refused once the slot's kind is known
+  assign check_rs = (disp_desc.opcode == OPC_DECODE) && disp_desc.flags.check &&
+      (i_prof[disp_slot].kind == KIND_RS);
 
-  assign dispatch = disp_skip || load_go || coding_go || coding_invalid;
+  assign coding_go = coding_ok && i_prof[disp_slot].valid && !check_rs;
+  assign coding_invalid = coding_ok && !i_prof[disp_slot].valid;
+  assign coding_bad = coding_ok && i_prof[disp_slot].valid && check_rs;
+
+  assign dispatch = disp_skip || load_go || coding_go || coding_invalid || coding_bad;
   assign exec_start = coding_go;
 
   // ==========================================================================
@@ -336,8 +348,10 @@ module pen_jobq
     .o_res          (exec_res),
     .o_job          (o_job),
     .o_peel_start   (o_peel_start),
+    .o_peel_locate  (o_peel_locate),
     .i_peel_done    (i_peel_done),
     .i_peel_sum     (i_peel_sum),
+    .i_peel_loc     (i_peel_loc),
     .o_gfinv_start  (o_gfinv_start),
     .i_gfinv_done   (i_gfinv_done),
     .i_gfinv_res    (i_gfinv_res),
@@ -416,7 +430,7 @@ module pen_jobq
       end
 
       if (dispatch && (disp_idx == CTX_W'(ctx))) begin
-        ctx_stamp_nxt[ctx] = now_r;
+        ctx_stamp_nxt[ctx] = now;
         if (load_go || coding_go) begin
           ctx_state_nxt[ctx] = CTX_RUN;
         end
@@ -426,6 +440,10 @@ module pen_jobq
         if (coding_invalid) begin
           ctx_state_nxt[ctx]   = CTX_DONE;
           ctx_outcome_nxt[ctx] = OUT_PROFILE_INVAL;
+        end
+        if (coding_bad) begin
+          ctx_state_nxt[ctx]   = CTX_DONE;
+          ctx_outcome_nxt[ctx] = OUT_BAD_DESC;
         end
       end
 
@@ -474,6 +492,28 @@ module pen_jobq
   end
 
   // ==========================================================================
+  // Cycle count
+  // ==========================================================================
+
+  // The count is kept in two halves with the carry between them registered,
+  // because a 32-bit increment in one cycle is the slowest path of the block.
+  // The high half lags by one cycle after the low half wraps, so the pending
+  // carry is added wherever the count is read.
+  assign now = {cycles_high_r + CYCLE_HALF'(cycles_carry_r), cycles_low_r};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycles_low_r   <= '0;
+      cycles_high_r  <= '0;
+      cycles_carry_r <= 1'b0;
+    end else begin
+      cycles_low_r   <= cycles_low_r + 1'b1;
+      cycles_high_r  <= cycles_high_r + CYCLE_HALF'(cycles_carry_r);
+      cycles_carry_r <= (cycles_low_r == '1);
+    end
+  end
+
+  // ==========================================================================
   // Completion records
   // ==========================================================================
 
@@ -484,7 +524,7 @@ module pen_jobq
     rec.opcode  = ctx_desc_r[cpl_idx].opcode;
     rec.outcome = ctx_outcome_r[cpl_idx];
     rec.irq     = ctx_desc_r[cpl_idx].flags.irq;
-    rec.cycles  = now_r - ctx_stamp_r[cpl_idx];
+    rec.cycles  = now - ctx_stamp_r[cpl_idx];
     if (ctx_coded_r[cpl_idx]) begin
       rec.res = exec_res;
     end
@@ -573,7 +613,6 @@ module pen_jobq
       coding_ctx_r   <= '0;
       halted_r       <= 1'b0;
       clear_armed_r  <= 1'b0;
-      now_r          <= '0;
     end else begin
       alloc_r        <= alloc_nxt;
       fill_r         <= fill_nxt;
@@ -591,7 +630,6 @@ module pen_jobq
       coding_ctx_r   <= coding_ctx_nxt;
       halted_r       <= halted_nxt;
       clear_armed_r  <= clear_armed_nxt;
-      now_r          <= now_r + 1'b1;
     end
   end
 
@@ -668,7 +706,7 @@ module pen_jobq
   a_load_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_load_valid && !i_load_ready |=> o_load_valid && $stable(
-      o_load
+    o_load
   ));
 
   a_load_done_expected :
@@ -686,11 +724,36 @@ module pen_jobq
 
   a_abort_one_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {abort_hit, abort_coding, abort_load}
+    {abort_hit, abort_coding, abort_load}
   ));
 
   a_abort_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_pend_r |-> !fill_valid);
+
+  // Cycle count against a plain 32-bit reference
+  logic [CYCLE_W-1:0] cycles_ref_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycles_ref_r <= '0;
+    end else begin
+      cycles_ref_r <= cycles_ref_r + 1'b1;
+    end
+  end
+
+  a_cycles_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) now == cycles_ref_r);
+
+  a_cycles_carry_after_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cycles_carry_r |-> cycles_low_r == '0);
+
+  a_check_rs_not_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    coding_go |-> !(disp_desc.flags.check && (i_prof[disp_slot].kind == KIND_RS)));
+
+  a_check_decode_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_valid && !fill_done |-> !(fill_desc.flags.check && (fill_desc.opcode == OPC_ENCODE)));
   // verilator coverage_on
 `endif
 

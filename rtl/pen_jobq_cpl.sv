@@ -148,6 +148,7 @@ module pen_jobq_cpl
             evt_nxt.unrecovered  = rec_r.res.unrecovered;
             evt_nxt.crc_failures = rec_r.res.crc_failures;
             evt_nxt.attempts     = rec_r.res.attempts;
+            evt_nxt.located      = rec_r.res.located;
             evt_nxt.bus_error    = (rec_r.outcome == OUT_BUS_ERROR);
           end
         end
@@ -186,7 +187,10 @@ module pen_jobq_cpl
     beat1          = '0;
     beat1[7:0]     = rec_r.res.inactivations;
     beat1[15:8]    = rec_r.res.rank;
+    beat1[23:16]   = rec_r.res.located;
     beat1[63:32]   = rec_r.cycles;
+    beat1[79:64]   = 16'(rec_r.res.residual);
+    beat1[95:80]   = 16'(rec_r.res.last_located);
     beat1[127]     = phase_r;
   end
 

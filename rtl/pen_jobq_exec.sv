@@ -23,8 +23,10 @@ module pen_jobq_exec
     output cres_t                  o_res,
     output job_t                   o_job,
     output logic                   o_peel_start,
+    output logic                   o_peel_locate,
     input  logic                   i_peel_done,
     input  peel_sum_t              i_peel_sum,
+    input  loc_res_t               i_peel_loc,
     output logic                   o_gfinv_start,
     input  logic                   i_gfinv_done,
     input  gfinv_res_t             i_gfinv_res,
@@ -58,6 +60,8 @@ module pen_jobq_exec
   logic        [CNT_W-1:0] erased_nxt;
   logic                    peel_start_r;
   logic                    peel_start_nxt;
+  logic                    peel_locate_r;
+  logic                    peel_locate_nxt;
   logic                    gfinv_start_r;
   logic                    gfinv_start_nxt;
   logic                    sched_start_r;
@@ -77,6 +81,8 @@ module pen_jobq_exec
 
   logic                    binary;
   logic                    parity_only;
+  logic                    check_data;
+  logic                    check_failed;
   logic        [SUM_W-1:0] scratch_need;
   logic        [SUM_W-1:0] crc_sum;
   logic                    bitmap_go;
@@ -86,6 +92,9 @@ module pen_jobq_exec
   // A DECODE that requests no erased segment has no data phase
   assign parity_only = (job_r.opcode == OPC_DECODE) && !job_r.flags.restore_parity
                        && (i_peel_sum.erased_source == '0);
+
+  // A CHECK job with residual checks runs its data phase to test them
+  assign check_data = job_r.flags.check && (i_peel_sum.residual != '0);
 
   // RS needs one slot an erased segment with trailers and none without
   always_comb begin
@@ -99,6 +108,8 @@ module pen_jobq_exec
   end
 
   assign crc_sum = SUM_W'(res_r.crc_failures) + SUM_W'(i_sched_res.crc_failures);
+
+  assign check_failed = job_r.flags.check && i_sched_res.check_error;
 
   // Stop from outside (ABORT or a profile word lost to the scrubber)
   logic     stopping;
@@ -116,6 +127,7 @@ module pen_jobq_exec
     unknown_nxt     = unknown_r;
     erased_nxt      = erased_r;
     peel_start_nxt  = 1'b0;
+    peel_locate_nxt = 1'b0;
     gfinv_start_nxt = 1'b0;
     sched_start_nxt = 1'b0;
     sched_phase_nxt = sched_phase_r;
@@ -164,6 +176,7 @@ module pen_jobq_exec
           res_nxt.cap_inact     = i_peel_sum.cap_inact;
           res_nxt.inactivations = binary ? i_peel_sum.inactivations : '0;
           res_nxt.rank          = binary ? i_peel_sum.rank : '0;
+          res_nxt.residual      = job_r.flags.check ? i_peel_sum.residual : '0;
           if (i_halt) begin
             done_nxt  = 1'b1;
             state_nxt = EX_IDLE;
@@ -175,9 +188,12 @@ module pen_jobq_exec
             end
             res_nxt.inactivations = '0;
             res_nxt.rank          = '0;
+            res_nxt.residual      = '0;
             failed_nxt            = 1'b1;
             unknown_nxt           = 1'b1;
             bitmap_go             = 1'b1;
+          end else if (check_data) begin
+            state_nxt = EX_CHECK;
           end else if ((i_peel_sum.erased == '0) || parity_only) begin
             // An RS job skips the inversion too
             bitmap_go = 1'b1;
@@ -261,7 +277,15 @@ module pen_jobq_exec
             res_nxt.attempts  = res_r.attempts + 1'b1;
             peel_start_nxt    = 1'b1;
             state_nxt         = EX_PEEL;
-          end else if (job_r.flags.trailers) begin
+          end else if (check_failed && (job_r.attempt == job_r.retry_limit)) begin
+            // A residual check failed and every CRC passed
+            outcome_nxt = OUT_ERRORS_DET;
+            failed_nxt  = 1'b1;
+            bitmap_go   = 1'b1;
+          end else if (check_failed) begin
+            peel_locate_nxt = 1'b1;
+            state_nxt       = EX_LOCATE;
+          end else if (job_r.flags.trailers || job_r.flags.check) begin
             sched_start_nxt = 1'b1;
             sched_phase_nxt = PH_COMMIT;
             state_nxt       = EX_COMMIT;
@@ -286,6 +310,33 @@ module pen_jobq_exec
               outcome_nxt = i_peel_sum.bus_error ? OUT_BUS_ERROR : OUT_ECC_ERROR;
               unknown_nxt = 1'b1;
             end
+          end
+        end
+      end
+
+      // location of one wrong received segment
+      EX_LOCATE: begin
+        if (i_peel_done) begin
+          if (i_halt) begin
+            done_nxt  = 1'b1;
+            state_nxt = EX_IDLE;
+          end else if (stopping || i_peel_loc.ecc_error || (i_peel_loc.match != LOC_ONE)) begin
+            if (stopping) begin
+              outcome_nxt = stopping_outcome;
+            end else begin
+              outcome_nxt = i_peel_loc.ecc_error ? OUT_ECC_ERROR : OUT_ERRORS_DET;
+            end
+            failed_nxt = 1'b1;
+            bitmap_go  = 1'b1;
+          end else begin
+            // pen_peel has marked the segment, so the next attempt erases it
+            res_nxt.located      = res_r.located + 1'b1;
+            res_nxt.last_located = i_peel_loc.seg;
+            job_nxt.attempt      = job_r.attempt + 1'b1;
+            job_nxt.crc_erase    = 1'b1;
+            res_nxt.attempts     = res_r.attempts + 1'b1;
+            peel_start_nxt       = 1'b1;
+            state_nxt            = EX_PEEL;
           end
         end
       end
@@ -378,6 +429,7 @@ module pen_jobq_exec
       unknown_r     <= 1'b0;
       erased_r      <= '0;
       peel_start_r  <= 1'b0;
+      peel_locate_r <= 1'b0;
       gfinv_start_r <= 1'b0;
       sched_start_r <= 1'b0;
       sched_phase_r <= PH_DATA;
@@ -392,6 +444,7 @@ module pen_jobq_exec
       unknown_r     <= unknown_nxt;
       erased_r      <= erased_nxt;
       peel_start_r  <= peel_start_nxt;
+      peel_locate_r <= peel_locate_nxt;
       gfinv_start_r <= gfinv_start_nxt;
       sched_start_r <= sched_start_nxt;
       sched_phase_r <= sched_phase_nxt;
@@ -413,7 +466,8 @@ module pen_jobq_exec
   assign o_stoppable = (state_r != EX_IDLE) && (state_r != EX_BITMAP_CHECK) &&
       (state_r != EX_BITMAP);
   assign o_abort = stop_r && ((state_r == EX_PEEL) || (state_r == EX_MARK) ||
-      (state_r == EX_GFINV) || (state_r == EX_DATA) || (state_r == EX_COMMIT));
+      (state_r == EX_GFINV) || (state_r == EX_DATA) || (state_r == EX_COMMIT) ||
+      (state_r == EX_LOCATE));
 
   assign o_busy = (state_r != EX_IDLE);
   assign o_done = done_r;
@@ -421,6 +475,7 @@ module pen_jobq_exec
   assign o_res = res_r;
   assign o_job = job_r;
   assign o_peel_start = peel_start_r;
+  assign o_peel_locate = peel_locate_r;
   assign o_gfinv_start = gfinv_start_r;
   assign o_sched_start = sched_start_r;
   assign o_sched_phase = sched_phase_r;
@@ -439,7 +494,8 @@ module pen_jobq_exec
 
   a_peel_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_peel_done |-> ((state_r == EX_PEEL) || (state_r == EX_MARK)) && !peel_start_r);
+    i_peel_done |-> ((state_r == EX_PEEL) || (state_r == EX_MARK) || (state_r == EX_LOCATE)) &&
+      !peel_start_r && !peel_locate_r);
 
   a_sched_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -456,7 +512,7 @@ module pen_jobq_exec
 
   a_commit_trailers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == EX_COMMIT |-> job_r.flags.trailers);
+    state_r == EX_COMMIT |-> job_r.flags.trailers || job_r.flags.check);
 
   a_mark_after_crc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -490,8 +546,8 @@ module pen_jobq_exec
 
   a_parity_only_no_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == EX_PEEL) && i_peel_done && parity_only |-> (state_nxt != EX_GFINV) &&
-      (state_nxt != EX_CHECK));
+    (state_r == EX_PEEL) && i_peel_done && parity_only && !check_data |->
+      (state_nxt != EX_GFINV) && (state_nxt != EX_CHECK));
 
   a_gfinv_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -506,6 +562,50 @@ module pen_jobq_exec
 
   a_peel_start_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) peel_start_r |=> !peel_start_r);
+
+  // CHECK jobs
+  a_check_binary_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r != EX_IDLE) && job_r.flags.check |-> binary && (job_r.opcode == OPC_DECODE));
+
+  a_locate_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    peel_locate_r |-> (state_r == EX_LOCATE) && !peel_start_r ##1 !peel_locate_r);
+
+  a_locate_below_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == EX_LOCATE |-> job_r.flags.check && (job_r.attempt < job_r.retry_limit));
+
+  a_no_commit_after_check_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == EX_DATA) && i_sched_done && i_sched_res.check_error |-> state_nxt != EX_COMMIT);
+
+  a_check_error_check_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == EX_DATA) && i_sched_done |-> job_r.flags.check || !i_sched_res.check_error);
+
+  a_located_below_attempts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r != EX_IDLE |-> 8'(res_r.located) < res_r.attempts);
+
+  a_check_fields_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r != EX_IDLE) && !job_r.flags.check |-> (res_r.located == '0) &&
+      (res_r.residual == '0));
+
+  a_last_located_none :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    res_r.located == '0 |-> res_r.last_located == '0);
+
+  a_check_residual :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == EX_PEEL) && i_peel_done && check_data && !i_halt && !stopping &&
+      !i_peel_sum.bus_error && !i_peel_sum.ecc_error |-> state_nxt == EX_CHECK);
+
+  // The extra structure phase after CRC_ERROR keeps the last attempt's counts
+  a_mark_keeps_residual :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == EX_MARK |-> res_nxt.residual == res_r.residual);
 
   a_sched_start_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sched_start_r |=> !sched_start_r);

@@ -157,6 +157,7 @@ module pen_jobq_fetch
           desc_nxt.flags.trailers       = word1[0];
           desc_nxt.flags.restore_parity = word1[1];
           desc_nxt.flags.irq            = word1[2];
+          desc_nxt.flags.check          = word1[3];
           desc_nxt.retry_limit          = word1[11:8];
           desc_nxt.seg_size             = word2[SIZE_W-1:0];
           desc_nxt.edge_base            = word2[EDGE_W-1:0];
@@ -198,6 +199,7 @@ module pen_jobq_fetch
   logic                opcode_known;
   logic                coding;
   logic                decode;
+  logic                encode;
   logic                load;
   logic                size_bad;
   logic                stride_bad;
@@ -209,7 +211,8 @@ module pen_jobq_fetch
 
   assign opcode_known = (desc_r.opcode >= OPC_LOAD) && (desc_r.opcode <= OPC_ABORT);
   assign decode = (desc_r.opcode == OPC_DECODE);
-  assign coding = decode || (desc_r.opcode == OPC_ENCODE);
+  assign encode = (desc_r.opcode == OPC_ENCODE);
+  assign coding = decode || encode;
   assign load = (desc_r.opcode == OPC_LOAD);
   assign size_wide = STRIDE_W'(desc_r.seg_size);
 
@@ -221,7 +224,7 @@ module pen_jobq_fetch
       (desc_r.scratch_base[3:0] != 4'd0) || (decode && (desc_r.erasure_addr[3:0] != 4'd0));
 
   assign desc_bad = !opcode_known || (coding && (size_bad || stride_bad || align_bad)) ||
-      (load && (desc_r.block_base[3:0] != 4'd0));
+      (load && (desc_r.block_base[3:0] != 4'd0)) || (encode && desc_r.flags.check);
 
   assign read_bus_error = bus_error_r || i_rd_rsp.bus_error;
   assign read_ecc_error = ecc_error_r || i_rd_rsp.ecc_error;
@@ -255,7 +258,7 @@ module pen_jobq_fetch
 
   // Reserved descriptor bits and the completion ring half of the configuration
   logic unused;
-  assign unused = ^{word0[15:10], word1[31:12], word1[7:3], word2[31:SIZE_W], word3[31:STRIDE_W],
+  assign unused = ^{word0[15:10], word1[31:12], word1[7:4], word2[31:SIZE_W], word3[31:STRIDE_W],
                     i_cfg.cq_base, i_cfg.cq_log2, i_cfg.cq_tail, i_cfg.cq_reset};
 
   // ==========================================================================

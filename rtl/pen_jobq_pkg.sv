@@ -16,6 +16,7 @@ package pen_jobq_pkg;
   localparam int unsigned DESC_BEATS = 4;
   localparam int unsigned BEAT_W     = $clog2(DESC_BEATS);
   localparam int unsigned CYCLE_W    = 32;
+  localparam int unsigned CYCLE_HALF = CYCLE_W / 2;
   localparam int unsigned DESC_LOG2  = 6;      // 64-byte descriptors
   localparam int unsigned REC_LOG2   = 5;      // 32-byte records
   localparam int unsigned SIZE_MAX   = 65536;  // largest segment size T
@@ -63,6 +64,9 @@ package pen_jobq_pkg;
     logic [15:0]        crc_failures;
     logic [INACT_W-1:0] inactivations;
     logic [INACT_W-1:0] rank;
+    logic [LOC_W-1:0]   located;
+    logic [IDX_W-1:0]   last_located;
+    logic [CNT_W-1:0]   residual;
   } cres_t;
 
   // One completion record
@@ -89,7 +93,8 @@ package pen_jobq_pkg;
     EX_BITMAP       = 4'd5,
     EX_MARK         = 4'd6,
     EX_GFINV        = 4'd7,
-    EX_BITMAP_CHECK = 4'd8
+    EX_BITMAP_CHECK = 4'd8,
+    EX_LOCATE       = 4'd9
   } exec_state_e;
 
   typedef enum logic [2:0] {

@@ -16,6 +16,7 @@ bind pen_jobq pen_jobq_sva u_jobq_sva (
     .i_load_go          (load_go),
     .i_coding_go        (coding_go),
     .i_coding_invalid   (coding_invalid),
+    .i_coding_bad       (coding_bad),
     .i_exec_stop        (exec_stop),
     .i_exec_stop_outcome(exec_stop_outcome),
     .i_exec_stoppable   (exec_stoppable),
@@ -46,5 +47,9 @@ bind pen_jobq pen_jobq_sva u_jobq_sva (
     .i_coding_hold      (coding_hold_r),
     .i_coding_ctx       (coding_ctx_r),
     .i_ld_state         (ld_state_r),
-    .i_load_ctx         (load_ctx_r)
+    .i_load_ctx         (load_ctx_r),
+    .i_ctx_stamp        (ctx_stamp_r),
+    .i_now              (now),
+    .i_cycles_low       (cycles_low_r),
+    .i_cycles_carry     (cycles_carry_r)
 );

@@ -23,6 +23,7 @@ module pen_jobq_sva
     input logic                            i_load_go,
     input logic                            i_coding_go,
     input logic                            i_coding_invalid,
+    input logic                            i_coding_bad,
     // coding job
     input logic                            i_exec_stop,
     input outcome_e                        i_exec_stop_outcome,
@@ -61,7 +62,12 @@ module pen_jobq_sva
     input logic                            i_coding_hold,
     input logic       [       CTX_W-1:0]   i_coding_ctx,
     input load_state_e                     i_ld_state,
-    input logic       [       CTX_W-1:0]   i_load_ctx
+    input logic       [       CTX_W-1:0]   i_load_ctx,
+    // cycle count
+    input logic       [CONTEXTS-1:0][CYCLE_W-1:0] i_ctx_stamp,
+    input logic       [     CYCLE_W-1:0]   i_now,
+    input logic       [  CYCLE_HALF-1:0]   i_cycles_low,
+    input logic                            i_cycles_carry
 );
 
   // ==========================================================================
@@ -179,6 +185,10 @@ module pen_jobq_sva
       if (i_coding_invalid) begin
         decided_r[disp_idx] <= 1'b1;
         outcome_r[disp_idx] <= OUT_PROFILE_INVAL;
+      end
+      if (i_coding_bad) begin
+        decided_r[disp_idx] <= 1'b1;
+        outcome_r[disp_idx] <= OUT_BAD_DESC;
       end
 
       if (i_exec_stop && !stopped_r) begin
@@ -371,8 +381,13 @@ module pen_jobq_sva
 
   p_start_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_coding_go || i_load_go || i_coding_invalid)
+      !(i_coding_go || i_load_go || i_coding_invalid || i_coding_bad)
       || (!started_r[disp_idx] && !decided_r[disp_idx]));
+
+  p_dispatch_one_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (3'(i_disp_skip) + 3'(i_load_go) + 3'(i_coding_go) + 3'(i_coding_invalid)
+       + 3'(i_coding_bad)) <= 3'd1);
 
   p_skip_decided :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -425,5 +440,45 @@ module pen_jobq_sva
 
   p_stop_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_exec_stop || i_exec_stoppable);
+
+  // ==========================================================================
+  // Cycle count of the records, against a plain 32-bit count
+  // ==========================================================================
+
+  // The proof holds from any counter value, so it covers the carry between
+  // the halves, which no bounded run from reset reaches.
+  logic [CYCLE_W-1:0]                cycles_r;
+  logic [CONTEXTS-1:0][CYCLE_W-1:0]  stamp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycles_r <= '0;
+    end else begin
+      cycles_r <= cycles_r + 1'b1;
+      if (i_dispatch) begin
+        stamp_r[disp_idx] <= cycles_r;
+      end
+    end
+  end
+
+  p_cycles_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_now == cycles_r);
+
+  p_cycles_carry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cycles_carry || (i_cycles_low == '0));
+
+  p_record_cycles :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_rec_valid || (i_rec.cycles == cycles_r - stamp_r[cpl_idx]));
+
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_stamp
+    logic [CTX_W-1:0] offset;
+
+    assign offset = CTX_W'(ctx) - cpl_idx;
+
+    h_ctx_stamp :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (SEQ_W'(offset) >= (disp_r - cpl_r)) || (i_ctx_stamp[ctx] == stamp_r[ctx]));
+  end
 
 endmodule
