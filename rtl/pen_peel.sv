@@ -35,6 +35,12 @@ module pen_peel
     input logic             i_crc_fail_valid,
     input logic [IDX_W-1:0] i_crc_fail_seg,
 
+    // location of a wrong received segment
+    input  logic                 i_locate,
+    output loc_res_t             o_loc,
+    input  logic                 i_chk_fail_valid,
+    input  logic     [IDX_W-1:0] i_chk_fail_check,
+
     // column list lookups
     output logic    o_col_req_valid,
     output lk_req_t o_col_req,
@@ -170,6 +176,53 @@ module pen_peel
   chk_state_t                chk_read_state;
   logic                      scan_any;
 
+  // residual checks
+  logic                      resid_go;
+  logic                      resid_done;
+  logic                      resid_idle;
+  logic                      resid_err;
+  logic        [  CNT_W-1:0] residual;
+  logic                      resid_var_rd_valid;
+  logic        [  IDX_W-1:0] resid_var_rd_index;
+  logic                      resid_lk_valid;
+  logic        [  IDX_W-1:0] resid_lk_var;
+  logic                      resid_chk_valid;
+  logic        [  IDX_W-1:0] resid_chk_index;
+  logic                      mark_valid;
+  logic        [  IDX_W-1:0] mark_index;
+  logic                      list_valid;
+  logic        [  REC_W-1:0] list_addr;
+  rec_t                      list_entry;
+  chk_op_e                   chk_scan_op;
+  logic        [  IDX_W-1:0] chk_scan_index;
+
+  // location
+  logic                      loc_go;
+  logic                      loc_run;
+  logic                      loc_done;
+  logic                      loc_rec_valid;
+  logic        [  REC_W-1:0] loc_rec_index;
+  logic                      loc_var_rd_valid;
+  logic        [  IDX_W-1:0] loc_var_rd_index;
+  logic                      loc_row_req_valid;
+  lk_req_t                   loc_row_req;
+  logic                      loc_row_rsp_ready;
+  logic                      loc_cmd_valid;
+  inact_cmd_t                loc_cmd;
+  logic                      loc_dq_valid;
+  logic        [  COL_W-1:0] loc_dq_index;
+  logic                      loc_set_valid;
+  logic        [  IDX_W-1:0] loc_set_seg;
+  logic                      lab_ce;
+  logic                      lab_ue;
+  logic                      elim_row_req_valid;
+  lk_req_t                   elim_row_req;
+  logic                      elim_row_rsp_ready;
+  logic                      elim_cmd_valid;
+  inact_cmd_t                elim_cmd;
+  logic                      elim_dq_valid;
+  logic        [  COL_W-1:0] elim_dq_index;
+
   // check clear
   logic                      clr_busy_r;
   logic                      clr_busy_nxt;
@@ -239,6 +292,7 @@ module pen_peel
   // ==========================================================================
 
   assign flush = i_start && (state_r == ST_IDLE);
+  assign loc_run = (state_r == ST_LOCATE);
   assign binary = (i_job.kind != KIND_RS);
   assign stop = bus_err_r || ecc_err_r || abort_r;
 
@@ -248,7 +302,7 @@ module pen_peel
 
   assign drain_idle = intake_drained && !lookup_busy
                       && !chk_busy && !var_busy && queue_read_idle
-                      && !cur_busy && elim_idle;
+                      && !cur_busy && elim_idle && resid_idle;
 
   assign cap_e = (erased_r > CNT_W'(ERASED_MAX));
   assign unresolved = erased_r - CNT_W'(rec_len) - CNT_W'(inact_r);
@@ -260,12 +314,17 @@ module pen_peel
     cap_inact_nxt = cap_inact_r;
     elim_go       = 1'b0;
     elim_cut      = 1'b0;
+    resid_go      = 1'b0;
+    loc_go        = 1'b0;
     unique case (state_r)
       ST_IDLE: begin
         if (i_start) begin
           state_nxt     = ST_INTAKE;
           stalled_nxt   = 1'b0;
           cap_inact_nxt = 1'b0;
+        end else if (i_locate) begin
+          state_nxt = ST_LOCATE;
+          loc_go    = 1'b1;
         end
       end
       ST_INTAKE: begin
@@ -290,7 +349,11 @@ module pen_peel
           state_nxt = ST_DRAIN;
         end else if (peel_idle) begin
           if (unresolved == '0 || cap_e) begin
-            if (inact_r == '0) begin
+            if (inact_r == '0 && i_job.flags.check) begin
+              state_nxt   = ST_RESID;
+              resid_go    = 1'b1;
+              stalled_nxt = (unresolved != '0);
+            end else if (inact_r == '0) begin
               state_nxt   = ST_IDLE;
               done_nxt    = 1'b1;
               stalled_nxt = (unresolved != '0);
@@ -326,7 +389,24 @@ module pen_peel
       ST_ELIM: begin
         if (stop) begin
           state_nxt = ST_DRAIN;
+        end else if (elim_done && i_job.flags.check) begin
+          state_nxt = ST_RESID;
+          resid_go  = 1'b1;
         end else if (elim_done) begin
+          state_nxt = ST_IDLE;
+          done_nxt  = 1'b1;
+        end
+      end
+      ST_RESID: begin
+        if (stop) begin
+          state_nxt = ST_DRAIN;
+        end else if (resid_done) begin
+          state_nxt = ST_IDLE;
+          done_nxt  = 1'b1;
+        end
+      end
+      ST_LOCATE: begin
+        if (loc_done) begin
           state_nxt = ST_IDLE;
           done_nxt  = 1'b1;
         end
@@ -340,22 +420,23 @@ module pen_peel
     endcase
   end
 
-  // Errors are only taken while a job runs, so a data-phase read cannot fail
-  // the next job.
+  // Errors are only taken while a structure phase runs, so a data-phase read
+  // cannot fail the next job. A location phase keeps its own error, because
+  // the phase result stays valid until the next start.
   always_comb begin
     bus_err_nxt = bus_err_r;
     ecc_err_nxt = ecc_err_r;
     if (flush) begin
       bus_err_nxt = 1'b0;
       ecc_err_nxt = 1'b0;
-    end else if (state_r != ST_IDLE) begin
+    end else if ((state_r != ST_IDLE) && !loc_run) begin
       if (intake_bus_err) begin
         bus_err_nxt = 1'b1;
       end
       if (intake_ecc_err
           || lookup_ecc_err
           || chk_ue || var_err || queue_err || elim_err || i_inact_err
-          || cur_ecc_err) begin
+          || cur_ecc_err || resid_err) begin
         ecc_err_nxt = 1'b1;
       end
     end
@@ -372,14 +453,14 @@ module pen_peel
       cap_inact_r <= 1'b0;
       elim_ran_r  <= 1'b0;
     end else begin
-      state_r     <= state_nxt;
-      done_r      <= done_nxt;
-      stalled_r   <= stalled_nxt;
-      bus_err_r   <= bus_err_nxt;
-      ecc_err_r   <= ecc_err_nxt;
-      abort_r     <= !flush && (abort_r || (i_abort && (state_r != ST_IDLE)));
+      state_r <= state_nxt;
+      done_r <= done_nxt;
+      stalled_r <= stalled_nxt;
+      bus_err_r <= bus_err_nxt;
+      ecc_err_r <= ecc_err_nxt;
+      abort_r <= !flush && !loc_go && (abort_r || (i_abort && (state_r != ST_IDLE) && !loc_run));
       cap_inact_r <= cap_inact_nxt;
-      elim_ran_r  <= !flush && (elim_ran_r || elim_go);
+      elim_ran_r <= !flush && (elim_ran_r || elim_go);
     end
   end
 
@@ -466,8 +547,8 @@ module pen_peel
       .i_rd_rsp_valid  (i_rd_rsp_valid),
       .i_rd_rsp        (i_rd_rsp),
       .o_rd_rsp_ready  (o_rd_rsp_ready),
-      .i_crc_fail_valid(i_crc_fail_valid),
-      .i_crc_fail_seg  (i_crc_fail_seg),
+      .i_crc_fail_valid(i_crc_fail_valid || loc_set_valid),
+      .i_crc_fail_seg  (loc_set_valid ? loc_set_seg : i_crc_fail_seg),
       .o_go            (var_init_valid),
       .o_index         (var_index),
       .o_erased_bit    (var_erased),
@@ -491,8 +572,8 @@ module pen_peel
       .i_rst_n        (i_rst_n),
       .i_flush        (flush),
       .i_stop         (stop),
-      .i_intake_valid (var_init_valid && var_erased && binary),
-      .i_intake_var   (var_index),
+      .i_intake_valid ((var_init_valid && var_erased && binary) || resid_lk_valid),
+      .i_intake_var   (resid_lk_valid ? resid_lk_var : var_index),
       .i_peel_valid   ((state_r == ST_PEEL) && lk_valid),
       .i_peel         (lk_head),
       .i_inact_valid  (inact_go),
@@ -518,7 +599,19 @@ module pen_peel
   // ==========================================================================
 
   assign scan_any = (state_r == ST_SCAN) && !stop && (scan_index_r != i_job.m);
-  assign chk_scan_valid = scan_any || elim_chk_valid;
+  assign chk_scan_valid = scan_any || elim_chk_valid || resid_chk_valid;
+
+  always_comb begin
+    chk_scan_op    = CHK_OP_SCAN;
+    chk_scan_index = IDX_W'(scan_index_r);
+    if (elim_chk_valid) begin
+      chk_scan_op    = CHK_OP_READ;
+      chk_scan_index = elim_chk_index;
+    end else if (resid_chk_valid) begin
+      chk_scan_op    = CHK_OP_LIST;
+      chk_scan_index = resid_chk_index;
+    end
+  end
 
   always_comb begin
     scan_index_nxt = scan_index_r;
@@ -546,9 +639,11 @@ module pen_peel
       .i_clr_valid (chk_clr_valid),
       .i_clr_index (IDX_W'(clr_index_r)),
       .i_scan_valid(chk_scan_valid),
-      .i_scan_read (elim_chk_valid),
-      .i_scan_index(elim_chk_valid ? elim_chk_index : IDX_W'(scan_index_r)),
+      .i_scan_op   (chk_scan_op),
+      .i_scan_index(chk_scan_index),
       .o_scan_ready(chk_scan_ready),
+      .i_mark_valid(mark_valid),
+      .i_mark_index(mark_index),
       .o_read_valid(chk_read_valid),
       .o_read_index(chk_read_index),
       .o_read_state(chk_read_state),
@@ -582,15 +677,28 @@ module pen_peel
     end
   end
 
-  assign var_ext_valid = (i_var_req_valid && o_var_req_ready) || cur_read || elim_var_rd_valid;
-  assign var_ext_index = cur_read ? cur_index : elim_var_rd_valid ? elim_var_rd_index : i_var_req;
+  assign var_ext_valid = (i_var_req_valid && o_var_req_ready) || cur_read || elim_var_rd_valid
+                         || resid_var_rd_valid || loc_var_rd_valid;
+
+  always_comb begin
+    var_ext_index = i_var_req;
+    if (cur_read) begin
+      var_ext_index = cur_index;
+    end else if (elim_var_rd_valid) begin
+      var_ext_index = elim_var_rd_index;
+    end else if (resid_var_rd_valid) begin
+      var_ext_index = resid_var_rd_index;
+    end else if (loc_var_rd_valid) begin
+      var_ext_index = loc_var_rd_index;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       var_int_s1_r <= 1'b0;
       var_int_s2_r <= 1'b0;
     end else begin
-      var_int_s1_r <= cur_read || elim_var_rd_valid;
+      var_int_s1_r <= cur_read || elim_var_rd_valid || resid_var_rd_valid || loc_var_rd_valid;
       var_int_s2_r <= var_int_s1_r;
     end
   end
@@ -656,6 +764,9 @@ module pen_peel
       .o_lk_valid     (lk_valid),
       .o_lk           (lk_head),
       .i_lk_pop       (lk_pop),
+      .i_list_valid   (list_valid),
+      .i_list_addr    (list_addr),
+      .i_list         (list_entry),
       .i_rec_req_valid(rec_ext_valid),
       .i_rec_req      (rec_ext_index),
       .o_rec_req_ready(rec_ext_ready),
@@ -667,8 +778,18 @@ module pen_peel
       .o_err          (queue_err)
   );
 
-  assign rec_ext_valid   = (state_r == ST_ELIM) ? elim_rec_valid : i_rec_req_valid;
-  assign rec_ext_index   = (state_r == ST_ELIM) ? elim_rec_index : i_rec_req;
+  always_comb begin
+    rec_ext_valid = i_rec_req_valid;
+    rec_ext_index = i_rec_req;
+    if (state_r == ST_ELIM) begin
+      rec_ext_valid = elim_rec_valid;
+      rec_ext_index = elim_rec_index;
+    end else if (loc_run) begin
+      rec_ext_valid = loc_rec_valid;
+      rec_ext_index = loc_rec_index;
+    end
+  end
+
   assign o_rec_req_ready = rec_ext_ready && (state_r == ST_IDLE);
   assign o_rec_rsp_valid = rec_ext_rsp_valid && !rec_int_s2_r;
 
@@ -677,7 +798,7 @@ module pen_peel
       rec_int_s1_r <= 1'b0;
       rec_int_s2_r <= 1'b0;
     end else begin
-      rec_int_s1_r <= elim_rec_valid;
+      rec_int_s1_r <= elim_rec_valid || loc_rec_valid;
       rec_int_s2_r <= rec_int_s1_r;
     end
   end
@@ -722,30 +843,141 @@ module pen_peel
       .o_var_wr_valid (elim_var_wr_valid),
       .o_var_wr_index (elim_var_wr_index),
       .o_var_wr_state (elim_var_wr_state),
-      .o_row_req_valid(o_row_req_valid),
-      .o_row_req      (o_row_req),
+      .o_row_req_valid(elim_row_req_valid),
+      .o_row_req      (elim_row_req),
       .i_row_req_ready(i_row_req_ready),
-      .i_row_rsp_valid(i_row_rsp_valid),
+      .i_row_rsp_valid(i_row_rsp_valid && !loc_run),
       .i_row_rsp      (i_row_rsp),
-      .o_row_rsp_ready(o_row_rsp_ready),
-      .o_cmd_valid    (o_cmd_valid),
-      .o_cmd          (o_cmd),
-      .i_cmd_ready    (i_cmd_ready),
+      .o_row_rsp_ready(elim_row_rsp_ready),
+      .o_cmd_valid    (elim_cmd_valid),
+      .o_cmd          (elim_cmd),
+      .i_cmd_ready    (i_cmd_ready && !loc_run),
       .i_inact_idle   (i_inact_idle),
       .i_rank         (i_rank),
       .i_test_valid   (i_test_valid),
       .i_test         (i_test),
-      .o_dq_valid     (o_dq_valid),
-      .o_dq_index     (o_dq_index),
+      .o_dq_valid     (elim_dq_valid),
+      .o_dq_index     (elim_dq_index),
       .i_dq_rsp_valid (i_dq_rsp_valid),
       .i_dq_rsp       (i_dq_rsp)
   );
 
   // ==========================================================================
+  // Residual checks of a CHECK phase
+  // ==========================================================================
+
+  pen_peel_resid u_resid (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flush        (flush),
+      .i_stop         (stop),
+      .i_check        (i_job.flags.check),
+      .i_snoop        (state_r == ST_ELIM),
+      .i_dq_valid     (elim_dq_valid),
+      .i_dq_index     (elim_dq_index),
+      .i_dq_rsp_valid (i_dq_rsp_valid),
+      .i_dq_rsp       (i_dq_rsp),
+      .i_rank         (i_rank),
+      .o_mark_valid   (mark_valid),
+      .o_mark_index   (mark_index),
+      .i_go           (resid_go),
+      .i_rebuild      (cap_inact_r),
+      .i_n            (i_job.n),
+      .i_m            (i_job.m),
+      .i_rec_len      (rec_len),
+      .o_done         (resid_done),
+      .o_idle         (resid_idle),
+      .o_err          (resid_err),
+      .o_residual     (residual),
+      .o_var_rd_valid (resid_var_rd_valid),
+      .o_var_rd_index (resid_var_rd_index),
+      .i_var_rsp      (var_ext_rsp),
+      .i_var_rsp_ecc  (var_ext_ecc),
+      .o_lk_valid     (resid_lk_valid),
+      .o_lk_var       (resid_lk_var),
+      .i_lk_ok        (col_load_ok),
+      .i_build_busy   (lookup_busy || chk_busy),
+      .o_chk_valid    (resid_chk_valid),
+      .o_chk_index    (resid_chk_index),
+      .i_chk_ready    (chk_scan_ready),
+      .i_chk_rsp_valid(chk_read_valid),
+      .i_chk_rsp_index(chk_read_index),
+      .i_chk_rsp      (chk_read_state),
+      .o_list_valid   (list_valid),
+      .o_list_addr    (list_addr),
+      .o_list         (list_entry)
+  );
+
+  // ==========================================================================
+  // Location
+  // ==========================================================================
+
+  pen_peel_locate #(
+      .SEGS(SEGS)
+  ) u_locate (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (flush),
+      .i_go            (loc_go),
+      .i_abort         (i_abort),
+      .i_slot          (i_job.profile),
+      .i_n             (i_job.n),
+      .i_rec_len       (rec_len),
+      .i_rec_first     (rec_first_r),
+      .i_residual      (residual),
+      .i_inact         (inact_r),
+      .i_rank          (elim_rank),
+      .i_elim          (elim_ran_r && !cap_inact_r && !cap_e),
+      .o_done          (loc_done),
+      .o_loc           (o_loc),
+      .i_chk_fail_valid(i_chk_fail_valid),
+      .i_chk_fail_check(i_chk_fail_check),
+      .o_rec_valid     (loc_rec_valid),
+      .o_rec_index     (loc_rec_index),
+      .i_rec_rsp       (o_rec_rsp),
+      .i_rec_rsp_ecc   (o_rec_rsp_ecc),
+      .o_var_rd_valid  (loc_var_rd_valid),
+      .o_var_rd_index  (loc_var_rd_index),
+      .i_var_rsp       (var_ext_rsp),
+      .i_var_rsp_ecc   (var_ext_ecc),
+      .o_row_req_valid (loc_row_req_valid),
+      .o_row_req       (loc_row_req),
+      .i_row_req_ready (i_row_req_ready),
+      .i_row_rsp_valid (i_row_rsp_valid && loc_run),
+      .i_row_rsp       (i_row_rsp),
+      .o_row_rsp_ready (loc_row_rsp_ready),
+      .o_cmd_valid     (loc_cmd_valid),
+      .o_cmd           (loc_cmd),
+      .i_cmd_ready     (i_cmd_ready && loc_run),
+      .i_inact_idle    (i_inact_idle),
+      .i_inact_err     (i_inact_err),
+      .o_dq_valid      (loc_dq_valid),
+      .o_dq_index      (loc_dq_index),
+      .i_dq_rsp_valid  (i_dq_rsp_valid),
+      .i_dq_rsp        (i_dq_rsp),
+      .o_set_valid     (loc_set_valid),
+      .o_set_seg       (loc_set_seg),
+      .o_ce            (lab_ce),
+      .o_ue            (lab_ue)
+  );
+
+  // ==========================================================================
+  // Ports shared by the elimination walks and the location phase
+  // ==========================================================================
+
+  assign o_row_req_valid = elim_row_req_valid || loc_row_req_valid;
+  assign o_row_req       = loc_run ? loc_row_req : elim_row_req;
+  assign o_row_rsp_ready = elim_row_rsp_ready || loc_row_rsp_ready;
+  assign o_cmd_valid     = loc_run ? loc_cmd_valid : elim_cmd_valid;
+  assign o_cmd           = loc_run ? loc_cmd : elim_cmd;
+  assign o_dq_valid      = elim_dq_valid || loc_dq_valid;
+  assign o_dq_index      = loc_run ? loc_dq_index : elim_dq_index;
+
+  // ==========================================================================
   // Result and SEC-DED events
   // ==========================================================================
 
-  assign o_done = done_r && i_rst_n;
+  assign o_done          = done_r && i_rst_n;
 
   always_comb begin
     o_sum               = '0;
@@ -759,14 +991,15 @@ module pen_peel
     o_sum.cap_erasures  = cap_e;
     o_sum.cap_inact     = cap_inact_r;
     o_sum.stalled       = stalled_r;
+    o_sum.residual      = residual;
     o_sum.bus_error     = bus_err_r;
     o_sum.ecc_error     = ecc_err_r;
   end
 
   assign o_ecc_ce = ECC_CNT_W'(chk_ce) + ECC_CNT_W'(var_ce) + ECC_CNT_W'(queue_ce)
-                    + ECC_CNT_W'(fail_ce);
+                    + ECC_CNT_W'(fail_ce) + ECC_CNT_W'(lab_ce);
   assign o_ecc_ue = ECC_CNT_W'(chk_ue) + ECC_CNT_W'(var_ue) + ECC_CNT_W'(queue_ue)
-                    + ECC_CNT_W'(fail_ue);
+                    + ECC_CNT_W'(fail_ue) + ECC_CNT_W'(lab_ue);
 
   // ==========================================================================
   // Assertions
@@ -782,6 +1015,25 @@ module pen_peel
   a_crc_fail_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_crc_fail_valid |-> state_r == ST_IDLE);
 
+  a_locate_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_locate |-> state_r == ST_IDLE && !i_start);
+
+  a_chk_fail_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chk_fail_valid |-> state_r == ST_IDLE);
+
+  // A CHECK phase of an RS profile is refused at dispatch
+  a_check_binary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start && i_job.flags.check |-> binary);
+
+  a_one_row_user :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(elim_row_req_valid && loc_row_req_valid));
+
+  a_one_query_user :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(elim_dq_valid && loc_dq_valid));
+
+  a_set_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) loc_set_valid |-> !i_crc_fail_valid);
+
   a_inact_only_binary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inact_go |-> binary && !cap_e);
 
@@ -792,7 +1044,13 @@ module pen_peel
 
   a_no_internal_read_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == ST_IDLE |-> !cur_read && !elim_var_rd_valid && !elim_rec_valid);
+    state_r == ST_IDLE |-> !cur_read && !elim_var_rd_valid && !elim_rec_valid && !resid_var_rd_valid
+                           && !loc_var_rd_valid && !loc_rec_valid);
+
+  a_one_var_reader :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {cur_read, elim_var_rd_valid, resid_var_rd_valid, loc_var_rd_valid}
+  ));
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);

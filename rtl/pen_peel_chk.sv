@@ -13,15 +13,19 @@ module pen_peel_chk
     input logic i_flush,
 
     // clear of one word in every bank, and initial ripple scan
-    input  logic             i_clr_valid,
+    input  logic                i_clr_valid,
     // verilator lint_off UNUSEDSIGNAL
     // Reduced builds address fewer words than an index can name.
-    input  logic [IDX_W-1:0] i_clr_index,
+    input  logic    [IDX_W-1:0] i_clr_index,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic             i_scan_valid,
-    input  logic             i_scan_read,
-    input  logic [IDX_W-1:0] i_scan_index,
-    output logic             o_scan_ready,
+    input  logic                i_scan_valid,
+    input  chk_op_e             i_scan_op,
+    input  logic    [IDX_W-1:0] i_scan_index,
+    output logic                o_scan_ready,
+
+    // pivot source checks of a CHECK phase, written without a read
+    input logic             i_mark_valid,
+    input logic [IDX_W-1:0] i_mark_index,
 
     // check words read by the leftover pass
     output logic                   o_read_valid,
@@ -105,6 +109,10 @@ module pen_peel_chk
   logic                                       push_valid_r;
   rec_t                                       push_r;
 
+  // pivot source marks
+  chk_state_t                                 mark_state;
+  bank_t                                      mark_bank;
+
   // ==========================================================================
   // Edge queues
   // ==========================================================================
@@ -187,7 +195,7 @@ module pen_peel_chk
     edge_pop = '0;
     if (i_scan_valid && o_scan_ready) begin
       rd_issue        = 1'b1;
-      rd_op.op        = i_scan_read ? CHK_OP_READ : CHK_OP_SCAN;
+      rd_op.op        = i_scan_op;
       rd_op.chk_index = i_scan_index;
     end else if (edge_any) begin
       rd_issue            = 1'b1;
@@ -220,6 +228,11 @@ module pen_peel_chk
   // Banks
   // ==========================================================================
 
+  // A pivot source keeps the count of one that marks a pivot, so it is not
+  // listed as residual.
+  assign mark_state = '{count: CNT_W'(1), sum: '0, touched: 1'b1};
+  assign mark_bank  = bank_t'(i_mark_index);
+
   for (genvar b = 0; b < CHK_BANKS; b++) begin : g_bank
 
     always_comb begin
@@ -231,6 +244,11 @@ module pen_peel_chk
         ram_req[b]  = 1'b1;
         ram_we[b]   = 1'b1;
         ram_addr[b] = RAM_AW'(i_clr_index);
+      end else if (i_mark_valid && (mark_bank == bank_t'(b))) begin
+        ram_req[b]   = 1'b1;
+        ram_we[b]    = 1'b1;
+        ram_addr[b]  = RAM_AW'(i_mark_index >> CHK_BANK_W);
+        ram_wdata[b] = mark_state;
       end else if (wr_en_r[b]) begin
         ram_req[b]   = 1'b1;
         ram_we[b]    = 1'b1;
@@ -263,8 +281,9 @@ module pen_peel_chk
         wr_en_r[b]    <= 1'b0;
         fw_valid_r[b] <= 1'b0;
       end else begin
-        wr_en_r[b]    <= wr_en_nxt && (s2_bank == bank_t'(b));
-        fw_valid_r[b] <= !i_flush && (fw_valid_r[b] || (wr_en_nxt && (s2_bank == bank_t'(b))));
+        wr_en_r[b] <= wr_en_nxt && (s2_bank == bank_t'(b));
+        fw_valid_r[b] <= !i_flush && !(i_mark_valid && (mark_bank == bank_t'(b)))
+                         && (fw_valid_r[b] || (wr_en_nxt && (s2_bank == bank_t'(b))));
       end
     end
 
@@ -334,7 +353,7 @@ module pen_peel_chk
     push_r <= '{var_index: new_state.sum, chk_index: s2_op_r.chk_index};
   end
 
-  assign o_read_valid = s2_valid_r && (s2_op_r.op == CHK_OP_READ);
+  assign o_read_valid = s2_valid_r && ((s2_op_r.op == CHK_OP_READ) || (s2_op_r.op == CHK_OP_LIST));
   assign o_read_index = s2_op_r.chk_index;
   assign o_read_state = cur_state;
 
@@ -366,7 +385,7 @@ module pen_peel_chk
 
   a_rmw_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rd_issue && rd_op.op != CHK_OP_SCAN && rd_op.op != CHK_OP_READ
+    rd_issue && (rd_op.op == CHK_OP_INC || rd_op.op == CHK_OP_DEC)
     |=> !rd_issue || (rd_bank != $past(
       rd_bank
   )));
@@ -389,6 +408,16 @@ module pen_peel_chk
   // The leftover pass runs once every erased variable is resolved or inactive
   a_left_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_read_valid && !ram_ue[s2_bank] |-> cur_state.count <= CNT_W'(1));
+    o_read_valid && s2_op_r.op == CHK_OP_READ && !ram_ue[s2_bank] |-> cur_state.count <= CNT_W'(1));
+
+  a_scan_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_scan_valid |-> i_scan_op inside {CHK_OP_SCAN, CHK_OP_READ, CHK_OP_LIST});
+
+  // Pivot sources are marked while no edge or read is in the pipeline
+  a_mark_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_mark_valid |-> !i_clr_valid && !i_scan_valid && edge_valid == '0 && wr_en_r == '0
+                     && !s1_valid_r && !s2_valid_r);
 
 endmodule

@@ -19,11 +19,12 @@ package pen_peel_pkg;
     logic             touched;  // the check has an erased variable
   } chk_state_t;
 
-  typedef enum logic [1:0] {
-    CHK_OP_INC  = 2'd0,
-    CHK_OP_DEC  = 2'd1,
-    CHK_OP_SCAN = 2'd2,
-    CHK_OP_READ = 2'd3
+  typedef enum logic [2:0] {
+    CHK_OP_INC  = 3'd0,
+    CHK_OP_DEC  = 3'd1,
+    CHK_OP_SCAN = 3'd2,
+    CHK_OP_READ = 3'd3,
+    CHK_OP_LIST = 3'd4   // read of the residual list, any count
   } chk_op_e;
 
   // One edge applied to a check during build or peeling
@@ -41,15 +42,17 @@ package pen_peel_pkg;
     logic             resolve;    // clear for the list of an inactivated variable
   } lk_tag_t;
 
-  typedef enum logic [2:0] {
-    ST_IDLE   = 3'd0,
-    ST_INTAKE = 3'd1,
-    ST_SCAN   = 3'd2,
-    ST_PEEL   = 3'd3,
-    ST_DRAIN  = 3'd4,
-    ST_CURSOR = 3'd5,
-    ST_INACT  = 3'd6,
-    ST_ELIM   = 3'd7
+  typedef enum logic [3:0] {
+    ST_IDLE   = 4'd0,
+    ST_INTAKE = 4'd1,
+    ST_SCAN   = 4'd2,
+    ST_PEEL   = 4'd3,
+    ST_DRAIN  = 4'd4,
+    ST_CURSOR = 4'd5,
+    ST_INACT  = 4'd6,
+    ST_ELIM   = 4'd7,
+    ST_RESID  = 4'd8,
+    ST_LOCATE = 4'd9
   } peel_state_e;
 
   // Step of the elimination walks
@@ -79,5 +82,43 @@ package pen_peel_pkg;
     logic             determined;  // VOP_FINAL
     logic             pivot;       // VOP_FINAL
   } var_item_t;
+
+  // ==========================================================================
+  // Residual checks and location
+  // ==========================================================================
+
+  // Step of the residual check steps of a CHECK phase
+  typedef enum logic [1:0] {
+    RS_IDLE   = 2'd0,
+    RS_WALK   = 2'd1,
+    RS_SETTLE = 2'd2,
+    RS_LIST   = 2'd3
+  } resid_step_e;
+
+  // Step of the location phase
+  typedef enum logic [3:0] {
+    LS_IDLE      = 4'd0,
+    LS_RESID     = 4'd1,
+    LS_LABEL_REC = 4'd2,
+    LS_LABEL_COL = 4'd3,
+    LS_LSEND     = 4'd4,
+    LS_SOURCE    = 4'd5,
+    LS_WALK      = 4'd6,
+    LS_COMPARE   = 4'd7,
+    LS_SET       = 4'd8,
+    LS_DRAIN     = 4'd9
+  } loc_step_e;
+
+  // Operation on the check label RAM
+  typedef enum logic {
+    LR_READ   = 1'b0,
+    LR_UPDATE = 1'b1   // label ^= value
+  } lram_kind_e;
+
+  typedef struct packed {
+    lram_kind_e         kind;
+    logic [IDX_W-1:0]   index;
+    logic [LABEL_W-1:0] value;
+  } lram_op_t;
 
 endpackage

@@ -38,6 +38,14 @@ module pen_peel_queue
     output rec_t o_lk,
     input  logic i_lk_pop,
 
+    // residual list written behind the record
+    input logic             i_list_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Reduced builds address fewer words than an index can name.
+    input logic [REC_W-1:0] i_list_addr,
+    // verilator lint_on UNUSEDSIGNAL
+    input rec_t             i_list,
+
     // record reads of the data phase
     input  logic             i_rec_req_valid,
     // verilator lint_off UNUSEDSIGNAL
@@ -223,7 +231,12 @@ module pen_peel_queue
     q_we    = 1'b0;
     q_addr  = '0;
     q_wdata = '0;
-    if (rec_pop) begin
+    if (i_list_valid) begin
+      q_req   = 1'b1;
+      q_we    = 1'b1;
+      q_addr  = Q_ADDR_W'(i_list_addr);
+      q_wdata = i_list;
+    end else if (rec_pop) begin
       q_req   = 1'b1;
       q_we    = 1'b1;
       q_addr  = Q_ADDR_W'(rec_wr_r);
@@ -299,8 +312,10 @@ module pen_peel_queue
     end
   end
 
-  // The elimination walks read the record through the same port
-  assign o_rec_req_ready = ((i_state == ST_IDLE) || (i_state == ST_ELIM)) && i_rst_n;
+  // The elimination walks and the location phase read the record through
+  // the same port
+  assign o_rec_req_ready = ((i_state == ST_IDLE) || (i_state == ST_ELIM) || (i_state == ST_LOCATE))
+                           && i_rst_n;
   assign q_word = rec_t'(q_rdata);
   assign o_rec_rsp_valid = q_ext_s2_r && i_rst_n;
   assign o_rec_rsp = q_word;
@@ -341,6 +356,15 @@ module pen_peel_queue
   a_data_ports_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_rec_req_valid && o_rec_req_ready) |-> !q_pop_issue && !rec_pop && !push_pop);
+
+  a_list_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_list_valid |-> !rec_pop && !push_pop && !q_pop_issue && !q_ext_issue
+                     && i_state == ST_RESID);
+
+  a_list_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_list_valid |-> Q_CNT_W'(i_list_addr) < Q_CNT_W'(RECORDS));
 
   a_ext_answered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -33,6 +33,10 @@ pen_peel_intake.sv
 pen_peel_lookup.sv
 pen_peel_cursor.sv
 pen_peel_elim.sv
+pen_peel_resid.sv
+pen_peel_label.sv
+pen_peel_lram.sv
+pen_peel_locate.sv
 pen_peel.sv
 pen_inact.sv
 pen_sched_walk.sv

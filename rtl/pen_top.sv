@@ -447,6 +447,14 @@ module pen_top
     .o_rd_rsp_ready  (rd_rsp_ready[RDP_ERAS]),
     .i_crc_fail_valid(crc_fail_valid),
     .i_crc_fail_seg  (crc_fail_seg),
+    // Location runs only once pen_jobq runs CHECK attempts and pen_xeng
+    // reports failing checks, so its ports are tied off until then.
+    .i_locate        (1'b0),
+    // verilator lint_off PINCONNECTEMPTY
+    .o_loc           (),
+    // verilator lint_on PINCONNECTEMPTY
+    .i_chk_fail_valid(1'b0),
+    .i_chk_fail_check('0),
     .o_col_req_valid (col_req_valid),
     .o_col_req       (col_req),
     .i_col_req_ready (col_req_ready),

@@ -456,6 +456,8 @@ class Bench {
     top_->i_start = 0;
     top_->i_abort = 0;
     top_->i_crc_fail_valid = 0;
+    top_->i_locate = 0;
+    top_->i_chk_fail_valid = 0;
     top_->i_rd_req_ready = 0;
     top_->i_rd_rsp_valid = 0;
     top_->i_col_req_ready = 0;

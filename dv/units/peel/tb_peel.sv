@@ -22,6 +22,7 @@ module tb_peel
     input  logic [ SEQ_W-1:0] i_seq,
     input  logic              i_crc_erase,
     input  logic              i_kind_rs,
+    input  logic              i_check,
     input  logic              i_start,
     input  logic              i_abort,
     output logic              o_done,
@@ -39,6 +40,15 @@ module tb_peel
     output logic               o_stalled,
     output logic               o_bus_error,
     output logic               o_ecc_error,
+    output logic [  CNT_W-1:0] o_residual,
+
+    // location
+    input  logic             i_locate,
+    input  logic             i_chk_fail_valid,
+    input  logic [IDX_W-1:0] i_chk_fail_check,
+    output logic [      1:0] o_loc_match,
+    output logic [IDX_W-1:0] o_loc_seg,
+    output logic             o_loc_ecc,
 
     // bitmap read
     output logic               o_rd_req_valid,
@@ -159,6 +169,7 @@ module tb_peel
   logic        inact_err;
   dense_test_t test;
   dense_info_t dq_rsp;
+  loc_res_t    loc;
   logic        drow_valid;
   logic        drow_ready;
   logic        dtest_valid;
@@ -181,6 +192,7 @@ module tb_peel
     job.k            = i_k;
     job.m            = i_m;
     job.crc_erase    = i_crc_erase;
+    job.flags.check  = i_check;
   end
 
   assign rd_rsp = '{
@@ -222,6 +234,10 @@ module tb_peel
       .o_rd_rsp_ready  (o_rd_rsp_ready),
       .i_crc_fail_valid(i_crc_fail_valid),
       .i_crc_fail_seg  (i_crc_fail_seg),
+      .i_locate        (i_locate),
+      .o_loc           (loc),
+      .i_chk_fail_valid(i_chk_fail_valid),
+      .i_chk_fail_check(i_chk_fail_check),
       .o_col_req_valid (o_col_req_valid),
       .o_col_req       (col_req),
       .i_col_req_ready (i_col_req_ready),
@@ -426,6 +442,10 @@ module tb_peel
   assign o_stalled         = sum.stalled;
   assign o_bus_error       = sum.bus_error;
   assign o_ecc_error       = sum.ecc_error;
+  assign o_residual        = sum.residual;
+  assign o_loc_match       = loc.match;
+  assign o_loc_seg         = loc.seg;
+  assign o_loc_ecc         = loc.ecc_error;
   assign o_rd_addr         = rd_req.addr;
   assign o_rd_beats        = rd_req.beats;
   assign o_col_slot        = col_req.slot;

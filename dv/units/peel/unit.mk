@@ -24,6 +24,10 @@ PEEL_RTL := \
   rtl/pen_peel_lookup.sv \
   rtl/pen_peel_cursor.sv \
   rtl/pen_peel_elim.sv \
+  rtl/pen_peel_resid.sv \
+  rtl/pen_peel_label.sv \
+  rtl/pen_peel_lram.sv \
+  rtl/pen_peel_locate.sv \
   rtl/pen_peel.sv \
   rtl/pen_inact.sv \
   rtl/pen_dense.sv
