@@ -29,6 +29,11 @@ module pen_xeng
     output logic             o_crc_fail_valid,
     output logic [IDX_W-1:0] o_crc_fail_seg,
 
+    // residual checks that failed a TEST
+    output logic             o_check_failed,
+    output logic             o_chk_fail_valid,
+    output logic [IDX_W-1:0] o_chk_fail_check,
+
     // data read port
     output logic    o_rd_req_valid,
     output rd_req_t o_rd_req,
@@ -387,21 +392,28 @@ module pen_xeng
   // Execution
   // ==========================================================================
 
-  logic                 crc_beat_valid;
-  logic                 crc_beat_ready;
-  logic                 gather_beat_room;
-  logic                 gather_cmd_room;
-  logic                 gather_reserve_beat;
-  logic                 gather_reserve_cmd;
-  logic                 gather_valid;
-  logic    [DATA_W-1:0] gather_data;
-  logic                 gather_bad;
-  logic                 gather_first;
-  logic                 gather_last;
-  wr_req_t              gather_cmd;
-  logic                 at_end;
-  logic    [       2:0] exec_ce;
-  logic    [       2:0] exec_ue;
+  logic                   crc_beat_valid;
+  logic                   crc_beat_ready;
+  logic                   gather_beat_room;
+  logic                   gather_cmd_room;
+  logic                   gather_reserve_beat;
+  logic                   gather_reserve_cmd;
+  logic                   gather_valid;
+  logic    [  DATA_W-1:0] gather_data;
+  logic                   gather_bad;
+  logic                   gather_first;
+  logic                   gather_last;
+  wr_req_t                gather_cmd;
+  logic                   at_end;
+  logic    [         2:0] exec_ce;
+  logic    [         2:0] exec_ue;
+
+  // TEST results
+  logic                   test_valid;
+  logic                   test_nonzero;
+  logic                   test_bad;
+  logic    [   IDX_W-1:0] test_check;
+  logic    [STRIPE_W-1:0] test_stripe;
 
   pen_xeng_exec #(
       .DEPTH(QUEUE_DEPTH)
@@ -430,6 +442,11 @@ module pen_xeng
       .o_gather_first       (gather_first),
       .o_gather_last        (gather_last),
       .o_gather_cmd         (gather_cmd),
+      .o_test_valid         (test_valid),
+      .o_test_nonzero       (test_nonzero),
+      .o_test_bad           (test_bad),
+      .o_test_check         (test_check),
+      .o_test_stripe        (test_stripe),
       .o_at_end             (at_end),
       .o_ecc_ce             (exec_ce),
       .o_ecc_ue             (exec_ue)
@@ -566,6 +583,56 @@ module pen_xeng
   // An abort stops the phase as an error does, without an error flag
   assign error = bus_error_r || ecc_error_r || aborted_r;
 
+  // ==========================================================================
+  // Residual check results
+  // ==========================================================================
+
+  logic                phase_start;
+  logic                test_fail;
+  logic                check_failed_r;
+  logic [STRIPE_W-1:0] fail_stripe_r;
+  logic                chk_fail_valid_r;
+  logic [   IDX_W-1:0] chk_fail_check_r;
+
+  // A TEST that read a poisoned word, or that ends after an error, is not
+  // reported, because the phase fails anyway
+  assign phase_start = op_accept && !phase_open_r;
+  assign test_fail   = test_valid && test_nonzero && !test_bad && !error;
+
+  // The flag is held past done until the next phase takes its first operation
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || phase_start) begin
+      check_failed_r <= 1'b0;
+    end else if (test_fail) begin
+      check_failed_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (test_fail && !check_failed_r) begin
+      fail_stripe_r <= test_stripe;
+    end
+  end
+
+  // only failures of the first failing stripe go to location
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_fail_valid_r <= 1'b0;
+    end else begin
+      chk_fail_valid_r <= test_fail && (!check_failed_r || test_stripe == fail_stripe_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (test_fail) begin
+      chk_fail_check_r <= test_check;
+    end
+  end
+
+  assign o_check_failed = check_failed_r;
+  assign o_chk_fail_valid = chk_fail_valid_r;
+  assign o_chk_fail_check = chk_fail_check_r;
+
   assign drained = at_end && rd_out_r == 0 && !rd_valid_r && wr_out_r == 0 && crc_idle &&
       gather_send_idle && !o_wr_req_valid && (error || gather_idle) && !done_r;
   assign phase_flush = drained;
@@ -580,7 +647,7 @@ module pen_xeng
         res_r <= '{
             crc_error: crc_failures_r != 0 || crc_fail,
             crc_failures: crc_failures_r + CNT_W'(crc_fail),
-            check_error: 1'b0,
+            check_error: check_failed_r,
             bus_error: bus_error_r,
             ecc_error: ecc_error_r && !bus_error_r
         };
@@ -608,7 +675,7 @@ module pen_xeng
 
   a_quiet_after_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_rd_req_valid && !o_wr_req_valid &&
-                   !o_wr_beat_valid && !o_done);
+                   !o_wr_beat_valid && !o_done && !o_chk_fail_valid && !o_check_failed);
 
   a_rd_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -692,6 +759,41 @@ module pen_xeng
   a_intake_empty_at_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     phase_flush |-> !p0_valid_r && !skid_valid_r);
+
+  // Residual check results
+  a_chk_fail_flagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_chk_fail_valid |-> o_check_failed);
+
+  a_chk_fail_pulse_from_test :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_chk_fail_valid |-> $past(test_fail));
+
+  a_first_fail_reported :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    test_fail && !check_failed_r |=> o_check_failed && o_chk_fail_valid && o_chk_fail_check == $past(
+      test_check
+  ));
+
+  a_later_stripe_silent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    test_valid && check_failed_r && test_stripe != fail_stripe_r |=> !o_chk_fail_valid);
+
+  a_poisoned_test_silent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    test_valid && (test_bad || error) |=> !o_chk_fail_valid);
+
+  a_check_failed_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_check_failed && !phase_start |=> o_check_failed);
+
+  a_check_failed_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_check_failed && !test_fail |=> !o_check_failed);
+
+  a_check_error_at_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> o_res.check_error == o_check_failed);
+
+  a_test_result_before_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) test_valid |-> !drained);
 
 `ifndef SYNTHESIS
   // assertion helpers, never synthesized

@@ -42,6 +42,13 @@ module pen_xeng_exec
     output logic                 o_gather_last,
     output wr_req_t              o_gather_cmd,
 
+    // TEST results, one a TEST in program order
+    output logic                o_test_valid,
+    output logic                o_test_nonzero,
+    output logic                o_test_bad,
+    output logic [   IDX_W-1:0] o_test_check,
+    output logic [STRIPE_W-1:0] o_test_stripe,
+
     output logic       o_at_end,
     output logic [2:0] o_ecc_ce,
     output logic [2:0] o_ecc_ue
@@ -240,6 +247,11 @@ module pen_xeng_exec
     logic                         gather_first;
     logic                         gather_last;
     wr_req_t                      gather_cmd;
+    logic                         test;
+    logic                         test_first;
+    logic                         test_last;
+    logic [IDX_W-1:0]             test_check;
+    logic [STRIPE_W-1:0]          test_stripe;
   } step_t;
 
   step_t                          step;
@@ -422,6 +434,19 @@ module pen_xeng_exec
               end
             end
           end
+        end
+
+        XOP_TEST: begin
+          step_fire          = 1'b1;
+          step.src           = SRC_BANK;
+          step.src_slot_used = 1'b1;
+          step.test          = 1'b1;
+          step.test_first    = beat_r == 0;
+          step.test_last     = beat_r == head_op.beats - 1'b1;
+          step.test_check    = head_op.seg;
+          step.test_stripe   = head_op.stripe;
+          end_of_beat        = 1'b1;
+          end_of_unit        = step.test_last;
         end
 
         XOP_BITMAP: begin
@@ -639,12 +664,61 @@ module pen_xeng_exec
   end
 
   // ==========================================================================
+  // TEST reduction (E2, E3)
+  // ==========================================================================
+
+  // Each word is cut to one bit a byte at E2, so that only 16 bits are
+  // accumulated and the last OR of the TEST is left to E3.
+  logic [  STRB_W-1:0] test_bytes;
+  logic [  STRB_W-1:0] test_bytes_nxt;
+  logic                test_bad_nxt;
+  logic [  STRB_W-1:0] test_bytes_r;
+  logic                test_bad_r;
+  logic                test_done_r;
+  logic [   IDX_W-1:0] test_check_r;
+  logic [STRIPE_W-1:0] test_stripe_r;
+
+  always_comb begin
+    for (int byte_index = 0; byte_index < STRB_W; byte_index++) begin
+      test_bytes[byte_index] = |src_data[8*byte_index+:8];
+    end
+    test_bytes_nxt = e2_r.test_first ? test_bytes : test_bytes_r | test_bytes;
+    test_bad_nxt   = e2_r.test_first ? src_bad : test_bad_r || src_bad;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      test_done_r <= 1'b0;
+    end else begin
+      test_done_r <= e2_r.valid && e2_r.test && e2_r.test_last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (e2_r.valid && e2_r.test) begin
+      test_bytes_r <= test_bytes_nxt;
+      test_bad_r   <= test_bad_nxt;
+    end
+    if (e2_r.valid && e2_r.test && e2_r.test_last) begin
+      test_check_r  <= e2_r.test_check;
+      test_stripe_r <= e2_r.test_stripe;
+    end
+  end
+
+  assign o_test_valid = test_done_r;
+  assign o_test_nonzero = |test_bytes_r;
+  assign o_test_bad = test_bad_r;
+  assign o_test_check = test_check_r;
+  assign o_test_stripe = test_stripe_r;
+
+  // ==========================================================================
   // Status
   // ==========================================================================
 
-
+  // A TEST result leaves E3 before the phase can end, so that its report
+  // comes at least one cycle ahead of done
   assign end_at_head = count_r != 0 && head_op.kind == XOP_END;
-  assign o_at_end    = end_at_head && !e1_r.valid && !e2_r.valid && !o_gather_valid;
+  assign o_at_end = end_at_head && !e1_r.valid && !e2_r.valid && !o_gather_valid && !test_done_r;
 
   always_comb begin
     o_ecc_ce = '0;
@@ -682,7 +756,7 @@ module pen_xeng_exec
 
   a_slot_beats_in_stripe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    step.valid && head_op.kind inside {XOP_SLOT, XOP_STORE} |->
+    step.valid && head_op.kind inside {XOP_SLOT, XOP_STORE, XOP_TEST} |->
         head_op.beats <= BEATS_W'(STRIPE_BEATS));
 
   a_step_from_operation :
@@ -701,5 +775,25 @@ module pen_xeng_exec
 
   a_discard_only_on_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) discard |-> i_error);
+
+  // TEST: one source word a cycle, nothing written, results in program order
+  a_test_beat_every_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_error && count_r != 0 && head_op.kind == XOP_TEST |-> step.valid && step.test);
+
+  a_test_reads_source_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    step.valid && step.test |-> step.src == SRC_BANK && step.target == '0 && !step.gather &&
+        bank_update == '0 && $countones(
+      bank_read
+  ) == 1);
+
+  a_test_has_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    count_r != 0 && head_op.kind == XOP_TEST |-> head_op.beats != 0);
+
+  a_test_words_consecutive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    step.valid && step.test && !step.test_first |-> e1_r.valid && e1_r.test && !e1_r.test_last);
 
 endmodule

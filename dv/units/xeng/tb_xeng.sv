@@ -34,8 +34,12 @@ module tb_xeng
     output logic [       CNT_W-1:0] o_res_crc_failures,
     output logic                    o_res_bus_error,
     output logic                    o_res_ecc_error,
+    output logic                    o_res_check_error,
     output logic                    o_crc_fail_valid,
     output logic [       IDX_W-1:0] o_crc_fail_seg,
+    output logic                    o_check_failed,
+    output logic                    o_chk_fail_valid,
+    output logic [       IDX_W-1:0] o_chk_fail_check,
 
     output logic               o_rd_req_valid,
     output logic [ ADDR_W-1:0] o_rd_req_addr,
@@ -114,6 +118,9 @@ module tb_xeng
       .o_res           (res),
       .o_crc_fail_valid(o_crc_fail_valid),
       .o_crc_fail_seg  (o_crc_fail_seg),
+      .o_check_failed  (o_check_failed),
+      .o_chk_fail_valid(o_chk_fail_valid),
+      .o_chk_fail_check(o_chk_fail_check),
       .o_rd_req_valid  (o_rd_req_valid),
       .o_rd_req        (rd_req),
       .i_rd_req_ready  (i_rd_req_ready),
@@ -136,6 +143,7 @@ module tb_xeng
   assign o_res_crc_failures = res.crc_failures;
   assign o_res_bus_error    = res.bus_error;
   assign o_res_ecc_error    = res.ecc_error;
+  assign o_res_check_error  = res.check_error;
   assign o_rd_req_addr      = rd_req.addr;
   assign o_rd_req_beats     = rd_req.beats;
   assign o_wr_req_addr      = wr_req.addr;
