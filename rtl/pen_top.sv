@@ -136,8 +136,10 @@ module pen_top
   job_t                                   job;
   logic                                   datapath_abort;
   logic                                   peel_start;
+  logic                                   peel_locate;
   logic                                   peel_done;
   peel_sum_t                              peel_sum;
+  loc_res_t                               peel_loc;
   logic                                   sched_start;
   phase_e                                 sched_phase;
   logic                                   sched_failed;
@@ -218,6 +220,9 @@ module pen_top
   xres_t                                  xeng_res;
   logic                                   crc_fail_valid;
   logic       [IDX_W-1:0]                 crc_fail_seg;
+  logic                                   check_failed;
+  logic                                   chk_fail_valid;
+  logic       [IDX_W-1:0]                 chk_fail_check;
 
   // SEC-DED events
   logic       [ECC_SRCS-1:0][ECC_CNT_W-1:0] ecc_ce;
@@ -293,8 +298,10 @@ module pen_top
     .o_job            (job),
     .o_abort          (datapath_abort),
     .o_peel_start     (peel_start),
+    .o_peel_locate    (peel_locate),
     .i_peel_done      (peel_done),
     .i_peel_sum       (peel_sum),
+    .i_peel_loc       (peel_loc),
     .o_gfinv_start    (gfinv_start),
     .i_gfinv_done     (gfinv_done),
     .i_gfinv_res      (gfinv_res),
@@ -450,14 +457,10 @@ module pen_top
     .o_rd_rsp_ready  (rd_rsp_ready[RDP_ERAS]),
     .i_crc_fail_valid(crc_fail_valid),
     .i_crc_fail_seg  (crc_fail_seg),
-    // Location runs only once pen_jobq runs CHECK attempts and pen_xeng
-    // reports failing checks, so its ports are tied off until then.
-    .i_locate        (1'b0),
-    // verilator lint_off PINCONNECTEMPTY
-    .o_loc           (),
-    // verilator lint_on PINCONNECTEMPTY
-    .i_chk_fail_valid(1'b0),
-    .i_chk_fail_check('0),
+    .i_locate        (peel_locate),
+    .o_loc           (peel_loc),
+    .i_chk_fail_valid(chk_fail_valid),
+    .i_chk_fail_check(chk_fail_check),
     .o_col_req_valid (col_req_valid),
     .o_col_req       (col_req),
     .i_col_req_ready (col_req_ready),
@@ -661,6 +664,9 @@ module pen_top
     .o_res           (xeng_res),
     .o_crc_fail_valid(crc_fail_valid),
     .o_crc_fail_seg  (crc_fail_seg),
+    .o_check_failed  (check_failed),
+    .o_chk_fail_valid(chk_fail_valid),
+    .o_chk_fail_check(chk_fail_check),
     .o_rd_req_valid  (rd_req_valid[RDP_DATA]),
     .o_rd_req        (rd_req[RDP_DATA]),
     .i_rd_req_ready  (rd_req_ready[RDP_DATA]),
