@@ -69,6 +69,7 @@ module pen_xeng
   logic op_accept;
   logic p0_free;
   logic p0_load;
+  logic port_open_r;
   logic skid_valid_r;
   xop_t skid_op_r;
   xop_t in_op;
@@ -76,11 +77,22 @@ module pen_xeng
 
   // Ready is taken from registers only, to keep the fence compare and the
   // claim result off the path to the port. An operation that arrives while
-  // the intake register is held waits here and closes the port.
-  assign o_op_ready = !skid_valid_r && !end_seen_r;
+  // the intake register is held waits here and closes the port. The reset
+  // input closes the port in the first cycle of a reset, before the registers
+  // have seen it.
+  assign o_op_ready = port_open_r && i_rst_n && !skid_valid_r && !end_seen_r;
   assign op_accept  = o_op_ready && i_op_valid;
   assign p0_load    = p0_free && (skid_valid_r || op_accept);
   assign in_op      = skid_valid_r ? skid_op_r : i_op;
+
+  // port closed in reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_open_r <= 1'b0;
+    end else begin
+      port_open_r <= 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -677,6 +689,12 @@ module pen_xeng
   assert property (@(posedge i_clk) !i_rst_n |=> !o_rd_req_valid && !o_wr_req_valid &&
                    !o_wr_beat_valid && !o_done && !o_chk_fail_valid && !o_check_failed);
 
+  a_op_port_closed_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_op_ready);
+
+  a_op_port_closed_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_op_ready);
+
   a_rd_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
@@ -776,6 +794,11 @@ module pen_xeng
   a_later_stripe_silent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     test_valid && check_failed_r && test_stripe != fail_stripe_r |=> !o_chk_fail_valid);
+
+  // A poisoned word has always raised the phase error by the time its TEST
+  // ends, because the read error behind the poison is counted first
+  a_poison_has_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) test_valid && test_bad |-> error);
 
   a_poisoned_test_silent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
