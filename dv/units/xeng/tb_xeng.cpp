@@ -18,6 +18,7 @@
 #include <vector>
 
 #include "Vtb_xeng.h"
+#include "Vtb_xeng___024root.h"
 
 #include "pen_ram_flip.h"
 
@@ -36,7 +37,7 @@ constexpr int READ_LATENCY = 150;
 constexpr int LATENCY_JITTER = 40;
 constexpr uint64_t WATCHDOG = 400000;
 
-enum Kind { FETCH = 0, SLOT = 1, STORE = 2, COPY = 3, BITMAP = 4, END = 5 };
+enum Kind { FETCH = 0, SLOT = 1, STORE = 2, COPY = 3, BITMAP = 4, END = 5, TEST = 6 };
 
 using Beat = std::array<uint8_t, BEAT>;
 
@@ -105,6 +106,9 @@ struct RefModel {
   std::vector<CrcState> crc_state;
   int crc_failures = 0;
   std::vector<int> failed_segs;      // in program order
+  bool check_error = false;          // a TEST of the phase found a non-zero word
+  int first_fail_stripe = -1;
+  std::vector<int> reported_checks;  // failing TESTs of the first failing stripe
   std::map<int, int> trailer_reads;  // by segment, over the attempt
   uint64_t read_beats = 0;
 
@@ -117,6 +121,14 @@ struct RefModel {
     failed_segs.clear();
     trailer_reads.clear();
     read_beats = 0;
+    new_phase();
+  }
+
+  // the residual check results belong to one phase
+  void new_phase() {
+    check_error = false;
+    first_fail_stripe = -1;
+    reported_checks.clear();
   }
 
   void apply(const Beat& src, const Group& g, int b) {
@@ -183,6 +195,16 @@ struct RefModel {
       }
     } else if (op.kind == BITMAP) {
       std::memcpy(&mem[op.addr], op.imm.data(), BEAT);
+    } else if (op.kind == TEST) {
+      bool nonzero = false;
+      for (int b = 0; b < op.beats; b++) {
+        for (uint8_t byte : slot[op.src_slot][b]) nonzero = nonzero || byte != 0;
+      }
+      if (nonzero) {
+        check_error = true;
+        if (first_fail_stripe < 0) first_fail_stripe = op.stripe;
+        if (op.stripe == first_fail_stripe) reported_checks.push_back(op.seg);
+      }
     }
   }
 
@@ -280,6 +302,16 @@ struct Harness {
   uint64_t ecc_ce = 0;
   uint64_t ecc_ue = 0;
 
+  // residual check reports of the phase, and the flag across phases
+  std::vector<int> chk_fail_checks;
+  std::vector<uint64_t> chk_fail_cycles;
+  bool res_check_error = false;
+  bool check_failed_at_done = false;
+  bool in_phase = false;
+  bool check_failed_high = false;
+  uint64_t first_op_cycle = 0;
+  uint64_t op_fires = 0;
+
   // One model serves every test, because the flip registry holds the RAMs of
   // exactly one model
   Harness(int argc, char** argv) : ctx(new VerilatedContext) {
@@ -314,6 +346,9 @@ struct Harness {
     writes_presented = 0;
     ecc_ce = 0;
     ecc_ue = 0;
+    chk_fail_checks.clear();
+    chk_fail_cycles.clear();
+    op_fires = 0;
     top->i_trailers = 0;
     reset();
   }
@@ -368,12 +403,19 @@ struct Harness {
     top->i_wr_rsp_valid = 0;
     for (int i = 0; i < cycles; i++) clock();
     top->i_rst_n = 1;
+    forget_traffic();
+  }
+
+  // port models and the operation driver start empty after a reset
+  void forget_traffic() {
     reads.clear();
     write_cmds.clear();
     write_rsp.clear();
     writes_outstanding.clear();
     ops.clear();
     op_driving = false;
+    in_phase = false;
+    check_failed_high = false;
   }
 
   void clock() {
@@ -446,6 +488,26 @@ struct Harness {
       crc_fail_segs.push_back(static_cast<int>(top->o_crc_fail_seg));
       crc_fail_cycles.push_back(cycle);
     }
+    // o_check_failed is cleared when a phase takes its first operation, rises
+    // with the first report and holds until the next phase
+    if (op_fire && !in_phase) {
+      in_phase = true;
+      first_op_cycle = cycle;
+      check_failed_high = false;
+      if (top->o_check_failed) violation("o_check_failed not cleared by the first operation of a phase");
+    } else if (in_phase) {
+      if (top->o_check_failed && !check_failed_high) {
+        check_failed_high = true;
+        if (!top->o_chk_fail_valid) violation("o_check_failed rose without a report");
+      } else if (!top->o_check_failed && check_failed_high) {
+        violation("o_check_failed fell within a phase");
+      }
+    }
+    if (top->o_chk_fail_valid) {
+      if (!top->o_check_failed) violation("a failing check reported without o_check_failed");
+      chk_fail_checks.push_back(static_cast<int>(top->o_chk_fail_check));
+      chk_fail_cycles.push_back(cycle);
+    }
     if (top->o_done) {
       done = true;
       done_cycle = cycle;
@@ -453,11 +515,17 @@ struct Harness {
       res_crc_error = top->o_res_crc_error;
       res_bus_error = top->o_res_bus_error;
       res_ecc_error = top->o_res_ecc_error;
+      res_check_error = top->o_res_check_error;
+      check_failed_at_done = top->o_check_failed;
+      if (!chk_fail_cycles.empty() && chk_fail_cycles.back() >= cycle)
+        violation("a failing check reported with o_done");
+      in_phase = false;
     }
 
     if (op_fire) {
       ops.pop_front();
       op_driving = false;
+      op_fires++;
     }
     if (rd_req_fire) {
       Range r{rd_addr, rd_addr + uint64_t(rd_beats) * BEAT};
@@ -1934,6 +2002,752 @@ Result test_flip_stale_claim(Harness& h) {
   return {"double bit flip in a stale stripe-state word", ok, detail};
 }
 
+// ============================================================================
+// TEST of residual checks
+// ============================================================================
+
+constexpr uint64_t CASE_BASE = 0xE0000;  // stripes built by a test
+
+Op make_test(int slot, int beats, int check, int stripe = 0) {
+  Op op;
+  op.kind = TEST;
+  op.src_slot = slot;
+  op.beats = beats;
+  op.seg = check;
+  op.stripe = stripe;
+  return op;
+}
+
+std::string list_text(const std::vector<int>& values) {
+  std::string text = "{";
+  for (size_t i = 0; i < values.size(); i++) text += (i ? " " : "") + std::to_string(values[i]);
+  return text + "}";
+}
+
+// Reports, flag and result of one phase against the model
+bool check_reports(Harness& h, const RefModel& ref, std::string& detail) {
+  if (h.chk_fail_checks != ref.reported_checks) {
+    detail = "reported checks " + list_text(h.chk_fail_checks) + ", model " + list_text(ref.reported_checks);
+    return false;
+  }
+  if (h.res_check_error != ref.check_error || h.check_failed_at_done != ref.check_error) {
+    detail = "check_error " + std::to_string(h.res_check_error) + " and o_check_failed " +
+             std::to_string(h.check_failed_at_done) + " at done, model " + std::to_string(ref.check_error);
+    return false;
+  }
+  return true;
+}
+
+// One phase against the model: memory, reports and no error flag
+bool run_checked(Harness& h, RefModel& ref, const std::vector<Op>& prog, std::string& detail) {
+  ref.new_phase();
+  ref.run_program(prog);
+  h.chk_fail_checks.clear();
+  h.chk_fail_cycles.clear();
+  bool ok = h.run_phase(prog) && finish(h, detail) && compare_memory(h, ref, detail) && check_reports(h, ref, detail);
+  if (ok && (h.res_bus_error || h.res_ecc_error || h.res_crc_error)) {
+    ok = false;
+    detail = "unexpected error in the result";
+  }
+  return ok;
+}
+
+// A stripe at `to` equal to the one at `from` but for one bit
+void copy_with_flip(std::vector<uint8_t>& mem, uint64_t from, uint64_t to, int beat, int byte, int bit) {
+  std::memcpy(&mem[to], &mem[from], 256);
+  mem[to + uint64_t(beat) * BEAT + uint64_t(byte)] ^= static_cast<uint8_t>(1u << bit);
+}
+
+// Zero and non-zero slots: a stripe added to itself, a clear, and two
+// different stripes
+Result test_check_zero_nonzero(Harness& h) {
+  h.begin(70);
+  RefModel ref(h.mem);
+  std::vector<Op> prog;
+  for (int i = 0; i < 12; i++) {
+    int slot = 3 * i % SLOTS;
+    uint64_t a = SRC_BASE + uint64_t(i) * 256;
+    prog.push_back(make_fetch(a, 16, one_lane(slot, true)));
+    if (i % 3 == 0) prog.push_back(make_fetch(a, 16, one_lane(slot, false)));
+    if (i % 3 == 1) prog.push_back(make_fetch(a + 0x1000, 16, one_lane(slot, false)));
+    if (i % 3 == 2) prog.push_back(make_slot(slot, 16, one_lane(slot + 1, true, 0)));
+    prog.push_back(make_test(i % 3 == 2 ? slot + 1 : slot, 16, 100 + i));
+  }
+  prog.push_back(make_store(3, OUT_BASE, 16));
+  prog.push_back(make_end());
+  std::string detail;
+  bool ok = run_checked(h, ref, prog, detail);
+  if (ok && ref.reported_checks.size() != 4) {
+    ok = false;
+    detail = "test setup: the model fails " + std::to_string(ref.reported_checks.size()) + " of 12 checks";
+  }
+  return {"TEST of zero and non-zero slots", ok, detail};
+}
+
+// A slot that differs from zero in one bit of one word: the first, a middle
+// or the last word, at several bytes, tested over all 16 words and over the
+// words before and up to the non-zero one
+Result test_check_single_word(Harness& h) {
+  h.begin(71);
+  struct Case {
+    int beat;
+    int byte;
+    int bit;
+  };
+  const Case cases[] = {{0, 0, 0}, {0, 15, 7}, {7, 9, 3}, {15, 0, 5}, {15, 15, 7}, {4, 6, 1}};
+  int index = 0;
+  for (const Case& c : cases) {
+    uint64_t x = CASE_BASE + uint64_t(index) * 512;
+    std::memcpy(&h.mem[x], &h.mem[SRC_BASE + uint64_t(index) * 256], 256);
+    copy_with_flip(h.mem, x, x + 256, c.beat, c.byte, c.bit);
+    index++;
+  }
+  RefModel ref(h.mem);
+  std::vector<Op> prog;
+  index = 0;
+  for (const Case& c : cases) {
+    uint64_t x = CASE_BASE + uint64_t(index) * 512;
+    int slot = 4 * index + 1;
+    prog.push_back(make_fetch(x, 16, one_lane(slot, true)));
+    prog.push_back(make_fetch(x + 256, 16, one_lane(slot, false)));
+    prog.push_back(make_test(slot, 16, 10 + index));
+    if (c.beat > 0) prog.push_back(make_test(slot, c.beat, 40 + index));
+    prog.push_back(make_test(slot, c.beat + 1, 70 + index));
+    index++;
+  }
+  prog.push_back(make_end());
+  std::string detail;
+  bool ok = run_checked(h, ref, prog, detail);
+  if (ok && ref.reported_checks.size() != 2 * (sizeof cases / sizeof cases[0])) {
+    ok = false;
+    detail = "test setup: the model fails " + std::to_string(ref.reported_checks.size()) + " checks";
+  }
+  return {"TEST of one non-zero bit in the first, a middle or the last word", ok, detail};
+}
+
+// Short last stripes: words past `beats` hold stale non-zero data and are not
+// read, words inside decide
+Result test_check_short_stripe(Harness& h) {
+  h.begin(72);
+  std::memcpy(&h.mem[CASE_BASE], &h.mem[SRC_BASE + 0x2000], 256);
+  copy_with_flip(h.mem, CASE_BASE, CASE_BASE + 256, 4, 2, 6);
+  RefModel ref(h.mem);
+  std::vector<Op> fill;
+  for (int slot = 0; slot < 8; slot++)
+    fill.push_back(make_fetch(SRC_BASE + uint64_t(slot) * 256, 16, one_lane(slot, true)));
+  fill.push_back(make_end());
+  std::string detail;
+  bool ok = run_checked(h, ref, fill, detail);
+
+  // a short stripe, stripe 3, as a CHECK program builds it over stale slots
+  std::vector<Op> prog;
+  prog.push_back(make_fetch(SRC_BASE + 0x100, 5, one_lane(0, true)));
+  prog.push_back(make_fetch(SRC_BASE + 0x100, 5, one_lane(0, false)));
+  prog.push_back(make_test(0, 5, 1, 3));
+  prog.push_back(make_fetch(CASE_BASE, 5, one_lane(1, true)));
+  prog.push_back(make_fetch(CASE_BASE + 256, 5, one_lane(1, false)));
+  prog.push_back(make_test(1, 5, 2, 3));
+  prog.push_back(make_test(1, 4, 3, 3));
+  prog.push_back(make_fetch(SRC_BASE + 0x300, 1, one_lane(2, true)));
+  prog.push_back(make_test(2, 1, 4, 3));
+  prog.push_back(make_fetch(SRC_BASE + 0x300, 1, one_lane(2, false)));
+  prog.push_back(make_test(2, 1, 5, 3));
+  prog.push_back(make_test(2, 2, 6, 3));
+  prog.push_back(make_end());
+  ok = ok && run_checked(h, ref, prog, detail);
+  if (ok && ref.reported_checks != std::vector<int>{2, 4, 6}) {
+    ok = false;
+    detail = "test setup: the model reports " + list_text(ref.reported_checks);
+  }
+  return {"TEST of short last stripes over stale words", ok, detail};
+}
+
+// TESTs of four stripes with failures in two: only the first failing stripe
+// is reported, and o_check_failed holds past done until the next phase,
+// which is clean
+Result test_check_stripes(Harness& h) {
+  h.begin(73);
+  RefModel ref(h.mem);
+  std::string detail;
+  bool ok = true;
+  for (int first_failing : {1, 0}) {
+    std::vector<Op> prog;
+    for (int stripe = 0; stripe < 4; stripe++) {
+      for (int c = 0; c < 5; c++) {
+        int slot = 8 * (stripe % 2) + c;
+        uint64_t a = SRC_BASE + uint64_t(stripe * 5 + c) * 256;
+        bool failing = (stripe == first_failing && c % 2 == 1) || (stripe == first_failing + 2 && c != 3);
+        prog.push_back(make_fetch(a, 16, one_lane(slot, true)));
+        prog.push_back(make_fetch(failing ? a + 0x4000 : a, 16, one_lane(slot, false)));
+        prog.push_back(make_test(slot, 16, 20 * stripe + c, stripe));
+      }
+    }
+    prog.push_back(make_end());
+    ok = run_checked(h, ref, prog, detail);
+    if (ok && (ref.first_fail_stripe != first_failing || ref.reported_checks.size() != 2)) {
+      ok = false;
+      detail = "test setup: model's first failing stripe " + std::to_string(ref.first_fail_stripe);
+    }
+    // held after done
+    for (int i = 0; ok && i < 20; i++) {
+      h.step();
+      if (!h.top->o_check_failed) {
+        ok = false;
+        detail = "o_check_failed dropped between phases";
+      }
+    }
+    if (!ok) {
+      detail = "first failing stripe " + std::to_string(first_failing) + ": " + detail;
+      break;
+    }
+  }
+
+  // a clean phase clears the flag with its first operation
+  if (ok) {
+    std::vector<Op> clean;
+    for (int c = 0; c < 4; c++) {
+      clean.push_back(make_slot(c, 16, one_lane(c + 16, true)));
+      clean.push_back(make_slot(c, 16, one_lane(c + 16, false)));
+      clean.push_back(make_test(c + 16, 16, c, 0));
+    }
+    clean.push_back(make_end());
+    ok = run_checked(h, ref, clean, detail);
+    if (!ok) detail = "clean phase after: " + detail;
+  }
+  return {"TESTs of four stripes, failures in two, then a clean phase", ok, detail};
+}
+
+// Read after write: TESTs right behind the updates of their slot, at full
+// rate, with updates of 1 to 4 words so that every forwarding distance is
+// met, and SLOTs that share the source bank with the target
+Result test_check_after_updates(Harness& h) {
+  h.begin(74);
+  h.ready_pct = 100;
+  h.op_gap_pct = 0;
+  RefModel ref(h.mem);
+  std::string detail;
+
+  // every slot starts non-zero
+  std::vector<Op> fill;
+  for (int slot = 0; slot < SLOTS; slot++)
+    fill.push_back(make_fetch(SRC_BASE + uint64_t(slot) * 256, 16, one_lane(slot, true)));
+  fill.push_back(make_end());
+  bool ok = run_checked(h, ref, fill, detail);
+
+  std::vector<Op> prog;
+  int check = 0;
+  // a FETCH pair that cancels, so only a TEST that waits for both passes
+  for (int slot : {5, 6, 7}) {
+    prog.push_back(make_fetch(SRC_BASE + 0x9000, 16, one_lane(slot, true)));
+    prog.push_back(make_fetch(SRC_BASE + 0x9000, 16, one_lane(slot, false)));
+    prog.push_back(make_test(slot, 16, check++));
+  }
+  // a zero slot copied over a non-zero one, and back
+  prog.push_back(make_slot(5, 16, one_lane(9, true)));
+  prog.push_back(make_test(9, 16, check++));
+  prog.push_back(make_slot(10, 16, one_lane(9, true)));
+  prog.push_back(make_test(9, 16, check++));
+  // Updates of 1 to 4 words that turn the words zero or not, each TESTed at
+  // once, so that the TEST reads every word 1 to 4 cycles after its update
+  // (SLOTs of another bank) or at other distances (SLOTs within bank 0,
+  // two cycles a word). Slots 5 and 24 are zero, 10 and 28 are not.
+  prog.push_back(make_slot(24, 16, one_lane(24, true, 0)));
+  for (int beats = 1; beats <= 4; beats++) {
+    for (bool same_bank : {false, true}) {
+      int target = 12 + 4 * (beats % 3);
+      int zero = same_bank ? 24 : 5;
+      int other = same_bank ? 28 : 10;
+      prog.push_back(make_slot(zero, beats, one_lane(target, true)));
+      prog.push_back(make_test(target, beats, check++));
+      prog.push_back(make_slot(other, beats, one_lane(target, true)));
+      prog.push_back(make_test(target, beats, check++));
+      prog.push_back(make_slot(other, beats, one_lane(target, false)));
+      prog.push_back(make_test(target, beats, check++));
+      prog.push_back(make_slot(other, beats, one_lane(target, false)));
+      prog.push_back(make_test(target, beats, check++));
+    }
+    uint64_t from = SRC_BASE + uint64_t(beats) * 0x800;
+    int target = 32 + beats;
+    prog.push_back(make_fetch(from, beats, one_lane(target, true)));
+    prog.push_back(make_fetch(from, beats, one_lane(target, false)));
+    prog.push_back(make_test(target, beats, check++));
+    Op head = make_fetch(from + 0x100, beats, one_lane(target, true), true);
+    prog.push_back(head);
+    prog.push_back(make_group(head, one_lane(target + 4, true, 0), false));
+    prog.push_back(make_test(target + 4, beats, check++));
+    prog.push_back(make_test(target, beats, check++));
+  }
+  prog.push_back(make_end());
+  ok = ok && run_checked(h, ref, prog, detail);
+  size_t failing = ref.reported_checks.size();
+  if (ok && (failing == 0 || failing == size_t(check))) {
+    ok = false;
+    detail = "test setup: the model fails " + std::to_string(failing) + " of " + std::to_string(check) + " checks";
+  }
+  return {"TEST after updates still in flight, " + std::to_string(check) + " TESTs", ok, detail};
+}
+
+// Poisoned words: a double flip in a tested word, the slot of a SLOT that
+// read a flipped word, and a FETCH beat with SLVERR. The job fails and the
+// TEST is not reported, although its slot is not zero.
+Result test_check_poisoned(Harness& h) {
+  std::string detail;
+  bool ok = true;
+  for (int variant = 0; variant < 4 && ok; variant++) {
+    h.begin(75 + uint64_t(variant));
+    h.ready_pct = 100;
+    h.op_gap_pct = 0;
+    std::vector<Op> fill;
+    for (int slot = 0; slot < 8; slot++)
+      fill.push_back(make_fetch(SRC_BASE + uint64_t(slot) * 256, 16, one_lane(slot, true)));
+    fill.push_back(make_end());
+    ok = h.run_phase(fill) && finish(h, detail);
+    int bank = find_ram("g_lane[1].u_lane");
+    std::vector<Op> prog;
+    const uint64_t bad = SRC_BASE + 0x3000;
+    if (variant == 0) {
+      // the last word of the tested slot 5
+      pen_ram_flip(bank, 16 + 15, 3);
+      pen_ram_flip(bank, 16 + 15, 90);
+      prog.push_back(make_test(5, 16, 1));
+    } else if (variant == 1) {
+      // slot 1 read by a SLOT into slot 6, which is tested at once
+      pen_ram_flip(bank, 15, 7);
+      pen_ram_flip(bank, 15, 8);
+      prog.push_back(make_slot(1, 16, one_lane(6, true)));
+      prog.push_back(make_test(6, 1, 1));
+    } else if (variant == 2) {
+      h.slverr = [bad](uint64_t a) { return a == bad + 15 * BEAT; };
+      prog.push_back(make_fetch(bad, 16, one_lane(7, false)));
+      prog.push_back(make_test(7, 16, 1));
+    } else {
+      // word 2 of slot 5: a failing TEST before it is reported, its own not
+      pen_ram_flip(bank, 16 + 2, 40);
+      pen_ram_flip(bank, 16 + 2, 41);
+      prog.push_back(make_test(2, 16, 1));
+      prog.push_back(make_test(5, 16, 2));
+      prog.push_back(make_test(3, 16, 3));
+    }
+    prog.push_back(make_store(0, OUT_BASE, 16));
+    prog.push_back(make_end());
+    std::vector<uint8_t> before = h.mem;
+    h.chk_fail_checks.clear();
+    h.writes_presented = 0;
+    ok = ok && h.run_phase(prog) && finish(h, detail);
+    bool expect_ecc = variant != 2;
+    std::vector<int> expected = variant == 3 ? std::vector<int>{1} : std::vector<int>{};
+    if (ok && (expect_ecc ? !h.res_ecc_error : !h.res_bus_error)) {
+      ok = false;
+      detail = std::string(expect_ecc ? "ecc_error" : "bus_error") + " not reported";
+    }
+    if (ok && h.chk_fail_checks != expected) {
+      ok = false;
+      detail = "reported checks " + list_text(h.chk_fail_checks) + ", expected " + list_text(expected);
+    }
+    if (ok && (h.res_check_error != !expected.empty() || h.check_failed_at_done != !expected.empty())) {
+      ok = false;
+      detail = "check_error or o_check_failed does not match the reported checks";
+    }
+    if (ok && (h.writes_presented != 0 || std::memcmp(&h.mem[OUT_BASE], &before[OUT_BASE], 256) != 0)) {
+      ok = false;
+      detail = "a STORE after the error was written";
+    }
+    if (!ok) detail = "variant " + std::to_string(variant) + ": " + detail;
+  }
+  return {"TEST of poisoned words is not reported", ok, detail};
+}
+
+// TESTs at full rate: back to back with SLOTs, one cycle a word, so every
+// failing TEST is reported exactly its own words and those of the operations
+// between after the one before; then TESTs mixed with FETCHes
+Result test_check_rate(Harness& h, double& rate) {
+  h.begin(79);
+  h.ready_pct = 100;
+  h.op_gap_pct = 0;
+  RefModel ref(h.mem);
+  std::vector<Op> fill;
+  for (int slot = 0; slot < SLOTS; slot++)
+    fill.push_back(make_fetch(SRC_BASE + uint64_t(slot) * 256, 16, one_lane(slot, true)));
+  fill.push_back(make_end());
+  std::string detail;
+  bool ok = run_checked(h, ref, fill, detail);
+
+  std::vector<Op> prog;
+  std::vector<uint64_t> gaps;  // cycles from each report to the next
+  uint64_t since = 0;
+  int check = 0;
+  for (int i = 0; i < 40; i++) {
+    int beats = i < 16 ? 1 : (i < 24 ? 5 : 16);
+    if (i % 3 == 2) {
+      // source and target in different banks: one cycle a word
+      prog.push_back(make_slot(i % SLOTS, beats, one_lane((i + 1) % SLOTS, false)));
+      since += uint64_t(beats);
+    }
+    prog.push_back(make_test(i % 32, beats, check++));
+    since += uint64_t(beats);
+    if (i > 0) gaps.push_back(since);
+    since = 0;
+  }
+  prog.push_back(make_end());
+  ok = ok && run_checked(h, ref, prog, detail);
+  if (ok && h.chk_fail_cycles.size() != 40) {
+    ok = false;
+    detail = "test setup: " + std::to_string(h.chk_fail_cycles.size()) + " of 40 TESTs failed";
+  }
+  for (size_t i = 1; ok && i < h.chk_fail_cycles.size(); i++) {
+    uint64_t got = h.chk_fail_cycles[i] - h.chk_fail_cycles[i - 1];
+    if (got != gaps[i - 1]) {
+      ok = false;
+      detail = "report " + std::to_string(i) + " came " + std::to_string(got) +
+               " cycles after the one before, expected " + std::to_string(gaps[i - 1]);
+    }
+  }
+  if (ok) {
+    uint64_t words = 0;
+    for (uint64_t g : gaps) words += g;
+    rate = double(words) / double(h.chk_fail_cycles.back() - h.chk_fail_cycles.front());
+  }
+
+  // FETCH, SLOT and TEST at full rate against the model
+  if (ok) {
+    std::vector<Op> mix;
+    for (int i = 0; i < 60; i++) {
+      int slot = 4 * (i % 12) + i % 4;
+      mix.push_back(make_fetch(SRC_BASE + uint64_t(i) * 256, 16, one_lane(slot, i % 5 == 0)));
+      if (i % 2) mix.push_back(make_slot(slot, 16, one_lane((slot + 1) % SLOTS, false)));
+      mix.push_back(make_test(slot, 16, 100 + i, i / 20));
+      if (i % 7 == 0) mix.push_back(make_fetch(SRC_BASE + uint64_t(i) * 256, 16, one_lane(slot, false)));
+      if (i % 7 == 0) mix.push_back(make_test(slot, 16, 200 + i, i / 20));
+    }
+    mix.push_back(make_end());
+    ok = run_checked(h, ref, mix, detail);
+    if (!ok) detail = "FETCH mix: " + detail;
+  }
+  return {"TESTs back to back with SLOTs and FETCHes at full rate", ok, detail};
+}
+
+// Abort with TESTs queued behind held reads: nothing after the abort is
+// reported or written, a report made before it stands, and the next phase
+// starts clean
+Result test_check_abort(Harness& h) {
+  std::string detail;
+  bool ok = true;
+  for (int early_fail = 0; early_fail < 2 && ok; early_fail++) {
+    h.begin(80 + uint64_t(early_fail));
+    h.ready_pct = 100;
+    h.op_gap_pct = 0;
+    RefModel ref(h.mem);
+    std::vector<Op> fill;
+    for (int slot = 0; slot < 8; slot++)
+      fill.push_back(make_fetch(SRC_BASE + uint64_t(slot) * 256, 16, one_lane(slot, true)));
+    fill.push_back(make_end());
+    ok = run_checked(h, ref, fill, detail);
+
+    std::vector<Op> prog;
+    prog.push_back(make_slot(1, 16, one_lane(8, false, early_fail ? 1 : 0)));
+    prog.push_back(make_test(8, 16, 1));
+    for (int i = 0; i < 16; i++)
+      prog.push_back(make_fetch(SRC_BASE + uint64_t(i + 20) * 256, 16, one_lane(i % 8, false)));
+    for (int i = 0; i < 8; i++) prog.push_back(make_test(i, 16, 10 + i));
+    for (int i = 0; i < 8; i++) prog.push_back(make_store(i, OUT_BASE + uint64_t(i) * 256, 16));
+    prog.push_back(make_end());
+    // slot 8 is zero unless slot 1 was added into it
+    std::vector<Op> zero{make_slot(0, 16, one_lane(8, true, 0)), make_end()};
+    ok = ok && run_checked(h, ref, zero, detail);
+
+    std::vector<uint8_t> before = h.mem;
+    h.chk_fail_checks.clear();
+    h.writes_presented = 0;
+    for (const Op& op : prog) h.ops.push_back(op);
+    h.done = false;
+    h.rsp_hold = true;
+    uint64_t start = h.cycle;
+    while (h.reads.size() < 16 && !h.done && h.cycle - start < WATCHDOG) h.step();
+    for (int i = 0; i < 60; i++) h.step();
+    if (ok && (h.ops.size() > 9 || h.reads.size() < 16 || h.chk_fail_checks.size() != size_t(early_fail))) {
+      ok = false;
+      detail = "test setup: the TESTs were not queued behind 16 reads";
+    }
+    h.abort = true;
+    h.step();
+    h.rsp_hold = false;
+    ok = ok && h.wait_done();
+    for (int i = 0; i < 6; i++) h.step();
+    h.abort = false;
+    std::vector<int> expected = early_fail ? std::vector<int>{1} : std::vector<int>{};
+    if (ok && h.chk_fail_checks != expected) {
+      ok = false;
+      detail = "reported checks " + list_text(h.chk_fail_checks) + ", expected " + list_text(expected);
+    }
+    if (ok && (h.res_check_error != bool(early_fail) || h.res_bus_error || h.res_ecc_error || h.res_crc_error)) {
+      ok = false;
+      detail = "result flags after the abort";
+    }
+    if (ok && (h.writes_presented != 0 || std::memcmp(&h.mem[OUT_BASE], &before[OUT_BASE], 8 * 256) != 0)) {
+      ok = false;
+      detail = "a STORE after the abort was written";
+    }
+    ok = ok && finish(h, detail);
+
+    // the next phase reports its own TESTs only
+    if (ok) {
+      std::vector<Op> next;
+      for (int i = 0; i < 4; i++) {
+        next.push_back(make_fetch(SRC_BASE + uint64_t(i) * 256, 16, one_lane(20 + i, true)));
+        next.push_back(make_fetch(SRC_BASE + uint64_t(i + 2 * early_fail) * 256, 16, one_lane(20 + i, false)));
+        next.push_back(make_test(20 + i, 16, 30 + i));
+      }
+      next.push_back(make_end());
+      RefModel after(h.mem);
+      ok = run_checked(h, after, next, detail);
+      if (!ok) detail = "phase after the abort: " + detail;
+    }
+    if (!ok) detail = (early_fail ? "with a report before the abort: " : "without a report: ") + detail;
+  }
+  return {"abort with TESTs queued behind 16 reads", ok, detail};
+}
+
+// Random FETCH, SLOT and STORE programs with TESTs
+Result test_random_checks(Harness& h, uint64_t seed) {
+  h.begin(seed);
+  RefModel ref(h.mem);
+  std::mt19937_64& r = h.rng;
+  std::vector<Op> init;
+  for (int s = 0; s < SLOTS; s++)
+    init.push_back(make_fetch(SRC_BASE + uint64_t(s) * 256, STRIPE_BEATS, one_lane(s, true)));
+  init.push_back(make_end());
+  std::string detail;
+  bool ok = run_checked(h, ref, init, detail);
+
+  std::vector<Op> prog;
+  int check = 0;
+  for (int unit = 0; unit < 150; unit++) {
+    int stripe = unit / 50;
+    int beats = r() % 2 ? STRIPE_BEATS : 1 + int(r() % STRIPE_BEATS);
+    int slot = int(r() % SLOTS);
+    uint64_t from = SRC_BASE + (r() % 64) * 256;
+    switch (r() % 4) {
+      case 0:
+        prog.push_back(make_fetch(from, beats, one_lane(slot, beats == STRIPE_BEATS)));
+        break;
+      case 1:
+        // a stripe added twice leaves the slot as it was
+        prog.push_back(make_fetch(from, beats, one_lane(slot, false)));
+        prog.push_back(make_fetch(from, beats, one_lane(slot, false)));
+        break;
+      case 2: {
+        int src = int(r() % SLOTS);
+        if (src == slot) src = (src + 1) % SLOTS;
+        if (src % 4 != slot % 4 || r() % 2) prog.push_back(make_slot(src, beats, one_lane(slot, false)));
+        break;
+      }
+      default:
+        prog.push_back(make_slot(slot, STRIPE_BEATS, one_lane(slot, true, 0)));
+        break;
+    }
+    if (r() % 2) prog.push_back(make_test(slot, beats, check++, stripe));
+    if (r() % 8 == 0) prog.push_back(make_store(slot, OUT_BASE + (r() % 32) * 256, STRIPE_BEATS));
+  }
+  prog.push_back(make_end());
+  ok = ok && run_checked(h, ref, prog, detail);
+  return {"random programs with " + std::to_string(check) + " TESTs, seed " + std::to_string(seed), ok, detail};
+}
+
+// ============================================================================
+// Reset of the operation port
+// ============================================================================
+
+// The operation port stays closed in every cycle of a reset while an
+// operation is offered, and an operation offered from the first cycle after
+// reset is taken and executed. Once from idle and once in mid-traffic.
+Result test_reset_op_port(Harness& h) {
+  h.begin(85);
+  std::string detail;
+  bool ok = true;
+  uint64_t taken_after = 0;
+  for (int round = 0; round < 2 && ok; round++) {
+    if (round == 1) {
+      for (int i = 0; i < 30; i++) {
+        h.ops.push_back(make_fetch(SRC_BASE + uint64_t(i) * 256, 16, one_lane(i % 8, true)));
+        h.ops.push_back(make_test(i % 8, 16, i));
+        h.ops.push_back(make_store(i % 8, OUT_BASE + uint64_t(i) * 256, 16));
+      }
+      h.ops.push_back(make_end());
+      uint64_t start = h.cycle;
+      while (h.chk_fail_checks.empty() && h.cycle - start < WATCHDOG) h.step();
+      for (int i = 0; i < 7; i++) h.step();
+      if (h.ops.empty() || h.reads.empty() || h.rsp_beats == 0) {
+        ok = false;
+        detail = "test setup: no traffic when the reset came";
+        break;
+      }
+    }
+
+    // reset with the next phase's first operation offered throughout
+    Op first = make_fetch(SRC_BASE + 0x700, 16, one_lane(3, true));
+    h.drive_op(first);
+    h.top->i_op_valid = 1;
+    h.top->i_rst_n = 0;
+    h.top->i_rd_rsp_valid = 0;
+    h.top->i_wr_rsp_valid = 0;
+    for (int i = 0; i < 5; i++) {
+      h.top->i_clk = 0;
+      h.top->eval();
+      if (h.top->o_op_ready) {
+        ok = false;
+        detail = "o_op_ready high in reset cycle " + std::to_string(i + 1);
+      }
+      if (i > 0 && (h.top->o_rd_req_valid || h.top->o_wr_req_valid || h.top->o_wr_beat_valid || h.top->o_done ||
+                    h.top->o_check_failed || h.top->o_chk_fail_valid)) {
+        ok = false;
+        detail = "an output active in reset cycle " + std::to_string(i + 1);
+      }
+      h.top->i_clk = 1;
+      h.ctx->timeInc(1);
+      h.top->eval();
+      h.cycle++;
+    }
+    h.top->i_rst_n = 1;
+    h.forget_traffic();
+    uint64_t reset_end = h.cycle;
+
+    RefModel ref(h.mem);
+    std::vector<Op> prog{first, make_slot(3, 16, one_lane(6, true)), make_test(6, 16, 7, 2),
+                         make_store(6, OUT_BASE + 0x8000, 16), make_end()};
+    for (const Op& op : prog) h.ops.push_back(op);
+    h.op_driving = true;
+    ref.run_program(prog);
+    h.chk_fail_checks.clear();
+    ok = ok && h.wait_done() && finish(h, detail) && compare_memory(h, ref, detail) && check_reports(h, ref, detail);
+    taken_after = h.first_op_cycle - reset_end;
+    if (ok && ref.reported_checks.size() != 1) {
+      ok = false;
+      detail = "test setup: the model's TEST passed";
+    }
+    if (!ok) detail = (round ? "in mid-traffic: " : "from idle: ") + detail;
+  }
+  return {"operation port closed in reset, an operation offered from the first cycle after reset taken in cycle " +
+              std::to_string(taken_after),
+          ok, detail};
+}
+
+// ============================================================================
+// Abort while a beat waits in the CRC head register
+// ============================================================================
+
+constexpr int LOOKUP_WAIT = 1;  // lookup_e of pen_xeng_crc
+
+struct CrcView {
+  bool head_valid;
+  bool active;
+  int lookup;
+  bool abort;
+  bool head_waits() const { return head_valid && !active && lookup == LOOKUP_WAIT; }
+};
+
+// State of the CRC check, made readable by observe.vlt
+CrcView crc_view(Harness& h) {
+  auto* root = h.top->rootp;
+  return {root->tb_xeng__DOT__u_dut__DOT__u_crc__DOT__beat_head_valid_r != 0,
+          root->tb_xeng__DOT__u_dut__DOT__u_crc__DOT__active_r != 0,
+          int(root->tb_xeng__DOT__u_dut__DOT__u_crc__DOT__lookup_r),
+          root->tb_xeng__DOT__u_dut__DOT__u_crc__DOT__i_abort != 0};
+}
+
+// Segments 0 and 1 of 17 beats in RS order: stripe 0 of each, then the
+// one-beat last stripes, every read held until all four are in flight and
+// then returned back to back. The last stripe of segment 1 waits for its
+// CRC-value read, which the write-back of its stripe 0 holds back a cycle,
+// while its first beat sits in the head register. The step counted from the
+// release at which the CRC check sees the abort is `abort_step`, or none.
+// Returns the first step at which a beat waits so, or -1.
+int run_head_wait(Harness& h, int abort_step, bool& hit, std::string& detail) {
+  h.begin(90);
+  h.ready_pct = 100;
+  h.op_gap_pct = 0;
+  const int payload = 17;
+  write_segments(h.mem, 2, payload, 1);
+  h.top->i_trailers = 1;
+  std::vector<Op> prog{short_fetch(0, 0, payload, one_lane(0, true)),
+                       short_fetch(1, 0, payload, one_lane(1, true)),
+                       short_fetch(0, 1, payload, one_lane(0, false)),
+                       short_fetch(1, 1, payload, one_lane(1, false)),
+                       make_store(0, OUT_BASE, 16),
+                       make_store(1, OUT_BASE + 256, 16),
+                       make_end()};
+  for (const Op& op : prog) h.ops.push_back(op);
+  h.done = false;
+  h.rsp_hold = true;
+  uint64_t start = h.cycle;
+  while (h.reads.size() < 4 && h.cycle - start < WATCHDOG) h.step();
+  for (auto& r : h.reads) r.due = h.cycle;
+  h.rsp_hold = false;
+  int first_wait = -1;
+  hit = false;
+  for (int step = 0; !h.done && step < int(WATCHDOG); step++) {
+    if (step == abort_step) h.abort = true;
+    h.step();
+    CrcView view = crc_view(h);
+    if (view.head_waits() && first_wait < 0) first_wait = step;
+    if (step == abort_step) hit = view.abort && view.head_waits();
+  }
+  if (!h.done) {
+    h.violation("cycle watchdog expired");
+    detail = "the phase did not end";
+  }
+  return first_wait;
+}
+
+Result test_abort_crc_head(Harness& h) {
+  std::string detail;
+  bool hit = false;
+  int wait_step = run_head_wait(h, -1, hit, detail);
+  bool ok = wait_step >= 0 && finish(h, detail);
+  if (wait_step < 0 && detail.empty()) detail = "test setup: no beat waited in the head register";
+
+  // the same run with the abort seen in that cycle
+  if (ok) {
+    run_head_wait(h, wait_step, hit, detail);
+    ok = h.done && finish(h, detail);
+    if (ok && !hit) {
+      ok = false;
+      detail = "test setup: the abort did not meet a beat waiting in the head register";
+    }
+  }
+  for (int i = 0; i < 6; i++) h.step();
+  h.abort = false;
+  if (ok &&
+      (h.writes_presented != 0 || h.res_bus_error || h.res_ecc_error || h.res_crc_error || !h.crc_fail_segs.empty())) {
+    ok = false;
+    detail = "the aborted phase wrote, failed a CRC or reported an error";
+  }
+
+  // the next phase starts every CRC afresh, segment 1 first
+  if (ok) {
+    RefModel ref(h.mem);
+    ref.trailers = true;
+    const int payload = 17;
+    std::vector<Op> next{short_fetch(1, 0, payload, one_lane(2, true)),
+                         short_fetch(0, 0, payload, one_lane(3, true)),
+                         short_fetch(1, 1, payload, one_lane(2, false)),
+                         short_fetch(0, 1, payload, one_lane(3, false)),
+                         make_store(2, OUT_BASE + 0x1000, 16),
+                         make_store(3, OUT_BASE + 0x1100, 16),
+                         make_end()};
+    ref.run_program(next);
+    h.crc_fail_segs.clear();
+    h.req_beats = 0;
+    ok = h.run_phase(next) && finish(h, detail) && compare_memory(h, ref, detail);
+    if (ok && (h.crc_fail_segs != ref.failed_segs || ref.failed_segs != std::vector<int>{1} ||
+               h.res_crc_failures != 1 || h.req_beats != ref.read_beats)) {
+      ok = false;
+      detail = "phase after the abort: failed segments " + list_text(h.crc_fail_segs) + ", model " +
+               list_text(ref.failed_segs);
+    }
+  }
+  return {"abort while a beat waits in the CRC head register for its CRC value", ok, detail};
+}
+
 }  // namespace
 
 // ============================================================================
@@ -1982,6 +2796,18 @@ int main(int argc, char** argv) {
   uint64_t last_compare_lag = 0;
   results.push_back(test_crc_fail_last_read(h, last_compare_lag));
   results.push_back(test_flip_stale_claim(h));
+  results.push_back(test_reset_op_port(h));
+  results.push_back(test_abort_crc_head(h));
+  results.push_back(test_check_zero_nonzero(h));
+  results.push_back(test_check_single_word(h));
+  results.push_back(test_check_short_stripe(h));
+  results.push_back(test_check_stripes(h));
+  results.push_back(test_check_after_updates(h));
+  results.push_back(test_check_poisoned(h));
+  double test_rate = 0.0;
+  results.push_back(test_check_rate(h, test_rate));
+  results.push_back(test_check_abort(h));
+  for (uint64_t seed : {5, 6, 7}) results.push_back(test_random_checks(h, seed));
 
   int passed = 0;
   int failed = 0;
@@ -1993,6 +2819,7 @@ int main(int argc, char** argv) {
   std::printf("lane utilization in the RS-like stretch: %.3f of 4 lanes every cycle\n", lane_util);
   std::printf("FETCH beats a cycle: %.3f, with CRC check %.3f, last stripes read three times %.3f\n", fetch_rate,
               fetch_crc_rate, last_stripe_rate);
+  std::printf("TEST and SLOT words a cycle between failing TESTs: %.3f\n", test_rate);
 #if VM_COVERAGE
   h.ctx->coveragep()->write("coverage.dat");
 #endif

@@ -32,12 +32,13 @@ XENG_RTL += \
   formal/sva/pen_xeng_fence_bind.sv
 
 XENG_CPP  := $(XENG_DIR)/tb_xeng.cpp dv/models/pen_ram_flip.cpp
-XENG_DEPS := $(XENG_RTL) $(XENG_CPP) $(XENG_DIR)/tb_xeng.sv dv/models/pen_ram_flip.h \
-  dv/models/models.f $(wildcard dv/models/*.sv)
+XENG_DEPS := $(XENG_RTL) $(XENG_CPP) $(XENG_DIR)/tb_xeng.sv $(XENG_DIR)/observe.vlt \
+  dv/models/pen_ram_flip.h dv/models/models.f $(wildcard dv/models/*.sv)
 
-# pen_pkg holds parameters of units that this test does not build
+# pen_pkg holds parameters of units that this test does not build. The
+# control file makes CRC check state readable from the harness only.
 XENG_FLAGS := --cc --exe --build -j 4 --assert -Wall -Wno-UNUSEDPARAM \
-  --x-assign unique --x-initial unique --top-module tb_xeng \
+  --x-assign unique --x-initial unique --top-module tb_xeng $(abspath $(XENG_DIR)/observe.vlt) \
   -CFLAGS "-O2 -std=c++17 -I$(abspath dv/models)"
 
 XENG_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+7
