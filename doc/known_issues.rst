@@ -103,10 +103,6 @@ this release.
 * The bitmap check pass reads the variable state of every segment once more
   before the bitmap is written, which adds n cycles to a job (2,048 for the
   team code).
-* ``pen_xeng`` raises ``o_op_ready`` in a cycle in which ``i_rst_n`` is low
-  once its skid register has been reset. No operation is taken then,
-  because ``pen_sched`` holds ``o_op_valid`` low in reset, but the port does
-  not follow the reset rule of ``doc/units.rst`` section 2.3 to the letter.
 * The equivalence references of ``pen_sched``, ``pen_codemem``, ``pen_gfinv``,
   ``pen_xeng`` and the whole block hold unknown values at the default of the
   select logic of registers that hold their value when no branch of an
@@ -163,9 +159,6 @@ this release.
   a slot arriving between the write of its shape and the end of its load.
   The profile hazards of ``pen_jobq`` keep it so, and the assertion
   ``a_row_base_held`` checks it in simulation. No proof covers it.
-* No test reaches an abort of the CRC check while a beat waits in its head
-  register for a job whose CRC value is still being read. Without the clear
-  of the head register the phase would not end.
 * ``pen_codemem``, ``pen_sched`` and ``pen_sched_rs`` have no testbench of
   their own and are tested at the top level only.
 * Two cover points of the test plan are measured through a condition on the

@@ -1186,8 +1186,11 @@ i_check_failed     in    logic         a TEST of the phase failed, from
 
 Operations from ``pen_sched`` pass a skid register and then the intake
 register, where the queue, fence and claim checks are made. ``o_op_ready`` is
-high while the skid register is empty and no END has been taken in the phase,
-so it is driven from registers alone. An operation taken from the port moves
+high while the skid register is empty, no END has been taken in the phase and
+a register that reset clears has been set, so it is driven from registers
+alone. It is also gated by ``i_rst_n``, which closes the port in the first
+cycle of a reset. The port is still closed in the first cycle after reset, so
+an operation offered then is taken in the second. An operation taken from the port moves
 into the intake register in the next cycle when that register is empty or
 its operation passes the checks in the same cycle. Otherwise it waits in the
 skid register, and the port stays closed until it has moved on. The intake
@@ -1357,6 +1360,14 @@ that same stripe pulses ``o_chk_fail_valid`` for one cycle with the check in
 a later stripe is not reported. ``o_res.check_error`` is set at END when a
 TEST failed.
 
+A report follows the read of the TEST's last word by four cycles, and
+``o_check_failed`` rises in the cycle of the first report. The flag holds past
+``o_done`` and is cleared in the cycle after the next phase's first operation
+is taken. Every report comes at least one cycle before ``o_done``. A TEST that
+completes after an error or an abort of the phase is not reported, and
+``check_error`` then counts only the TESTs reported before. The ports are
+listed below.
+
 =================  ====  ============  ==========================================
 Port               Dir   Type          Function
 =================  ====  ============  ==========================================
@@ -1364,9 +1375,6 @@ o_check_failed     out   logic         a TEST of the phase has failed
 o_chk_fail_valid   out   logic         failing check of the first failing
 o_chk_fail_check   out   [IDX_W-1:0]   stripe, to ``pen_peel``
 =================  ====  ============  ==========================================
-
-The ready of the operation port is driven low in reset from a register (as
-section 2.3 requires of every port), not only from the skid register.
 
 14 RAMs
 =======

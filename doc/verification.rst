@@ -955,8 +955,19 @@ Target                  Content
                         segments, reset with claims in flight, single and
                         double bit flips in the CRC value, a double bit flip
                         in a stale stripe-state word, CRC across one-beat
-                        last stripes in RS order, and a CRC failure on the
-                        last read with the check trailing the read data
+                        last stripes in RS order, a CRC failure on the
+                        last read with the check trailing the read data, and
+                        an abort that meets a beat waiting in the CRC head
+                        register for its CRC-value read. For TEST: zero and
+                        non-zero slots, one non-zero bit in the first, a
+                        middle or the last word, short last stripes over
+                        stale words, failures in two of four stripes, TESTs
+                        right behind updates of their slot, poisoned words,
+                        TESTs at one word a cycle among SLOTs and FETCHes,
+                        abort with TESTs queued, random programs with TESTs.
+                        The operation port closed in every reset cycle, from
+                        idle and in mid-traffic, and an operation offered
+                        from the first cycle after reset taken and executed
 ``make test-regs``      ``pen_regs``: reset values, the register map of the
                         interface specification, every statistics counter
                         saturating at 0xFFFFFFFF (``saturate_each``), the
