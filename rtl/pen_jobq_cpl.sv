@@ -273,6 +273,9 @@ module pen_jobq_cpl
   a_valid_in_send :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (req_pend_r || beat_pend_r) |-> sending);
 
+  a_located_with_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_evt.located != '0) |-> o_evt.done);
+
   a_beat1_after_rsp0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == CP_RSP0) && (state_nxt == CP_BEAT1) |-> i_wr_rsp_valid && !i_wr_rsp.bus_error);

@@ -693,4 +693,13 @@ module pen_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(sched_var_req_valid && gfinv_var_req_valid));
 
+  // CHECK decoding of binary profiles only
+  a_locate_check_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    peel_locate |-> job.flags.check && (job.kind == KIND_BINARY));
+
+  a_check_fail_check_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chk_fail_valid |-> job.flags.check && (job.kind == KIND_BINARY));
+
 endmodule
