@@ -810,6 +810,13 @@ until its last entry has been sent and taken by ``pen_dense``. A LABEL reads
 the vector through the same RAM port as a TERM, and an uncorrectable vector
 sets ``o_err`` and leaves the array unchanged.
 
+An LSEND is taken once the reads of earlier TERMs and LABELs have returned,
+no row is held for ``pen_dense`` and ``i_dense_idle`` is high, so every
+earlier row has been reduced before the first entry. Its entries leave in
+column order, one a cycle, from the second cycle after the LSEND is taken. A
+LABEL or ROW waits while an LSEND is sending. The array keeps its values, so
+a later LSEND sends them again with the LABELs taken since.
+
 ==================  ====  ===============  ====================================
 Port                Dir   Type             Function
 ==================  ====  ===============  ====================================
@@ -892,6 +899,12 @@ and ``o_idle`` is low while an entry is being applied. The query response of
 index i carries ``src_label[i]`` beside ``src_check``. The sums make the
 transposed transform of section 8.9: the label of a pivot source is the sum
 of the labels of the pivot columns whose transform names it.
+
+An entry selects the transform of its column through the multiplexer of the
+query port, so a query must not be requested in the cycle of an entry. An
+entry must also not arrive while a row is held or being reduced. The
+transform is registered with the label and the source labels are updated in
+the next cycle, so a query from the second cycle after an entry sees it.
 
 ==================  ====  ===============  ====================================
 Port                Dir   Type             Function
@@ -1224,8 +1237,11 @@ i_check_failed     in    logic         a TEST of the phase failed, from
 
 Operations from ``pen_sched`` pass a skid register and then the intake
 register, where the queue, fence and claim checks are made. ``o_op_ready`` is
-high while the skid register is empty and no END has been taken in the phase,
-so it is driven from registers alone. An operation taken from the port moves
+high while the skid register is empty, no END has been taken in the phase and
+a register that reset clears has been set, so it is driven from registers
+alone. It is also gated by ``i_rst_n``, which closes the port in the first
+cycle of a reset. The port is still closed in the first cycle after reset, so
+an operation offered then is taken in the second. An operation taken from the port moves
 into the intake register in the next cycle when that register is empty or
 its operation passes the checks in the same cycle. Otherwise it waits in the
 skid register, and the port stays closed until it has moved on. The intake
@@ -1395,6 +1411,14 @@ that same stripe pulses ``o_chk_fail_valid`` for one cycle with the check in
 a later stripe is not reported. ``o_res.check_error`` is set at END when a
 TEST failed.
 
+A report follows the read of the TEST's last word by four cycles, and
+``o_check_failed`` rises in the cycle of the first report. The flag holds past
+``o_done`` and is cleared in the cycle after the next phase's first operation
+is taken. Every report comes at least one cycle before ``o_done``. A TEST that
+completes after an error or an abort of the phase is not reported, and
+``check_error`` then counts only the TESTs reported before. The ports are
+listed below.
+
 =================  ====  ============  ==========================================
 Port               Dir   Type          Function
 =================  ====  ============  ==========================================
@@ -1402,9 +1426,6 @@ o_check_failed     out   logic         a TEST of the phase has failed
 o_chk_fail_valid   out   logic         failing check of the first failing
 o_chk_fail_check   out   [IDX_W-1:0]   stripe, to ``pen_peel``
 =================  ====  ============  ==========================================
-
-The ready of the operation port is driven low in reset from a register (as
-section 2.3 requires of every port), not only from the skid register.
 
 14 RAMs
 =======

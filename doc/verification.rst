@@ -36,7 +36,7 @@ processor model   tb_host.cpp         rings, descriptors, doorbell,
                                       completion by phase bit and interrupt,
                                       release through CQ_TAIL, write judge
 codes and blocks  tb_host.cpp         code construction, codewords, trailers,
-                                      erasure patterns
+                                      erasure patterns, segment errors
 phase triggers    tb_ctl.cpp          job phases seen at the ports, flips
 and word flips                        of one chosen SRAM word
 tests             tb_tests_*.cpp      one named function a test
@@ -58,7 +58,18 @@ to reads that overlap a range, which holds a job in its profile or erasure
 bitmap read. During reset the testbench can drive an APB write and every AXI
 valid and ready input high, to show that no transfer is taken.
 
-1.2 Processor model
+1.2 Segment errors
+------------------
+
+A test of CHECK decoding makes received segments wrong in memory before it
+posts the job. An error is a byte pattern XORed into the payload at an
+offset. In a block with trailers the trailer is either rewritten to the CRC
+of the wrong payload, so the CRC passes and only the residual checks can find
+the error, or left as it was, so the segment fails its CRC. The harness keeps
+the codeword it built, hands the errors to the model with the descriptor
+(``Faults::segment_errors``), and the model decodes memory as it stands.
+
+1.3 Processor model
 -------------------
 
 The processor model writes descriptors into the submission ring and rings the
@@ -77,7 +88,11 @@ Check                       Rule
 ==========================  ==================================================
 segment values              every byte written to a block equals the model's
                             predicted final value and the harness codeword,
-                            trailer beats included
+                            trailer beats included. Where the model writes a
+                            value decoded from an injected error, the value
+                            must be the model's, and the case must lie within
+                            the limits of interface specification section
+                            10.5 (below)
 permitted writes            every write lands in a predicted segment, the
                             unrecovered bitmap, the scratch area of a running
                             job or a released completion entry
@@ -106,9 +121,10 @@ reset                       from the second reset cycle on, no valid, ready,
                             PREADY or interrupt is high
 trailer reads               before the job has read a trailer that fails its
                             CRC, no trailer beat of a segment and no beat of
-                            an RS segment is read twice. At the record no
-                            such beat has been read more often than the
-                            record's ``attempts``
+                            an RS segment is read twice, except in a CHECK
+                            job that the model gives more than one attempt.
+                            At the record no such beat has been read more
+                            often than the record's ``attempts``
 bitmap writes               every unrecovered bitmap beat holds its final value
                             and is written once in a job
 ==========================  ==================================================
@@ -121,7 +137,27 @@ boundaries between attempts are not visible at the ports. Only the total
 reads of each beat are then compared with the record's ``attempts``. The
 block reads are those of the oldest coding job that has not yet issued a
 bitmap write, because coding jobs run one at a time and the bitmap follows
-the data phase.
+the data phase. In CHECK decoding a located segment also starts an attempt,
+without any port showing it, so the strict rule is kept only for CHECK jobs
+that the model runs in one attempt.
+
+A written value that differs from the codeword is accepted only where the
+model predicts it and the specification permits it. When a CHECK prediction
+holds such a value, the harness finds the erased set of the committing
+attempt, asks the model for the residual matrix H' of that set, and accepts
+the value only when an injected error lies in a received segment whose column
+of H' is zero, or when two injected errors share a stripe. Any other wrong
+value in a prediction fails the test as a fault of the model.
+
+Where two errors with different values share a stripe, the failing checks,
+and so the location, depend on the pivots the engine chooses, and the model
+marks its prediction as not exact. Such a job is held to the model's bounds
+only: its outcome is one of the model's possible outcomes, it writes only
+segments that some location lets it write, with their codeword values unless
+the model allows a wrong value, a failed job counts nothing as written, it
+runs at most the retry limit plus one attempts and locates fewer segments
+than it runs attempts, every erased source it does not write is listed, no
+bitmap bit is set at k or above, and ``unrecovered`` equals the bits set.
 
 3 Tests
 =======
@@ -457,6 +493,105 @@ holds the trailer read last. ``review_abort_record`` holds every write
 response (``b_valid`` 0) from the moment the target's bitmap or record write
 is seen until 300 cycles after the ABORT descriptor is read.
 
+3.3 CHECK decoding tests
+------------------------
+
+Every CHECK test posts DECODEs with the CHECK flag, checks before the run
+that the model predicts the outcome, located count and last located segment
+it sets out to exercise (a test that cannot set up its case fails), and after
+the records checks the recovered set and bitmap against the model. The
+segments to make wrong are chosen from the model's residual matrix H' of the
+erased set: a segment that one error would locate has a column that is not
+zero and that no other received segment shares. The tests are listed in the
+table below.
+
+==========================  =====================================================
+Test                        Case
+==========================  =====================================================
+check_one_peel,             one wrong source without trailers, one wrong parity
+check_one_inact,            with its trailer made valid, the same parity with
+check_one_deficient         RESTORE_PARITY, located and decoded again, on peeled
+                            patterns of a (128, 64) IRA code, full-rank
+                            inactivation patterns of a (200, 100) code, and
+                            rank-deficient patterns in which only residual
+                            checks holding erased variables see the segment
+check_ee1                   ``ee1_32_16`` with sources 0 to 2 erased: rank 0,
+                            a wrong source 3 seen only by the leftover row that
+                            reduces to zero, ERRORS_DETECTED at retry limits 0
+                            and 2. A wrong source 5 is located (PARTIAL)
+check_ee2                   ``ee2_32_16`` with sources 0 to 2 erased and source
+                            0 inactive: wrong parity 19, 20 or 16, each sharing
+                            its column of H', ERRORS_DETECTED. A wrong source 5
+                            is located (COMPLETE)
+check_one_stripe            an error confined to stripe 2 of four
+check_one_byte              a one-byte error, with and without trailers
+check_short_last_stripe     T = 272, the error in the one-beat last stripe
+check_two_same              identical error bytes at the same offsets of two
+                            segments, whose failing checks do not depend on the
+                            pivots, three blocks
+check_two_limit0            two wrong segments at retry limit 0:
+                            ERRORS_DETECTED without location
+check_two_mixed             two wrong segments with different values in one
+                            stripe, retry limits 1 to 4, peeled and inactivated
+                            patterns, held to the model's bounds where it gives
+                            them
+check_two_stripes           wrong segments in stripes 0 and 2, located one at a
+                            time in three attempts
+check_ee4                   trailers, T = 1,024: segment 9 fails its CRC and 7
+                            is wrong with a valid trailer, both in stripe 0.
+                            Retry limit 2: COMPLETE with 9 erased and 7 located.
+                            Retry limit 0: CRC_ERROR, and every trailer of a
+                            segment the attempt reads has been read
+check_located_limit0        a located error at retry limit 0: ERRORS_DETECTED
+                            in one attempt
+check_no_erasures           no erasures: every segment is read and every check
+                            is residual, then a wrong source and a wrong parity
+                            are located
+check_parity_only           parity-only loss without RESTORE_PARITY and a wrong
+                            source, which is located and written
+check_nothing_determined    a pattern that determines no erased segment but
+                            leaves residual checks, with a located error
+check_unseen                every parity erased with RESTORE_PARITY (no
+                            residual check) and a wrong source, then a pattern
+                            with residual checks in which the wrong segment's
+                            column of H' is zero: COMPLETE with the parities or
+                            sources decoded from it written wrong, as the model
+                            predicts
+check_cap_inact,            the 129th inactivation and more than 4,096 erasures
+check_cap_erasures          with a wrong segment that the kept result's
+                            residual checks locate
+check_bad_descriptor        ENCODE with CHECK, and DECODE with CHECK on an RS
+                            slot: BAD_DESCRIPTOR, no read of the block, no
+                            bitmap
+check_abort_check_pass      ABORT with 16 reads in flight in a CHECK job without
+                            erasures, whose data phase is all residual sums
+check_abort_location,       ABORT or reset once the first data phase of a
+check_reset_location        located error on the team code has ended, with
+                            nothing outstanding for 100 cycles or more: the
+                            target ends ABORTED without reading its block
+                            again, or after the reset a fresh CHECK job locates
+check_flip1_label,          single and double flip of the located segment's
+check_flip2_label           word of the check label RAM from the start of
+                            location: result unchanged with STAT_CE_PEEL, or
+                            ECC_ERROR with STAT_UE_PEEL and the block unchanged
+check_slverr_residual       SLVERR on stripe 1 of a segment that only checks
+                            without erasures hold: BUS_ERROR, block unchanged
+check_stats                 a located error, ERRORS_DETECTED at limit 0, two
+                            located errors, a clean CHECK job and a DECODE
+                            without CHECK: STAT_LOCATED,
+                            STAT_OUT_ERRORS_DETECTED, STAT_RETRIES,
+                            STAT_FAILED and STAT_JOBS, and a clear of each
+random_mix (``+check=1``)   half the binary DECODEs with CHECK, 60 % of those
+                            with a wrong segment of 1 to 16 bytes, 15 % of the
+                            wrong segments failing their CRC, on seeds 9 and 10
+                            (10 with inactivation patterns)
+==========================  =====================================================
+
+The codes ``ee1_32_16`` and ``ee2_32_16`` are written by
+``dv/gen/gen_codes.py``. Each holds the checks of its review case with a
+parity each, and the other checks hold only sources that the case does not
+erase.
+
 4 Cover points
 ==============
 
@@ -544,7 +679,25 @@ scrubber skips unwritten words and  c_scrub_during_load         scrub_unwritten
 slots being loaded
 slot lost to the scrubber during a  c_scrub_slot_lost           scrub_double
 data phase
+location with one match, no match   c_loc_one, c_loc_none,      check_one_*, check_ee1,
+and more than one match             c_loc_many                  check_ee2,
+                                                                check_two_mixed
+CHECK data phase ended early by a   c_check_early_end,          check_one_stripe,
+failing residual check, without     c_check_early_end_trailers  check_ee4
+and with trailers
+residual check failing at the       c_check_retry_limit         check_located_limit0,
+retry limit                                                     check_two_limit0
+ABORT of a CHECK job in its data    c_abort_check_pass,         check_abort_check_pass,
+phase and in location, reset in     c_abort_location,           check_abort_location,
+location                            c_reset_location            check_reset_location
 ==================================  ==========================  ====================
+
+The CHECK points are sampled on the ports of ``pen_jobq`` (``o_peel_locate``,
+``i_peel_done``, ``i_peel_loc`` and ``i_sched_res``). A location phase runs
+from ``o_peel_locate`` to ``i_peel_done``. An early end is a data phase of a
+CHECK job of more than one stripe that ends with ``check_error`` and no CRC
+failure, and it reaches the retry limit when ``attempt`` equals the retry
+limit.
 
 The cases below are not cover points, because ``pen_cover.sv`` cannot tell
 them apart on the nets between the units. Each named test builds its case
@@ -595,7 +748,36 @@ rs_decode            RS (255, 223), 32 erased, T = 1,024            150,000
 sample of 30 patterns to keep the run short under the simulator. The sample
 checks the same 99 % rate but is not the acceptance figure.
 
-5.1 Pattern shards
+5.1 CHECK decoding
+------------------
+
+The requirements set no target for DECODE with CHECK, so ``make
+top-check-cycles`` measures it and reports the figures as they are. Each
+case decodes the team code with T = 1,024 and trailers on the same memory
+model, first a DECODE without CHECK of the block and then a DECODE with
+CHECK of a copy of it. The runs are listed below.
+
+========================  ====================================================
+Run                       Case
+========================  ====================================================
+check_cycles_decode       ε = 0.40, no wrong segment
+check_cycles_located      ε = 0.40, one wrong source in stripe 0 with a valid
+                          trailer, located and decoded again
+check_cycles_no_erasures  no erasures and no wrong segment, so every check is
+                          residual and every segment is read
+========================  ====================================================
+
+Each run prints a ``MEASURE`` line with the record's cycles, attempts,
+located count and residual count, and one with the phases seen at the ports:
+the erasure bitmap read to the first segment read (structure phase), the
+first segment read to the record (data phases and everything between them),
+and the longest gap between two block reads. For a located error that gap
+holds the end of the first attempt, the location phase and the structure
+phase of the next attempt, which the ports do not separate unless the next
+attempt reads the erasure bitmap again. A figure counts only when the job
+completes as the model predicts.
+
+5.2 Pattern shards
 ------------------
 
 Every erasure pattern of ``accept_recovery`` and of the error-rate test
@@ -639,6 +821,8 @@ Target                                 Action
                                        the recovery patterns in shards
 ``make top-cer``                       the codeword error-rate table, in
                                        shards
+``make top-check-cycles``              the CHECK decoding measurements of
+                                       section 5.1
 =====================================  =======================================
 
 A test listed in ``dv/top/known_failures.list`` is run and reported as a
@@ -705,6 +889,27 @@ Where the specification leaves a choice, the testbench decides as follows.
   ``+jobs=N`` sets the stream length (36 steps by default, about two minutes
   of simulation). A fault kind not yet drawn is preferred in the second half
   of the stream.
+
+* CHECK tests place a job in its location phase by the ports alone: after
+  its first block read, the test waits until no read or write has been
+  outstanding for a given number of cycles (100 for an ABORT, 32 for a label
+  flip, up to 500 for a reset). On the team code the first attempt then has
+  ended after stripe 0, and location takes more than 2n cycles, so an ABORT
+  descriptor read 150 cycles later still finds location running. The cover
+  points ``c_abort_location`` and ``c_reset_location`` confirm the placement
+  in ``make coverage``.
+* The check label RAM is found by the fragments ``peel`` and ``u_lram`` of
+  its wrapper's path (``u_peel.u_locate.u_lram`` in the flip registry). The
+  unit specification lists the RAM (section 14) but not its instance name,
+  and its word layout is taken to be one word a variable, as section 8.9
+  describes.
+* Without trailers, the specification ends the attempt at the end of the
+  first failing stripe, and operations already issued still run. The
+  harness does not bound the reads of later stripes, because the model lists
+  them as free (``Prediction::data_reads``).
+* ``pen_regs.h`` is expected to name the new counters
+  ``PEN_STAT_LOCATED`` and ``PEN_STAT_OUT_ERRORS_DETECTED``, after the
+  pattern of the other counters.
 
 7.1 Chosen SRAM words
 ---------------------
@@ -801,17 +1006,35 @@ query               response exactly one cycle after each request, pivot and
                     section 10 of the unit specification gives them
 transform           the XOR of the accepted rows named by the transform
                     equals the model's pivot row of the column
-idle                low in the cycle after a row or test is accepted, high
-                    before each ``i_start``
+source labels       the source label of each source below the rank equals
+                    the harness's own solution of the transposed transform,
+                    zero at and above the rank and in a phase without
+                    label entries
+idle                low in the cycle after a row or test is accepted and in
+                    the cycle after a label entry, high before each
+                    ``i_start``
 reset               ready outputs low in every reset cycle, test and query
                     valids low from the second
 ==================  ==========================================================
+
+The harness finds the expected source labels without the model's transforms.
+With S the sources and P the pivot columns, the pivot rows restricted to P are
+the identity, so the transform is the inverse of S restricted to P, and the
+source labels x solve, for each pivot column p, the XOR of x[s] over the
+sources with bit p set equal to the label sum of column p. The harness solves
+this system by Gauss-Jordan elimination over GF(2). After the rows and
+tests, most cases send one to three label streams, alternating whole streams
+of columns 0 to 127 one a cycle with streams of random columns at a random
+rate, before the queries.
 
 The cases are listed below.
 
 =========================  ===================================================
 Case                       Content
 =========================  ===================================================
+labels_worked_case         rows {0,1}, {1,2} and {0,2} over 3 columns, label
+                           entries on columns 0, 1, 2 and 5, source labels
+                           compared with values worked by hand
 full_rank_*                128 columns, rank 128 from 150 and from 400 dense
                            rows, and a staircase whose every insertion
                            substitutes back into earlier pivot rows
@@ -827,6 +1050,8 @@ contention_*               rows and tests offered together every cycle
 reset_mid_*, after_reset*  reset during the rows, a phase without
                            ``i_start`` that registers a column in the first
                            cycle after reset, then one with it
+labels_full_rate*          label entries every cycle at rank 128 and at rank
+                           90 of 128
 rate_rows                  200 rows and 200 tests offered every cycle
 =========================  ===================================================
 
@@ -955,8 +1180,27 @@ Target                  Content
                         segments, reset with claims in flight, single and
                         double bit flips in the CRC value, a double bit flip
                         in a stale stripe-state word, CRC across one-beat
-                        last stripes in RS order, and a CRC failure on the
-                        last read with the check trailing the read data
+                        last stripes in RS order, a CRC failure on the
+                        last read with the check trailing the read data, and
+                        an abort that meets a beat waiting in the CRC head
+                        register for its CRC-value read. For TEST: zero and
+                        non-zero slots, one non-zero bit in the first, a
+                        middle or the last word, short last stripes over
+                        stale words, failures in two of four stripes, TESTs
+                        right behind updates of their slot, poisoned words,
+                        TESTs at one word a cycle among SLOTs and FETCHes,
+                        abort with TESTs queued, random programs with TESTs.
+                        The operation port closed in every reset cycle, from
+                        idle and in mid-traffic, and an operation offered
+                        from the first cycle after reset taken and executed
+``make test-inact``     ``pen_inact`` label array against a model of the
+                        commands of section 9 of the unit specification:
+                        a worked case, LABELs next to an LSEND, a start that
+                        clears the array, an LSEND behind rows held by
+                        ``pen_dense``, corrected and uncorrectable vectors
+                        with the error flag and SEC-DED events, random
+                        programs of every command with random readiness of
+                        ``pen_dense``, and reset in mid-stream
 ``make test-regs``      ``pen_regs``: reset values, the register map of the
                         interface specification, every statistics counter
                         saturating at 0xFFFFFFFF (``saturate_each``), the
@@ -973,6 +1217,96 @@ Target                  Content
                         pending
 ``make test-model``     the reference model: record fields, structure phases
                         against the rank rule with galois, RS root and
-                        systematic tables, capacity rules
+                        systematic tables, capacity rules, and CHECK
+                        decoding (section 12)
 ``make test-top``       the top-level tests of sections 2 to 5
 ======================  ======================================================
+
+12 Reference model of CHECK decoding
+====================================
+
+The model forms the residual parity-check matrix H' of each attempt by its
+own Gauss-Jordan elimination of the erased columns (``residual_info`` in
+``dv/model/pen_model_check.cpp``), without the decoding program. Row r of H'
+is a check that is not one of the model's pivots plus the pivot rows that
+cancel its erased variables, and it carries that check's label. Under a
+capacity flag the system holds only the checks whose erased variables plain
+peeling resolves. The engine's H' can be another basis of the same row
+space, because its pivots follow the peeling order. ``residual_info_pivots``
+gives H' in the basis that a given pivot set fixes, so a unit testbench that
+reads the record and the dense pivot sources of ``pen_peel`` gets the
+engine's own label sums.
+
+The predictions below hold in every basis, and the model makes only these.
+
+* A stripe fails when some byte of it gives a non-zero syndrome, so the
+  first failing stripe and the detection of any error pattern are exact.
+* A segment is located when every non-zero bit-plane syndrome of the first
+  failing stripe is one vector s and exactly one received segment has s as
+  its column. A single wrong segment, or several with equal error bytes at
+  the same offsets, are predicted so.
+* The model also locates by label sums in its own basis, as the
+  specification defines it, and marks the prediction inexact where the two
+  disagree (a label collision in its basis).
+
+Where the stripe holds more than one distinct syndrome and a retry is left,
+the failing set depends on the basis and ``Prediction::check.exact`` is
+clear. ``check.outcomes``, ``check.may_write`` and
+``check.wrong_write_possible`` then bound every run. The model visits every
+location the engine could make (any received segment with a non-zero
+column) while at most 400 erased sets are needed, and ``check.bounded`` is
+set. Past that it uses the rule that erasing a set S of received segments
+hides the errors exactly when every syndrome of the block lies in the span
+of the columns of S, and searches the sets S of at most the remaining retries
+that do not hold every wrong segment. That search covers at most 300,000
+sets and assumes that the job stays below both capacity limits, with a
+margin of four inactivations a located segment. Otherwise wrong writes are
+reported as possible.
+
+The model decodes the memory as it is, errors included. Every predicted
+payload and trailer carries ``correct``, which is set when its value equals
+the decode of the same erased set with the injected errors taken out
+(``Faults::segment_errors``). ``check.errors`` gives each injected error its
+detectability by the first attempt's H' and its fate (erased, CRC failure,
+located, unseen at commit, present at ERRORS_DETECTED).
+
+``make model-cer`` also prints, for each erasure probability, the mean
+residual count of the team code and the fractions of received segments whose
+single error is seen and located, from 20 patterns a point. It gave a mean
+of 205.2 residual checks at 0.40, with every single error located up to 0.42.
+
+The self-test checks the cases below, and ``dv/check/check_galois.py``
+recomputes, for 63 dumped erased sets, the residual count, the row space of
+H' as the left null space of the erased columns applied to the received
+ones, the detectable and locatable segments and every label sum.
+
+=========================  ===================================================
+Case                       Content
+=========================  ===================================================
+labels and formats         λ(0) and λ(1), every label of 16,384 checks
+                           distinct and not zero, the CHECK bit, the record
+                           fields, ENCODE with CHECK and CHECK on an RS slot
+review case EE1            rank 1 short, c0 + c1 + c2 residual on segments 3
+                           to 6, an error on segment 3 detected
+review case EE2            segments 6 and 7 share their column in the model's
+                           basis and in the structure phase's, so an error on
+                           6 ends ERRORS_DETECTED with nothing located
+single errors              five codes of 32 to 256 segments: located segments
+                           decode as if erased, shared columns end
+                           ERRORS_DETECTED, unseen errors commit, and the
+                           structure phase's basis locates the same segments
+residual values            each row of H' equals the plain sum of its check
+                           over the block that the model's pivots decode
+no skipped data phase      no erasures, parity lost without RESTORE_PARITY and
+                           nothing determined, with and without an error
+unseen errors              no residual check: parity written wrong and flagged
+two errors                 detection at retry limit 0, bounds with retries,
+                           equal errors by the XOR of their columns, errors
+                           in different stripes located one an attempt
+CRC first                  a CRC failure and a hidden error in stripe 0, retry
+                           limits 0, 1 and 2, and read errors before and after
+                           a failing stripe
+capacity                   the 129th inactivation and more than 4,096 erasures:
+                           the narrower residual count, unseen and located
+                           errors
+=========================  ===================================================

@@ -136,8 +136,10 @@ module pen_top
   job_t                                   job;
   logic                                   datapath_abort;
   logic                                   peel_start;
+  logic                                   peel_locate;
   logic                                   peel_done;
   peel_sum_t                              peel_sum;
+  loc_res_t                               peel_loc;
   logic                                   sched_start;
   phase_e                                 sched_phase;
   logic                                   sched_failed;
@@ -198,6 +200,9 @@ module pen_top
   dense_test_t                            dense_res;
   logic       [INACT_W-1:0]               dense_rank;
   logic                                   dense_idle;
+  logic                                   label_valid;
+  logic       [COL_W-1:0]                 label_col;
+  logic       [LABEL_W-1:0]               label_value;
   logic                                   dq_valid;
   logic       [COL_W-1:0]                 dq_index;
   logic                                   dq_rsp_valid;
@@ -215,6 +220,9 @@ module pen_top
   xres_t                                  xeng_res;
   logic                                   crc_fail_valid;
   logic       [IDX_W-1:0]                 crc_fail_seg;
+  logic                                   check_failed;
+  logic                                   chk_fail_valid;
+  logic       [IDX_W-1:0]                 chk_fail_check;
 
   // SEC-DED events
   logic       [ECC_SRCS-1:0][ECC_CNT_W-1:0] ecc_ce;
@@ -290,8 +298,10 @@ module pen_top
     .o_job            (job),
     .o_abort          (datapath_abort),
     .o_peel_start     (peel_start),
+    .o_peel_locate    (peel_locate),
     .i_peel_done      (peel_done),
     .i_peel_sum       (peel_sum),
+    .i_peel_loc       (peel_loc),
     .o_gfinv_start    (gfinv_start),
     .i_gfinv_done     (gfinv_done),
     .i_gfinv_res      (gfinv_res),
@@ -447,6 +457,10 @@ module pen_top
     .o_rd_rsp_ready  (rd_rsp_ready[RDP_ERAS]),
     .i_crc_fail_valid(crc_fail_valid),
     .i_crc_fail_seg  (crc_fail_seg),
+    .i_locate        (peel_locate),
+    .o_loc           (peel_loc),
+    .i_chk_fail_valid(chk_fail_valid),
+    .i_chk_fail_check(chk_fail_check),
     .o_col_req_valid (col_req_valid),
     .o_col_req       (col_req),
     .i_col_req_ready (col_req_ready),
@@ -546,6 +560,9 @@ module pen_top
     .o_test_vec   (dense_test_vec),
     .o_test_tag   (dense_test_tag),
     .i_test_ready (dense_test_ready),
+    .o_lab_valid  (label_valid),
+    .o_lab_col    (label_col),
+    .o_lab        (label_value),
     .i_dense_idle (dense_idle),
     .o_idle       (inact_idle),
     .o_err        (inact_err),
@@ -572,6 +589,9 @@ module pen_top
     .o_test         (dense_res),
     .o_rank         (dense_rank),
     .o_idle         (dense_idle),
+    .i_lab_valid    (label_valid),
+    .i_lab_col      (label_col),
+    .i_lab          (label_value),
     .i_dq_valid     (dq_valid),
     .i_dq_index     (dq_index),
     .o_dq_rsp_valid (dq_rsp_valid),
@@ -644,6 +664,9 @@ module pen_top
     .o_res           (xeng_res),
     .o_crc_fail_valid(crc_fail_valid),
     .o_crc_fail_seg  (crc_fail_seg),
+    .o_check_failed  (check_failed),
+    .o_chk_fail_valid(chk_fail_valid),
+    .o_chk_fail_check(chk_fail_check),
     .o_rd_req_valid  (rd_req_valid[RDP_DATA]),
     .o_rd_req        (rd_req[RDP_DATA]),
     .i_rd_req_ready  (rd_req_ready[RDP_DATA]),
@@ -669,5 +692,14 @@ module pen_top
   a_var_port_one_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(sched_var_req_valid && gfinv_var_req_valid));
+
+  // CHECK decoding of binary profiles only
+  a_locate_check_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    peel_locate |-> job.flags.check && (job.kind == KIND_BINARY));
+
+  a_check_fail_check_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chk_fail_valid |-> job.flags.check && (job.kind == KIND_BINARY));
 
 endmodule

@@ -29,6 +29,11 @@ module pen_xeng
     output logic             o_crc_fail_valid,
     output logic [IDX_W-1:0] o_crc_fail_seg,
 
+    // residual checks that failed a TEST
+    output logic             o_check_failed,
+    output logic             o_chk_fail_valid,
+    output logic [IDX_W-1:0] o_chk_fail_check,
+
     // data read port
     output logic    o_rd_req_valid,
     output rd_req_t o_rd_req,
@@ -64,6 +69,7 @@ module pen_xeng
   logic op_accept;
   logic p0_free;
   logic p0_load;
+  logic port_open_r;
   logic skid_valid_r;
   xop_t skid_op_r;
   xop_t in_op;
@@ -71,11 +77,22 @@ module pen_xeng
 
   // Ready is taken from registers only, to keep the fence compare and the
   // claim result off the path to the port. An operation that arrives while
-  // the intake register is held waits here and closes the port.
-  assign o_op_ready = !skid_valid_r && !end_seen_r;
+  // the intake register is held waits here and closes the port. The reset
+  // input closes the port in the first cycle of a reset, before the registers
+  // have seen it.
+  assign o_op_ready = port_open_r && i_rst_n && !skid_valid_r && !end_seen_r;
   assign op_accept  = o_op_ready && i_op_valid;
   assign p0_load    = p0_free && (skid_valid_r || op_accept);
   assign in_op      = skid_valid_r ? skid_op_r : i_op;
+
+  // port closed in reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_open_r <= 1'b0;
+    end else begin
+      port_open_r <= 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -387,21 +404,28 @@ module pen_xeng
   // Execution
   // ==========================================================================
 
-  logic                 crc_beat_valid;
-  logic                 crc_beat_ready;
-  logic                 gather_beat_room;
-  logic                 gather_cmd_room;
-  logic                 gather_reserve_beat;
-  logic                 gather_reserve_cmd;
-  logic                 gather_valid;
-  logic    [DATA_W-1:0] gather_data;
-  logic                 gather_bad;
-  logic                 gather_first;
-  logic                 gather_last;
-  wr_req_t              gather_cmd;
-  logic                 at_end;
-  logic    [       2:0] exec_ce;
-  logic    [       2:0] exec_ue;
+  logic                   crc_beat_valid;
+  logic                   crc_beat_ready;
+  logic                   gather_beat_room;
+  logic                   gather_cmd_room;
+  logic                   gather_reserve_beat;
+  logic                   gather_reserve_cmd;
+  logic                   gather_valid;
+  logic    [  DATA_W-1:0] gather_data;
+  logic                   gather_bad;
+  logic                   gather_first;
+  logic                   gather_last;
+  wr_req_t                gather_cmd;
+  logic                   at_end;
+  logic    [         2:0] exec_ce;
+  logic    [         2:0] exec_ue;
+
+  // TEST results
+  logic                   test_valid;
+  logic                   test_nonzero;
+  logic                   test_bad;
+  logic    [   IDX_W-1:0] test_check;
+  logic    [STRIPE_W-1:0] test_stripe;
 
   pen_xeng_exec #(
       .DEPTH(QUEUE_DEPTH)
@@ -430,6 +454,11 @@ module pen_xeng
       .o_gather_first       (gather_first),
       .o_gather_last        (gather_last),
       .o_gather_cmd         (gather_cmd),
+      .o_test_valid         (test_valid),
+      .o_test_nonzero       (test_nonzero),
+      .o_test_bad           (test_bad),
+      .o_test_check         (test_check),
+      .o_test_stripe        (test_stripe),
       .o_at_end             (at_end),
       .o_ecc_ce             (exec_ce),
       .o_ecc_ue             (exec_ue)
@@ -566,6 +595,56 @@ module pen_xeng
   // An abort stops the phase as an error does, without an error flag
   assign error = bus_error_r || ecc_error_r || aborted_r;
 
+  // ==========================================================================
+  // Residual check results
+  // ==========================================================================
+
+  logic                phase_start;
+  logic                test_fail;
+  logic                check_failed_r;
+  logic [STRIPE_W-1:0] fail_stripe_r;
+  logic                chk_fail_valid_r;
+  logic [   IDX_W-1:0] chk_fail_check_r;
+
+  // A TEST that read a poisoned word, or that ends after an error, is not
+  // reported, because the phase fails anyway
+  assign phase_start = op_accept && !phase_open_r;
+  assign test_fail   = test_valid && test_nonzero && !test_bad && !error;
+
+  // The flag is held past done until the next phase takes its first operation
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || phase_start) begin
+      check_failed_r <= 1'b0;
+    end else if (test_fail) begin
+      check_failed_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (test_fail && !check_failed_r) begin
+      fail_stripe_r <= test_stripe;
+    end
+  end
+
+  // only failures of the first failing stripe go to location
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_fail_valid_r <= 1'b0;
+    end else begin
+      chk_fail_valid_r <= test_fail && (!check_failed_r || test_stripe == fail_stripe_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (test_fail) begin
+      chk_fail_check_r <= test_check;
+    end
+  end
+
+  assign o_check_failed = check_failed_r;
+  assign o_chk_fail_valid = chk_fail_valid_r;
+  assign o_chk_fail_check = chk_fail_check_r;
+
   assign drained = at_end && rd_out_r == 0 && !rd_valid_r && wr_out_r == 0 && crc_idle &&
       gather_send_idle && !o_wr_req_valid && (error || gather_idle) && !done_r;
   assign phase_flush = drained;
@@ -580,7 +659,7 @@ module pen_xeng
         res_r <= '{
             crc_error: crc_failures_r != 0 || crc_fail,
             crc_failures: crc_failures_r + CNT_W'(crc_fail),
-            check_error: 1'b0,
+            check_error: check_failed_r,
             bus_error: bus_error_r,
             ecc_error: ecc_error_r && !bus_error_r
         };
@@ -608,7 +687,13 @@ module pen_xeng
 
   a_quiet_after_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_rd_req_valid && !o_wr_req_valid &&
-                   !o_wr_beat_valid && !o_done);
+                   !o_wr_beat_valid && !o_done && !o_chk_fail_valid && !o_check_failed);
+
+  a_op_port_closed_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_op_ready);
+
+  a_op_port_closed_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_op_ready);
 
   a_rd_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -692,6 +777,46 @@ module pen_xeng
   a_intake_empty_at_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     phase_flush |-> !p0_valid_r && !skid_valid_r);
+
+  // Residual check results
+  a_chk_fail_flagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_chk_fail_valid |-> o_check_failed);
+
+  a_chk_fail_pulse_from_test :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_chk_fail_valid |-> $past(test_fail));
+
+  a_first_fail_reported :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    test_fail && !check_failed_r |=> o_check_failed && o_chk_fail_valid && o_chk_fail_check == $past(
+      test_check
+  ));
+
+  a_later_stripe_silent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    test_valid && check_failed_r && test_stripe != fail_stripe_r |=> !o_chk_fail_valid);
+
+  // A poisoned word has always raised the phase error by the time its TEST
+  // ends, because the read error behind the poison is counted first
+  a_poison_has_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) test_valid && test_bad |-> error);
+
+  a_poisoned_test_silent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    test_valid && (test_bad || error) |=> !o_chk_fail_valid);
+
+  a_check_failed_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_check_failed && !phase_start |=> o_check_failed);
+
+  a_check_failed_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_check_failed && !test_fail |=> !o_check_failed);
+
+  a_check_error_at_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> o_res.check_error == o_check_failed);
+
+  a_test_result_before_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) test_valid |-> !drained);
 
 `ifndef SYNTHESIS
   // assertion helpers, never synthesized
