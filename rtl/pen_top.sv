@@ -645,7 +645,8 @@ module pen_top
     .o_op            (op),
     .i_op_ready      (op_ready),
     .i_xdone         (xeng_done),
-    .i_xres          (xeng_res)
+    .i_xres          (xeng_res),
+    .i_check_failed  (check_failed)
   );
 
   // ==========================================================================
