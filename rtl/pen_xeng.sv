@@ -779,6 +779,11 @@ module pen_xeng
     phase_flush |-> !p0_valid_r && !skid_valid_r);
 
   // Residual check results
+  a_test_shape :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p0_valid_r && p0_op_r.kind == XOP_TEST |-> !p0_op_r.chain && !chained_r &&
+        p0_op_r.beats != 0 && p0_op_r.beats <= BEATS_W'(STRIPE_BEATS));
+
   a_chk_fail_flagged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_chk_fail_valid |-> o_check_failed);
 
