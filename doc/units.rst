@@ -1372,18 +1372,18 @@ TEST is then not reported.
 
 The first failing TEST of a phase sets ``o_check_failed`` and keeps its
 ``stripe``. Both are cleared in the cycle of ``o_done``, so the flag is low
-when the next phase starts, and ``o_res.check_error`` keeps the result. Each failing TEST of
-that same stripe pulses ``o_chk_fail_valid`` for one cycle with the check in
-``o_chk_fail_check``, in program order, at most one a cycle. A failing TEST of
-a later stripe is not reported. ``o_res.check_error`` is set at END when a
-TEST failed.
+when the next phase starts, and ``o_res.check_error`` keeps the result. Each
+failing TEST of that same stripe pulses ``o_chk_fail_valid`` for one cycle
+with the check in ``o_chk_fail_check``, in program order, at most one a cycle.
+A failing TEST of a later stripe is not reported. ``o_res.check_error`` is set
+at END when a TEST failed.
 
 A report follows the read of the TEST's last word by four cycles, and
-``o_check_failed`` rises in the cycle of the first report. The flag holds past
-``o_done`` and is cleared in the cycle after the next phase's first operation
-is taken. Every report comes at least one cycle before ``o_done``. A TEST that
-completes after an error or an abort of the phase is not reported, and
-``check_error`` then counts only the TESTs reported before. The ports are
+``o_check_failed`` rises in the cycle of the first report. The flag is still
+high in the cycle of ``o_done``, equal to ``o_res.check_error``, and is low
+from the next cycle. Every report comes at least one cycle before ``o_done``.
+A TEST that completes after an error or an abort of the phase is not reported,
+and ``check_error`` then counts only the TESTs reported before. The ports are
 listed below.
 
 =================  ====  ============  ==========================================

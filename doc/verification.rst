@@ -984,7 +984,11 @@ Target                  Content
                         stale words, failures in two of four stripes, TESTs
                         right behind updates of their slot, poisoned words,
                         TESTs at one word a cycle among SLOTs and FETCHes,
-                        abort with TESTs queued, random programs with TESTs.
+                        abort with TESTs queued, random programs with TESTs,
+                        ``o_check_failed`` low from the cycle after
+                        ``o_done`` with a failing phase followed by a failing
+                        and a clean one, each offered in and after the cycle
+                        of ``o_done``.
                         The operation port closed in every reset cycle, from
                         idle and in mid-traffic, and an operation offered
                         from the first cycle after reset taken and executed

@@ -599,7 +599,6 @@ module pen_xeng
   // Residual check results
   // ==========================================================================
 
-  logic                phase_start;
   logic                test_fail;
   logic                check_failed_r;
   logic [STRIPE_W-1:0] fail_stripe_r;
@@ -608,21 +607,17 @@ module pen_xeng
 
   // A TEST that read a poisoned word, or that ends after an error, is not
   // reported, because the phase fails anyway
-  assign phase_start = op_accept && !phase_open_r;
-  assign test_fail   = test_valid && test_nonzero && !test_bad && !error;
+  assign test_fail = test_valid && test_nonzero && !test_bad && !error;
 
-  // The flag is held past done until the next phase takes its first operation
+  // Cleared with done, so that the next phase starts with the flag low while
+  // o_res keeps check_error
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || phase_start) begin
+    if (!i_rst_n || done_r) begin
       check_failed_r <= 1'b0;
-    end else if (test_fail) begin
+      fail_stripe_r  <= '0;
+    end else if (test_fail && !check_failed_r) begin
       check_failed_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (test_fail && !check_failed_r) begin
-      fail_stripe_r <= test_stripe;
+      fail_stripe_r  <= test_stripe;
     end
   end
 
@@ -811,7 +806,11 @@ module pen_xeng
 
   a_check_failed_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_check_failed && !phase_start |=> o_check_failed);
+    o_check_failed && !o_done |=> o_check_failed);
+
+  a_check_failed_low_after_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_done |=> !o_check_failed && fail_stripe_r == '0);
 
   a_check_failed_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -309,6 +309,7 @@ struct Harness {
   bool check_failed_at_done = false;
   bool in_phase = false;
   bool check_failed_high = false;
+  bool done_last = false;  // o_done in the cycle before
   uint64_t first_op_cycle = 0;
   uint64_t op_fires = 0;
 
@@ -416,6 +417,7 @@ struct Harness {
     op_driving = false;
     in_phase = false;
     check_failed_high = false;
+    done_last = false;
   }
 
   void clock() {
@@ -488,21 +490,21 @@ struct Harness {
       crc_fail_segs.push_back(static_cast<int>(top->o_crc_fail_seg));
       crc_fail_cycles.push_back(cycle);
     }
-    // o_check_failed is cleared when a phase takes its first operation, rises
-    // with the first report and holds until the next phase
+    // o_check_failed rises with the first report of a phase, is still high
+    // with o_done and is low from the cycle after o_done
     if (op_fire && !in_phase) {
       in_phase = true;
       first_op_cycle = cycle;
-      check_failed_high = false;
-      if (top->o_check_failed) violation("o_check_failed not cleared by the first operation of a phase");
-    } else if (in_phase) {
-      if (top->o_check_failed && !check_failed_high) {
-        check_failed_high = true;
-        if (!top->o_chk_fail_valid) violation("o_check_failed rose without a report");
-      } else if (!top->o_check_failed && check_failed_high) {
-        violation("o_check_failed fell within a phase");
-      }
     }
+    if (top->o_check_failed && done_last) violation("o_check_failed high in the cycle after o_done");
+    if (top->o_check_failed && !check_failed_high) {
+      check_failed_high = true;
+      if (!top->o_chk_fail_valid) violation("o_check_failed rose without a report");
+    } else if (!top->o_check_failed && check_failed_high) {
+      check_failed_high = false;
+      if (!done_last) violation("o_check_failed fell before o_done");
+    }
+    done_last = top->o_done;
     if (top->o_chk_fail_valid) {
       if (!top->o_check_failed) violation("a failing check reported without o_check_failed");
       chk_fail_checks.push_back(static_cast<int>(top->o_chk_fail_check));
@@ -2163,8 +2165,8 @@ Result test_check_short_stripe(Harness& h) {
 }
 
 // TESTs of four stripes with failures in two: only the first failing stripe
-// is reported, and o_check_failed holds past done until the next phase,
-// which is clean
+// is reported, o_check_failed is low from the cycle after done, and the next
+// phase is clean
 Result test_check_stripes(Harness& h) {
   h.begin(73);
   RefModel ref(h.mem);
@@ -2188,12 +2190,12 @@ Result test_check_stripes(Harness& h) {
       ok = false;
       detail = "test setup: model's first failing stripe " + std::to_string(ref.first_fail_stripe);
     }
-    // held after done
+    // low between phases
     for (int i = 0; ok && i < 20; i++) {
       h.step();
-      if (!h.top->o_check_failed) {
+      if (h.top->o_check_failed) {
         ok = false;
-        detail = "o_check_failed dropped between phases";
+        detail = "o_check_failed high " + std::to_string(i + 1) + " cycles after o_done";
       }
     }
     if (!ok) {
@@ -2202,7 +2204,7 @@ Result test_check_stripes(Harness& h) {
     }
   }
 
-  // a clean phase clears the flag with its first operation
+  // a clean phase after them
   if (ok) {
     std::vector<Op> clean;
     for (int c = 0; c < 4; c++) {
@@ -2554,6 +2556,99 @@ Result test_random_checks(Harness& h, uint64_t seed) {
 }
 
 // ============================================================================
+// o_check_failed across phases
+// ============================================================================
+
+// TESTs of four stripes of four checks, failing in the listed stripes
+std::vector<Op> stripes_program(const std::vector<int>& failing_stripes, int check_base) {
+  std::vector<Op> prog;
+  for (int stripe = 0; stripe < 4; stripe++) {
+    bool failing = std::count(failing_stripes.begin(), failing_stripes.end(), stripe) != 0;
+    for (int c = 0; c < 4; c++) {
+      int slot = 16 + 4 * stripe + c;
+      uint64_t a = SRC_BASE + uint64_t(4 * stripe + c) * 256;
+      prog.push_back(make_fetch(a, 16, one_lane(slot, true)));
+      prog.push_back(make_fetch(failing && c != 2 ? a + 0x4000 : a, 16, one_lane(slot, false)));
+      prog.push_back(make_test(slot, 16, check_base + 4 * stripe + c, stripe));
+    }
+  }
+  prog.push_back(make_end());
+  return prog;
+}
+
+// Runs a phase whose first operation is offered `delay` cycles after the
+// cycle of the last o_done, and fails if o_check_failed is high in any cycle
+// from the one after o_done to the phase's first report
+bool run_after_done(Harness& h, RefModel& ref, const std::vector<Op>& prog, int delay, std::string& detail) {
+  ref.new_phase();
+  ref.run_program(prog);
+  h.chk_fail_checks.clear();
+  h.chk_fail_cycles.clear();
+  h.done = false;
+  int stale = 0;
+  uint64_t start = h.cycle;
+  for (int i = 0; !h.done; i++) {
+    if (i == delay) {
+      for (const Op& op : prog) h.ops.push_back(op);
+    }
+    h.step();
+    if (h.top->o_check_failed && h.chk_fail_cycles.empty()) stale++;
+    if (h.cycle - start > WATCHDOG) {
+      h.violation("cycle watchdog expired");
+      break;
+    }
+  }
+  bool ok = finish(h, detail) && compare_memory(h, ref, detail) && check_reports(h, ref, detail);
+  if (ok && (h.res_bus_error || h.res_ecc_error || h.res_crc_error)) {
+    ok = false;
+    detail = "unexpected error in the result";
+  }
+  if (ok && stale != 0) {
+    ok = false;
+    detail = "o_check_failed high in " + std::to_string(stale) + " cycles before the phase's first report";
+  }
+  return ok;
+}
+
+// A phase failing in stripe 2, then one failing in stripes 0 and 2, then a
+// clean one, and again the failing and the clean phase. Each phase after the
+// first is offered in the cycle after o_done, the earliest start of
+// pen_sched, and then in the cycle of o_done, where the port is already open.
+// The flag is low from the cycle after o_done, the second phase reports its
+// own stripe 0 only, and a clean phase reports check_error 0.
+Result test_check_flag_cleared(Harness& h) {
+  h.begin(83);
+  h.op_gap_pct = 0;
+  RefModel ref(h.mem);
+  std::string detail;
+  bool ok = run_checked(h, ref, stripes_program({2}, 0), detail);
+  if (ok && !h.check_failed_at_done) {
+    ok = false;
+    detail = "test setup: the first phase did not fail";
+  }
+  for (int delay : {1, 0}) {
+    std::string when = delay ? "offered after o_done: " : "offered with o_done: ";
+    if (ok) {
+      ok = run_after_done(h, ref, stripes_program({0, 2}, 100), delay, detail);
+      if (ok && (ref.first_fail_stripe != 0 || ref.reported_checks.size() != 3)) {
+        ok = false;
+        detail = "test setup: model's first failing stripe " + std::to_string(ref.first_fail_stripe);
+      }
+      if (!ok) detail = when + "failing phase: " + detail;
+    }
+    if (ok) {
+      ok = run_after_done(h, ref, stripes_program({}, 200), delay, detail);
+      if (ok && (h.res_check_error || ref.check_error)) {
+        ok = false;
+        detail = "check_error set";
+      }
+      if (!ok) detail = when + "clean phase: " + detail;
+    }
+  }
+  return {"o_check_failed low from the cycle after o_done, then failing and clean phases", ok, detail};
+}
+
+// ============================================================================
 // Reset of the operation port
 // ============================================================================
 
@@ -2808,6 +2903,7 @@ int main(int argc, char** argv) {
   results.push_back(test_check_rate(h, test_rate));
   results.push_back(test_check_abort(h));
   for (uint64_t seed : {5, 6, 7}) results.push_back(test_random_checks(h, seed));
+  results.push_back(test_check_flag_cleared(h));
 
   int passed = 0;
   int failed = 0;
