@@ -1229,7 +1229,11 @@ A chain whose every group is a clear (each valid lane has coefficient 0 and
 SLOT chain of clears reads no bank word, and the targets are written with
 zeros. In a chain with any other group the source is read and checked as
 usual. A FETCH chain issues its read when its first such group is accepted,
-and a FETCH with ``crc`` is always read.
+and a FETCH with ``crc`` is always read. This includes a FETCH with ``crc``
+and no valid lane, which ``pen_sched`` issues to complete the stripes after a
+failing TEST (section 12.7). It makes its claim and CRC check as in section
+13.2, with the trailer compare on the first read of a last stripe, and its
+beats take one cycle each and are applied to no slot.
 
 13.2 CRC
 --------

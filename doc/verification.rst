@@ -988,7 +988,12 @@ Target                  Content
                         ``o_check_failed`` low from the cycle after
                         ``o_done`` with a failing phase followed by a failing
                         and a clean one, each offered in and after the cycle
-                        of ``o_done``.
+                        of ``o_done``. FETCHes with ``crc`` and no valid lane
+                        over every stripe of some segments, among ordinary
+                        FETCHes of others, with good and bad trailers: the
+                        failed segments, every beat read and every slot
+                        against the model, and read timing equal to the same
+                        program with one lane on each.
                         The operation port closed in every reset cycle, from
                         idle and in mid-traffic, and an operation offered
                         from the first cycle after reset taken and executed

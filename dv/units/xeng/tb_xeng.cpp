@@ -111,6 +111,7 @@ struct RefModel {
   std::vector<int> reported_checks;  // failing TESTs of the first failing stripe
   std::map<int, int> trailer_reads;  // by segment, over the attempt
   uint64_t read_beats = 0;
+  std::map<uint64_t, int> beat_reads;  // reads of each beat address
 
   explicit RefModel(const std::vector<uint8_t>& image) : mem(image), crc_state(64) {}
 
@@ -155,7 +156,10 @@ struct RefModel {
       Beat src = head.kind == FETCH ? read(head.addr + uint64_t(b) * BEAT) : slot[head.src_slot][b];
       for (const Op& op : chain) apply(src, op.grp, b);
     }
-    if (head.kind == FETCH) read_beats += uint64_t(head.beats);
+    if (head.kind == FETCH) {
+      read_beats += uint64_t(head.beats);
+      for (int b = 0; b < head.beats; b++) beat_reads[head.addr + uint64_t(b) * BEAT]++;
+    }
     if (head.kind == FETCH && head.crc) {
       CrcState& st = crc_state[head.seg];
       if (st.next == head.stripe) {
@@ -166,6 +170,7 @@ struct RefModel {
         if (head.last_stripe) {
           trailer_reads[head.seg]++;
           read_beats++;
+          beat_reads[head.addr + uint64_t(head.beats) * BEAT]++;
           const uint8_t* t = &mem[head.addr + uint64_t(head.beats) * BEAT];
           uint32_t stored = uint32_t(t[0]) << 24 | uint32_t(t[1]) << 16 | uint32_t(t[2]) << 8 | t[3];
           if (stored != crc) {
@@ -2649,6 +2654,167 @@ Result test_check_flag_cleared(Harness& h) {
 }
 
 // ============================================================================
+// FETCHes with crc and no valid lane
+// ============================================================================
+
+constexpr int LANELESS_SEGS = 12;
+const std::vector<int> LANELESS_CORRUPT = {2, 6, 9};
+
+// No valid lane, and on a random half slot, load and coefficient fields of
+// a well-formed group, which must be ignored
+Group no_lane(std::mt19937_64& r) {
+  Group g;
+  if (r() % 2) {
+    g.load = int(r() % 16);
+    for (int l = 0; l < LANES; l++) {
+      g.slot[l] = LANES * int(r() % (SLOTS / LANES)) + l;
+      g.coef[l] = 1 + int(r() % 255);
+    }
+  }
+  return g;
+}
+
+// The stripes after a failing stripe 0 under TRAILERS. Segments 0 to 3 are
+// read by lane-less FETCHes only, 4 to 7 from stripe 1 on, and 8 to 11 by
+// ordinary FETCHes, one of them chained, throughout. Each stripe adds plain
+// FETCHes and two later reads of a claimed stripe, and stripe 0 ends with a
+// failing TEST. With `lanes` each lane-less group gets one lane instead, so
+// that the program is the timing reference of the lane-less one.
+std::vector<Op> laneless_program(bool lanes) {
+  std::mt19937_64 r(61);
+  std::vector<Op> prog;
+  for (int stripe = 0; stripe < STRIPES; stripe++) {
+    std::vector<std::vector<Op>> units;
+    for (int s = 0; s < LANELESS_SEGS; s++) {
+      bool laneless = s < 4 || (s < 8 && stripe > 0);
+      Group g = no_lane(r);
+      if (!laneless) {
+        g = one_lane(s, stripe == 0);
+      } else if (lanes) {
+        g = one_lane(48 + s, true);
+      }
+      Op head = crc_fetch(s, stripe, g, s == 9);
+      std::vector<Op> unit{head};
+      if (s == 9) unit.push_back(make_group(head, one_lane(32 + s, true, 3), false));
+      units.push_back(unit);
+    }
+    for (int k = 0; k < 4; k++) {
+      units.push_back({make_fetch(SRC_BASE + (r() % 64) * 256, 16, one_lane(56 + k, true))});
+    }
+    std::shuffle(units.begin(), units.end(), r);
+    for (const auto& unit : units) prog.insert(prog.end(), unit.begin(), unit.end());
+
+    // later reads: segment 1 without a lane, segment 3 with one
+    Group again = no_lane(r);
+    prog.push_back(crc_fetch(1, stripe, lanes ? one_lane(49, true) : again));
+    prog.push_back(crc_fetch(3, stripe, one_lane(44, true)));
+    if (stripe == 0) prog.push_back(make_test(8, 16, 500, 0));
+  }
+  for (int s = 0; s < SLOTS; s++) prog.push_back(make_store(s, OUT_BASE + uint64_t(s) * 256, 16));
+  prog.push_back(make_end());
+  return prog;
+}
+
+// Lane-less FETCHes against the model, with good and bad trailers: claims,
+// trailer compares and reads of every beat as for any FETCH with crc, no
+// slot changed, and the same timing as the program with a lane on each
+Result test_laneless_fetch(Harness& h) {
+  std::string detail;
+  bool ok = true;
+  std::vector<std::pair<uint64_t, uint64_t>> trace[2];
+  uint64_t span[2] = {0, 0};
+  for (int run = 0; run < 2 && ok; run++) {
+    bool lanes = run == 1;
+    h.begin(62);
+    write_segments(h.mem, LANELESS_SEGS, PAYLOAD, -1);
+    for (int s : LANELESS_CORRUPT) h.mem[seg_base(s) + uint64_t(PAYLOAD) * BEAT + 1] ^= 0x40;
+    h.top->i_trailers = 1;
+    RefModel ref(h.mem);
+    ref.trailers = true;
+    std::vector<Op> fill;
+    for (int s = 0; s < SLOTS; s++) fill.push_back(make_fetch(SRC_BASE + uint64_t(s) * 256, 16, one_lane(s, true)));
+    fill.push_back(make_end());
+    ok = run_checked(h, ref, fill, detail);
+
+    std::vector<Op> prog = laneless_program(lanes);
+    ref.new_attempt();
+    ref.beat_reads.clear();
+    ref.run_program(prog);
+    h.beat_reads.clear();
+    h.req_beats = 0;
+    h.crc_fail_segs.clear();
+    h.chk_fail_checks.clear();
+    h.rsp_log.clear();
+    h.log_rsp = true;
+    uint64_t start = h.cycle;
+    bool ran = ok && h.run_phase(prog);
+    ok = ok && finish(h, detail) && ran && compare_memory(h, ref, detail) && check_reports(h, ref, detail);
+    h.log_rsp = false;
+    span[run] = h.done_cycle - start;
+    for (const auto& beat : h.rsp_log) trace[run].push_back({beat.first - start, beat.second});
+
+    std::vector<int> model_failed = ref.failed_segs;
+    std::sort(model_failed.begin(), model_failed.end());
+    if (ok && (model_failed != LANELESS_CORRUPT || ref.trailer_reads.size() != size_t(LANELESS_SEGS) ||
+               !ref.check_error)) {
+      ok = false;
+      detail = "test setup: the model failed segments " + list_text(ref.failed_segs);
+    }
+    if (ok && (h.crc_fail_segs != ref.failed_segs || h.res_crc_failures != ref.crc_failures || !h.res_crc_error ||
+               h.res_bus_error || h.res_ecc_error)) {
+      ok = false;
+      detail = "failed segments " + list_text(h.crc_fail_segs) + ", model " + list_text(ref.failed_segs);
+    }
+    if (ok && h.beat_reads != ref.beat_reads) {
+      ok = false;
+      detail = "beats read differ from the model";
+      for (const auto& [addr, count] : ref.beat_reads) {
+        int seen = h.beat_reads.count(addr) ? h.beat_reads.at(addr) : 0;
+        if (seen != count) {
+          char buf[96];
+          std::snprintf(buf, sizeof buf, "beat 0x%llx read %d times, model %d", static_cast<unsigned long long>(addr),
+                        seen, count);
+          detail = buf;
+          break;
+        }
+      }
+    }
+    if (ok && h.req_beats != ref.read_beats) {
+      ok = false;
+      detail = std::to_string(h.req_beats) + " beats read, model " + std::to_string(ref.read_beats);
+    }
+
+    // every slot that no valid lane names still holds its fill
+    if (ok && !lanes) {
+      std::vector<bool> targeted(SLOTS, false);
+      for (const Op& op : prog) {
+        for (int l = 0; l < LANES; l++) {
+          if ((op.kind == FETCH || op.kind == SLOT) && (op.grp.valid >> l & 1)) targeted[size_t(op.grp.slot[l])] = true;
+        }
+      }
+      for (int s = 0; ok && s < SLOTS; s++) {
+        if (!targeted[size_t(s)] &&
+            std::memcmp(&h.mem[OUT_BASE + uint64_t(s) * 256], &h.mem[SRC_BASE + uint64_t(s) * 256], 256) != 0) {
+          ok = false;
+          detail = "slot " + std::to_string(s) + " changed by a FETCH without a valid lane";
+        }
+      }
+    }
+    if (!ok) detail = (lanes ? "with a lane: " : "without a lane: ") + detail;
+  }
+  if (ok && (trace[0] != trace[1] || span[0] != span[1])) {
+    ok = false;
+    size_t i = 0;
+    while (i < trace[0].size() && i < trace[1].size() && trace[0][i] == trace[1][i]) i++;
+    detail = "timing differs from the same FETCHes with a lane from read beat " + std::to_string(i) + ", phase of " +
+             std::to_string(span[0]) + " and " + std::to_string(span[1]) + " cycles";
+  }
+  return {"FETCHes with crc and no valid lane over all stripes, good and bad trailers, " +
+              std::to_string(trace[0].size()) + " read beats",
+          ok, detail};
+}
+
+// ============================================================================
 // Reset of the operation port
 // ============================================================================
 
@@ -2904,6 +3070,7 @@ int main(int argc, char** argv) {
   results.push_back(test_check_abort(h));
   for (uint64_t seed : {5, 6, 7}) results.push_back(test_random_checks(h, seed));
   results.push_back(test_check_flag_cleared(h));
+  results.push_back(test_laneless_fetch(h));
 
   int passed = 0;
   int failed = 0;
