@@ -201,11 +201,11 @@ bitmap phase and its check pass.
    determined one (``resolved`` 0 for a binary job, ``ok`` clear for an RS
    job), skips to step 5. So does a DECODE without RESTORE_PARITY whose
    ``i_peel_sum.erased_source`` is 0, after the binary structure phase and
-   before ``pen_gfinv`` for an RS job, which is not started. A CHECK job
-   whose ``i_peel_sum.residual`` is not 0 never skips, and goes on to step 2
-   (section 5.5). Its bitmap phase
+   before ``pen_gfinv`` for an RS job, which is not started. Its bitmap phase
    then finds nothing to list or count, because only requested segments are
-   counted or make ``incomplete``.
+   counted or make ``incomplete``. A CHECK job whose
+   ``i_peel_sum.residual`` is not 0 never skips, and goes on to step 2
+   (section 5.5).
 #. Scratch check: a binary job needs ``erased + rank`` scratch slots, and an
    RS job ``erased`` with TRAILERS and none without. A job needing more than
    it has ends with SCRATCH_TOO_SMALL and goes to step 5 with ``failed``.
@@ -1178,8 +1178,9 @@ With ``i_job.flags.check`` set, the binary data phase changes as follows.
   stripe's ``beats``. The residual sums are a fifth walk of
   ``pen_sched_walk``, read ahead as the record walks are.
 * The data phase runs with ``residual`` not 0 even when no erased variable is
-  determined or nothing is erased. Pass 1 and the dense step then walk
-  whatever the record holds, which is nothing when nothing is erased.
+  determined or nothing is erased. Pass 1 still computes every record entry,
+  because a residual check may read an undetermined peeled variable from its
+  home, and with nothing erased the program holds only the residual sums.
 
 The slot rule keeps the values stored by the last entries before the
 residual sums on chip. Their STORE operations are the ones most likely to be
@@ -1187,32 +1188,32 @@ still waiting for a write response, and a FETCH of them would be held by the
 address fence of ``pen_xeng``.
 
 ``i_check_failed`` from ``pen_xeng`` is high once a TEST of the phase has
-failed. ``pen_sched`` takes it only after a TEST of the phase has been
-accepted, because the flag can still be high from the previous data phase
-until ``pen_xeng`` sees the next phase begin. Location needs every failing
-check of the first failing stripe (interface specification, section 10.3),
-so that stripe's residual walk is completed. When the flag is taken, the
-residual walk in progress is finished if one of its TESTs has already been
-made, because the failure may be its own. Otherwise the failure is of an
-earlier stripe, whose TESTs have all been made. This can finish the residual
-walk of the stripe after the failing one, whose failures ``pen_xeng`` does
-not report. After that point the program continues as follows.
+failed. Location needs every failing check of the first failing stripe
+(interface specification, section 10.3), so every TEST of that stripe is
+made whatever the latency of the reads. When the flag rises, the residual
+walk in progress is finished, through the last TEST of its stripe, if one of
+its TESTs has already been made, because the failure may be its own.
+Otherwise the failure is of an earlier stripe, whose TESTs have all been
+made, and nothing more of the current stripe is computed. The residual walk
+that is finished can belong to the stripe after the failing one, whose
+failures ``pen_xeng`` does not report. After that point the program
+continues as follows.
 
 * Without TRAILERS, no further request is made, the walk drains, and the
   program ends with END.
-* With TRAILERS, no STORE, SLOT or TEST is made, and the walk goes
-  on to the last stripe so that every first read and trailer compare still
-  happens. Every FETCH of a received segment that the program makes in pass
-  1, the syndromes and the residual sums is still made, with ``crc``, and
-  loads its slot instead of adding to it, so that no slot word is read. The
-  columns and pass 2 are skipped, because the rows of pass 2 are those of
-  pass 1 in the same stripe and the columns read no segment. Each received
-  segment that the program reads thus still gets its first read of every
-  stripe, in increasing stripe order. A segment in several of these rows is
-  read again, as in the full program.
+* With TRAILERS, no STORE, SLOT or TEST is made, and the walk goes on to the
+  last stripe so that every claim and trailer compare still happens in stripe
+  order. Every FETCH of a received segment that the program makes in pass 1,
+  the syndromes and the residual sums is still made, with ``crc``, in program
+  order. Such a FETCH has no valid lane, and ``pen_xeng`` reads and checks it
+  and applies it to no slot. The columns and pass 2 are skipped, because the
+  rows of pass 2 are those of pass 1 in the same stripe and the columns read
+  no segment. Each received segment that the program reads thus still gets its
+  first read of every stripe, in increasing stripe order. A segment in several
+  of these rows is read again, as in the full program.
 
 Up to three operations that were already in the output pipeline when the
-flag is taken are still sent. They can include a STORE, which writes scratch
+flag rises are still sent. They can include a STORE, which writes scratch
 only, or a TEST, which ``pen_xeng`` reports only when it belongs to the
 failing stripe.
 
@@ -1263,7 +1264,11 @@ A chain whose every group is a clear (each valid lane has coefficient 0 and
 SLOT chain of clears reads no bank word, and the targets are written with
 zeros. In a chain with any other group the source is read and checked as
 usual. A FETCH chain issues its read when its first such group is accepted,
-and a FETCH with ``crc`` is always read.
+and a FETCH with ``crc`` is always read. This includes a FETCH with ``crc``
+and no valid lane, which ``pen_sched`` issues to complete the stripes after a
+failing TEST (section 12.7). It makes its claim and CRC check as in section
+13.2, with the trailer compare on the first read of a last stripe, and its
+beats take one cycle each and are applied to no slot.
 
 13.2 CRC
 --------
@@ -1404,19 +1409,20 @@ after every earlier update of the slot, and ORs them. The residual check
 writes nothing. A poisoned word fails the job as in section 13.4, and the
 TEST is then not reported.
 
-The first failing TEST of a phase sets ``o_check_failed``, which stays high
-until the next phase starts, and keeps its ``stripe``. Each failing TEST of
-that same stripe pulses ``o_chk_fail_valid`` for one cycle with the check in
-``o_chk_fail_check``, in program order, at most one a cycle. A failing TEST of
-a later stripe is not reported. ``o_res.check_error`` is set at END when a
-TEST failed.
+The first failing TEST of a phase sets ``o_check_failed`` and keeps its
+``stripe``. Both are cleared in the cycle of ``o_done``, so the flag is low
+when the next phase starts, and ``o_res.check_error`` keeps the result. Each
+failing TEST of that same stripe pulses ``o_chk_fail_valid`` for one cycle
+with the check in ``o_chk_fail_check``, in program order, at most one a cycle.
+A failing TEST of a later stripe is not reported. ``o_res.check_error`` is set
+at END when a TEST failed.
 
 A report follows the read of the TEST's last word by four cycles, and
-``o_check_failed`` rises in the cycle of the first report. The flag holds past
-``o_done`` and is cleared in the cycle after the next phase's first operation
-is taken. Every report comes at least one cycle before ``o_done``. A TEST that
-completes after an error or an abort of the phase is not reported, and
-``check_error`` then counts only the TESTs reported before. The ports are
+``o_check_failed`` rises in the cycle of the first report. The flag is still
+high in the cycle of ``o_done``, equal to ``o_res.check_error``, and is low
+from the next cycle. Every report comes at least one cycle before ``o_done``.
+A TEST that completes after an error or an abort of the phase is not reported,
+and ``check_error`` then counts only the TESTs reported before. The ports are
 listed below.
 
 =================  ====  ============  ==========================================
