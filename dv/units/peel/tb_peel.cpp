@@ -8,6 +8,7 @@
 #include <cstdio>
 #include <cstring>
 #include <deque>
+#include <functional>
 #include <memory>
 #include <random>
 #include <set>
@@ -18,6 +19,7 @@
 #include "pen_model.h"
 #include "pen_model_int.h"
 #include "pen_ram_flip.h"
+#include "tb_peel_resid.h"
 #include "verilated.h"
 #ifdef PEEL_TRACE
 #include "verilated_vcd_c.h"
@@ -39,6 +41,13 @@ constexpr int CMD_TERM = 1;
 constexpr int CMD_STORE = 2;
 constexpr int CMD_ROW = 3;
 constexpr int CMD_TEST = 4;
+constexpr int CMD_LABEL = 5;
+constexpr int CMD_LSEND = 6;
+constexpr int LOC_NONE = 0;
+constexpr int LOC_ONE = 1;
+constexpr int LOC_MANY = 2;
+constexpr int LS_COMPARE = 7;
+constexpr int LOC_STEPS = 10;
 
 using Vec = std::bitset<INACT_MAX>;
 
@@ -318,12 +327,27 @@ struct Job {
   int vec_flips = 0;     // the same in every coefficient word at the first TERM
   bool readback_flips = false;  // flips in the record and variable RAMs after done
   bool measure = false;
+  bool check = false;    // CHECK phase: residual checks listed behind the record
   int need_forward = 0;   // decrements that must take the forwarded word
   int need_inflight = 0;  // stale pops that must meet the decrement in flight
   int need_overtake = 0;  // edges that must pass an older edge of the other bank
   bool crc_erase = false;        // a retry: segments that failed their CRC are erased
   std::vector<int> crc_failed;   // failures reported by the data phase before the start
   Knobs knobs;
+
+  // location phase after a CHECK structure phase
+  struct Locate {
+    bool on = false;
+    int seg = -1;                 // received segment whose failing checks are the target
+    bool zero_column = false;     // pick a received segment that no residual check sees
+    bool explicit_target = false;
+    std::vector<int> fail_checks; // target given as checks
+    int abort_after = -1;         // cycles after i_locate at which i_abort is raised
+    int reset_after = -1;         // cycles after i_locate at which reset is applied
+    int lab_flips = 0;            // bits flipped in every label word as the compare starts
+    int row_ecc_at = -1;          // row entry of the phase flagged uncorrectable
+    int expect = -1;              // required result of a directed case
+  } loc;
 };
 
 class Bench {
@@ -368,6 +392,7 @@ class Bench {
 
   bool run(const Job &job);
   uint64_t cycles() const { return cycle_; }
+  int loc_result() const { return loc_result_; }
 
   void write_coverage() {
 #if VM_COVERAGE
@@ -481,6 +506,9 @@ class Bench {
   uint64_t ecc_ue_ = 0;
   uint64_t inact_ce_ = 0;
   uint64_t inact_ue_ = 0;
+  int loc_row_ecc_at_ = -1;
+  int loc_result_ = -1;     // result of the last location phase
+  int loc_seg_ = -1;
 
   // hazards of the check pipeline seen in the current job
   uint64_t hz_forward_ = 0;
@@ -493,6 +521,22 @@ class Bench {
   void sample(const Job &job, Fires &f);
   void update(const Job &job, const Fires &f);
   void tick(const Job &job);
+  using Fail = std::function<void(const std::string &)>;
+  void check_residual(const Job &job, const std::vector<uint8_t> &erased, const Expect &ex, int rec_len,
+                      int residual, const std::vector<std::pair<int, int>> &recs, const Fail &fail);
+  void locate(const Job &job, const std::vector<uint8_t> &erased, const Fail &fail);
+  uint32_t peek_word(int array, int word, int bits) const {
+    uint32_t w = 0;
+    for (int b = 0; b < bits; ++b) w |= static_cast<uint32_t>(pen_ram_peek(array, word, b)) << b;
+    return w;
+  }
+
+  // residual checks of the last CHECK phase and their matrix
+  std::vector<int> res_list_;
+  peel_resid::Residual res_matrix_;
+  uint64_t loc_cycles_ = 0;
+  uint64_t loc_step_cycles_[LOC_STEPS] = {};
+
   void readback(const Job &job, int rec_len, std::vector<std::pair<int, int>> &recs,
                 std::vector<uint32_t> &vars, std::vector<uint8_t> &rec_ecc,
                 std::vector<uint8_t> &var_ecc, bool &timeout);
@@ -583,7 +627,7 @@ void Bench::drive(const Job &job) {
     top_->i_row_index = empty ? 0x1555 : row_list_[row_pos_];
     top_->i_row_empty = empty;
     top_->i_row_last = empty || row_pos_ == static_cast<int>(row_list_.size()) - 1;
-    top_->i_row_ecc = (row_entries_ == job.row_ecc_at);
+    top_->i_row_ecc = (row_entries_ == job.row_ecc_at) || (row_entries_ == loc_row_ecc_at_);
   }
 
   if (!rec_req_on_ && rec_out_.size() < 4 && rec_next_ >= 0 && pct(kn.port_pct)) rec_req_on_ = true;
@@ -651,7 +695,7 @@ void Bench::sample(const Job &job, Fires &f) {
     if (op == CMD_UNIT && static_cast<int>(top_->o_cmd_column) != cmd_counts_[CMD_UNIT]) unit_fault_ = true;
     if (op <= CMD_TEST) cmd_counts_[op]++;
     if (op == CMD_UNIT || op == CMD_STORE) written_[ord] = 1;
-    if ((op == CMD_TERM || op == CMD_TEST) && !written_[ord]) stale_read_ = true;
+    if ((op == CMD_TERM || op == CMD_TEST || op == CMD_LABEL) && !written_[ord]) stale_read_ = true;
     if (op == CMD_TERM && !in_elim_) {
       in_elim_ = true;
       first_term_cycle_ = cycle_;
@@ -793,6 +837,7 @@ bool Bench::run(const Job &job) {
   top_->i_erasure_addr = job.erasure_addr;
   top_->i_seq = static_cast<uint16_t>(rng_());
   top_->i_crc_erase = job.crc_erase;
+  top_->i_check = job.check;
   top_->i_start = 1;
   tick(job);
   top_->i_start = 0;
@@ -858,6 +903,7 @@ bool Bench::run(const Job &job) {
   bool cap_i = top_->o_cap_inact;
   bool bus_error = top_->o_bus_error;
   bool ecc_error = top_->o_ecc_error;
+  int residual = top_->o_residual;
 
   // every outstanding read, lookup, command and test must have been drained
   for (int i = 0; i < 8; ++i) tick(job);
@@ -931,7 +977,11 @@ bool Bench::run(const Job &job) {
     std::vector<int> build;
     for (int v = 0; v < code.n && !code.rs; ++v)
       if (erased_set[v]) build.push_back(v);
-    if (col_log_.size() != build.size() + static_cast<size_t>(ex.lookups)) {
+    // A CHECK phase that keeps the iterative result after the 129th
+    // inactivation adds back the column of every variable that it does not
+    // resolve
+    size_t rebuild = (job.check && ex.cap_i) ? static_cast<size_t>(ex.erased - ex.rec_first) : 0;
+    if (col_log_.size() != build.size() + static_cast<size_t>(ex.lookups) + rebuild) {
       fail("column lookup count " + std::to_string(col_log_.size()));
     } else if (!std::equal(build.begin(), build.end(), col_log_.begin())) {
       fail("build lookups not the erased variables in index order");
@@ -964,7 +1014,7 @@ bool Bench::run(const Job &job) {
     std::vector<uint32_t> vars;
     std::vector<uint8_t> rec_ecc, var_ecc;
     bool timeout = false;
-    readback(job, rec_len, recs, vars, rec_ecc, var_ecc, timeout);
+    readback(job, rec_len + (job.check ? residual : 0), recs, vars, rec_ecc, var_ecc, timeout);
     if (timeout) fail("data-phase readback timed out");
     for (int i = 0; i < rec_len && !timeout; ++i)
       if (rec_ecc[i] != (i == bad_rec)) fail("uncorrectable flag on record " + std::to_string(i));
@@ -973,6 +1023,11 @@ bool Bench::run(const Job &job) {
     if (bad_var >= 0 && (ecc_ce_ < 2 || ecc_ue_ != 2))
       fail("readback SEC-DED counts " + std::to_string(ecc_ce_) + " " + std::to_string(ecc_ue_));
 
+    if (!job.check) num("residual", residual, 0);
+    if (!timeout && job.check && !code.rs) {
+      check_residual(job, erased_set, ex, rec_len, residual, recs, fail);
+      if (job.loc.on && errors.empty()) locate(job, erased_set, fail);
+    }
     if (!timeout) {
       std::vector<int> column_of(code.n, -1);
       for (const auto &cv : col_regs_) column_of[cv.second] = cv.first;
@@ -1030,7 +1085,8 @@ bool Bench::run(const Job &job) {
   }
 
   if (!errors.empty()) {
-    std::printf("FAIL %s\n", job.name.c_str());
+    std::printf("FAIL %s: n %d erased %d resolved %d inact %d rank %d residual %d%s%s\n", job.name.c_str(), code.n,
+                erased, resolved, inact, rank, residual, cap_e ? " cap_erasures" : "", cap_i ? " cap_inact" : "");
     for (const auto &e : errors) std::printf("       %s\n", e.c_str());
     return false;
   }
@@ -1039,6 +1095,228 @@ bool Bench::run(const Job &job) {
               cap_i ? " cap_inact" : "", bus_error ? " bus_error" : "", ecc_error ? " ecc_error" : "",
               aborted ? " aborted" : "", static_cast<unsigned long long>(phase_cycles));
   return true;
+}
+
+// ============================================================================
+// Residual checks of a CHECK phase
+// ============================================================================
+
+// The residual set depends on which check resolved which variable, so the
+// list is judged by its properties: its size is m minus the rank of the
+// erased columns, and the other checks are independent pivots. Under a
+// capacity flag the list holds exactly the checks whose erased variables
+// the kept result resolves, less the kept record checks.
+void Bench::check_residual(const Job &job, const std::vector<uint8_t> &erased, const Expect &ex, int rec_len,
+                           int residual, const std::vector<std::pair<int, int>> &recs, const Fail &fail) {
+  const Code &code = *job.code;
+  auto num = [&](const char *what, long got, long want) {
+    if (got != want) fail(std::string(what) + " " + std::to_string(got) + " expected " + std::to_string(want));
+  };
+  res_list_.clear();
+  std::vector<uint8_t> listed(code.m, 0);
+  for (int i = rec_len; i < rec_len + residual; ++i) {
+    int v = recs[i].first, c = recs[i].second;
+    if (v != 0 || c >= code.m || (!res_list_.empty() && c <= res_list_.back())) {
+      fail("residual list entry " + std::to_string(i - rec_len) + " (" + std::to_string(v) + ", " +
+           std::to_string(c) + ")");
+      return;
+    }
+    res_list_.push_back(c);
+    listed[c] = 1;
+  }
+
+  std::vector<int> pivots;
+  if (!ex.cap_e && !ex.cap_i) {
+    int rank = peel_resid::erased_rank(code.n, code.rows, erased);
+    num("residual", residual, code.m - rank);
+    for (int c = 0; c < code.m; ++c)
+      if (!listed[c]) pivots.push_back(c);
+  } else {
+    std::vector<uint8_t> kept = peel_resid::peel_closure(code.n, code.rows, erased);
+    int kept_count = 0, covered = 0;
+    for (int v = 0; v < code.n; ++v) kept_count += kept[v];
+    std::vector<uint8_t> pivot(code.m, 0);
+    for (int i = 0; i < rec_len; ++i) {
+      pivots.push_back(recs[i].second);
+      pivot[recs[i].second] = 1;
+    }
+    for (int c = 0; c < code.m; ++c) {
+      bool all = true;
+      for (int v : code.rows[c]) all = all && (!erased[v] || kept[v]);
+      covered += all;
+      if (listed[c] && (!all || pivot[c])) fail("check " + std::to_string(c) + " listed under a capacity flag");
+    }
+    num("kept record entries", rec_len, kept_count);
+    num("residual", residual, covered - kept_count);
+  }
+
+  res_matrix_ = peel_resid::residual_matrix(code.n, code.rows, erased, pivots, res_list_);
+  if (!res_matrix_.ok) fail(res_matrix_.fault);
+  if (!ex.cap_e && !ex.cap_i) num("independent pivots", res_matrix_.pivot_rank, static_cast<long>(pivots.size()));
+}
+
+// ============================================================================
+// Location phase
+// ============================================================================
+
+// The target is the failing set of one received segment. The expected label
+// sums come from the explicit rows of H', and the result from the received
+// segments whose label sum equals the target. A segment is expected alone
+// exactly when no other received column of H' equals its own.
+void Bench::locate(const Job &job, const std::vector<uint8_t> &erased, const Fail &fail) {
+  const Code &code = *job.code;
+  const Job::Locate &lc = job.loc;
+  const auto &col = res_matrix_.column;
+
+  // target
+  int seg = lc.seg;
+  std::vector<int> fails;
+  if (lc.explicit_target) {
+    fails = lc.fail_checks;
+  } else {
+    if (seg < 0) {
+      std::vector<int> pick;
+      for (int j = 0; j < code.n; ++j)
+        if (!erased[j] && col[j].empty() == lc.zero_column) pick.push_back(j);
+      if (pick.empty()) {
+        for (int j = 0; j < code.n; ++j)
+          if (!erased[j]) pick.push_back(j);
+        std::printf("     %s: no received segment with a %s column of H', target of segment taken from all\n",
+                    job.name.c_str(), lc.zero_column ? "zero" : "non-zero");
+      }
+      if (pick.empty()) {
+        std::printf("     %s: every segment erased, no location\n", job.name.c_str());
+        return;
+      }
+      seg = pick[std::uniform_int_distribution<size_t>(0, pick.size() - 1)(rng_)];
+    }
+    for (int r : col[seg]) fails.push_back(res_list_[r]);
+  }
+  uint32_t target = 0;
+  for (int c : fails) target ^= peel_resid::label_of(static_cast<uint32_t>(c));
+  std::vector<int> matches, same;
+  for (int j = 0; j < code.n; ++j) {
+    if (erased[j]) continue;
+    if (target != 0 && res_matrix_.mu[j] == target) matches.push_back(j);
+    if (seg >= 0 && !col[seg].empty() && col[j] == col[seg]) same.push_back(j);
+  }
+  int want = matches.empty() ? LOC_NONE : matches.size() == 1 ? LOC_ONE : LOC_MANY;
+  if (!lc.explicit_target && matches != same)
+    std::printf("     %s: label sums of different columns collide, the label result is expected\n",
+                job.name.c_str());
+  if (lc.expect >= 0 && lc.expect != want) {
+    fail("directed case expects result " + std::to_string(lc.expect) + ", H' gives " + std::to_string(want));
+    return;
+  }
+
+  // failing checks of the data phase, then the location phase
+  for (int c : fails) {
+    top_->i_chk_fail_valid = 1;
+    top_->i_chk_fail_check = c;
+    tick(job);
+    top_->i_chk_fail_valid = 0;
+    int gap = std::uniform_int_distribution<int>(0, 2)(rng_);
+    for (int i = 0; i < gap; ++i) tick(job);
+  }
+  for (int i = 0; i < 4; ++i) tick(job);
+  uint64_t ce_before = ecc_ce_, ue_before = ecc_ue_;
+  int row_base = row_entries_;
+  const int held[] = {top_->o_erased, top_->o_resolved, top_->o_rec_len, top_->o_rec_first, top_->o_inactivations,
+                      top_->o_sum_rank, top_->o_residual, top_->o_stalled, top_->o_cap_inact, top_->o_ecc_error};
+  loc_row_ecc_at_ = lc.row_ecc_at >= 0 ? row_base + lc.row_ecc_at : -1;
+  std::fill(std::begin(loc_step_cycles_), std::end(loc_step_cycles_), 0);
+  top_->i_locate = 1;
+  tick(job);
+  top_->i_locate = 0;
+  uint64_t start = cycle_;
+  uint64_t limit = 20000 + 40ull * (code.n + code.m + code.edges());
+  bool done = false, flipped = false;
+  while (!done && cycle_ - start < limit) {
+    if (lc.reset_after >= 0 && cycle_ - start == static_cast<uint64_t>(lc.reset_after)) {
+      reset(3);
+      loc_row_ecc_at_ = -1;
+      if (reset_fault_) fail("a valid or ready output was high in reset");
+      std::printf("     %s: reset %llu cycles after i_locate\n", job.name.c_str(),
+                  static_cast<unsigned long long>(cycle_ - start));
+      loc_result_ = -1;
+      return;
+    }
+    if (lc.lab_flips && !flipped && top_->o_loc_step == LS_COMPARE) {
+      flip_words("u_lram", code.n, lc.lab_flips);
+      flipped = true;
+    }
+    top_->i_abort = lc.abort_after >= 0 && cycle_ - start >= static_cast<uint64_t>(lc.abort_after);
+    loc_step_cycles_[top_->o_loc_step % LOC_STEPS]++;
+    tick(job);
+    done = top_->o_done;
+  }
+  top_->i_abort = 0;
+  loc_row_ecc_at_ = -1;
+  loc_cycles_ = cycle_ - start;
+  if (!done) {
+    fail("location watchdog, no done after " + std::to_string(limit) + " cycles");
+    return;
+  }
+  int got = top_->o_loc_match, got_seg = top_->o_loc_seg;
+  bool got_ecc = top_->o_loc_ecc;
+  loc_result_ = got;
+  loc_seg_ = got_seg;
+
+  // drained and quiet
+  for (int i = 0; i < 8; ++i) tick(job);
+  if (row_active_ || !row_queue_.empty()) fail("location row lookups not drained");
+  if (top_->o_row_req_valid || top_->o_dq_valid || top_->o_cmd_fire) fail("request raised after the location phase");
+  if (!top_->o_rec_req_ready || !top_->o_var_req_ready) fail("data-phase ports not ready after the location phase");
+  if (!dense_.fault.empty()) fail("pen_dense in location: " + dense_.fault);
+  if (stale_read_) fail("LABEL of an ordinal not written in this phase");
+  if (top_->o_loc_match != got || top_->o_loc_seg != got_seg) fail("location result not held after done");
+  const int after[] = {top_->o_erased, top_->o_resolved, top_->o_rec_len, top_->o_rec_first, top_->o_inactivations,
+                       top_->o_sum_rank, top_->o_residual, top_->o_stalled, top_->o_cap_inact, top_->o_ecc_error};
+  if (!std::equal(std::begin(held), std::end(held), std::begin(after)))
+    fail("structure-phase result changed by the location phase");
+
+  bool aborted = lc.abort_after >= 0;
+  bool want_ecc = lc.lab_flips >= 2 || lc.row_ecc_at >= 0;
+  if (lc.lab_flips && !flipped) fail("the compare never started, no label flips applied");
+  if (lc.lab_flips == 1 && ecc_ce_ == ce_before) fail("corrected label words not counted");
+  if (lc.lab_flips >= 2 && ecc_ue_ == ue_before) fail("uncorrectable label words not counted");
+  if (aborted || want_ecc) {
+    if (got != LOC_NONE) fail("result " + std::to_string(got) + " after an abort or error");
+    if (got_ecc != (want_ecc && !aborted)) fail("ecc_error " + std::to_string(got_ecc));
+  } else {
+    if (got_ecc) fail("ecc_error without a fault");
+    if (got != want) fail("result " + std::to_string(got) + " expected " + std::to_string(want));
+    if (want == LOC_ONE && got_seg != matches[0])
+      fail("segment " + std::to_string(got_seg) + " expected " + std::to_string(matches[0]));
+
+    // every received word of the label RAM holds its label sum
+    if (!lc.lab_flips) {
+      int array = pen_ram_find("u_lram");
+      int bad = 0;
+      for (int j = 0; j < code.n && array >= 0; ++j)
+        if (!erased[j] && peek_word(array, j, 32) != res_matrix_.mu[j]) bad++;
+      if (array < 0) fail("no label RAM found");
+      if (bad) fail(std::to_string(bad) + " label sums differ from H'");
+    }
+  }
+  if (got == LOC_ONE) fail_store_[got_seg] = 1;
+  int fail_ram = pen_ram_find("u_fail_ram");
+  for (int j = 0; j < code.n && fail_ram >= 0; ++j)
+    if (pen_ram_peek(fail_ram, j, 0) != fail_store_[j]) {
+      fail("failed-segment bit of segment " + std::to_string(j));
+      break;
+    }
+
+  std::printf("     %s: location %s%s, %zu failing checks, %zu residual, %llu cycles (clear and residual rows "
+              "%llu, labels %llu, sources %llu, record walk %llu, compare %llu)\n",
+              job.name.c_str(), got == LOC_ONE ? "one" : got == LOC_MANY ? "many" : "none",
+              got == LOC_ONE ? (" segment " + std::to_string(got_seg)).c_str() : "", fails.size(),
+              res_list_.size(), static_cast<unsigned long long>(loc_cycles_),
+              static_cast<unsigned long long>(loc_step_cycles_[1]),
+              static_cast<unsigned long long>(loc_step_cycles_[2] + loc_step_cycles_[3] + loc_step_cycles_[4]),
+              static_cast<unsigned long long>(loc_step_cycles_[5]),
+              static_cast<unsigned long long>(loc_step_cycles_[6]),
+              static_cast<unsigned long long>(loc_step_cycles_[7] + loc_step_cycles_[8]));
 }
 
 void Bench::readback(const Job &job, int rec_len, std::vector<std::pair<int, int>> &recs,
@@ -1470,6 +1748,230 @@ int main(int argc, char **argv) {
         job.need_inflight = pairs / 2;
       }
       tally(bench.run(job));
+    }
+  }
+
+  // ==========================================================================
+  // CHECK phases: residual checks and location
+  // ==========================================================================
+
+  {
+    const uint32_t examples[2] = {0x08C635ADu, 0xF2A50E6Au};
+    for (uint32_t c = 0; c < 2; ++c)
+      if (peel_resid::label_of(c) != examples[c]) {
+        std::printf("FAIL label of check %u in the testbench\n", c);
+        failed++;
+      }
+  }
+
+  auto check_job = [&](const std::string &name, const Code &code, double p) {
+    Job job = base_job(name, code, false, p);
+    job.check = true;
+    return job;
+  };
+  auto small_code = [&](int i) {
+    int n = r(32, 320);
+    int k = std::max(1, n - r(std::max(4, n / 5), n / 2));
+    codes.push_back(i % 2 ? make_ira(rng, n, k) : make_ldpc(rng, n, k));
+    return &codes.back();
+  };
+
+  // residual count and list against the rank of the erased columns
+  for (int i = 0; i < 40; ++i) {
+    const Code *code = small_code(i);
+    tally(bench.run(check_job("check_residual_" + std::to_string(i), *code, prob(rng))));
+  }
+  {
+    codes.push_back(make_ira(rng, 200, 100));
+    tally(bench.run(check_job("check_no_erasures", codes.back(), 0.0)));
+    tally(bench.run(check_job("check_all_erased", codes.back(), 1.0)));
+  }
+  for (int i = 0; i < 3; ++i) {
+    codes.push_back(i % 2 ? make_ira(rng, r(100, 300), 60) : make_ldpc(rng, r(100, 300), 60));
+    const Code &code = codes.back();
+    Job job = check_job("check_rank_deficient_" + std::to_string(i), code, 0.0);
+    for (int v = 0; v < code.n; ++v) job.erased[v] = v >= code.k || pct_rand(rng, 20);
+    tally(bench.run(job));
+  }
+  for (int hard : {131, 40}) {
+    codes.push_back(make_forced(rng, hard, 60));
+    Job job = check_job("check_forced_inact_" + std::to_string(hard - 2), codes.back(), 0.0);
+    for (int v = 0; v < codes.back().n; ++v) job.erased[v] = v < hard;
+    tally(bench.run(job));
+  }
+  {
+    codes.push_back(make_ldpc(rng, 9000, 4500));
+    tally(bench.run(check_job("check_cap_erasures", codes.back(), 0.5)));
+  }
+
+  // Location with the target of one received segment: patterns that peel,
+  // and patterns that need inactivation and still leave residual checks
+  auto residual_of = [&](const Code &code, const std::vector<uint8_t> &erased) {
+    return code.m - peel_resid::erased_rank(code.n, code.rows, erased);
+  };
+  for (int i = 0; i < 48; ++i) {
+    const Code *code = small_code(i);
+    Job job = check_job("locate_" + std::to_string(i), *code, 0.0);
+    bool inact = i >= 24;
+    Expect ex;
+    int tries = 0;
+    bool fits = false;
+    do {
+      double p = inact ? 0.30 + 0.01 * r(0, 15) : 0.05 + 0.01 * r(0, 25);
+      job.erased = random_erasures(rng, code->n, p);
+      ex = expect_of(*code, job.erased);
+      fits = !ex.cap_e && !ex.cap_i && (ex.inactivations > 0) == inact && residual_of(*code, job.erased) > 0;
+    } while (++tries < 200 && !fits);
+    if (!fits) std::printf("     %s: no fitting pattern in 200 draws\n", job.name.c_str());
+    job.loc.on = true;
+    job.loc.zero_column = (i % 8) == 7;
+    tally(bench.run(job));
+  }
+
+  // Rank-deficient blocks that keep residual checks: pairs of variables on
+  // the same checks, both erased, leave a free inactive column
+  for (int i = 0; i < 8; ++i) {
+    int n = r(80, 300);
+    codes.push_back(make_ldpc(rng, n, n / 2));
+    Code &code = codes.back();
+    for (int t = 0; t < 4; ++t) code.cols[2 * t + 1] = code.cols[2 * t];
+    code.build_rows();
+    Job job = check_job("locate_rank_deficient_" + std::to_string(i), code, 0.0);
+    Expect ex;
+    int tries = 0;
+    bool fits = false;
+    do {
+      job.erased = random_erasures(rng, code.n, 0.25 + 0.01 * r(0, 15));
+      for (int t = 0; t < 8; ++t) job.erased[t] = 1;
+      ex = expect_of(code, job.erased);
+      fits = !ex.cap_e && !ex.cap_i && ex.rank < ex.inactivations && residual_of(code, job.erased) > 0;
+    } while (++tries < 200 && !fits);
+    if (!fits) std::printf("     %s: no fitting pattern in 200 draws\n", job.name.c_str());
+    job.loc.on = true;
+    tally(bench.run(job));
+  }
+  {
+    codes.push_back(make_forced(rng, 131, 60));
+    Job job = check_job("locate_cap_inact", codes.back(), 0.0);
+    for (int v = 0; v < codes.back().n; ++v) job.erased[v] = v < 131 || (v >= 131 && pct_rand(rng, 5));
+    job.loc.on = true;
+    tally(bench.run(job));
+  }
+
+  // design review cases: a rank-deficient block that keeps a detectable
+  // check, and an inactive variable whose labels must not cancel
+  {
+    Code ee1;
+    ee1.n = 7;
+    ee1.m = 3;
+    ee1.k = 4;
+    ee1.rows = {{0, 3, 4}, {0, 1, 2, 5}, {1, 2, 6}};
+    ee1.cols.assign(ee1.n, {});
+    for (int c = 0; c < ee1.m; ++c)
+      for (int v : ee1.rows[c]) ee1.cols[v].push_back(c);
+    codes.push_back(ee1);
+    Job job = check_job("review_ee1_error_on_3", codes.back(), 0.0);
+    job.erased = {1, 1, 1, 0, 0, 0, 0};
+    job.loc.on = true;
+    job.loc.seg = 3;
+    job.loc.expect = LOC_MANY;
+    tally(bench.run(job));
+
+    Code ee2;
+    ee2.n = 8;
+    ee2.m = 5;
+    ee2.k = 3;
+    ee2.rows = {{0, 1, 3}, {1, 2, 4}, {0, 2, 5}, {0, 1, 2, 6}, {0, 1, 2, 7}};
+    ee2.cols.assign(ee2.n, {});
+    for (int c = 0; c < ee2.m; ++c)
+      for (int v : ee2.rows[c]) ee2.cols[v].push_back(c);
+    codes.push_back(ee2);
+    for (int seg : {6, 3}) {
+      Job e2 = check_job("review_ee2_error_on_" + std::to_string(seg), codes.back(), 0.0);
+      e2.erased = {1, 1, 1, 0, 0, 0, 0, 0};
+      e2.loc.on = true;
+      e2.loc.seg = seg;
+      e2.loc.expect = LOC_MANY;
+      tally(bench.run(e2));
+    }
+  }
+
+  // a located segment is erased by the next attempt
+  {
+    codes.push_back(make_ldpc(rng, 300, 150));
+    const Code &code = codes.back();
+    Job job = check_job("locate_then_retry", code, 0.3);
+    job.loc.on = true;
+    bool ok = bench.run(job);
+    if (ok && bench.loc_result() == LOC_ONE) {
+      Job retry = job;
+      retry.name = "locate_retry_attempt_1";
+      retry.crc_erase = true;
+      retry.loc = Job::Locate();
+      ok = bench.run(retry) && ok;
+    } else if (ok) {
+      std::printf("FAIL locate_then_retry: no segment located, nothing to retry\n");
+      ok = false;
+    }
+    tally(ok);
+  }
+
+  // faults in the location phase, each followed by a checked job
+  for (int bits = 1; bits <= 2; ++bits) {
+    codes.push_back(make_ira(rng, 300, 150));
+    Job job = check_job("label_ram_flip" + std::to_string(bits), codes.back(), 0.3);
+    job.loc.on = true;
+    job.loc.lab_flips = bits;
+    bool ok = bench.run(job);
+    Job next = check_job("after_label_flip" + std::to_string(bits), codes.back(), 0.3);
+    next.loc.on = true;
+    ok = bench.run(next) && ok;
+    tally(ok);
+  }
+  {
+    codes.push_back(make_ldpc(rng, 300, 150));
+    Job job = check_job("locate_row_ecc", codes.back(), 0.3);
+    job.loc.on = true;
+    job.loc.row_ecc_at = r(0, 40);
+    tally(bench.run(job));
+  }
+  for (int i = 0; i < 4; ++i) {
+    codes.push_back(make_ldpc(rng, 400, 200));
+    Job job = check_job("locate_abort_" + std::to_string(i), codes.back(), 0.0);
+    do {
+      job.erased = random_erasures(rng, codes.back().n, 0.47);
+    } while (expect_of(codes.back(), job.erased).inactivations < 2);
+    job.loc.on = true;
+    job.loc.abort_after = r(1, 2500);
+    bool ok = bench.run(job);
+    Job next = check_job("after_locate_abort_" + std::to_string(i), codes.back(), 0.45);
+    next.loc.on = true;
+    ok = bench.run(next) && ok;
+    tally(ok);
+  }
+  for (int i = 0; i < 2; ++i) {
+    codes.push_back(make_ira(rng, 400, 200));
+    Job job = check_job("locate_reset_" + std::to_string(i), codes.back(), 0.4);
+    job.loc.on = true;
+    job.loc.reset_after = r(1, 2000);
+    bool ok = bench.run(job);
+    Job next = check_job("after_locate_reset_" + std::to_string(i), codes.back(), 0.4);
+    next.loc.on = true;
+    ok = bench.run(next) && ok;
+    tally(ok);
+  }
+
+  // location cost on the team code with ideal ports
+  {
+    const Code *code = load("ira_2048_1024.code");
+    if (code) {
+      for (int i = 0; i < 2; ++i) {
+        Job job = check_job("team_code_locate_p40_" + std::to_string(i), *code, 0.40);
+        job.knobs = Knobs();
+        job.measure = true;
+        job.loc.on = true;
+        tally(bench.run(job));
+      }
     }
   }
 
