@@ -105,7 +105,6 @@ module pen_sched
   logic         [ BEATS_W-1:0] job_beats_less;
 
   // failed residual checks
-  logic                        test_seen_r;
   logic                        check_failed;
   logic                        halt;
   logic                        keep_valid;
@@ -294,26 +293,14 @@ module pen_sched
   // Handshake outputs are gated by the reset, because the registers behind
   // them only clear at the end of the first reset cycle.
   assign o_done = done_r && i_rst_n;
-  assign o_res  = res_r;
+  assign o_res = res_r;
 
   // ==========================================================================
   // Failed residual checks
   // ==========================================================================
 
-  // The flag is taken only once a TEST of this phase has been accepted, so
-  // that a value left from the previous data phase is never seen.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      test_seen_r <= 1'b0;
-    end else if (i_start) begin
-      test_seen_r <= 1'b0;
-    end else if (o_op_valid && i_op_ready && (o_op.kind == XOP_TEST)) begin
-      test_seen_r <= 1'b1;
-    end
-  end
-
-  assign check_failed = i_check_failed && test_seen_r && i_job.flags.check
-                        && (phase_r == PH_DATA) && (state_r == SCHED_RUN);
+  assign check_failed = i_check_failed && i_job.flags.check && (phase_r == PH_DATA)
+                        && (state_r == SCHED_RUN);
 
   // ==========================================================================
   // Record and elimination walks

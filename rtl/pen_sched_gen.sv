@@ -301,52 +301,52 @@ module pen_sched_gen
     end
 
     // store the entry's slot to its home
-    op_store               = op_blank;
-    op_store.kind          = XOP_STORE;
-    op_store.base          = ent_home_base_r;
-    op_store.index         = ent_home_index_r;
-    op_store.offset        = stripe_offset;
-    op_store.beats         = stripe_beats;
-    op_store.seg           = ent_var_r;
-    op_store.stripe        = ent_stripe_r;
-    op_store.last_stripe   = last_stripe;
-    op_store.src_slot      = target_slot;
+    op_store             = op_blank;
+    op_store.kind        = XOP_STORE;
+    op_store.base        = ent_home_base_r;
+    op_store.index       = ent_home_index_r;
+    op_store.offset      = stripe_offset;
+    op_store.beats       = stripe_beats;
+    op_store.seg         = ent_var_r;
+    op_store.stripe      = ent_stripe_r;
+    op_store.last_stripe = last_stripe;
+    op_store.src_slot    = target_slot;
 
     // test the residual sum in the entry's slot
-    op_test                = op_blank;
-    op_test.kind           = XOP_TEST;
-    op_test.beats          = stripe_beats;
-    op_test.seg            = ent_var_r;
-    op_test.stripe         = ent_stripe_r;
-    op_test.last_stripe    = last_stripe;
-    op_test.src_slot       = target_slot;
+    op_test              = op_blank;
+    op_test.kind         = XOP_TEST;
+    op_test.beats        = stripe_beats;
+    op_test.seg          = ent_var_r;
+    op_test.stripe       = ent_stripe_r;
+    op_test.last_stripe  = last_stripe;
+    op_test.src_slot     = target_slot;
 
-    op_close               = (ent_walk_r == WALK_RESID) ? op_test : op_store;
+    op_close             = (ent_walk_r == WALK_RESID) ? op_test : op_store;
 
-    // first read of a received member after a failed check, loaded so that
-    // no slot word is read
-    op_first_read          = op_acc;
-    op_first_read.grp.load = op_acc.grp.valid;
+    // first read of a received member after a failed check, applied to no
+    // slot
+    op_first_read        = op_acc;
+    op_first_read.grp    = '0;
 
     // commit copy from scratch to the segment
-    op_copy                = op_blank;
-    op_copy.kind           = XOP_COPY;
-    op_copy.base           = BASE_SCRATCH;
-    op_copy.index          = IDX_W'(state.ordinal);
-    op_copy.dest_index     = i_tok.index;
-    op_copy.beats          = i_seg_beats;
-    op_copy.seg            = i_tok.index;
+    op_copy              = op_blank;
+    op_copy.kind         = XOP_COPY;
+    op_copy.base         = BASE_SCRATCH;
+    op_copy.index        = IDX_W'(state.ordinal);
+    op_copy.dest_index   = i_tok.index;
+    op_copy.beats        = i_seg_beats;
+    op_copy.seg          = i_tok.index;
 
     // unrecovered bitmap word
-    op_bitmap              = op_blank;
-    op_bitmap.kind         = XOP_BITMAP;
-    op_bitmap.base         = BASE_UNREC;
-    op_bitmap.offset       = OFFSET_W'({i_tok.index[IDX_W-1:WORD_BIT_W], BEAT_SHIFT'(0)});
-    op_bitmap.beats        = BEATS_W'(1);
-    op_bitmap.imm          = bm_word_new;
+    op_bitmap            = op_blank;
+    op_bitmap.kind       = XOP_BITMAP;
+    op_bitmap.base       = BASE_UNREC;
+    op_bitmap.offset     = OFFSET_W'({i_tok.index[IDX_W-1:WORD_BIT_W], BEAT_SHIFT'(0)});
+    op_bitmap.beats      = BEATS_W'(1);
+    op_bitmap.imm        = bm_word_new;
 
-    op_end                 = op_blank;
-    op_end.kind            = XOP_END;
+    op_end               = op_blank;
+    op_end.kind          = XOP_END;
   end
 
   // ==========================================================================
@@ -732,12 +732,15 @@ module pen_sched_gen
   logic              accept;
   logic              op_hold;
   logic              accumulate;
+  logic              bare_read;
   logic [SLOT_W-1:0] out_slot;
   logic [LANE_W-1:0] out_lane;
 
-  assign accept     = o_op_valid && i_op_ready;
-  assign op_hold    = o_op_valid && !i_op_ready;
-  assign accumulate = accept && (o_op.kind == XOP_FETCH || o_op.kind == XOP_SLOT);
+  assign accept = o_op_valid && i_op_ready;
+  assign op_hold = o_op_valid && !i_op_ready;
+  assign accumulate = accept && (o_op.kind == XOP_FETCH || o_op.kind == XOP_SLOT)
+                      && (o_op.grp.valid != '0);
+  assign bare_read = accept && (o_op.kind == XOP_FETCH) && (o_op.grp.valid == '0);
 
   always_comb begin
     out_slot = '0;
@@ -780,11 +783,13 @@ module pen_sched_gen
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     accumulate && !open_r |-> (o_op.grp.load == o_op.grp.valid));
 
-  // A first read after a failed check loads its slot wherever it falls
   a_later_accumulates :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accumulate && open_r |-> ((o_op.grp.load == '0) && (out_slot == open_slot_r))
-                             || (halt_r && o_op.crc && (o_op.grp.load == o_op.grp.valid)));
+    accumulate && open_r |-> (o_op.grp.load == '0) && (out_slot == open_slot_r));
+
+  a_bare_read_after_halt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bare_read |-> halt_r && o_op.crc && !o_op.chain);
 
   a_close_ends_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
