@@ -738,9 +738,11 @@ module pen_sched_gen
 
   assign accept = o_op_valid && i_op_ready;
   assign op_hold = o_op_valid && !i_op_ready;
+
+  // a first read after a failed check has no lane
+  assign bare_read = accept && (o_op.kind == XOP_FETCH) && (o_op.grp.valid == '0);
   assign accumulate = accept && (o_op.kind == XOP_FETCH || o_op.kind == XOP_SLOT)
                       && (o_op.grp.valid != '0);
-  assign bare_read = accept && (o_op.kind == XOP_FETCH) && (o_op.grp.valid == '0);
 
   always_comb begin
     out_slot = '0;
