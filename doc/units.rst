@@ -1000,6 +1000,8 @@ STORE       write ``beats`` words of slot ``src_slot`` to ``addr``
 COPY        copy ``beats`` beats from ``addr`` to ``dest``, with a trailer beat
             when the job has TRAILERS
 BITMAP      write the beat ``imm`` to ``addr``
+TEST        test ``beats`` words of slot ``src_slot`` for zero, as residual
+            check ``seg`` (section 13.5)
 END         end of the phase
 ==========  =================================================================
 
