@@ -98,6 +98,15 @@ this release.
   ``pen_xeng``. The team code's encode spends about 131,000 of its data-phase
   cycles on slot and store beats beside its 227,392 fetched beats, so it runs
   at about 63% of the memory-bound rate.
+* After a residual check of a CHECK job with TRAILERS fails, each later stripe
+  still makes every FETCH of a received segment that pass 1, the syndromes
+  and the residual sums make, so a segment in several of these rows is read
+  several times where one read would serve its claim and trailer compare.
+  Only the length of the failing attempt is affected.
+* When the failing residual check is seen after ``pen_sched`` has made a TEST
+  of the next stripe, that stripe's residual sums are completed as well,
+  because ``pen_sched`` does not know which stripe failed. ``pen_xeng``
+  reports none of their failures.
 * ``pen_jobq`` dispatches a coding job only after the previous coding job's
   record is written.
 * The bitmap check pass reads the variable state of every segment once more
