@@ -298,8 +298,9 @@ module pen_peel_resid
   a_var_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) var_keep |-> var_free != '0);
 
+  // After a stop the answer may arrive in the drain state, where it is unused
   a_chk_answered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_s2_r |-> i_chk_rsp_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_s2_r && !i_stop |-> i_chk_rsp_valid);
 
   a_mark_answered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dq_s1_r |-> i_dq_rsp_valid);
