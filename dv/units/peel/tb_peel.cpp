@@ -19,7 +19,6 @@
 #include "pen_model.h"
 #include "pen_model_int.h"
 #include "pen_ram_flip.h"
-#include "tb_peel_resid.h"
 #include "verilated.h"
 #ifdef PEEL_TRACE
 #include "verilated_vcd_c.h"
@@ -47,6 +46,7 @@ constexpr int LOC_NONE = 0;
 constexpr int LOC_ONE = 1;
 constexpr int LOC_MANY = 2;
 constexpr int LS_COMPARE = 7;
+constexpr int ST_RESID = 8;
 constexpr int LOC_STEPS = 10;
 
 using Vec = std::bitset<INACT_MAX>;
@@ -322,6 +322,8 @@ struct Job {
   int reset_in_elim = -1;  // cycles after the first TERM at which reset is applied
   int abort_after = -1;    // cycles after start at which i_abort is raised
   int abort_in_elim = -1;  // cycles after the first TERM at which i_abort is raised
+  int stop_in_resid = -1;  // cycles into the residual steps at which i_abort or reset comes
+  bool reset_in_resid = false;  // reset rather than abort there
   int chk_flips = 0;     // bits flipped in every check word once peeling starts
   int var_flips = 0;     // the same in every variable word
   int vec_flips = 0;     // the same in every coefficient word at the first TERM
@@ -533,7 +535,7 @@ class Bench {
 
   // residual checks of the last CHECK phase and their matrix
   std::vector<int> res_list_;
-  peel_resid::Residual res_matrix_;
+  pen::ResidualInfo res_info_;
   uint64_t loc_cycles_ = 0;
   uint64_t loc_step_cycles_[LOC_STEPS] = {};
 
@@ -842,6 +844,8 @@ bool Bench::run(const Job &job) {
   tick(job);
   top_->i_start = 0;
   uint64_t start = cycle_;
+  uint64_t resid_cycle = 0;
+  bool in_resid = false;
 
   // run to done
   uint64_t limit = 40000 + 60ull * (code.n + code.m + code.edges()) + 400ull * ex.inactivations * ex.inactivations;
@@ -850,14 +854,22 @@ bool Bench::run(const Job &job) {
     bool reset_now = job.reset_after >= 0 && cycle_ - start == static_cast<uint64_t>(job.reset_after);
     reset_now |= job.reset_in_elim >= 0 && in_elim_ &&
                  cycle_ - first_term_cycle_ == static_cast<uint64_t>(job.reset_in_elim);
+    if (!in_resid && top_->o_peel_state == ST_RESID) {
+      in_resid = true;
+      resid_cycle = cycle_;
+    }
+    bool resid_stop = job.stop_in_resid >= 0 && in_resid &&
+                      cycle_ - resid_cycle >= static_cast<uint64_t>(job.stop_in_resid);
+    reset_now |= resid_stop && job.reset_in_resid;
     if (reset_now) {
       reset(3);
       if (reset_fault_) {
         std::printf("FAIL %s: a valid or ready output was high in reset\n", job.name.c_str());
         return false;
       }
-      std::printf("     %s: reset %llu cycles after start%s\n", job.name.c_str(),
-                  static_cast<unsigned long long>(cycle_ - start), in_elim_ ? ", in the elimination steps" : "");
+      std::printf("     %s: reset %llu cycles after start%s%s\n", job.name.c_str(),
+                  static_cast<unsigned long long>(cycle_ - start), in_elim_ ? ", in the elimination steps" : "",
+                  in_resid ? ", in the residual steps" : "");
       if (job.reset_in_elim >= 0 && !in_elim_) {
         std::printf("FAIL %s: reset before the elimination steps\n", job.name.c_str());
         return false;
@@ -866,7 +878,8 @@ bool Bench::run(const Job &job) {
     }
     top_->i_abort = (job.abort_after >= 0 && cycle_ - start >= static_cast<uint64_t>(job.abort_after)) ||
                     (job.abort_in_elim >= 0 && in_elim_ &&
-                     cycle_ - first_term_cycle_ >= static_cast<uint64_t>(job.abort_in_elim));
+                     cycle_ - first_term_cycle_ >= static_cast<uint64_t>(job.abort_in_elim)) ||
+                    (resid_stop && !job.reset_in_resid);
     tick(job);
     done = top_->o_done;
     if ((job.chk_flips || job.var_flips) && !flipped && col_log_.size() > peel_req_index_) {
@@ -880,6 +893,10 @@ bool Bench::run(const Job &job) {
     }
   }
   top_->i_abort = 0;
+  if (job.stop_in_resid >= 0 && !in_resid) {
+    std::printf("FAIL %s: the residual steps were not reached\n", job.name.c_str());
+    return false;
+  }
   if (job.reset_in_elim >= 0) {
     std::printf("FAIL %s: the elimination steps were not reached for the reset\n", job.name.c_str());
     return false;
@@ -919,7 +936,7 @@ bool Bench::run(const Job &job) {
   if (stale_read_) fail("TERM or TEST of an ordinal not written in this phase");
   if (unit_fault_ || dense_.order_fault) fail("column registration out of order");
 
-  bool aborted = job.abort_after >= 0 || job.abort_in_elim >= 0;
+  bool aborted = job.abort_after >= 0 || job.abort_in_elim >= 0 || job.stop_in_resid >= 0;
   if (job.abort_in_elim >= 0 && !in_elim_) fail("the elimination steps were not reached for the abort");
   bool want_bus = job.err_beat >= 0;
   int flips = std::max(job.chk_flips, job.var_flips);
@@ -1024,10 +1041,7 @@ bool Bench::run(const Job &job) {
       fail("readback SEC-DED counts " + std::to_string(ecc_ce_) + " " + std::to_string(ecc_ue_));
 
     if (!job.check) num("residual", residual, 0);
-    if (!timeout && job.check && !code.rs) {
-      check_residual(job, erased_set, ex, rec_len, residual, recs, fail);
-      if (job.loc.on && errors.empty()) locate(job, erased_set, fail);
-    }
+    if (!timeout && job.check && !code.rs) check_residual(job, erased_set, ex, rec_len, residual, recs, fail);
     if (!timeout) {
       std::vector<int> column_of(code.n, -1);
       for (const auto &cv : col_regs_) column_of[cv.second] = cv.first;
@@ -1067,6 +1081,10 @@ bool Bench::run(const Job &job) {
         }
       }
     }
+
+    // The location phase runs last, because a reset in it clears the
+    // shadow of pen_dense
+    if (!timeout && job.check && !code.rs && job.loc.on && errors.empty()) locate(job, erased_set, fail);
   }
 
   if (job.measure) {
@@ -1102,13 +1120,17 @@ bool Bench::run(const Job &job) {
 // ============================================================================
 
 // The residual set depends on which check resolved which variable, so the
-// list is judged by its properties: its size is m minus the rank of the
-// erased columns, and the other checks are independent pivots. Under a
-// capacity flag the list holds exactly the checks whose erased variables
-// the kept result resolves, less the kept record checks.
+// list is judged against the reference model by its properties: its size,
+// and H' in the basis of the engine's pivots, which the model builds by
+// Gaussian elimination and which fails unless those pivots are independent
+// and span the erased columns. Under a capacity flag the pivots are the kept
+// record checks and the list is every other check that the kept result
+// resolves.
 void Bench::check_residual(const Job &job, const std::vector<uint8_t> &erased, const Expect &ex, int rec_len,
                            int residual, const std::vector<std::pair<int, int>> &recs, const Fail &fail) {
   const Code &code = *job.code;
+  pen::Code pc = to_model(code);
+  bool cap = ex.cap_e || ex.cap_i;
   auto num = [&](const char *what, long got, long want) {
     if (got != want) fail(std::string(what) + " " + std::to_string(got) + " expected " + std::to_string(want));
   };
@@ -1125,34 +1147,28 @@ void Bench::check_residual(const Job &job, const std::vector<uint8_t> &erased, c
     listed[c] = 1;
   }
 
-  std::vector<int> pivots;
-  if (!ex.cap_e && !ex.cap_i) {
-    int rank = peel_resid::erased_rank(code.n, code.rows, erased);
-    num("residual", residual, code.m - rank);
-    for (int c = 0; c < code.m; ++c)
-      if (!listed[c]) pivots.push_back(c);
-  } else {
-    std::vector<uint8_t> kept = peel_resid::peel_closure(code.n, code.rows, erased);
-    int kept_count = 0, covered = 0;
-    for (int v = 0; v < code.n; ++v) kept_count += kept[v];
-    std::vector<uint8_t> pivot(code.m, 0);
-    for (int i = 0; i < rec_len; ++i) {
-      pivots.push_back(recs[i].second);
-      pivot[recs[i].second] = 1;
-    }
-    for (int c = 0; c < code.m; ++c) {
-      bool all = true;
-      for (int v : code.rows[c]) all = all && (!erased[v] || kept[v]);
-      covered += all;
-      if (listed[c] && (!all || pivot[c])) fail("check " + std::to_string(c) + " listed under a capacity flag");
-    }
-    num("kept record entries", rec_len, kept_count);
-    num("residual", residual, covered - kept_count);
-  }
+  pen::ResidualInfo own = pen::residual_info(pc, erased, cap);
+  num("residual", residual, own.count);
 
-  res_matrix_ = peel_resid::residual_matrix(code.n, code.rows, erased, pivots, res_list_);
-  if (!res_matrix_.ok) fail(res_matrix_.fault);
-  if (!ex.cap_e && !ex.cap_i) num("independent pivots", res_matrix_.pivot_rank, static_cast<long>(pivots.size()));
+  std::vector<uint32_t> pivots;
+  if (cap) {
+    for (int i = 0; i < rec_len; ++i) pivots.push_back(static_cast<uint32_t>(recs[i].second));
+  } else {
+    for (int c = 0; c < code.m; ++c)
+      if (!listed[c]) pivots.push_back(static_cast<uint32_t>(c));
+  }
+  try {
+    res_info_ = pen::residual_info_pivots(pc, erased, cap, pivots);
+  } catch (const std::exception &e) {
+    fail(std::string("pivots of the engine: ") + e.what());
+    res_info_ = pen::ResidualInfo();
+    return;
+  }
+  std::vector<int> rows;
+  for (const auto &row : res_info_.rows) rows.push_back(static_cast<int>(row.check));
+  if (rows != res_list_) fail("residual list differs from the checks left by the engine's pivots");
+  if (res_info_.detectable != own.detectable || res_info_.locatable != own.locatable)
+    fail("detectable or locatable segments depend on the pivots");
 }
 
 // ============================================================================
@@ -1166,7 +1182,7 @@ void Bench::check_residual(const Job &job, const std::vector<uint8_t> &erased, c
 void Bench::locate(const Job &job, const std::vector<uint8_t> &erased, const Fail &fail) {
   const Code &code = *job.code;
   const Job::Locate &lc = job.loc;
-  const auto &col = res_matrix_.column;
+  const auto &col = res_info_.columns;
 
   // target
   int seg = lc.seg;
@@ -1193,11 +1209,11 @@ void Bench::locate(const Job &job, const std::vector<uint8_t> &erased, const Fai
     for (int r : col[seg]) fails.push_back(res_list_[r]);
   }
   uint32_t target = 0;
-  for (int c : fails) target ^= peel_resid::label_of(static_cast<uint32_t>(c));
+  for (int c : fails) target ^= pen::check_label(static_cast<uint32_t>(c));
   std::vector<int> matches, same;
   for (int j = 0; j < code.n; ++j) {
     if (erased[j]) continue;
-    if (target != 0 && res_matrix_.mu[j] == target) matches.push_back(j);
+    if (target != 0 && res_info_.mu[j] == target) matches.push_back(j);
     if (seg >= 0 && !col[seg].empty() && col[j] == col[seg]) same.push_back(j);
   }
   int want = matches.empty() ? LOC_NONE : matches.size() == 1 ? LOC_ONE : LOC_MANY;
@@ -1294,7 +1310,7 @@ void Bench::locate(const Job &job, const std::vector<uint8_t> &erased, const Fai
       int array = pen_ram_find("u_lram");
       int bad = 0;
       for (int j = 0; j < code.n && array >= 0; ++j)
-        if (!erased[j] && peek_word(array, j, 32) != res_matrix_.mu[j]) bad++;
+        if (!erased[j] && peek_word(array, j, 32) != res_info_.mu[j]) bad++;
       if (array < 0) fail("no label RAM found");
       if (bad) fail(std::to_string(bad) + " label sums differ from H'");
     }
@@ -1758,7 +1774,7 @@ int main(int argc, char **argv) {
   {
     const uint32_t examples[2] = {0x08C635ADu, 0xF2A50E6Au};
     for (uint32_t c = 0; c < 2; ++c)
-      if (peel_resid::label_of(c) != examples[c]) {
+      if (pen::check_label(c) != examples[c]) {
         std::printf("FAIL label of check %u in the testbench\n", c);
         failed++;
       }
@@ -1804,10 +1820,37 @@ int main(int argc, char **argv) {
     tally(bench.run(check_job("check_cap_erasures", codes.back(), 0.5)));
   }
 
+  // abort, reset and uncorrectable check words in CHECK phases, each followed
+  // by a checked phase
+  for (int i = 0; i < 6; ++i) {
+    int n = r(200, 400);
+    codes.push_back(i == 5 ? make_forced(rng, 131, 60) : make_ldpc(rng, n, n / 2));
+    Job job = check_job("check_abort_" + std::to_string(i), codes.back(), 0.45);
+    if (i < 2) {
+      job.abort_after = r(500, 4000);
+    } else {
+      // i_abort or reset in the residual steps, the kept-result walk of the
+      // 129th inactivation included
+      if (i == 5)
+        for (int v = 0; v < codes.back().n; ++v) job.erased[v] = v < 131;
+      job.stop_in_resid = r(0, i == 5 ? 300 : 150);
+      job.reset_in_resid = (i == 4);
+    }
+    bool ok = bench.run(job);
+    ok = bench.run(check_job("after_check_abort_" + std::to_string(i), codes.back(), 0.45)) && ok;
+    tally(ok);
+  }
+  {
+    codes.push_back(make_ira(rng, 300, 150));
+    Job job = check_job("check_chk_ram_flip2", codes.back(), 0.3);
+    job.chk_flips = 2;
+    tally(bench.run(job));
+  }
+
   // Location with the target of one received segment: patterns that peel,
   // and patterns that need inactivation and still leave residual checks
   auto residual_of = [&](const Code &code, const std::vector<uint8_t> &erased) {
-    return code.m - peel_resid::erased_rank(code.n, code.rows, erased);
+    return static_cast<int>(pen::residual_info(to_model(code), erased, false).count);
   };
   for (int i = 0; i < 48; ++i) {
     const Code *code = small_code(i);

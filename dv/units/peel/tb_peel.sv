@@ -50,6 +50,7 @@ module tb_peel
     output logic [IDX_W-1:0] o_loc_seg,
     output logic             o_loc_ecc,
     output logic [      3:0] o_loc_step,
+    output logic [      3:0] o_peel_state,
 
     // bitmap read
     output logic               o_rd_req_valid,
@@ -459,6 +460,7 @@ module tb_peel
   assign o_loc_seg         = loc.seg;
   assign o_loc_ecc         = loc.ecc_error;
   assign o_loc_step        = u_dut.u_locate.step_r;
+  assign o_peel_state      = u_dut.state_r;
   assign o_rd_addr         = rd_req.addr;
   assign o_rd_beats        = rd_req.beats;
   assign o_col_slot        = col_req.slot;

@@ -40,14 +40,14 @@ PEEL_RTL += \
 # The expected results come from the reference model, built into the harness
 PEEL_MODEL_CPP := $(addprefix $(abspath dv/model)/,pen_model.cpp pen_model_base.cpp pen_model_struct.cpp \
   pen_model_dense.cpp pen_model_check.cpp)
-PEEL_CPP  := $(PEEL_DIR)/tb_peel.cpp $(PEEL_DIR)/tb_peel_resid.cpp dv/models/pen_ram_flip.cpp $(PEEL_MODEL_CPP)
-PEEL_DEPS := $(PEEL_RTL) $(PEEL_CPP) $(PEEL_DIR)/tb_peel.sv $(PEEL_DIR)/tb_peel_resid.h dv/models/pen_ram_flip.h \
+PEEL_CPP  := $(PEEL_DIR)/tb_peel.cpp dv/models/pen_ram_flip.cpp $(PEEL_MODEL_CPP)
+PEEL_DEPS := $(PEEL_RTL) $(PEEL_CPP) $(PEEL_DIR)/tb_peel.sv dv/models/pen_ram_flip.h \
   dv/model/pen_model.h dv/model/pen_model_int.h dv/models/models.f $(wildcard dv/models/*.sv)
 
 # pen_pkg holds parameters of units that this test does not build
 PEEL_FLAGS := --cc --exe --build -j 4 --assert -Wall -Wno-UNUSEDPARAM \
   --x-assign unique --x-initial unique --top-module tb_peel $(abspath lint/waivers.vlt) \
-  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/models) -I$(abspath dv/model) -I$(abspath $(PEEL_DIR))"
+  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/models) -I$(abspath dv/model)"
 
 PEEL_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11 +cases=$(abspath dv/tests/cases)
 
