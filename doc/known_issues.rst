@@ -91,6 +91,14 @@ this release.
   equals the number of inactivations, so a rank-deficient phase reads all
   m checks. The forced pattern with 128 inactivations, whose checks hold
   129 erased variables each, takes 91,786 cycles (``make test-peel``).
+* The location phase of CHECK decoding takes about 16,300 cycles on the team
+  code at ε = 0.40 with ideal lookup ports (``make test-peel``). The label
+  RAM has one port, so the updates of the residual rows wait for the clear
+  of all n words, each update takes two cycles, and the record walk reads
+  the label of each record variable in series with the updates of the entry
+  before it, which costs about four cycles an entry beside two an edge.
+* A CHECK structure phase reads the check state of every check once more to
+  list the residual checks, which adds about m cycles to the phase.
 * The dense step fetches one syndrome a transform bit, so it grows with the
   square of the rank, up to about 262,000 beats a stripe at 128 pivots with
   full transforms. Keeping the syndromes in symbol slots would cut this.

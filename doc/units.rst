@@ -388,15 +388,19 @@ without backpressure. It shares the priority of the lookups.
 8.1 State
 ---------
 
-``pen_peel`` owns four RAMs: variable state (``vstate_t``, one word a
+``pen_peel`` owns five RAMs: variable state (``vstate_t``, one word a
 segment), check state (``chk_state_t``, one word a check, in two banks), the
-ripple queue and record (``rec_t``, one word an entry) and the failed-segment
-store (one bit a segment). The record holds entries ``(v, c)`` in the order
+ripple queue and record (``rec_t``, one word an entry), the failed-segment
+store (one bit a segment) and the check labels of location (one word a
+segment). The record holds entries ``(v, c)`` in the order
 variables were resolved. The queue and record sit in ``pen_peel_queue``, the
 check state in ``pen_peel_chk`` and the variable state in ``pen_peel_var``.
 The intake and the failed-segment store are in ``pen_peel_intake``, the column
 lookups in ``pen_peel_lookup``, the inactivation cursor in ``pen_peel_cursor``
-and the elimination steps of section 8.3 in ``pen_peel_elim``.
+and the elimination steps of section 8.3 in ``pen_peel_elim``. The residual
+steps of section 8.8 are in ``pen_peel_resid``. The location phase of section
+8.9 is in ``pen_peel_locate``, with the label pipeline in ``pen_peel_label``
+and the check label RAM in ``pen_peel_lram``.
 
 Each RAM is a ``pen_ecc_sp`` (section 3). A stored word holds the data bits
 listed below at the same positions, and the ``secded_bits(WIDTH)`` check bits
@@ -411,6 +415,7 @@ check state       check c at word c div 2 of   30     7      2 × 8,192
 queue and record  queue or record entry i at   28     7      16,384
                   word i
 failed segments   segment v at word v          1      3      16,384
+check labels      segment v at word v          32     7      16,384
 ================  ===========================  =====  =====  ==============
 
 The bits of the variable state word are listed below. At the end of the phase

@@ -894,7 +894,27 @@ vectors             every TERM and TEST reads an ordinal written by a UNIT
 pen_dense           rank, test results and query responses equal a shadow
                     elimination of the rows and tests seen at its ports
 drain               no request, lookup, command or test is left after done
+residual            a CHECK phase reports the model's residual count
+                    (``residual_info``), lists its checks in check order
+                    behind the record, and the checks it keeps as pivots give
+                    H' through the model's ``residual_info_pivots``, which
+                    fails unless they are independent and span the erased
+                    columns. The listed checks equal the model's residual
+                    rows in that basis, and the detectable and locatable
+                    segments equal those of the model's own basis
+location            the target is the XOR of the labels of the residual
+                    checks that an error in one received segment fails. The
+                    result and segment equal those that the model's label
+                    sums in the engine's basis give, every received word of
+                    the label RAM holds its label sum, the failed-segment
+                    store gains exactly the located segment, and the
+                    structure-phase result is unchanged
 ==================  ==========================================================
+
+The residual checks that a CHECK phase picks depend on which check resolved
+which variable, so the harness never compares them with a fixed list. Their
+number, the detectable segments and the located segment do not depend on it,
+and the label sums are compared in the basis of the engine's own pivots.
 
 The cases are listed below.
 
@@ -938,6 +958,35 @@ rate_*                     peeling rate of 2,048-segment IRA and LDPC codes
                            edge pass an older edge of the other bank
 crc_attempt_*              failed segments erased at the intake of later
                            attempts and cleared by the next job
+check_residual_*,          CHECK phases of 40 random codes, with no erasures,
+check_no_erasures,         everything erased, rank deficiency, 38 and 129
+check_all_erased,          needed inactivations and more than 4,096 erased
+check_rank_deficient_*,    segments
+check_forced_inact_*,
+check_cap_erasures
+check_abort_*,             ``i_abort`` or reset in a CHECK phase, and two
+check_chk_ram_flip2        flipped bits in every check word, each then a
+                           checked phase
+locate_*                   location on 48 random codes, 24 that peel and 24
+                           that need inactivation, each leaving residual
+                           checks, with the target of a random received
+                           segment (every eighth one of a segment that no
+                           residual check sees)
+locate_rank_deficient_*    pairs of variables on the same checks, both erased,
+                           so a column is free and residual checks remain
+locate_cap_inact           location after the 129th inactivation, on the kept
+                           result
+review_ee1_*,              the design review's cases EE1 (an error on segment
+review_ee2_*               3) and EE2 (errors on segments 6 and 3), each
+                           expected LOC_MANY from H'
+locate_then_retry          a located segment erased by the next attempt
+label_ram_flip*            one and two flipped bits in every label word as the
+                           compare starts, then a checked location
+locate_row_ecc,            an uncorrectable row list entry, ``i_abort`` and
+locate_abort_*,            reset during location, each then a checked location
+locate_reset_*
+team_code_locate_p40_*     location cost on the team code at 0.40 with ideal
+                           ports
 =========================  ===================================================
 
 The rates of ``rate_*`` and ``team_code_*`` are given in the README with the
