@@ -1208,8 +1208,11 @@ i_check_failed     in    logic         a TEST of the phase failed, from
 
 Operations from ``pen_sched`` pass a skid register and then the intake
 register, where the queue, fence and claim checks are made. ``o_op_ready`` is
-high while the skid register is empty and no END has been taken in the phase,
-so it is driven from registers alone. An operation taken from the port moves
+high while the skid register is empty, no END has been taken in the phase and
+a register that reset clears has been set, so it is driven from registers
+alone. It is also gated by ``i_rst_n``, which closes the port in the first
+cycle of a reset. The port is still closed in the first cycle after reset, so
+an operation offered then is taken in the second. An operation taken from the port moves
 into the intake register in the next cycle when that register is empty or
 its operation passes the checks in the same cycle. Otherwise it waits in the
 skid register, and the port stays closed until it has moved on. The intake
@@ -1231,7 +1234,11 @@ A chain whose every group is a clear (each valid lane has coefficient 0 and
 SLOT chain of clears reads no bank word, and the targets are written with
 zeros. In a chain with any other group the source is read and checked as
 usual. A FETCH chain issues its read when its first such group is accepted,
-and a FETCH with ``crc`` is always read.
+and a FETCH with ``crc`` is always read. This includes a FETCH with ``crc``
+and no valid lane, which ``pen_sched`` issues to complete the stripes after a
+failing TEST (section 12.7). It makes its claim and CRC check as in section
+13.2, with the trailer compare on the first read of a last stripe, and its
+beats take one cycle each and are applied to no slot.
 
 13.2 CRC
 --------
@@ -1374,11 +1381,19 @@ TEST is then not reported.
 
 The first failing TEST of a phase sets ``o_check_failed`` and keeps its
 ``stripe``. Both are cleared in the cycle of ``o_done``, so the flag is low
-when the next phase starts, and ``o_res.check_error`` keeps the result. Each failing TEST of
-that same stripe pulses ``o_chk_fail_valid`` for one cycle with the check in
-``o_chk_fail_check``, in program order, at most one a cycle. A failing TEST of
-a later stripe is not reported. ``o_res.check_error`` is set at END when a
-TEST failed.
+when the next phase starts, and ``o_res.check_error`` keeps the result. Each
+failing TEST of that same stripe pulses ``o_chk_fail_valid`` for one cycle
+with the check in ``o_chk_fail_check``, in program order, at most one a cycle.
+A failing TEST of a later stripe is not reported. ``o_res.check_error`` is set
+at END when a TEST failed.
+
+A report follows the read of the TEST's last word by four cycles, and
+``o_check_failed`` rises in the cycle of the first report. The flag is still
+high in the cycle of ``o_done``, equal to ``o_res.check_error``, and is low
+from the next cycle. Every report comes at least one cycle before ``o_done``.
+A TEST that completes after an error or an abort of the phase is not reported,
+and ``check_error`` then counts only the TESTs reported before. The ports are
+listed below.
 
 =================  ====  ============  ==========================================
 Port               Dir   Type          Function
@@ -1387,9 +1402,6 @@ o_check_failed     out   logic         a TEST of the phase has failed
 o_chk_fail_valid   out   logic         failing check of the first failing
 o_chk_fail_check   out   [IDX_W-1:0]   stripe, to ``pen_peel``
 =================  ====  ============  ==========================================
-
-The ready of the operation port is driven low in reset from a register (as
-section 2.3 requires of every port), not only from the skid register.
 
 14 RAMs
 =======

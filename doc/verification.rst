@@ -1024,8 +1024,28 @@ Target                  Content
                         segments, reset with claims in flight, single and
                         double bit flips in the CRC value, a double bit flip
                         in a stale stripe-state word, CRC across one-beat
-                        last stripes in RS order, and a CRC failure on the
-                        last read with the check trailing the read data
+                        last stripes in RS order, a CRC failure on the
+                        last read with the check trailing the read data, and
+                        an abort that meets a beat waiting in the CRC head
+                        register for its CRC-value read. For TEST: zero and
+                        non-zero slots, one non-zero bit in the first, a
+                        middle or the last word, short last stripes over
+                        stale words, failures in two of four stripes, TESTs
+                        right behind updates of their slot, poisoned words,
+                        TESTs at one word a cycle among SLOTs and FETCHes,
+                        abort with TESTs queued, random programs with TESTs,
+                        ``o_check_failed`` low from the cycle after
+                        ``o_done`` with a failing phase followed by a failing
+                        and a clean one, each offered in and after the cycle
+                        of ``o_done``. FETCHes with ``crc`` and no valid lane
+                        over every stripe of some segments, among ordinary
+                        FETCHes of others, with good and bad trailers: the
+                        failed segments, every beat read and every slot
+                        against the model, and read timing equal to the same
+                        program with one lane on each.
+                        The operation port closed in every reset cycle, from
+                        idle and in mid-traffic, and an operation offered
+                        from the first cycle after reset taken and executed
 ``make test-inact``     ``pen_inact`` label array against a model of the
                         commands of section 9 of the unit specification:
                         a worked case, LABELs next to an LSEND, a start that
