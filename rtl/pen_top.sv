@@ -218,6 +218,8 @@ module pen_top
   xres_t                                  xeng_res;
   logic                                   crc_fail_valid;
   logic       [IDX_W-1:0]                 crc_fail_seg;
+  logic                                   chk_fail_valid;
+  logic       [IDX_W-1:0]                 chk_fail_check;
 
   // SEC-DED events
   logic       [ECC_SRCS-1:0][ECC_CNT_W-1:0] ecc_ce;
@@ -450,14 +452,14 @@ module pen_top
     .o_rd_rsp_ready  (rd_rsp_ready[RDP_ERAS]),
     .i_crc_fail_valid(crc_fail_valid),
     .i_crc_fail_seg  (crc_fail_seg),
-    // Location runs only once pen_jobq runs CHECK attempts and pen_xeng
-    // reports failing checks, so its ports are tied off until then.
+    // Location is started by pen_jobq once it runs CHECK attempts, so its
+    // start is tied off until then.
     .i_locate        (1'b0),
     // verilator lint_off PINCONNECTEMPTY
     .o_loc           (),
     // verilator lint_on PINCONNECTEMPTY
-    .i_chk_fail_valid(1'b0),
-    .i_chk_fail_check('0),
+    .i_chk_fail_valid(chk_fail_valid),
+    .i_chk_fail_check(chk_fail_check),
     .o_col_req_valid (col_req_valid),
     .o_col_req       (col_req),
     .i_col_req_ready (col_req_ready),
@@ -661,6 +663,8 @@ module pen_top
     .o_res           (xeng_res),
     .o_crc_fail_valid(crc_fail_valid),
     .o_crc_fail_seg  (crc_fail_seg),
+    .o_chk_fail_valid(chk_fail_valid),
+    .o_chk_fail_check(chk_fail_check),
     .o_rd_req_valid  (rd_req_valid[RDP_DATA]),
     .o_rd_req        (rd_req[RDP_DATA]),
     .i_rd_req_ready  (rd_req_ready[RDP_DATA]),
