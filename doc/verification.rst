@@ -982,8 +982,9 @@ review_ee2_*               3) and EE2 (errors on segments 6 and 3), each
 locate_then_retry          a located segment erased by the next attempt
 label_ram_flip*            one and two flipped bits in every label word as the
                            compare starts, then a checked location
-locate_row_ecc,            an uncorrectable row list entry, ``i_abort`` and
-locate_abort_*,            reset during location, each then a checked location
+locate_row_ecc,            an uncorrectable row list entry, record word or
+locate_ecc_*,              variable word, ``i_abort`` and reset during
+locate_abort_*,            location, each then a checked location
 locate_reset_*
 team_code_locate_p40_*     location cost on the team code at 0.40 with ideal
                            ports

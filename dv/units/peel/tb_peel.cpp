@@ -348,6 +348,7 @@ struct Job {
     int reset_after = -1;         // cycles after i_locate at which reset is applied
     int lab_flips = 0;            // bits flipped in every label word as the compare starts
     int row_ecc_at = -1;          // row entry of the phase flagged uncorrectable
+    std::string bad_ram;          // RAM whose words get two flipped bits at i_locate
     int expect = -1;              // required result of a directed case
   } loc;
 };
@@ -1241,6 +1242,10 @@ void Bench::locate(const Job &job, const std::vector<uint8_t> &erased, const Fai
                       top_->o_sum_rank, top_->o_residual, top_->o_stalled, top_->o_cap_inact, top_->o_ecc_error};
   loc_row_ecc_at_ = lc.row_ecc_at >= 0 ? row_base + lc.row_ecc_at : -1;
   std::fill(std::begin(loc_step_cycles_), std::end(loc_step_cycles_), 0);
+  if (!lc.bad_ram.empty()) {
+    bool rec = lc.bad_ram == "u_queue_ram";
+    flip_words(lc.bad_ram.c_str(), rec ? top_->o_rec_len + top_->o_residual : code.n, 2);
+  }
   top_->i_locate = 1;
   tick(job);
   top_->i_locate = 0;
@@ -1292,7 +1297,7 @@ void Bench::locate(const Job &job, const std::vector<uint8_t> &erased, const Fai
     fail("structure-phase result changed by the location phase");
 
   bool aborted = lc.abort_after >= 0;
-  bool want_ecc = lc.lab_flips >= 2 || lc.row_ecc_at >= 0;
+  bool want_ecc = lc.lab_flips >= 2 || lc.row_ecc_at >= 0 || !lc.bad_ram.empty();
   if (lc.lab_flips && !flipped) fail("the compare never started, no label flips applied");
   if (lc.lab_flips == 1 && ecc_ce_ == ce_before) fail("corrected label words not counted");
   if (lc.lab_flips >= 2 && ecc_ue_ == ue_before) fail("uncorrectable label words not counted");
@@ -1977,6 +1982,17 @@ int main(int argc, char **argv) {
     job.loc.on = true;
     job.loc.row_ecc_at = r(0, 40);
     tally(bench.run(job));
+    for (const char *ram : {"u_queue_ram", "u_var."}) {
+      Job bad = check_job(std::string("locate_ecc_") + (ram[2] == 'q' ? "record" : "variable"), codes.back(), 0.3);
+      bad.loc.on = true;
+      bad.loc.bad_ram = ram;
+      bool ok = bench.run(bad);
+      Job next = check_job(std::string("after_locate_ecc_") + (ram[2] == 'q' ? "record" : "variable"),
+                           codes.back(), 0.3);
+      next.loc.on = true;
+      ok = bench.run(next) && ok;
+      tally(ok);
+    }
   }
   for (int i = 0; i < 4; ++i) {
     codes.push_back(make_ldpc(rng, 400, 200));

@@ -164,7 +164,7 @@ row says otherwise. `make top-cycles` was built with `TOP_TOOL=verilator`.
 | whole-block recovery at ε = 0.44 | 998 of 1,000 | at least 99% | `make top-cycles` |
 | RS (255, 223), 32 erased 1,024-byte segments | 127,476 cycles (structure phase 10,349) | under 150,000 | `make top-cycles` |
 | peeling rate, team code at ε = 0.40 | 1.81 cycles a peeled edge | one edge every two cycles | `make test-peel` |
-| location phase of CHECK decoding, team code at ε = 0.40, ideal lookup ports | 16,323 and 16,295 cycles (two patterns) | none set | `make test-peel` |
+| location phase of CHECK decoding, team code at ε = 0.40, ideal lookup ports | 16,311 and 16,240 cycles (two patterns) | none set | `make test-peel` |
 | sustained read rate, 16 reads, 150-cycle latency | 1.000 beat a cycle | at least 0.95 | `make test-axi` |
 | tests | 2,037 passed, 0 failed, no known failure | every test | `make test` |
 | line and branch coverage of the RTL | 98.9% of lines and 98.3% of branches, 71 of 71 cover points hit | at least 90% | `make coverage` |
