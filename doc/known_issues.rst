@@ -155,10 +155,6 @@ this release.
 * ``random_mix`` draws its double flip in the symbol buffer only for
   segments of 256 bytes or more, because with shorter stripes every read of
   the flipped word can be forwarded past the RAM.
-* No test loads a profile whose two edge orders differ only in the upper
-  half of an edge sum, or only in the second sum, so the carry between the
-  halves of the loader's edge sums is checked by the tests that agree and by
-  the assertion ``a_sums_settled``, not by a failing load.
 * The registered list bases of ``pen_codemem_lookup`` rely on no lookup of
   a slot arriving between the write of its shape and the end of its load.
   The profile hazards of ``pen_jobq`` keep it so, and the assertion

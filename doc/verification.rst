@@ -160,6 +160,13 @@ cq_full                         completion ring full: 15 records, CQ_HEAD stops,
                                 eight contexts held, recovery on release
 bad_descriptor                  every rule of the descriptor check, STAT_FAILED
 profile_invalid                 job on an empty slot, each image rule, pool conflicts
+profile_sum_carry               an image whose two edge orders differ only in the
+                                upper half of S1, by the carry out of its lower half,
+                                with S2 equal: PROFILE_INVALID by the model and by
+                                sums the test computes itself, the reloaded slot
+                                invalid, a DECODE on it PROFILE_INVALID
+profile_sum_second              the same with S1 equal and S2 differing only in its
+                                upper half, by the carry out of its lower half
 multi_profile                   four slots, a reload beside a running job on another
                                 slot, a reload in place followed by a DECODE
 segment_sizes                   T of 16, 256, 1,024, 4,096 and 65,536 with strides
