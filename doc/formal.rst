@@ -33,6 +33,13 @@ reset (``abc bmc3``). A cover task passes when every cover statement is
 reached within its depth. Every task has a time limit of 480 seconds, and a
 task that ends without a verdict counts as a failure.
 
+sby runs ``abc pdr`` with its anytime schedule, which gives each property of
+a task a slice of wall-clock time in turn and goes on to the next one when
+the slice runs out. The search of a task with several properties, and so its
+run time, therefore changes from run to run and grows with the load of the
+machine. k-induction takes the same steps in every run, and its time changes
+only with the share of the processor it gets.
+
 The job queue is proved with its fetch, record and coding job units cut free,
 so their outputs are constrained only by the neighbour rules of the checker.
 Those rules are the units' own contracts, and the simulations check them on
@@ -68,7 +75,7 @@ fifo.d1 to d32            pen_fifo DEPTH 1,   full, induction     smtbmc      16
                           16, 32, WIDTH 2
 axi_rd_issue.prove_id     pen_axi_rd_issue    full                pdr         51 s
 axi_rd_issue.prove_ar     pen_axi_rd_issue    full                pdr         352 s
-axi_rd_issue.prove_split  pen_axi_rd_issue    full                pdr         time-out
+axi_rd_issue.prove_split  pen_axi_rd_issue    full, induction     smtbmc      2 to 28 s
 axi_rd_issue.prove_cap    pen_axi_rd_issue    full, induction     smtbmc      272 s
                           (16 IDs, 4 a side
                           requester)
@@ -86,6 +93,40 @@ jobq.c8                   pen_jobq as built   full, induction     smtbmc      51
                           (8 contexts)
 ========================  ==================  ==================  ==========  ============
 
+On the release RTL ``axi_rd_issue.prove_split`` was proved by ``abc pdr``,
+and its run time swung because of the anytime schedule of section 1. Five
+runs on a nearly idle machine took 7 to 15 seconds and 14,061 to 29,589 SAT
+calls. Ten runs beside 16 busy loops of the same session (load average 18
+to 27) took 42 to 239 seconds and 18,149 to 35,649 calls, and an eleventh
+reached the limit after 484 seconds with 68 seconds of processor time, as in
+``.ci/run``. Without the schedule, pdr made the same 13,421 calls in every
+run, about 8 seconds of processor time. The task is now proved by
+k-induction at a depth of 2 (``smtbmc`` with yices), with two invariants of
+the checker: ``h_split_busy`` (the unit's busy flags of the requesters are
+the checker's) and ``h_split_cmd`` (for a busy requester the unit's next
+beat address and beats left are the checker's, and some beats are left).
+The properties are those of the earlier proof, and the time of its row in
+the table above is the range below. Each of 22 timed runs took 1.9 to 2.9
+seconds of processor time. Their wall-clock times, and that of the task in
+one ``make formal`` run, were these:
+
+===============================================  ====  ==============
+Load                                             Runs  Wall-clock
+===============================================  ====  ==============
+other sessions only (load average 6.5)           5     1.9 to 2.2 s
+beside ``make test-top TOP_JOBS=6`` (12 to 13)   5     4.8 to 8.8 s
+beside 16 busy loops (9 to 24)                   6     7.6 to 28 s
+beside ``make test-top`` and 16 busy loops       6     17 to 25 s
+(22 to 27)
+``make formal NPROC=3`` beside the top-level     1     3 s
+tests (12 to 16)
+===============================================  ====  ==============
+
+Its longest time under load, 28 seconds, leaves a margin of 452 seconds to
+the limit of 480 seconds, which it would reach only with 17 times that
+slowdown. The ``make formal NPROC=3`` run of the last row passed all 36 tasks
+in 5 min 30 s.
+
 The properties of each checker are listed in the table below, by group.
 
 ====================  ==========================================================
@@ -102,8 +143,10 @@ pen_axi_rd_issue_sva  IDs: an ID is granted only when free and goes out on AR
                       ``RD_SIDE_IDS`` IDs. Split: each command is cut into
                       bursts of 1 to 16 beats that cover its beats once, in
                       address order, with ``last`` on the final burst, and AR
-                      carries the granted burst. AR: valid and payload hold
-                      under backpressure, no burst crosses 4 KiB
+                      carries the granted burst. Helpers: the command
+                      registers of each busy requester against the reference
+                      state. AR: valid and payload hold under backpressure,
+                      no burst crosses 4 KiB
 pen_axi_wr_sva        AW IDs 0 to 7, never one with a response pending, AW and W
                       valid and payload hold under backpressure, bursts of at
                       most 64 beats within 4 KiB, W only after its AW, WLAST on
@@ -149,9 +192,8 @@ pen_axi_rd_fv      every beat of every command is delivered to its
 =================  ==========================================================
 
 The cover tasks below are run by the same target and reach every statement.
-``axi_rd_issue.cover`` and ``axi_rd_issue.prove_split`` reached the time
-limit in the run of the table above and passed in the later run on the final
-RTL (191 and 68 seconds).
+``axi_rd_issue.cover`` reached the time limit in the run of the table above
+and passed in the later run on the final RTL (191 seconds).
 
 ===================  ======================================================
 Task                 States reached
@@ -264,6 +306,9 @@ off each RTL file's assertion section, then runs every task in parallel into
 seconds, and ends with ``N passed, M failed``. It fails when any task ends
 with a status other than PASS. The run of the table of section 2 took
 28 min 24 s (11 min 21 s of processor time) and passed 32 of its 36 tasks.
-The later run on the final RTL passed 36 of 36 in about 14 minutes. A single task runs as ``sby -f pen_<unit>.sby <task>`` in
-``build/formal`` after ``make -f formal/formal.mk formal-src``, with
-``TMPDIR`` set to a short path.
+The later run on the final RTL passed 36 of 36 in about 14 minutes. With
+``axi_rd_issue.prove_split`` proved by k-induction, ``make formal NPROC=2``
+passed 36 of 36 in 4 min 16 s beside the work of other sessions (load
+average 7 to 10), that task in 2 seconds. A single task runs as
+``sby -f pen_<unit>.sby <task>`` in ``build/formal`` after
+``make -f formal/formal.mk formal-src``, with ``TMPDIR`` set to a short path.

@@ -26,5 +26,8 @@ bind pen_axi_rd_issue pen_axi_rd_issue_sva #(
     .i_arready     (i_arready),
     .i_busy        (o_busy),
     .i_id_free     (id_free_r),
-    .i_held        (held_r)
+    .i_held        (held_r),
+    .i_cmd_busy    (cmd_busy_r),
+    .i_cmd_addr    (cmd_addr_r),
+    .i_cmd_left    (cmd_left_r)
 );

@@ -12,27 +12,30 @@ module pen_axi_rd_issue_sva
     localparam int unsigned IDS         = RD_OUTSTANDING,
     localparam int unsigned HELD_W      = $clog2(IDS + 1)
 ) (
-    input logic                               i_clk,
-    input logic                               i_rst_n,
-    input logic    [RD_PORTS-1:0]             i_rd_req_valid,
-    input rd_req_t [RD_PORTS-1:0]             i_rd_req,
-    input logic    [RD_PORTS-1:0]             i_rd_req_ready,
-    input logic                               i_alloc_valid,
-    input logic    [AXI_ID_W-1:0]             i_alloc_id,
-    input logic    [  PORT_W-1:0]             i_alloc_port,
-    input logic    [   LEN_W-1:0]             i_alloc_beats,
-    input logic                               i_alloc_last,
-    input logic                               i_free_valid,
-    input logic    [AXI_ID_W-1:0]             i_free_id,
-    input logic    [  PORT_W-1:0]             i_free_port,
-    input logic    [AXI_ID_W-1:0]             i_arid,
-    input logic    [  ADDR_W-1:0]             i_araddr,
-    input logic    [         7:0]             i_arlen,
-    input logic                               i_arvalid,
-    input logic                               i_arready,
-    input logic                               i_busy,
-    input logic    [     IDS-1:0]             i_id_free,
-    input logic    [RD_PORTS-1:0][HELD_W-1:0] i_held
+    input logic                                    i_clk,
+    input logic                                    i_rst_n,
+    input logic    [RD_PORTS-1:0]                  i_rd_req_valid,
+    input rd_req_t [RD_PORTS-1:0]                  i_rd_req,
+    input logic    [RD_PORTS-1:0]                  i_rd_req_ready,
+    input logic                                    i_alloc_valid,
+    input logic    [AXI_ID_W-1:0]                  i_alloc_id,
+    input logic    [  PORT_W-1:0]                  i_alloc_port,
+    input logic    [   LEN_W-1:0]                  i_alloc_beats,
+    input logic                                    i_alloc_last,
+    input logic                                    i_free_valid,
+    input logic    [AXI_ID_W-1:0]                  i_free_id,
+    input logic    [  PORT_W-1:0]                  i_free_port,
+    input logic    [AXI_ID_W-1:0]                  i_arid,
+    input logic    [  ADDR_W-1:0]                  i_araddr,
+    input logic    [         7:0]                  i_arlen,
+    input logic                                    i_arvalid,
+    input logic                                    i_arready,
+    input logic                                    i_busy,
+    input logic    [     IDS-1:0]                  i_id_free,
+    input logic    [RD_PORTS-1:0][     HELD_W-1:0] i_held,
+    input logic    [RD_PORTS-1:0]                  i_cmd_busy,
+    input logic    [RD_PORTS-1:0][BEAT_ADDR_W-1:0] i_cmd_addr,
+    input logic    [RD_PORTS-1:0][    BEATS_W-1:0] i_cmd_left
 );
 
   // ==========================================================================
@@ -202,6 +205,19 @@ module pen_axi_rd_issue_sva
       !burst_due_r || (i_arvalid && i_arid == burst_id_r
                        && i_araddr == {burst_addr_r, BEAT_SHIFT'(0)}
                        && i_arlen == 8'(burst_beats_r - 1'b1)));
+
+  // The unit's command registers hold the reference state of each busy
+  // requester: what is left of its command is never empty and starts at the
+  // next beat address. With these the split properties are inductive.
+  h_split_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_busy == port_busy_r);
+
+  for (genvar p = 0; p < RD_PORTS; p++) begin : g_split
+    h_split_cmd :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !port_busy_r[p] || (exp_left_r[p] != '0 && i_cmd_left[p] == exp_left_r[p]
+                            && i_cmd_addr[p] == exp_addr_r[p]));
+  end
 
   // ==========================================================================
   // AR channel rules
