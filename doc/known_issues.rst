@@ -91,6 +91,14 @@ this release.
   equals the number of inactivations, so a rank-deficient phase reads all
   m checks. The forced pattern with 128 inactivations, whose checks hold
   129 erased variables each, takes 91,786 cycles (``make test-peel``).
+* The location phase of CHECK decoding takes about 16,300 cycles on the team
+  code at ε = 0.40 with ideal lookup ports (``make test-peel``). The label
+  RAM has one port, so the updates of the residual rows wait for the clear
+  of all n words, each update takes two cycles, and the record walk reads
+  the label of each record variable in series with the updates of the entry
+  before it, which costs about four cycles an entry beside two an edge.
+* A CHECK structure phase reads the check state of every check once more to
+  list the residual checks, which adds about m cycles to the phase.
 * The dense step fetches one syndrome a transform bit, so it grows with the
   square of the rank, up to about 262,000 beats a stripe at 128 pivots with
   full transforms. Keeping the syndromes in symbol slots would cut this.
@@ -126,11 +134,7 @@ this release.
   layouts, synthesis and the acceptance runs used the same eight cores.
   ``make test`` alone took 44 minutes there, most of it in the top-level
   tests and the reference model's cross-checks, and ``make coverage`` and
-  ``make mutants`` took 16 and 17 minutes. Under that load the proof
-  ``axi_rd_issue.prove_split`` reached its time limit of 480 seconds, so the
-  formal stage failed. Run again on the same clone, ``make formal`` proved
-  all 36 tasks, that proof in 14 seconds. Its time limit leaves no margin on
-  a heavily loaded machine.
+  ``make mutants`` took 16 and 17 minutes.
 * The formal proofs of the ``pen_axi`` read path and write order are bounded
   (11 and 10 cycles), ``pen_xeng_fence`` is proved in full only at a depth
   of 2, and no proof shows that every job is eventually recorded. Properties
@@ -160,10 +164,6 @@ this release.
 * ``random_mix`` draws its double flip in the symbol buffer only for
   segments of 256 bytes or more, because with shorter stripes every read of
   the flipped word can be forwarded past the RAM.
-* No test loads a profile whose two edge orders differ only in the upper
-  half of an edge sum, or only in the second sum, so the carry between the
-  halves of the loader's edge sums is checked by the tests that agree and by
-  the assertion ``a_sums_settled``, not by a failing load.
 * The registered list bases of ``pen_codemem_lookup`` rely on no lookup of
   a slot arriving between the write of its shape and the end of its load.
   The profile hazards of ``pen_jobq`` keep it so, and the assertion
