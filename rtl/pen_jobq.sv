@@ -467,11 +467,13 @@ module pen_jobq
   // Pointers
   // ==========================================================================
 
+  // The increments are selected late, because their enables arrive late in
+  // the cycle (a descriptor beat, a record response).
   always_comb begin
     alloc_nxt       = alloc_r + (reserve ? SEQ_W'(reserve_count) : '0);
-    fill_nxt        = fill_r + SEQ_W'(fill_valid);
-    disp_nxt        = disp_r + SEQ_W'(dispatch);
-    cpl_nxt         = cpl_r + SEQ_W'(rec_done);
+    fill_nxt        = fill_valid ? fill_r + 1'b1 : fill_r;
+    disp_nxt        = dispatch ? disp_r + 1'b1 : disp_r;
+    cpl_nxt         = rec_done ? cpl_r + 1'b1 : cpl_r;
     coding_hold_nxt = coding_hold_r;
     coding_ctx_nxt  = coding_ctx_r;
 

@@ -29,7 +29,7 @@ module pen_jobq_cpl
     input  wr_rsp_t               i_wr_rsp
 );
 
-  localparam logic [ADDR_W-1:0] BEAT_BYTES = ADDR_W'(STRB_W);
+  localparam int unsigned BEAT_LOG2 = $clog2(STRB_W);
 
   cpl_state_e              state_r;
   cpl_state_e              state_nxt;
@@ -77,6 +77,14 @@ module pen_jobq_cpl
   // Record sequence
   // ==========================================================================
 
+  // Each beat address is one two-input add from the ring base, because a
+  // three-input add for beat 1 was the slowest path of the block.
+  logic [ADDR_W-1:0] beat0_offset;
+  logic [ADDR_W-1:0] beat1_offset;
+
+  assign beat0_offset = ADDR_W'(head_r) << REC_LOG2;
+  assign beat1_offset = beat0_offset | (ADDR_W'(1) << BEAT_LOG2);
+
   always_comb begin
     state_nxt     = state_r;
     rec_nxt       = rec_r;
@@ -94,8 +102,8 @@ module pen_jobq_cpl
       CP_IDLE: begin
         if (start) begin
           rec_nxt       = i_rec;
-          addr_nxt      = i_cfg.cq_base + (ADDR_W'(head_r) << REC_LOG2);
-          addr1_nxt     = i_cfg.cq_base + (ADDR_W'(head_r) << REC_LOG2) + BEAT_BYTES;
+          addr_nxt      = i_cfg.cq_base + beat0_offset;
+          addr1_nxt     = i_cfg.cq_base + beat1_offset;
           req_pend_nxt  = 1'b1;
           beat_pend_nxt = 1'b1;
           state_nxt     = CP_BEAT0;
