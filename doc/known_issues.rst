@@ -41,10 +41,15 @@ Every sign-off step of the requirements passes on the release RTL
 of the project, not of a requirement, or were not run.
 
 * The netlists for layout keep less than the 1 ns of slack that section 1.1
-  of ``syn/README.rst`` aims at in ``pen_top`` (0.038 ns, the 32-bit cycle
-  counter of ``pen_jobq``), ``pen_xeng`` (0.448 ns), ``pen_codemem``
-  (0.539 ns) and ``pen_jobq`` (0.610 ns), measured by ``make synth-layout``
-  and ``make synth-layout-UNIT``. None has negative slack.
+  of ``syn/README.rst`` aims at in ``pen_top`` (0.284 ns, a statistics
+  counter of ``pen_regs``), ``pen_xeng`` (0.585 ns) and ``pen_codemem``
+  (0.539 ns), measured on the RTL with CHECK decoding by ``make
+  synth-layout`` and ``make synth-layout-UNIT``. None has negative slack.
+  ``pen_jobq`` keeps 1.004 ns. The release netlist of ``pen_top`` kept
+  0.038 ns on the 32-bit cycle counter of ``pen_jobq``, which now counts in
+  two halves with a registered carry. The other units were not synthesized
+  again, and the netlists of this RTL were neither proved equal to it nor
+  simulated at gate level.
 * The block is laid out unit by unit, because a layout of the whole block
   (about 650,000 cells and 85 macros) stopped after 46 minutes at the clock
   tree, with a die of 9.7 mm a side and hold repair at the flow's buffer
