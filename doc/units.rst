@@ -388,15 +388,19 @@ without backpressure. It shares the priority of the lookups.
 8.1 State
 ---------
 
-``pen_peel`` owns four RAMs: variable state (``vstate_t``, one word a
+``pen_peel`` owns five RAMs: variable state (``vstate_t``, one word a
 segment), check state (``chk_state_t``, one word a check, in two banks), the
-ripple queue and record (``rec_t``, one word an entry) and the failed-segment
-store (one bit a segment). The record holds entries ``(v, c)`` in the order
+ripple queue and record (``rec_t``, one word an entry), the failed-segment
+store (one bit a segment) and the check labels of location (one word a
+segment). The record holds entries ``(v, c)`` in the order
 variables were resolved. The queue and record sit in ``pen_peel_queue``, the
 check state in ``pen_peel_chk`` and the variable state in ``pen_peel_var``.
 The intake and the failed-segment store are in ``pen_peel_intake``, the column
 lookups in ``pen_peel_lookup``, the inactivation cursor in ``pen_peel_cursor``
-and the elimination steps of section 8.3 in ``pen_peel_elim``.
+and the elimination steps of section 8.3 in ``pen_peel_elim``. The residual
+steps of section 8.8 are in ``pen_peel_resid``. The location phase of section
+8.9 is in ``pen_peel_locate``, with the label pipeline in ``pen_peel_label``
+and the check label RAM in ``pen_peel_lram``.
 
 Each RAM is a ``pen_ecc_sp`` (section 3). A stored word holds the data bits
 listed below at the same positions, and the ``secded_bits(WIDTH)`` check bits
@@ -411,6 +415,7 @@ check state       check c at word c div 2 of   30     7      2 × 8,192
 queue and record  queue or record entry i at   28     7      16,384
                   word i
 failed segments   segment v at word v          1      3      16,384
+check labels      segment v at word v          32     7      16,384
 ================  ===========================  =====  =====  ==============
 
 The bits of the variable state word are listed below. At the end of the phase
@@ -1244,7 +1249,11 @@ A chain whose every group is a clear (each valid lane has coefficient 0 and
 SLOT chain of clears reads no bank word, and the targets are written with
 zeros. In a chain with any other group the source is read and checked as
 usual. A FETCH chain issues its read when its first such group is accepted,
-and a FETCH with ``crc`` is always read.
+and a FETCH with ``crc`` is always read. This includes a FETCH with ``crc``
+and no valid lane, which ``pen_sched`` issues to complete the stripes after a
+failing TEST (section 12.7). It makes its claim and CRC check as in section
+13.2, with the trailer compare on the first read of a last stripe, and its
+beats take one cycle each and are applied to no slot.
 
 13.2 CRC
 --------
@@ -1387,18 +1396,18 @@ TEST is then not reported.
 
 The first failing TEST of a phase sets ``o_check_failed`` and keeps its
 ``stripe``. Both are cleared in the cycle of ``o_done``, so the flag is low
-when the next phase starts, and ``o_res.check_error`` keeps the result. Each failing TEST of
-that same stripe pulses ``o_chk_fail_valid`` for one cycle with the check in
-``o_chk_fail_check``, in program order, at most one a cycle. A failing TEST of
-a later stripe is not reported. ``o_res.check_error`` is set at END when a
-TEST failed.
+when the next phase starts, and ``o_res.check_error`` keeps the result. Each
+failing TEST of that same stripe pulses ``o_chk_fail_valid`` for one cycle
+with the check in ``o_chk_fail_check``, in program order, at most one a cycle.
+A failing TEST of a later stripe is not reported. ``o_res.check_error`` is set
+at END when a TEST failed.
 
 A report follows the read of the TEST's last word by four cycles, and
-``o_check_failed`` rises in the cycle of the first report. The flag holds past
-``o_done`` and is cleared in the cycle after the next phase's first operation
-is taken. Every report comes at least one cycle before ``o_done``. A TEST that
-completes after an error or an abort of the phase is not reported, and
-``check_error`` then counts only the TESTs reported before. The ports are
+``o_check_failed`` rises in the cycle of the first report. The flag is still
+high in the cycle of ``o_done``, equal to ``o_res.check_error``, and is low
+from the next cycle. Every report comes at least one cycle before ``o_done``.
+A TEST that completes after an error or an abort of the phase is not reported,
+and ``check_error`` then counts only the TESTs reported before. The ports are
 listed below.
 
 =================  ====  ============  ==========================================

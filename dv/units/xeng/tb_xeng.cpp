@@ -111,6 +111,7 @@ struct RefModel {
   std::vector<int> reported_checks;  // failing TESTs of the first failing stripe
   std::map<int, int> trailer_reads;  // by segment, over the attempt
   uint64_t read_beats = 0;
+  std::map<uint64_t, int> beat_reads;  // reads of each beat address
 
   explicit RefModel(const std::vector<uint8_t>& image) : mem(image), crc_state(64) {}
 
@@ -155,7 +156,10 @@ struct RefModel {
       Beat src = head.kind == FETCH ? read(head.addr + uint64_t(b) * BEAT) : slot[head.src_slot][b];
       for (const Op& op : chain) apply(src, op.grp, b);
     }
-    if (head.kind == FETCH) read_beats += uint64_t(head.beats);
+    if (head.kind == FETCH) {
+      read_beats += uint64_t(head.beats);
+      for (int b = 0; b < head.beats; b++) beat_reads[head.addr + uint64_t(b) * BEAT]++;
+    }
     if (head.kind == FETCH && head.crc) {
       CrcState& st = crc_state[head.seg];
       if (st.next == head.stripe) {
@@ -166,6 +170,7 @@ struct RefModel {
         if (head.last_stripe) {
           trailer_reads[head.seg]++;
           read_beats++;
+          beat_reads[head.addr + uint64_t(head.beats) * BEAT]++;
           const uint8_t* t = &mem[head.addr + uint64_t(head.beats) * BEAT];
           uint32_t stored = uint32_t(t[0]) << 24 | uint32_t(t[1]) << 16 | uint32_t(t[2]) << 8 | t[3];
           if (stored != crc) {
@@ -309,6 +314,7 @@ struct Harness {
   bool check_failed_at_done = false;
   bool in_phase = false;
   bool check_failed_high = false;
+  bool done_last = false;  // o_done in the cycle before
   uint64_t first_op_cycle = 0;
   uint64_t op_fires = 0;
 
@@ -416,6 +422,7 @@ struct Harness {
     op_driving = false;
     in_phase = false;
     check_failed_high = false;
+    done_last = false;
   }
 
   void clock() {
@@ -488,21 +495,21 @@ struct Harness {
       crc_fail_segs.push_back(static_cast<int>(top->o_crc_fail_seg));
       crc_fail_cycles.push_back(cycle);
     }
-    // o_check_failed is cleared when a phase takes its first operation, rises
-    // with the first report and holds until the next phase
+    // o_check_failed rises with the first report of a phase, is still high
+    // with o_done and is low from the cycle after o_done
     if (op_fire && !in_phase) {
       in_phase = true;
       first_op_cycle = cycle;
-      check_failed_high = false;
-      if (top->o_check_failed) violation("o_check_failed not cleared by the first operation of a phase");
-    } else if (in_phase) {
-      if (top->o_check_failed && !check_failed_high) {
-        check_failed_high = true;
-        if (!top->o_chk_fail_valid) violation("o_check_failed rose without a report");
-      } else if (!top->o_check_failed && check_failed_high) {
-        violation("o_check_failed fell within a phase");
-      }
     }
+    if (top->o_check_failed && done_last) violation("o_check_failed high in the cycle after o_done");
+    if (top->o_check_failed && !check_failed_high) {
+      check_failed_high = true;
+      if (!top->o_chk_fail_valid) violation("o_check_failed rose without a report");
+    } else if (!top->o_check_failed && check_failed_high) {
+      check_failed_high = false;
+      if (!done_last) violation("o_check_failed fell before o_done");
+    }
+    done_last = top->o_done;
     if (top->o_chk_fail_valid) {
       if (!top->o_check_failed) violation("a failing check reported without o_check_failed");
       chk_fail_checks.push_back(static_cast<int>(top->o_chk_fail_check));
@@ -2163,8 +2170,8 @@ Result test_check_short_stripe(Harness& h) {
 }
 
 // TESTs of four stripes with failures in two: only the first failing stripe
-// is reported, and o_check_failed holds past done until the next phase,
-// which is clean
+// is reported, o_check_failed is low from the cycle after done, and the next
+// phase is clean
 Result test_check_stripes(Harness& h) {
   h.begin(73);
   RefModel ref(h.mem);
@@ -2188,12 +2195,12 @@ Result test_check_stripes(Harness& h) {
       ok = false;
       detail = "test setup: model's first failing stripe " + std::to_string(ref.first_fail_stripe);
     }
-    // held after done
+    // low between phases
     for (int i = 0; ok && i < 20; i++) {
       h.step();
-      if (!h.top->o_check_failed) {
+      if (h.top->o_check_failed) {
         ok = false;
-        detail = "o_check_failed dropped between phases";
+        detail = "o_check_failed high " + std::to_string(i + 1) + " cycles after o_done";
       }
     }
     if (!ok) {
@@ -2202,7 +2209,7 @@ Result test_check_stripes(Harness& h) {
     }
   }
 
-  // a clean phase clears the flag with its first operation
+  // a clean phase after them
   if (ok) {
     std::vector<Op> clean;
     for (int c = 0; c < 4; c++) {
@@ -2554,6 +2561,260 @@ Result test_random_checks(Harness& h, uint64_t seed) {
 }
 
 // ============================================================================
+// o_check_failed across phases
+// ============================================================================
+
+// TESTs of four stripes of four checks, failing in the listed stripes
+std::vector<Op> stripes_program(const std::vector<int>& failing_stripes, int check_base) {
+  std::vector<Op> prog;
+  for (int stripe = 0; stripe < 4; stripe++) {
+    bool failing = std::count(failing_stripes.begin(), failing_stripes.end(), stripe) != 0;
+    for (int c = 0; c < 4; c++) {
+      int slot = 16 + 4 * stripe + c;
+      uint64_t a = SRC_BASE + uint64_t(4 * stripe + c) * 256;
+      prog.push_back(make_fetch(a, 16, one_lane(slot, true)));
+      prog.push_back(make_fetch(failing && c != 2 ? a + 0x4000 : a, 16, one_lane(slot, false)));
+      prog.push_back(make_test(slot, 16, check_base + 4 * stripe + c, stripe));
+    }
+  }
+  prog.push_back(make_end());
+  return prog;
+}
+
+// Runs a phase whose first operation is offered `delay` cycles after the
+// cycle of the last o_done, and fails if o_check_failed is high in any cycle
+// from the one after o_done to the phase's first report
+bool run_after_done(Harness& h, RefModel& ref, const std::vector<Op>& prog, int delay, std::string& detail) {
+  ref.new_phase();
+  ref.run_program(prog);
+  h.chk_fail_checks.clear();
+  h.chk_fail_cycles.clear();
+  h.done = false;
+  int stale = 0;
+  uint64_t start = h.cycle;
+  for (int i = 0; !h.done; i++) {
+    if (i == delay) {
+      for (const Op& op : prog) h.ops.push_back(op);
+    }
+    h.step();
+    if (h.top->o_check_failed && h.chk_fail_cycles.empty()) stale++;
+    if (h.cycle - start > WATCHDOG) {
+      h.violation("cycle watchdog expired");
+      break;
+    }
+  }
+  bool ok = finish(h, detail) && compare_memory(h, ref, detail) && check_reports(h, ref, detail);
+  if (ok && (h.res_bus_error || h.res_ecc_error || h.res_crc_error)) {
+    ok = false;
+    detail = "unexpected error in the result";
+  }
+  if (ok && stale != 0) {
+    ok = false;
+    detail = "o_check_failed high in " + std::to_string(stale) + " cycles before the phase's first report";
+  }
+  return ok;
+}
+
+// A phase failing in stripe 2, then one failing in stripes 0 and 2, then a
+// clean one, and again the failing and the clean phase. Each phase after the
+// first is offered in the cycle after o_done, the earliest start of
+// pen_sched, and then in the cycle of o_done, where the port is already open.
+// The flag is low from the cycle after o_done, the second phase reports its
+// own stripe 0 only, and a clean phase reports check_error 0.
+Result test_check_flag_cleared(Harness& h) {
+  h.begin(83);
+  h.op_gap_pct = 0;
+  RefModel ref(h.mem);
+  std::string detail;
+  bool ok = run_checked(h, ref, stripes_program({2}, 0), detail);
+  if (ok && !h.check_failed_at_done) {
+    ok = false;
+    detail = "test setup: the first phase did not fail";
+  }
+  for (int delay : {1, 0}) {
+    std::string when = delay ? "offered after o_done: " : "offered with o_done: ";
+    if (ok) {
+      ok = run_after_done(h, ref, stripes_program({0, 2}, 100), delay, detail);
+      if (ok && (ref.first_fail_stripe != 0 || ref.reported_checks.size() != 3)) {
+        ok = false;
+        detail = "test setup: model's first failing stripe " + std::to_string(ref.first_fail_stripe);
+      }
+      if (!ok) detail = when + "failing phase: " + detail;
+    }
+    if (ok) {
+      ok = run_after_done(h, ref, stripes_program({}, 200), delay, detail);
+      if (ok && (h.res_check_error || ref.check_error)) {
+        ok = false;
+        detail = "check_error set";
+      }
+      if (!ok) detail = when + "clean phase: " + detail;
+    }
+  }
+  return {"o_check_failed low from the cycle after o_done, then failing and clean phases", ok, detail};
+}
+
+// ============================================================================
+// FETCHes with crc and no valid lane
+// ============================================================================
+
+constexpr int LANELESS_SEGS = 12;
+const std::vector<int> LANELESS_CORRUPT = {2, 6, 9};
+
+// No valid lane, and on a random half slot, load and coefficient fields of
+// a well-formed group, which must be ignored
+Group no_lane(std::mt19937_64& r) {
+  Group g;
+  if (r() % 2) {
+    g.load = int(r() % 16);
+    for (int l = 0; l < LANES; l++) {
+      g.slot[l] = LANES * int(r() % (SLOTS / LANES)) + l;
+      g.coef[l] = 1 + int(r() % 255);
+    }
+  }
+  return g;
+}
+
+// The stripes after a failing stripe 0 under TRAILERS. Segments 0 to 3 are
+// read by lane-less FETCHes only, 4 to 7 from stripe 1 on, and 8 to 11 by
+// ordinary FETCHes, one of them chained, throughout. Each stripe adds plain
+// FETCHes and two later reads of a claimed stripe, and stripe 0 ends with a
+// failing TEST. With `lanes` each lane-less group gets one lane instead, so
+// that the program is the timing reference of the lane-less one.
+std::vector<Op> laneless_program(bool lanes) {
+  std::mt19937_64 r(61);
+  std::vector<Op> prog;
+  for (int stripe = 0; stripe < STRIPES; stripe++) {
+    std::vector<std::vector<Op>> units;
+    for (int s = 0; s < LANELESS_SEGS; s++) {
+      bool laneless = s < 4 || (s < 8 && stripe > 0);
+      Group g = no_lane(r);
+      if (!laneless) {
+        g = one_lane(s, stripe == 0);
+      } else if (lanes) {
+        g = one_lane(48 + s, true);
+      }
+      Op head = crc_fetch(s, stripe, g, s == 9);
+      std::vector<Op> unit{head};
+      if (s == 9) unit.push_back(make_group(head, one_lane(32 + s, true, 3), false));
+      units.push_back(unit);
+    }
+    for (int k = 0; k < 4; k++) {
+      units.push_back({make_fetch(SRC_BASE + (r() % 64) * 256, 16, one_lane(56 + k, true))});
+    }
+    std::shuffle(units.begin(), units.end(), r);
+    for (const auto& unit : units) prog.insert(prog.end(), unit.begin(), unit.end());
+
+    // later reads: segment 1 without a lane, segment 3 with one
+    Group again = no_lane(r);
+    prog.push_back(crc_fetch(1, stripe, lanes ? one_lane(49, true) : again));
+    prog.push_back(crc_fetch(3, stripe, one_lane(44, true)));
+    if (stripe == 0) prog.push_back(make_test(8, 16, 500, 0));
+  }
+  for (int s = 0; s < SLOTS; s++) prog.push_back(make_store(s, OUT_BASE + uint64_t(s) * 256, 16));
+  prog.push_back(make_end());
+  return prog;
+}
+
+// Lane-less FETCHes against the model, with good and bad trailers: claims,
+// trailer compares and reads of every beat as for any FETCH with crc, no
+// slot changed, and the same timing as the program with a lane on each
+Result test_laneless_fetch(Harness& h) {
+  std::string detail;
+  bool ok = true;
+  std::vector<std::pair<uint64_t, uint64_t>> trace[2];
+  uint64_t span[2] = {0, 0};
+  for (int run = 0; run < 2 && ok; run++) {
+    bool lanes = run == 1;
+    h.begin(62);
+    write_segments(h.mem, LANELESS_SEGS, PAYLOAD, -1);
+    for (int s : LANELESS_CORRUPT) h.mem[seg_base(s) + uint64_t(PAYLOAD) * BEAT + 1] ^= 0x40;
+    h.top->i_trailers = 1;
+    RefModel ref(h.mem);
+    ref.trailers = true;
+    std::vector<Op> fill;
+    for (int s = 0; s < SLOTS; s++) fill.push_back(make_fetch(SRC_BASE + uint64_t(s) * 256, 16, one_lane(s, true)));
+    fill.push_back(make_end());
+    ok = run_checked(h, ref, fill, detail);
+
+    std::vector<Op> prog = laneless_program(lanes);
+    ref.new_attempt();
+    ref.beat_reads.clear();
+    ref.run_program(prog);
+    h.beat_reads.clear();
+    h.req_beats = 0;
+    h.crc_fail_segs.clear();
+    h.chk_fail_checks.clear();
+    h.rsp_log.clear();
+    h.log_rsp = true;
+    uint64_t start = h.cycle;
+    bool ran = ok && h.run_phase(prog);
+    ok = ok && finish(h, detail) && ran && compare_memory(h, ref, detail) && check_reports(h, ref, detail);
+    h.log_rsp = false;
+    span[run] = h.done_cycle - start;
+    for (const auto& beat : h.rsp_log) trace[run].push_back({beat.first - start, beat.second});
+
+    std::vector<int> model_failed = ref.failed_segs;
+    std::sort(model_failed.begin(), model_failed.end());
+    if (ok && (model_failed != LANELESS_CORRUPT || ref.trailer_reads.size() != size_t(LANELESS_SEGS) ||
+               !ref.check_error)) {
+      ok = false;
+      detail = "test setup: the model failed segments " + list_text(ref.failed_segs);
+    }
+    if (ok && (h.crc_fail_segs != ref.failed_segs || h.res_crc_failures != ref.crc_failures || !h.res_crc_error ||
+               h.res_bus_error || h.res_ecc_error)) {
+      ok = false;
+      detail = "failed segments " + list_text(h.crc_fail_segs) + ", model " + list_text(ref.failed_segs);
+    }
+    if (ok && h.beat_reads != ref.beat_reads) {
+      ok = false;
+      detail = "beats read differ from the model";
+      for (const auto& [addr, count] : ref.beat_reads) {
+        int seen = h.beat_reads.count(addr) ? h.beat_reads.at(addr) : 0;
+        if (seen != count) {
+          char buf[96];
+          std::snprintf(buf, sizeof buf, "beat 0x%llx read %d times, model %d", static_cast<unsigned long long>(addr),
+                        seen, count);
+          detail = buf;
+          break;
+        }
+      }
+    }
+    if (ok && h.req_beats != ref.read_beats) {
+      ok = false;
+      detail = std::to_string(h.req_beats) + " beats read, model " + std::to_string(ref.read_beats);
+    }
+
+    // every slot that no valid lane names still holds its fill
+    if (ok && !lanes) {
+      std::vector<bool> targeted(SLOTS, false);
+      for (const Op& op : prog) {
+        for (int l = 0; l < LANES; l++) {
+          if ((op.kind == FETCH || op.kind == SLOT) && (op.grp.valid >> l & 1)) targeted[size_t(op.grp.slot[l])] = true;
+        }
+      }
+      for (int s = 0; ok && s < SLOTS; s++) {
+        if (!targeted[size_t(s)] &&
+            std::memcmp(&h.mem[OUT_BASE + uint64_t(s) * 256], &h.mem[SRC_BASE + uint64_t(s) * 256], 256) != 0) {
+          ok = false;
+          detail = "slot " + std::to_string(s) + " changed by a FETCH without a valid lane";
+        }
+      }
+    }
+    if (!ok) detail = (lanes ? "with a lane: " : "without a lane: ") + detail;
+  }
+  if (ok && (trace[0] != trace[1] || span[0] != span[1])) {
+    ok = false;
+    size_t i = 0;
+    while (i < trace[0].size() && i < trace[1].size() && trace[0][i] == trace[1][i]) i++;
+    detail = "timing differs from the same FETCHes with a lane from read beat " + std::to_string(i) + ", phase of " +
+             std::to_string(span[0]) + " and " + std::to_string(span[1]) + " cycles";
+  }
+  return {"FETCHes with crc and no valid lane over all stripes, good and bad trailers, " +
+              std::to_string(trace[0].size()) + " read beats",
+          ok, detail};
+}
+
+// ============================================================================
 // Reset of the operation port
 // ============================================================================
 
@@ -2808,6 +3069,8 @@ int main(int argc, char** argv) {
   results.push_back(test_check_rate(h, test_rate));
   results.push_back(test_check_abort(h));
   for (uint64_t seed : {5, 6, 7}) results.push_back(test_random_checks(h, seed));
+  results.push_back(test_check_flag_cleared(h));
+  results.push_back(test_laneless_fetch(h));
 
   int passed = 0;
   int failed = 0;
