@@ -1186,21 +1186,41 @@ With ``i_job.flags.check`` set, the binary data phase changes as follows.
   determined or nothing is erased. Pass 1 still computes every record entry,
   because a residual check may read an undetermined peeled variable from its
   home, and with nothing erased the program holds only the residual sums.
-* ``i_check_failed`` from ``pen_xeng`` is high once a TEST of the phase has
-  failed. ``pen_sched`` then completes the stripe it is issuing, through the
-  last TEST of that stripe, so that every TEST of the first failing stripe is
-  executed whatever the latency of the reads. Without TRAILERS it then ends
-  the program with END. With TRAILERS it issues no STORE or TEST in any later
-  stripe, and completes every later stripe with a FETCH with ``crc`` of every
-  received segment that the program reads in a stripe, in the order of the
-  program's first reads, so that each claim and trailer compare still happens
-  in stripe order, before the END. Such a FETCH has no valid lane, and
-  ``pen_xeng`` reads and checks it and applies it to no slot.
 
 The slot rule keeps the values stored by the last entries before the
 residual sums on chip. Their STORE operations are the ones most likely to be
 still waiting for a write response, and a FETCH of them would be held by the
 address fence of ``pen_xeng``.
+
+``i_check_failed`` from ``pen_xeng`` is high once a TEST of the phase has
+failed. Location needs every failing check of the first failing stripe
+(interface specification, section 10.3), so every TEST of that stripe is
+made whatever the latency of the reads. When the flag rises, the residual
+walk in progress is finished, through the last TEST of its stripe, if one of
+its TESTs has already been made, because the failure may be its own.
+Otherwise the failure is of an earlier stripe, whose TESTs have all been
+made, and nothing more of the current stripe is computed. The residual walk
+that is finished can belong to the stripe after the failing one, whose
+failures ``pen_xeng`` does not report. After that point the program
+continues as follows.
+
+* Without TRAILERS, no further request is made, the walk drains, and the
+  program ends with END.
+* With TRAILERS, no STORE, SLOT or TEST is made, and the walk goes on to the
+  last stripe so that every claim and trailer compare still happens in stripe
+  order. Every FETCH of a received segment that the program makes in pass 1,
+  the syndromes and the residual sums is still made, with ``crc``, in program
+  order. Such a FETCH has no valid lane, and ``pen_xeng`` reads and checks it
+  and applies it to no slot. The columns and pass 2 are skipped, because the
+  rows of pass 2 are those of pass 1 in the same stripe and the columns read
+  no segment. Each received segment that the program reads thus still gets its
+  first read of every stripe, in increasing stripe order. A segment in several
+  of these rows is read again, as in the full program.
+
+Up to three operations that were already in the output pipeline when the
+flag rises are still sent. They can include a STORE, which writes scratch
+only, or a TEST, which ``pen_xeng`` reports only when it belongs to the
+failing stripe.
 
 A CHECK job has no commit when ``check_error`` or ``crc_error`` is set in
 ``o_res``, because ``pen_jobq`` starts no commit phase then. ``o_res.check_error``
