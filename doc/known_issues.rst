@@ -130,11 +130,7 @@ this release.
   layouts, synthesis and the acceptance runs used the same eight cores.
   ``make test`` alone took 44 minutes there, most of it in the top-level
   tests and the reference model's cross-checks, and ``make coverage`` and
-  ``make mutants`` took 16 and 17 minutes. Under that load the proof
-  ``axi_rd_issue.prove_split`` reached its time limit of 480 seconds, so the
-  formal stage failed. Run again on the same clone, ``make formal`` proved
-  all 36 tasks, that proof in 14 seconds. Its time limit leaves no margin on
-  a heavily loaded machine.
+  ``make mutants`` took 16 and 17 minutes.
 * The formal proofs of the ``pen_axi`` read path and write order are bounded
   (11 and 10 cycles), ``pen_xeng_fence`` is proved in full only at a depth
   of 2, and no proof shows that every job is eventually recorded. Properties
@@ -164,10 +160,6 @@ this release.
 * ``random_mix`` draws its double flip in the symbol buffer only for
   segments of 256 bytes or more, because with shorter stripes every read of
   the flipped word can be forwarded past the RAM.
-* No test loads a profile whose two edge orders differ only in the upper
-  half of an edge sum, or only in the second sum, so the carry between the
-  halves of the loader's edge sums is checked by the tests that agree and by
-  the assertion ``a_sums_settled``, not by a failing load.
 * The registered list bases of ``pen_codemem_lookup`` rely on no lookup of
   a slot arriving between the write of its shape and the end of its load.
   The profile hazards of ``pen_jobq`` keep it so, and the assertion
