@@ -41,10 +41,15 @@ Every sign-off step of the requirements passes on the release RTL
 of the project, not of a requirement, or were not run.
 
 * The netlists for layout keep less than the 1 ns of slack that section 1.1
-  of ``syn/README.rst`` aims at in ``pen_top`` (0.038 ns, the 32-bit cycle
-  counter of ``pen_jobq``), ``pen_xeng`` (0.448 ns), ``pen_codemem``
-  (0.539 ns) and ``pen_jobq`` (0.610 ns), measured by ``make synth-layout``
-  and ``make synth-layout-UNIT``. None has negative slack.
+  of ``syn/README.rst`` aims at in ``pen_top`` (0.284 ns, a statistics
+  counter of ``pen_regs``), ``pen_xeng`` (0.585 ns) and ``pen_codemem``
+  (0.539 ns), measured on the RTL with CHECK decoding by ``make
+  synth-layout`` and ``make synth-layout-UNIT``. None has negative slack.
+  ``pen_jobq`` keeps 1.004 ns. The release netlist of ``pen_top`` kept
+  0.038 ns on the 32-bit cycle counter of ``pen_jobq``, which now counts in
+  two halves with a registered carry. The other units were not synthesized
+  again, and the netlists of this RTL were neither proved equal to it nor
+  simulated at gate level.
 * The block is laid out unit by unit, because a layout of the whole block
   (about 650,000 cells and 85 macros) stopped after 46 minutes at the clock
   tree, with a die of 9.7 mm a side and hold repair at the flow's buffer
@@ -185,3 +190,21 @@ this release.
   ``doc/coverage.rst`` says. The lcov branch figure counts Verilator's
   coverage points per line and per parameter set of a module, not source
   branch arms.
+* A CHECK job without trailers ends its attempt after the first failing
+  stripe, but operations already issued still run, and the specification
+  bounds neither at the ports. The top-level tests therefore do not check
+  which later stripes are read, only the outcome, the records and the
+  writes. With trailers, ``check_ee4`` checks that every trailer of a
+  segment the attempt reads is read.
+* The location phase is not visible at the ports. ``check_abort_location``,
+  ``check_reset_location`` and the label flips place themselves in it by a
+  quiet period after the first data phase (``doc/verification.rst`` section
+  7), and only the cover points ``c_abort_location`` and
+  ``c_reset_location`` of ``make coverage`` confirm the placement.
+* ``check_two_mixed`` and ``random_mix`` with ``+check=1`` hold jobs with two
+  wrong segments of different values in one stripe to the model's bounds
+  only. For three of the four jobs of ``check_two_mixed`` the model's search
+  of locations was cut short, so their bounds come from its closed rule
+  (section 12 of ``doc/verification.rst``).
+* CHECK decoding of RS profiles ends with BAD_DESCRIPTOR, so RS location
+  (two and three residual checks of the review finding EE3) is not tested.
