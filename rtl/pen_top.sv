@@ -136,8 +136,10 @@ module pen_top
   job_t                                   job;
   logic                                   datapath_abort;
   logic                                   peel_start;
+  logic                                   peel_locate;
   logic                                   peel_done;
   peel_sum_t                              peel_sum;
+  loc_res_t                               peel_loc;
   logic                                   sched_start;
   phase_e                                 sched_phase;
   logic                                   sched_failed;
@@ -218,6 +220,7 @@ module pen_top
   xres_t                                  xeng_res;
   logic                                   crc_fail_valid;
   logic       [IDX_W-1:0]                 crc_fail_seg;
+  logic                                   check_failed;
   logic                                   chk_fail_valid;
   logic       [IDX_W-1:0]                 chk_fail_check;
 
@@ -295,8 +298,10 @@ module pen_top
     .o_job            (job),
     .o_abort          (datapath_abort),
     .o_peel_start     (peel_start),
+    .o_peel_locate    (peel_locate),
     .i_peel_done      (peel_done),
     .i_peel_sum       (peel_sum),
+    .i_peel_loc       (peel_loc),
     .o_gfinv_start    (gfinv_start),
     .i_gfinv_done     (gfinv_done),
     .i_gfinv_res      (gfinv_res),
@@ -452,12 +457,8 @@ module pen_top
     .o_rd_rsp_ready  (rd_rsp_ready[RDP_ERAS]),
     .i_crc_fail_valid(crc_fail_valid),
     .i_crc_fail_seg  (crc_fail_seg),
-    // Location is started by pen_jobq once it runs CHECK attempts, so its
-    // start is tied off until then.
-    .i_locate        (1'b0),
-    // verilator lint_off PINCONNECTEMPTY
-    .o_loc           (),
-    // verilator lint_on PINCONNECTEMPTY
+    .i_locate        (peel_locate),
+    .o_loc           (peel_loc),
     .i_chk_fail_valid(chk_fail_valid),
     .i_chk_fail_check(chk_fail_check),
     .o_col_req_valid (col_req_valid),
@@ -644,7 +645,8 @@ module pen_top
     .o_op            (op),
     .i_op_ready      (op_ready),
     .i_xdone         (xeng_done),
-    .i_xres          (xeng_res)
+    .i_xres          (xeng_res),
+    .i_check_failed  (check_failed)
   );
 
   // ==========================================================================
@@ -663,6 +665,7 @@ module pen_top
     .o_res           (xeng_res),
     .o_crc_fail_valid(crc_fail_valid),
     .o_crc_fail_seg  (crc_fail_seg),
+    .o_check_failed  (check_failed),
     .o_chk_fail_valid(chk_fail_valid),
     .o_chk_fail_check(chk_fail_check),
     .o_rd_req_valid  (rd_req_valid[RDP_DATA]),
@@ -690,5 +693,14 @@ module pen_top
   a_var_port_one_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(sched_var_req_valid && gfinv_var_req_valid));
+
+  // CHECK decoding of binary profiles only
+  a_locate_check_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    peel_locate |-> job.flags.check && (job.kind == KIND_BINARY));
+
+  a_check_fail_check_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chk_fail_valid |-> job.flags.check && (job.kind == KIND_BINARY));
 
 endmodule
