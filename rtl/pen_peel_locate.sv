@@ -175,6 +175,7 @@ module pen_peel_locate
   logic                       rsp_end;
   logic                       rsp_take;
   logic                       upd_want;
+  logic                       row_skip;
 
   // label RAM
   logic                       lr_op_valid;
@@ -562,20 +563,20 @@ module pen_peel_locate
   assign head_value = !job_head.read ? job_head.value : value_ok_r ? value_r : lr_rd_value;
   assign rsp_end = i_row_rsp.last || i_row_rsp.empty;
 
+  // A row entry either updates a word or is passed over. The two are kept
+  // in separate blocks, because the update request feeds the label RAM ready
+  // that the take then waits for.
+  assign row_skip = i_row_rsp.empty || i_row_rsp.ecc_error
+                    || (job_head.read && (i_row_rsp.index == job_head.var_index));
+  assign upd_want = i_row_rsp_valid && job_valid && !stop && head_ready && !row_skip;
+
   always_comb begin
     rsp_take = 1'b0;
-    upd_want = 1'b0;
     if (i_row_rsp_valid && job_valid) begin
       if (stop) begin
         rsp_take = 1'b1;
       end else if (head_ready) begin
-        if (i_row_rsp.empty || i_row_rsp.ecc_error
-            || (job_head.read && (i_row_rsp.index == job_head.var_index))) begin
-          rsp_take = 1'b1;
-        end else begin
-          upd_want = 1'b1;
-          rsp_take = lr_ready;
-        end
+        rsp_take = row_skip || lr_ready;
       end
     end
   end
