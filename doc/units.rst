@@ -1165,15 +1165,23 @@ With ``i_job.flags.check`` set, the binary data phase changes as follows.
   operations carry a trailer beat only with TRAILERS.
 * After pass 2 of each stripe (after pass 1 when the dense step and pass 2
   do not run), the program adds one sum for each residual check. Residual r is
-  record word ``rec_len + r`` (``i_peel_sum.residual`` entries), read through
-  the record port. For every variable u in the row list of its check c, in
-  list order: u received, FETCH stripe s of segment u (with ``crc`` under
-  TRAILERS, as every FETCH of a received segment); u inactive with
-  ``zero_vec`` set, nothing; any other erased u, FETCH stripe s of F(u). The
-  first operation loads the slot and later ones accumulate, and a check with
-  no operation clears the slot with a SLOT of coefficient 0 and ``load``. A
-  TEST of the slot follows, with ``seg`` c, ``stripe`` s and the stripe's
-  ``beats``.
+  record word ``i = rec_len + r`` (``i_peel_sum.residual`` entries), read
+  through the record port, and its sum uses symbol slot ``i mod 64``. For
+  every variable u in the row list of its check c, in list order:
+
+  * u received: FETCH stripe s of segment u, with ``crc`` under TRAILERS, as
+    every FETCH of a received segment;
+  * u inactive with ``zero_vec`` set: nothing;
+  * u peeled at entry ``p = rec_index(u)`` with ``0 < i − p < 64``, when the
+    dense step does not run or ``rec_first ≤ p``: SLOT from slot ``p mod 64``,
+    which still holds its final value;
+  * any other erased u: FETCH stripe s of F(u).
+
+  The first operation loads the slot and later ones accumulate, and a check
+  with no operation clears the slot with a SLOT of coefficient 0 and
+  ``load``. A TEST of the slot follows, with ``seg`` c, ``stripe`` s and the
+  stripe's ``beats``. The residual sums are a fifth walk of
+  ``pen_sched_walk``, read ahead as the record walks are.
 * The data phase runs with ``residual`` not 0 even when no erased variable is
   determined or nothing is erased. Pass 1 still computes every record entry,
   because a residual check may read an undetermined peeled variable from its
@@ -1189,9 +1197,16 @@ With ``i_job.flags.check`` set, the binary data phase changes as follows.
   in stripe order, before the END. Such a FETCH has no valid lane, and
   ``pen_xeng`` reads and checks it and applies it to no slot.
 
+The slot rule keeps the values stored by the last entries before the
+residual sums on chip. Their STORE operations are the ones most likely to be
+still waiting for a write response, and a FETCH of them would be held by the
+address fence of ``pen_xeng``.
+
 A CHECK job has no commit when ``check_error`` or ``crc_error`` is set in
 ``o_res``, because ``pen_jobq`` starts no commit phase then. ``o_res.check_error``
 is ``check_error`` of ``pen_xeng``.
+
+The port below is added to ``pen_sched``.
 
 =================  ====  ============  ==========================================
 Port               Dir   Type          Function
