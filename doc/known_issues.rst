@@ -140,11 +140,18 @@ this release.
   128 columns, but that size is not proved. Mutant 15 is proved equivalent
   at full size. Mutants 3, 4 and 16 are killed by assertions that restate a
   pipeline rule of their module.
-* The lines of mutants 7, 18, 26, 27, 28 and 33 are gone from the RTL, so
-  ``make mutants`` reports them as line gone, and 39 rows remain live. Their
-  rows stay in the table.
-  The old text of rows 2, 4, 14 and 36 occurs more than once in its file, and
-  ``dv/mutants/apply.py`` takes the occurrence nearest the recorded line.
+* The lines of mutants 7, 18, 26, 27, 28, 29 and 33 are gone from the RTL,
+  so ``make mutants`` reports them as line gone, and 38 rows remain live.
+  Their rows stay in the table. The line of mutant 29 went with the store
+  flag of ``pen_sched_gen`` when CHECK decoding was added, so ``pen_sched``
+  keeps one live row (30).
+* ``dv/mutants/apply.py`` follows each row's line from the commit that
+  recorded the row, by a line diff of its file, because the old text of rows
+  2, 4, 14 and 36 occurs more than once in its file. It used to take the
+  occurrence nearest the recorded line, which put row 4, and on earlier RTL
+  row 14, on another line with the same text. Row 4 on its drawn line is
+  killed by ``a_no_beat_after_error`` in ``make test-peel``. A row that is
+  not yet committed is not run and fails the stage.
 * ``abort_data_16`` posts its ABORT while data reads are outstanding. The
   ABORT's own descriptor read takes one of the 16 read IDs, so the test
   checks that at least two data reads are still out when the ABORT is

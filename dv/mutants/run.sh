@@ -34,10 +34,18 @@ if [ "${1:-}" = "--one" ]; then
   rm -rf "$copy"
   mkdir -p "$copy"
   tar --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
-  if ! python3 dv/mutants/apply.py "$copy/$file" "$line" "$old" "$new"; then
-    echo "mutant $id ($unit $class): line gone"
-    exit 0
-  fi
+  python3 dv/mutants/apply.py "$copy/$file" "$file" "$line" "$old" "$new"
+  case $? in
+    0) ;;
+    1)
+      echo "mutant $id ($unit $class): line gone"
+      exit 0
+      ;;
+    *)
+      echo "mutant $id ($unit $class): row not committed, line not followed"
+      exit 0
+      ;;
+  esac
   if make -C "$copy" --no-print-directory $test > "$copy/run.log" 2>&1; then
     echo "mutant $id ($unit $class, $test): SURVIVED"
   elif [ ! -x "$copy/$binary" ]; then
@@ -72,8 +80,8 @@ fi
 
 printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} "$0" --one {} | sort -n -k2 | tee "$work/summary.txt"
 killed=$(grep -c ': killed$\|: proved$' "$work/summary.txt")
-survived=$(grep -c ': SURVIVED$' "$work/summary.txt")
-other=$(grep -vc ': killed$\|: proved$\|: SURVIVED$' "$work/summary.txt")
-echo "mutants: $killed killed or proved equivalent, $survived survived, $other not built or line gone"
+survived=$(grep -c ': SURVIVED$\|: line not followed$' "$work/summary.txt")
+other=$(grep -vc ': killed$\|: proved$\|: SURVIVED$\|: line not followed$' "$work/summary.txt")
+echo "mutants: $killed killed or proved equivalent, $survived survived or not followed, $other not built or line gone"
 echo "$killed passed, $survived failed"
 [ "$survived" -eq 0 ]

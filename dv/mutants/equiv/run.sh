@@ -48,7 +48,7 @@ for id in "${ids[@]}"; do
     result="no proof file"
   elif [ -z "${file:-}" ]; then
     result="no table row"
-  elif ! python3 dv/mutants/apply.py "$dir/gate/${file#rtl/}" "$line" "$old" "$new"; then
+  elif ! python3 dv/mutants/apply.py "$dir/gate/${file#rtl/}" "$file" "$line" "$old" "$new"; then
     result="line gone"
   elif cmp -s "$dir/gold/${file#rtl/}" "$dir/gate/${file#rtl/}"; then
     result="mutant not applied"
