@@ -91,12 +91,26 @@ Built and tested at the top level:
   address fence of the symbol engine.
 * ABORT of a queued job, of a running job or load in any phase, and of a
   completed one.
+* Errors-and-erasures decoding of binary codes (DECODE with the CHECK flag):
+  every check that the erasures leave over is summed over the decoded block
+  and tested, stripe by stripe, before anything is committed. A single wrong
+  received segment is located by check labels and a transposed replay of the
+  decoding program, erased, and the block decoded again on the retry limit.
+  Errors that cannot be located end ERRORS_DETECTED with nothing written.
+  The record reports the residual checks, the located segments and the last
+  one, and STAT_LOCATED counts them.
 
-This is release 1.0. Every feature of the first release is built and
-tested, every acceptance target of the requirements is met, and every
-sign-off step passes on the same RTL: lint, the tests, elaboration,
-coverage, formal proofs and mutants, synthesis, the netlist checks and the
-layout of each unit (sections "Measured results" and "Layout" below).
+Release 1.0 and errors-and-erasures decoding of binary codes are on this
+branch. CHECK decoding of RS profiles is not built yet, and such a job ends
+with BAD_DESCRIPTOR. Every feature of the first release is built and tested,
+and every acceptance target of the requirements is met. On the release 1.0
+RTL every sign-off step passed: lint, the tests, elaboration, coverage,
+formal proofs and mutants, synthesis, the netlist checks and the layout of
+each unit. The RTL with CHECK decoding passes the six stages of `.ci/run`,
+and its netlist of `pen_top` for layout was timed again by `make
+synth-layout`. Its layouts, the equivalence of its netlists and the
+gate-level checks were not run again, so the synthesis and layout tables
+below are those of the release RTL, as each row says.
 [doc/known_issues.rst](doc/known_issues.rst) lists what was not run, the aims
 of the project that are not met, the limits of the design and the limits of
 verification.
