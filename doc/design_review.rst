@@ -467,3 +467,55 @@ row says otherwise, the tests named are CHECK tests of ``test-top``
      - ``make top-check-cycles`` (``doc/verification.rst`` section 5.1):
        419,503 cycles with CHECK against 329,920 without (89,583 more, 27 %),
        438,830 cycles with no erasures, 713,272 with one located error.
+
+The unit specification of CHECK decoding was then reviewed in the same way,
+by a reviewer who read the requirements, the plan and the specification but
+no RTL, and who worked the residual classification and the location replay
+through random small codes as well as the cases below. The faults it found
+are listed in the table below, with the same columns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - CR1
+     - No erasures, no trailers, retry limit 1. Segment 0 is in checks c0
+       and c4 only, segment 1 in c0 only, and more than 20 fetches lie
+       between the tests of c0 and c4. The test of c0 fails while c4 is not
+       yet issued, the program ends, the target holds λ(c0) alone, and the
+       right segment 1 is located and erased.
+     - high
+     - ``pen_sched`` completes the stripe it is issuing, through its last
+       test, before it ends the program or turns to first reads only (unit
+       specification section 12.7).
+     - check_one_peel, check_one_inact, check_one_stripe and
+       check_ee4, each locating the segment that the model locates.
+   * - CR2
+     - EE4 with retry limit 2. The flag of a failed test is still high when
+       the next attempt's data phase starts, so that attempt makes no store
+       and no test, nothing fails, and its commit copies scratch slots of
+       the earlier attempt.
+     - high
+     - ``pen_xeng`` clears the flag and its stripe in the cycle of
+       ``o_done`` (unit specification section 13.5).
+     - ``test-xeng`` (test_check_flag_cleared), check_ee4.
+   * - CR3
+     - Under ``cap_inact`` the residual count is not m minus the kept
+       entries, because checks of the inactive variables are excluded too
+       (184 against 8 for one pattern of ``inact_cap_448_256``).
+     - low
+     - The count is defined by the residual rule (interface specification
+       section 10.1).
+     - check_cap_inact, ``test-model``.
+   * - CR4
+     - Checks {1, 2, 3} and {1, 2, 4} with segments 1 and 2 erased: nothing
+       is determined, but the residual check reads the record entry of
+       segment 2 from its home, so pass 1 is not empty.
+     - low
+     - Wording of unit specification sections 5.3 and 12.7.
+     - check_nothing_determined.
