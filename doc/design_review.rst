@@ -494,7 +494,9 @@ are listed in the table below, with the same columns.
        test, before it ends the program or turns to first reads only (unit
        specification section 12.7).
      - check_one_peel, check_one_inact, check_one_stripe and
-       check_ee4, each locating the segment that the model locates.
+       check_ee4 locate the segment that the model locates. How far apart
+       their failing tests are was not measured, so no test is known to
+       place them more than 20 fetches apart.
    * - CR2
      - EE4 with retry limit 2. The flag of a failed test is still high when
        the next attempt's data phase starts, so that attempt makes no store
