@@ -12,6 +12,18 @@ Peniche-FEC known issues
 No test is listed as a known failure, and ``dv/top/known_failures.list`` is
 empty. On the release RTL ``make test`` passed 2,037 tests with none failed.
 
+The items below are not built yet.
+
+* CHECK decoding of RS profiles (residual coefficients and location by
+  proportional columns in ``pen_gfinv``, residual slots in the RS program of
+  ``pen_sched`` and the capture of the syndrome in ``pen_xeng``). A DECODE
+  with CHECK on an RS slot ends with BAD_DESCRIPTOR at dispatch.
+* The closure of CHECK decoding beyond the CI stages: a formal proof that no
+  commit, store to a block slot or COMPLETE record follows an attempt with a
+  failing residual check (the rule is an assertion of ``pen_jobq`` in
+  simulation only), new mutant rows for the changed units, and the layouts,
+  netlist equivalence and gate-level checks of the changed units.
+
 2 Targets
 =========
 
