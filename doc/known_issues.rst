@@ -12,6 +12,18 @@ Peniche-FEC known issues
 No test is listed as a known failure, and ``dv/top/known_failures.list`` is
 empty. On the release RTL ``make test`` passed 2,037 tests with none failed.
 
+The items below are not built yet.
+
+* CHECK decoding of RS profiles (residual coefficients and location by
+  proportional columns in ``pen_gfinv``, residual slots in the RS program of
+  ``pen_sched`` and the capture of the syndrome in ``pen_xeng``). A DECODE
+  with CHECK on an RS slot ends with BAD_DESCRIPTOR at dispatch.
+* The closure of CHECK decoding beyond the CI stages: a formal proof that no
+  commit, store to a block slot or COMPLETE record follows an attempt with a
+  failing residual check (the rule is an assertion of ``pen_jobq`` in
+  simulation only), new mutant rows for the changed units, and the layouts,
+  netlist equivalence and gate-level checks of the changed units.
+
 2 Targets
 =========
 
@@ -41,10 +53,15 @@ Every sign-off step of the requirements passes on the release RTL
 of the project, not of a requirement, or were not run.
 
 * The netlists for layout keep less than the 1 ns of slack that section 1.1
-  of ``syn/README.rst`` aims at in ``pen_top`` (0.038 ns, the 32-bit cycle
-  counter of ``pen_jobq``), ``pen_xeng`` (0.448 ns), ``pen_codemem``
-  (0.539 ns) and ``pen_jobq`` (0.610 ns), measured by ``make synth-layout``
-  and ``make synth-layout-UNIT``. None has negative slack.
+  of ``syn/README.rst`` aims at in ``pen_top`` (0.284 ns, a statistics
+  counter of ``pen_regs``), ``pen_xeng`` (0.585 ns) and ``pen_codemem``
+  (0.539 ns), measured on the RTL with CHECK decoding by ``make
+  synth-layout`` and ``make synth-layout-UNIT``. None has negative slack.
+  ``pen_jobq`` keeps 1.004 ns. The release netlist of ``pen_top`` kept
+  0.038 ns on the 32-bit cycle counter of ``pen_jobq``, which now counts in
+  two halves with a registered carry. The other units were not synthesized
+  again, and the netlists of this RTL were neither proved equal to it nor
+  simulated at gate level.
 * The block is laid out unit by unit, because a layout of the whole block
   (about 650,000 cells and 85 macros) stopped after 46 minutes at the clock
   tree, with a die of 9.7 mm a side and hold repair at the flow's buffer
@@ -91,6 +108,14 @@ this release.
   equals the number of inactivations, so a rank-deficient phase reads all
   m checks. The forced pattern with 128 inactivations, whose checks hold
   129 erased variables each, takes 91,786 cycles (``make test-peel``).
+* The location phase of CHECK decoding takes about 16,300 cycles on the team
+  code at ε = 0.40 with ideal lookup ports (``make test-peel``). The label
+  RAM has one port, so the updates of the residual rows wait for the clear
+  of all n words, each update takes two cycles, and the record walk reads
+  the label of each record variable in series with the updates of the entry
+  before it, which costs about four cycles an entry beside two an edge.
+* A CHECK structure phase reads the check state of every check once more to
+  list the residual checks, which adds about m cycles to the phase.
 * The dense step fetches one syndrome a transform bit, so it grows with the
   square of the rank, up to about 262,000 beats a stripe at 128 pivots with
   full transforms. Keeping the syndromes in symbol slots would cut this.
@@ -98,15 +123,20 @@ this release.
   ``pen_xeng``. The team code's encode spends about 131,000 of its data-phase
   cycles on slot and store beats beside its 227,392 fetched beats, so it runs
   at about 63% of the memory-bound rate.
+* After a residual check of a CHECK job with TRAILERS fails, each later stripe
+  still makes every FETCH of a received segment that pass 1, the syndromes
+  and the residual sums make, so a segment in several of these rows is read
+  several times where one read would serve its claim and trailer compare.
+  Only the length of the failing attempt is affected.
+* When the failing residual check is seen after ``pen_sched`` has made a TEST
+  of the next stripe, that stripe's residual sums are completed as well,
+  because ``pen_sched`` does not know which stripe failed. ``pen_xeng``
+  reports none of their failures.
 * ``pen_jobq`` dispatches a coding job only after the previous coding job's
   record is written.
 * The bitmap check pass reads the variable state of every segment once more
   before the bitmap is written, which adds n cycles to a job (2,048 for the
   team code).
-* ``pen_xeng`` raises ``o_op_ready`` in a cycle in which ``i_rst_n`` is low
-  once its skid register has been reset. No operation is taken then,
-  because ``pen_sched`` holds ``o_op_valid`` low in reset, but the port does
-  not follow the reset rule of ``doc/units.rst`` section 2.3 to the letter.
 * The equivalence references of ``pen_sched``, ``pen_codemem``, ``pen_gfinv``,
   ``pen_xeng`` and the whole block hold unknown values at the default of the
   select logic of registers that hold their value when no branch of an
@@ -121,11 +151,7 @@ this release.
   layouts, synthesis and the acceptance runs used the same eight cores.
   ``make test`` alone took 44 minutes there, most of it in the top-level
   tests and the reference model's cross-checks, and ``make coverage`` and
-  ``make mutants`` took 16 and 17 minutes. Under that load the proof
-  ``axi_rd_issue.prove_split`` reached its time limit of 480 seconds, so the
-  formal stage failed. Run again on the same clone, ``make formal`` proved
-  all 36 tasks, that proof in 14 seconds. Its time limit leaves no margin on
-  a heavily loaded machine.
+  ``make mutants`` took 16 and 17 minutes.
 * The formal proofs of the ``pen_axi`` read path and write order are bounded
   (11 and 10 cycles), ``pen_xeng_fence`` is proved in full only at a depth
   of 2, and no proof shows that every job is eventually recorded. Properties
@@ -136,11 +162,18 @@ this release.
   128 columns, but that size is not proved. Mutant 15 is proved equivalent
   at full size. Mutants 3, 4 and 16 are killed by assertions that restate a
   pipeline rule of their module.
-* The lines of mutants 7, 18, 26, 27, 28 and 33 are gone from the RTL, so
-  ``make mutants`` reports them as line gone, and 39 rows remain live. Their
-  rows stay in the table.
-  The old text of rows 2, 4, 14 and 36 occurs more than once in its file, and
-  ``dv/mutants/apply.py`` takes the occurrence nearest the recorded line.
+* The lines of mutants 7, 18, 26, 27, 28, 29 and 33 are gone from the RTL,
+  so ``make mutants`` reports them as line gone, and 38 rows remain live.
+  Their rows stay in the table. The line of mutant 29 went with the store
+  flag of ``pen_sched_gen`` when CHECK decoding was added, so ``pen_sched``
+  keeps one live row (30).
+* ``dv/mutants/apply.py`` follows each row's line from the commit that
+  recorded the row, by a line diff of its file, because the old text of rows
+  2, 4, 14 and 36 occurs more than once in its file. It used to take the
+  occurrence nearest the recorded line, which put row 4, and on earlier RTL
+  row 14, on another line with the same text. Row 4 on its drawn line is
+  killed by ``a_no_beat_after_error`` in ``make test-peel``. A row that is
+  not yet committed is not run and fails the stage.
 * ``abort_data_16`` posts its ABORT while data reads are outstanding. The
   ABORT's own descriptor read takes one of the 16 read IDs, so the test
   checks that at least two data reads are still out when the ABORT is
@@ -155,17 +188,10 @@ this release.
 * ``random_mix`` draws its double flip in the symbol buffer only for
   segments of 256 bytes or more, because with shorter stripes every read of
   the flipped word can be forwarded past the RAM.
-* No test loads a profile whose two edge orders differ only in the upper
-  half of an edge sum, or only in the second sum, so the carry between the
-  halves of the loader's edge sums is checked by the tests that agree and by
-  the assertion ``a_sums_settled``, not by a failing load.
 * The registered list bases of ``pen_codemem_lookup`` rely on no lookup of
   a slot arriving between the write of its shape and the end of its load.
   The profile hazards of ``pen_jobq`` keep it so, and the assertion
   ``a_row_base_held`` checks it in simulation. No proof covers it.
-* No test reaches an abort of the CRC check while a beat waits in its head
-  register for a job whose CRC value is still being read. Without the clear
-  of the head register the phase would not end.
 * ``pen_codemem``, ``pen_sched`` and ``pen_sched_rs`` have no testbench of
   their own and are tested at the top level only.
 * The reference model predicts a CHECK job exactly only where the location

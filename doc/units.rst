@@ -388,15 +388,19 @@ without backpressure. It shares the priority of the lookups.
 8.1 State
 ---------
 
-``pen_peel`` owns four RAMs: variable state (``vstate_t``, one word a
+``pen_peel`` owns five RAMs: variable state (``vstate_t``, one word a
 segment), check state (``chk_state_t``, one word a check, in two banks), the
-ripple queue and record (``rec_t``, one word an entry) and the failed-segment
-store (one bit a segment). The record holds entries ``(v, c)`` in the order
+ripple queue and record (``rec_t``, one word an entry), the failed-segment
+store (one bit a segment) and the check labels of location (one word a
+segment). The record holds entries ``(v, c)`` in the order
 variables were resolved. The queue and record sit in ``pen_peel_queue``, the
 check state in ``pen_peel_chk`` and the variable state in ``pen_peel_var``.
 The intake and the failed-segment store are in ``pen_peel_intake``, the column
 lookups in ``pen_peel_lookup``, the inactivation cursor in ``pen_peel_cursor``
-and the elimination steps of section 8.3 in ``pen_peel_elim``.
+and the elimination steps of section 8.3 in ``pen_peel_elim``. The residual
+steps of section 8.8 are in ``pen_peel_resid``. The location phase of section
+8.9 is in ``pen_peel_locate``, with the label pipeline in ``pen_peel_label``
+and the check label RAM in ``pen_peel_lram``.
 
 Each RAM is a ``pen_ecc_sp`` (section 3). A stored word holds the data bits
 listed below at the same positions, and the ``secded_bits(WIDTH)`` check bits
@@ -411,6 +415,7 @@ check state       check c at word c div 2 of   30     7      2 × 8,192
 queue and record  queue or record entry i at   28     7      16,384
                   word i
 failed segments   segment v at word v          1      3      16,384
+check labels      segment v at word v          32     7      16,384
 ================  ===========================  =====  =====  ==============
 
 The bits of the variable state word are listed below. At the end of the phase
@@ -1000,6 +1005,8 @@ STORE       write ``beats`` words of slot ``src_slot`` to ``addr``
 COPY        copy ``beats`` beats from ``addr`` to ``dest``, with a trailer beat
             when the job has TRAILERS
 BITMAP      write the beat ``imm`` to ``addr``
+TEST        test ``beats`` words of slot ``src_slot`` for zero, as residual
+            check ``seg`` (section 13.5)
 END         end of the phase
 ==========  =================================================================
 
@@ -1160,33 +1167,68 @@ With ``i_job.flags.check`` set, the binary data phase changes as follows.
   operations carry a trailer beat only with TRAILERS.
 * After pass 2 of each stripe (after pass 1 when the dense step and pass 2
   do not run), the program adds one sum for each residual check. Residual r is
-  record word ``rec_len + r`` (``i_peel_sum.residual`` entries), read through
-  the record port. For every variable u in the row list of its check c, in
-  list order: u received, FETCH stripe s of segment u (with ``crc`` under
-  TRAILERS, as every FETCH of a received segment); u inactive with
-  ``zero_vec`` set, nothing; any other erased u, FETCH stripe s of F(u). The
-  first operation loads the slot and later ones accumulate, and a check with
-  no operation clears the slot with a SLOT of coefficient 0 and ``load``. A
-  TEST of the slot follows, with ``seg`` c, ``stripe`` s and the stripe's
-  ``beats``.
+  record word ``i = rec_len + r`` (``i_peel_sum.residual`` entries), read
+  through the record port, and its sum uses symbol slot ``i mod 64``. For
+  every variable u in the row list of its check c, in list order:
+
+  * u received: FETCH stripe s of segment u, with ``crc`` under TRAILERS, as
+    every FETCH of a received segment;
+  * u inactive with ``zero_vec`` set: nothing;
+  * u peeled at entry ``p = rec_index(u)`` with ``0 < i − p < 64``, when the
+    dense step does not run or ``rec_first ≤ p``: SLOT from slot ``p mod 64``,
+    which still holds its final value;
+  * any other erased u: FETCH stripe s of F(u).
+
+  The first operation loads the slot and later ones accumulate, and a check
+  with no operation clears the slot with a SLOT of coefficient 0 and
+  ``load``. A TEST of the slot follows, with ``seg`` c, ``stripe`` s and the
+  stripe's ``beats``. The residual sums are a fifth walk of
+  ``pen_sched_walk``, read ahead as the record walks are.
 * The data phase runs with ``residual`` not 0 even when no erased variable is
   determined or nothing is erased. Pass 1 still computes every record entry,
   because a residual check may read an undetermined peeled variable from its
   home, and with nothing erased the program holds only the residual sums.
-* ``i_check_failed`` from ``pen_xeng`` is high once a TEST of the phase has
-  failed. ``pen_sched`` then completes the stripe it is issuing, through the
-  last TEST of that stripe, so that every TEST of the first failing stripe is
-  executed whatever the latency of the reads. Without TRAILERS it then ends
-  the program with END. With TRAILERS it issues no STORE or TEST in any later
-  stripe, and completes every later stripe with a FETCH with ``crc`` of every
-  received segment that the program reads in a stripe, in the order of the
-  program's first reads, so that each claim and trailer compare still happens
-  in stripe order, before the END. Such a FETCH has no valid lane, and
-  ``pen_xeng`` reads and checks it and applies it to no slot.
+
+The slot rule keeps the values stored by the last entries before the
+residual sums on chip. Their STORE operations are the ones most likely to be
+still waiting for a write response, and a FETCH of them would be held by the
+address fence of ``pen_xeng``.
+
+``i_check_failed`` from ``pen_xeng`` is high once a TEST of the phase has
+failed. Location needs every failing check of the first failing stripe
+(interface specification, section 10.3), so every TEST of that stripe is
+made whatever the latency of the reads. When the flag rises, the residual
+walk in progress is finished, through the last TEST of its stripe, if one of
+its TESTs has already been made, because the failure may be its own.
+Otherwise the failure is of an earlier stripe, whose TESTs have all been
+made, and nothing more of the current stripe is computed. The residual walk
+that is finished can belong to the stripe after the failing one, whose
+failures ``pen_xeng`` does not report. After that point the program
+continues as follows.
+
+* Without TRAILERS, no further request is made, the walk drains, and the
+  program ends with END.
+* With TRAILERS, no STORE, SLOT or TEST is made, and the walk goes on to the
+  last stripe so that every claim and trailer compare still happens in stripe
+  order. Every FETCH of a received segment that the program makes in pass 1,
+  the syndromes and the residual sums is still made, with ``crc``, in program
+  order. Such a FETCH has no valid lane, and ``pen_xeng`` reads and checks it
+  and applies it to no slot. The columns and pass 2 are skipped, because the
+  rows of pass 2 are those of pass 1 in the same stripe and the columns read
+  no segment. Each received segment that the program reads thus still gets its
+  first read of every stripe, in increasing stripe order. A segment in several
+  of these rows is read again, as in the full program.
+
+Up to three operations that were already in the output pipeline when the
+flag rises are still sent. They can include a STORE, which writes scratch
+only, or a TEST, which ``pen_xeng`` reports only when it belongs to the
+failing stripe.
 
 A CHECK job has no commit when ``check_error`` or ``crc_error`` is set in
 ``o_res``, because ``pen_jobq`` starts no commit phase then. ``o_res.check_error``
 is ``check_error`` of ``pen_xeng``.
+
+The port below is added to ``pen_sched``.
 
 =================  ====  ============  ==========================================
 Port               Dir   Type          Function
@@ -1203,8 +1245,11 @@ i_check_failed     in    logic         a TEST of the phase failed, from
 
 Operations from ``pen_sched`` pass a skid register and then the intake
 register, where the queue, fence and claim checks are made. ``o_op_ready`` is
-high while the skid register is empty and no END has been taken in the phase,
-so it is driven from registers alone. An operation taken from the port moves
+high while the skid register is empty, no END has been taken in the phase and
+a register that reset clears has been set, so it is driven from registers
+alone. It is also gated by ``i_rst_n``, which closes the port in the first
+cycle of a reset. The port is still closed in the first cycle after reset, so
+an operation offered then is taken in the second. An operation taken from the port moves
 into the intake register in the next cycle when that register is empty or
 its operation passes the checks in the same cycle. Otherwise it waits in the
 skid register, and the port stays closed until it has moved on. The intake
@@ -1226,7 +1271,11 @@ A chain whose every group is a clear (each valid lane has coefficient 0 and
 SLOT chain of clears reads no bank word, and the targets are written with
 zeros. In a chain with any other group the source is read and checked as
 usual. A FETCH chain issues its read when its first such group is accepted,
-and a FETCH with ``crc`` is always read.
+and a FETCH with ``crc`` is always read. This includes a FETCH with ``crc``
+and no valid lane, which ``pen_sched`` issues to complete the stripes after a
+failing TEST (section 12.7). It makes its claim and CRC check as in section
+13.2, with the trailer compare on the first read of a last stripe, and its
+beats take one cycle each and are applied to no slot.
 
 13.2 CRC
 --------
@@ -1369,11 +1418,19 @@ TEST is then not reported.
 
 The first failing TEST of a phase sets ``o_check_failed`` and keeps its
 ``stripe``. Both are cleared in the cycle of ``o_done``, so the flag is low
-when the next phase starts, and ``o_res.check_error`` keeps the result. Each failing TEST of
-that same stripe pulses ``o_chk_fail_valid`` for one cycle with the check in
-``o_chk_fail_check``, in program order, at most one a cycle. A failing TEST of
-a later stripe is not reported. ``o_res.check_error`` is set at END when a
-TEST failed.
+when the next phase starts, and ``o_res.check_error`` keeps the result. Each
+failing TEST of that same stripe pulses ``o_chk_fail_valid`` for one cycle
+with the check in ``o_chk_fail_check``, in program order, at most one a cycle.
+A failing TEST of a later stripe is not reported. ``o_res.check_error`` is set
+at END when a TEST failed.
+
+A report follows the read of the TEST's last word by four cycles, and
+``o_check_failed`` rises in the cycle of the first report. The flag is still
+high in the cycle of ``o_done``, equal to ``o_res.check_error``, and is low
+from the next cycle. Every report comes at least one cycle before ``o_done``.
+A TEST that completes after an error or an abort of the phase is not reported,
+and ``check_error`` then counts only the TESTs reported before. The ports are
+listed below.
 
 =================  ====  ============  ==========================================
 Port               Dir   Type          Function
@@ -1382,9 +1439,6 @@ o_check_failed     out   logic         a TEST of the phase has failed
 o_chk_fail_valid   out   logic         failing check of the first failing
 o_chk_fail_check   out   [IDX_W-1:0]   stripe, to ``pen_peel``
 =================  ====  ============  ==========================================
-
-The ready of the operation port is driven low in reset from a register (as
-section 2.3 requires of every port), not only from the skid register.
 
 14 RAMs
 =======

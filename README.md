@@ -91,12 +91,26 @@ Built and tested at the top level:
   address fence of the symbol engine.
 * ABORT of a queued job, of a running job or load in any phase, and of a
   completed one.
+* Errors-and-erasures decoding of binary codes (DECODE with the CHECK flag):
+  every check that the erasures leave over is summed over the decoded block
+  and tested, stripe by stripe, before anything is committed. A single wrong
+  received segment is located by check labels and a transposed replay of the
+  decoding program, erased, and the block decoded again on the retry limit.
+  Errors that cannot be located end ERRORS_DETECTED with nothing written.
+  The record reports the residual checks, the located segments and the last
+  one, and STAT_LOCATED counts them.
 
-This is release 1.0. Every feature of the first release is built and
-tested, every acceptance target of the requirements is met, and every
-sign-off step passes on the same RTL: lint, the tests, elaboration,
-coverage, formal proofs and mutants, synthesis, the netlist checks and the
-layout of each unit (sections "Measured results" and "Layout" below).
+Release 1.0 and errors-and-erasures decoding of binary codes are on this
+branch. CHECK decoding of RS profiles is not built yet, and such a job ends
+with BAD_DESCRIPTOR. Every feature of the first release is built and tested,
+and every acceptance target of the requirements is met. On the release 1.0
+RTL every sign-off step passed: lint, the tests, elaboration, coverage,
+formal proofs and mutants, synthesis, the netlist checks and the layout of
+each unit. The RTL with CHECK decoding passes the six stages of `.ci/run`,
+and its netlist of `pen_top` for layout was timed again by `make
+synth-layout`. Its layouts, the equivalence of its netlists and the
+gate-level checks were not run again, so the synthesis and layout tables
+below are those of the release RTL, as each row says.
 [doc/known_issues.rst](doc/known_issues.rst) lists what was not run, the aims
 of the project that are not met, the limits of the design and the limits of
 verification.
@@ -164,6 +178,7 @@ row says otherwise. `make top-cycles` was built with `TOP_TOOL=verilator`.
 | whole-block recovery at ε = 0.44 | 998 of 1,000 | at least 99% | `make top-cycles` |
 | RS (255, 223), 32 erased 1,024-byte segments | 127,476 cycles (structure phase 10,349) | under 150,000 | `make top-cycles` |
 | peeling rate, team code at ε = 0.40 | 1.81 cycles a peeled edge | one edge every two cycles | `make test-peel` |
+| location phase of CHECK decoding, team code at ε = 0.40, ideal lookup ports | 16,311 and 16,240 cycles (two patterns) | none set | `make test-peel` |
 | sustained read rate, 16 reads, 150-cycle latency | 1.000 beat a cycle | at least 0.95 | `make test-axi` |
 | tests | 2,037 passed, 0 failed, no known failure | every test | `make test` |
 | line and branch coverage of the RTL | 98.9% of lines and 98.3% of branches, 71 of 71 cover points hit | at least 90% | `make coverage` |
