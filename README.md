@@ -184,9 +184,21 @@ row says otherwise. `make top-cycles` was built with `TOP_TOOL=verilator`.
 | line and branch coverage of the RTL | 98.9% of lines and 98.3% of branches, 71 of 71 cover points hit | at least 90% | `make coverage` |
 | formal proofs | 36 of 36 tasks proved | every task | `make formal` |
 | mutants | 39 live rows of 45 killed or proved equivalent (15 at full size, 34 at 8 inactive columns), none survived, none waived, 6 with their lines gone | every row killed or proved, at most two waived | `make mutants` |
-| netlist of `pen_top` for layout, slack at 12.5 ns as written | 0.038 ns | no negative slack | `make synth-layout` |
+| netlist of `pen_top` for layout, slack at 12.5 ns as written | 0.038 ns on the release RTL, 0.284 ns on the RTL with CHECK decoding | no negative slack | `make synth-layout` |
 | netlist of `pen_top` equal to its RTL | equivalent | proved | `make eq-synth` |
 | netlist of `pen_top` from unknown values, and one top-level test on it | control outputs known after reset, `inactivation` passed | pass | `make gls` |
+
+The figures of CHECK decoding below were measured on the RTL with CHECK
+decoding, on the team code at ε = 0.40 with 1,024-byte segments and the
+150-cycle memory model. The requirements give no target for this mode. The
+same job without CHECK takes 329,920 cycles on this RTL.
+
+| Measurement | Result | Measured by |
+|---|---|---|
+| DECODE with CHECK, no wrong segment | 419,503 cycles, 216 residual checks (structure phase 8,607) | `make top-check-cycles` |
+| DECODE with CHECK, one wrong received segment | 713,272 cycles, two attempts, one segment located | `make top-check-cycles` |
+| DECODE with CHECK of a block with no erasures | 438,830 cycles, 1,024 residual checks | `make top-check-cycles` |
+| location phase alone, two patterns | 16,311 and 16,240 cycles | `make test-peel` |
 
 The 1,000 patterns of the recovery measurement run as eight shards of 125,
 which `make top-cycles` sums. 404 of them needed inactivation, with 3,191
