@@ -198,7 +198,6 @@ same job without CHECK takes 329,920 cycles on this RTL.
 | DECODE with CHECK, no wrong segment | 419,503 cycles, 216 residual checks (structure phase 8,607) | `make top-check-cycles` |
 | DECODE with CHECK, one wrong received segment | 713,272 cycles, two attempts, one segment located | `make top-check-cycles` |
 | DECODE with CHECK of a block with no erasures | 438,830 cycles, 1,024 residual checks | `make top-check-cycles` |
-| location phase alone, two patterns | 16,311 and 16,240 cycles | `make test-peel` |
 
 The 1,000 patterns of the recovery measurement run as eight shards of 125,
 which `make top-cycles` sums. 404 of them needed inactivation, with 3,191
