@@ -158,36 +158,39 @@ because these arms can be reached from an illegal encoding.
 4 Results
 =========
 
-The figures below were measured by ``make coverage`` with ``COV_JOBS=4`` on
-the final RTL. Every unit source and every top-level run passed and handed
-over its data, and ``dv/top/known_failures.list`` was empty.
+The figures below were measured by ``make coverage`` with ``COV_JOBS=4``, as
+``.ci/run`` runs it, on the RTL with CHECK decoding. Every unit source and
+every top-level run passed and handed over its data, and
+``dv/top/known_failures.list`` was empty.
 
 =============  =======  =====  ========  ======  =========  ============
 Unit           Lines    Num    Branches  Num     Top lines  Top branches
 =============  =======  =====  ========  ======  =========  ============
-pen_regs       100.0 %    198   99.8 %      448   100.0 %     98.0 %
-pen_jobq        95.5 %    606   91.7 %      181    95.5 %     91.7 %
+pen_regs       100.0 %    199   99.8 %      450   100.0 %     98.0 %
+pen_jobq        95.4 %    655   92.7 %      206    95.4 %     92.7 %
 pen_axi        100.0 %    376  100.0 %      922   100.0 %    100.0 %
-pen_codemem     99.4 %    510   99.3 %      579    99.2 %     99.2 %
-pen_peel       100.0 %    759   99.3 %     1764    99.2 %     99.6 %
-pen_inact       98.7 %     75   98.8 %      170    98.7 %    100.0 %
-pen_dense      100.0 %     77   99.3 %      303   100.0 %     97.8 %
-pen_gfinv       95.6 %    275   94.1 %      664    92.7 %     94.6 %
-pen_sched       99.1 %    951   98.0 %      302    99.1 %     98.0 %
-pen_xeng        99.9 %    719   98.4 %     1720    98.7 %     96.3 %
-pen_edac       100.0 %     55   99.9 %      777   100.0 %    100.0 %
-common         100.0 %     31   96.4 %     1336   100.0 %     95.4 %
-total           98.9 %   4632   98.3 %     9166
+pen_codemem     99.4 %    532   99.3 %      589    99.2 %     99.3 %
+pen_peel       100.0 %   1185   99.5 %     2748    99.3 %     99.4 %
+pen_inact       99.1 %    106   99.2 %      372    99.1 %    100.0 %
+pen_dense      100.0 %     91   99.5 %      369   100.0 %     98.3 %
+pen_gfinv       96.4 %    275   94.4 %      664    93.5 %     94.6 %
+pen_sched       98.8 %   1030   98.4 %      312    98.8 %     98.4 %
+pen_xeng       100.0 %    797   98.8 %     1914    99.0 %     97.1 %
+pen_edac       100.0 %     55   99.9 %      801   100.0 %    100.0 %
+common         100.0 %     36   97.6 %     1980   100.0 %     96.7 %
+total           99.0 %   5337   98.6 %    11327
 =============  =======  =====  ========  ======  =========  ============
 
 ``pen_top.sv`` and the packages hold only instances, declarations and
 continuous assignments, so they have no counted lines. The top-level tests
 alone reach ``pen_inact``, ``pen_dense`` and ``pen_gfinv`` on more than 92 %
-of their lines, and ``pen_scrub`` through the profile memory. All 71 cover
-points of ``cover_points.tsv`` were hit by name.
+of their lines, and ``pen_scrub`` through the profile memory. All 80 cover
+points of ``cover_points.tsv`` were hit by name, the nine of CHECK decoding
+among them.
 
-The code that no test reached is listed in the table below, by region, so
-that the list does not move with the lines above it.
+The code that no test reached on the release RTL is listed in the table
+below, by region, so that the list does not move with the lines above it.
+The list was not made again for the RTL with CHECK decoding.
 
 =========================  ====================================================
 File                       Code not reached
