@@ -148,22 +148,22 @@ galois and reedsolo from PyPI in a virtual environment under `build/`),
 checks that the open tools are present, and runs lint, elab, test and
 coverage side by side, then formal and mutants. It gives itself a fresh home
 folder when `HOME` is unset or empty. The table below gives the wall time of
-each stage in a clean clone of the release RTL with an empty `HOME`, on the
-8-core machine while layouts, synthesis and the acceptance runs used the
-same cores. The whole run took 62 minutes, above the aim of half an hour,
-and its formal stage failed because one proof (`axi_rd_issue.prove_split`)
-reached its time limit of 480 seconds under that load. `make formal` run
-again on the same clone afterwards proved all 36 tasks in 3.6 minutes, that
-proof in 14 seconds ([doc/formal.rst](doc/formal.rst)).
+each stage in a clean clone of the RTL with CHECK decoding with an empty
+`HOME`, on the 8-core machine while other builds used some of the same
+cores. The whole run took 46 minutes, above the aim of half an hour. On the
+release RTL under a heavier load it took 62 minutes, and its formal stage
+failed there once, because `axi_rd_issue.prove_split` reached its limit of
+480 seconds. That proof now runs by induction in 2 to 28 seconds under load
+([doc/formal.rst](doc/formal.rst)).
 
 | Stage | Result | Minutes |
 |---|---|---|
-| lint | pass | 1.0 |
-| elab | pass | 0.0 |
-| test | pass | 44.3 |
-| coverage | pass | 16.2 |
-| formal | fail (time-out under load), pass when run again | 10.0, 3.6 |
-| mutants | pass | 16.9 |
+| lint | pass | 2.2 |
+| elab | pass | 0.1 |
+| test | pass | 36.4 |
+| coverage | pass | 21.0 |
+| formal | pass | 3.4 |
+| mutants | pass | 9.9 |
 
 ## Measured results
 
@@ -182,8 +182,8 @@ row says otherwise. `make top-cycles` was built with `TOP_TOOL=verilator`.
 | sustained read rate, 16 reads, 150-cycle latency | 1.000 beat a cycle | at least 0.95 | `make test-axi` |
 | tests, RTL with CHECK decoding | 2,772 passed, 0 failed, no known failure (2,037 on the release RTL) | every test | `make test` |
 | line and branch coverage, RTL with CHECK decoding | 99.0% of lines and 98.6% of branches, every unit at least 92.7%, 80 of 80 cover points hit | at least 90% | `make coverage` |
-| formal proofs | 36 of 36 tasks proved | every task | `make formal` |
-| mutants | 39 live rows of 45 killed or proved equivalent (15 at full size, 34 at 8 inactive columns), none survived, none waived, 6 with their lines gone | every row killed or proved, at most two waived | `make mutants` |
+| formal proofs, RTL with CHECK decoding | 36 of 36 tasks proved | every task | `make formal` |
+| mutants, RTL with CHECK decoding | 38 live rows of 45 killed or proved equivalent (15 at full size, 34 at 8 inactive columns), none survived, none waived, 7 with their lines gone | every row killed or proved, at most two waived | `make mutants` |
 | netlist of `pen_top` for layout, slack at 12.5 ns as written | 0.038 ns on the release RTL, 0.284 ns on the RTL with CHECK decoding | no negative slack | `make synth-layout` |
 | netlist of `pen_top` equal to its RTL | equivalent | proved | `make eq-synth` |
 | netlist of `pen_top` from unknown values, and one top-level test on it | control outputs known after reset, `inactivation` passed | pass | `make gls` |
