@@ -10,7 +10,10 @@ Peniche-FEC known issues
 ===============
 
 No test is listed as a known failure, and ``dv/top/known_failures.list`` is
-empty. On the release RTL ``make test`` passed 2,037 tests with none failed.
+empty. On the release RTL ``make test`` passed 2,037 tests with none failed,
+and on the RTL with CHECK decoding 2,772 in the ``.ci/run`` of a clean clone.
+``check_early_end_reads`` was added after that run and passed seeds 1 and 2
+on its own.
 
 The items below are not built yet.
 
@@ -146,6 +149,9 @@ this release.
 5 Verification
 ==============
 
+* ``.ci/run`` took 46 minutes end to end in a clean clone of the RTL with
+  CHECK decoding (test 36, coverage 21 and mutants 10 minutes), 16 minutes
+  above the aim of half an hour.
 * ``.ci/run`` took 62 minutes end to end in a clean clone of the release RTL
   with an empty ``HOME``, 32 minutes above the aim of half an hour, while
   layouts, synthesis and the acceptance runs used the same eight cores.
