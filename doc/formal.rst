@@ -96,7 +96,7 @@ jobq.c8                   pen_jobq as built   full, induction     smtbmc      51
 On the release RTL ``axi_rd_issue.prove_split`` was proved by ``abc pdr``,
 and its run time swung because of the anytime schedule of section 1. Five
 runs on a nearly idle machine took 7 to 15 seconds and 14,061 to 29,589 SAT
-calls. Ten runs beside 16 busy loops of the same session (load average 18
+calls. Ten runs beside 16 busy loops (load average 18
 to 27) took 42 to 239 seconds and 18,149 to 35,649 calls, and an eleventh
 reached the limit after 484 seconds with 68 seconds of processor time, as in
 ``.ci/run``. Without the schedule, pdr made the same 13,421 calls in every
@@ -113,7 +113,7 @@ one ``make formal`` run, were these:
 ===============================================  ====  ==============
 Load                                             Runs  Wall-clock
 ===============================================  ====  ==============
-other sessions only (load average 6.5)           5     1.9 to 2.2 s
+other builds on the machine (load average 6.5)   5     1.9 to 2.2 s
 beside ``make test-top TOP_JOBS=6`` (12 to 13)   5     4.8 to 8.8 s
 beside 16 busy loops (9 to 24)                   6     7.6 to 28 s
 beside ``make test-top`` and 16 busy loops       6     17 to 25 s
@@ -313,7 +313,7 @@ with a status other than PASS. The run of the table of section 2 took
 28 min 24 s (11 min 21 s of processor time) and passed 32 of its 36 tasks.
 The later run on the final RTL passed 36 of 36 in about 14 minutes. With
 ``axi_rd_issue.prove_split`` proved by k-induction, ``make formal NPROC=2``
-passed 36 of 36 in 4 min 16 s beside the work of other sessions (load
+passed 36 of 36 in 4 min 16 s beside other builds on the machine (load
 average 7 to 10), that task in 2 seconds. A single task runs as
 ``sby -f pen_<unit>.sby <task>`` in ``build/formal`` after
 ``make -f formal/formal.mk formal-src``, with ``TMPDIR`` set to a short path.
