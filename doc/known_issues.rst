@@ -232,5 +232,11 @@ this release.
   only. For three of the four jobs of ``check_two_mixed`` the model's search
   of locations was cut short, so their bounds come from its closed rule
   (section 12 of ``doc/verification.rst``).
+* A bounded formal run of ``pen_jobq_exec`` with record write errors found
+  that a coding job stopped by a lost slot while it waits in its structure
+  phase, and then ended by the halt after a record write error, keeps the
+  outcome COMPLETE instead of ECC_ERROR. The job is dropped without a record,
+  so no record is wrong, and no test reaches the sequence. The halt branches
+  of ``pen_jobq_exec`` do not take the stop's outcome. Not changed yet.
 * CHECK decoding of RS profiles ends with BAD_DESCRIPTOR, so RS location
   (two and three residual checks of the review finding EE3) is not tested.
