@@ -346,10 +346,7 @@ the following holds:
 * an ENCODE has CHECK set.
 
 The profile is checked when the job is dispatched. A DECODE or ENCODE on a
-slot that is not valid at that point ends with PROFILE_INVALID. A DECODE with
-CHECK on a slot that holds an RS profile ends with BAD_DESCRIPTOR at
-dispatch, without running, because CHECK decoding is defined for binary
-profiles only.
+slot that is not valid at that point ends with PROFILE_INVALID.
 
 6 Completion record
 ===================
@@ -513,7 +510,7 @@ not each of its beats reached memory.
 The scratch area is a work area of ``scratch slots`` slots, slot j at
 ``scratch_base + j * stride``. The engine reads and writes it freely during
 the job and leaves its contents undefined. A binary job needs e + r slots, and
-an RS job needs e slots with TRAILERS and none without, where e is the number
+an RS job needs e slots with TRAILERS or CHECK and none otherwise, where e is the number
 of erased segments in the attempt and r the rank of the leftover rows. A job
 has no data phase and needs no slots when its structure phase determines no
 erased segment, or when it is a DECODE without RESTORE_PARITY whose erased
@@ -672,8 +669,8 @@ a segment can arrive with an error that its CRC does not catch, or without a
 trailer. The engine tests the redundancy that the erasures leave over, locates
 a single wrong received segment, erases it and decodes the block again. Two or
 more wrong segments in one stripe are detected and, except in the cases of
-section 10.5, not located. CHECK decoding is defined for binary profiles
-(section 5). The erasure system is that of packet erasure codes in
+section 10.5, not located. CHECK decoding is defined for binary and RS
+profiles. The erasure system is that of packet erasure codes in
 *Reliability Options for Data Communications in Future Deep-Space Missions*,
 section III-C.
 
@@ -703,6 +700,16 @@ of checks whose erased variables the kept entries all resolve, minus the
 number of kept entries. Either way it does not depend on the order in which
 checks were peeled, and it is reported in the record's ``residual`` field.
 
+For an RS profile with e erased segments the residual checks are the
+s = n − k − e combinations of table rows that are zero on every erased
+column. Residual check q has the coefficient h'(q, j) on received segment j,
+and its value at byte b of a stripe is the GF(2^8) sum of h'(q, j) times
+byte b of segment j over the received segments (polynomial 0x11D). The value
+is zero on every byte when every received segment is right. The record's
+``residual`` is s. It is 0 when e exceeds n − k or when the table's erased
+columns are not independent, because the job then determines nothing and
+checks nothing.
+
 10.2 Data phase
 ---------------
 
@@ -714,7 +721,8 @@ determines no erased segment. A CHECK job with no residual check runs as a
 DECODE without CHECK would, with the commit step below.
 
 Every decoded value goes to the scratch area, as with TRAILERS, so a CHECK job
-with a data phase needs e + r scratch slots (section 7.3). For each stripe
+with a data phase needs e + r scratch slots for a binary profile and e for an
+RS profile (section 7.3). For each stripe
 the engine computes, after the decoded values of the stripe, the value of
 every residual check on that stripe and tests it for zero. A commit step then
 copies every determined segment that the job writes from scratch to its slot
@@ -758,6 +766,16 @@ except when another received segment has the same column of H' (an error in
 either changes the same checks, and neither is located) or, with a
 probability near n / 2^32, when the labels of two columns collide.
 
+For an RS profile, location uses the syndrome S of the first failing stripe:
+the values S(q) of the residual checks q = 0 to s − 1 at the first byte b of
+the stripe at which any residual check is not zero. Received segment j is
+located when its column h'_j = (h'(0, j), ..., h'(s − 1, j)) is not zero, S
+is a multiple of it (S(q) · h'(a, j) = S(a) · h'(q, j) for every q and a),
+and no other received segment has this property. Location is tried only with
+s ≥ 3. The outcome does not depend on how the residual checks are formed from
+the table rows, because a change of basis multiplies S and every h'_j by the
+same invertible matrix.
+
 10.4 Attempts and outcome
 -------------------------
 
@@ -775,7 +793,9 @@ decided as follows.
    ERRORS_DETECTED, without location.
 #. A residual check failed below the retry limit: location runs. With a
    located segment the next attempt follows, and otherwise the job ends with
-   ERRORS_DETECTED.
+   ERRORS_DETECTED. An RS job with s ≤ 2 runs no location and ends with
+   ERRORS_DETECTED, because a residual code of distance 3 or less cannot
+   locate one error and still detect two.
 
 A job that ends with ERRORS_DETECTED writes no segment and writes its
 unrecovered bitmap as a CRC_ERROR job does, with the bit of every erased,
@@ -801,4 +821,16 @@ pivots that the structure phase chose, which this specification leaves free.
 When the failing checks match the column of another segment, that segment is
 located wrongly and erased, and the residual checks of the next attempt decide
 the outcome. If they all pass, the block is written with wrong values. Errors in different stripes are located one at a time,
-an attempt each. ``residual`` tells software how much redundancy was checked.
+an attempt each.
+
+For an RS profile whose table is that of an MDS code, as the table of a
+Reed-Solomon code is, every column h'_j is non-zero when s ≥ 1, so a single
+wrong received segment is always detected, and with s ≥ 3 it is located. With
+s ≥ 3 any three columns of H' are independent, so two wrong segments are
+never located wrongly. At the first non-zero byte either one of them alone is
+wrong and it is located, or both are and nothing is located. Three or more
+wrong segments can be located wrongly, and the next attempt decides as above.
+With a table that is not MDS these statements hold only where its columns
+are independent.
+
+``residual`` tells software how much redundancy was checked.

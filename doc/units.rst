@@ -205,9 +205,11 @@ bitmap phase and its check pass.
    then finds nothing to list or count, because only requested segments are
    counted or make ``incomplete``. A CHECK job whose
    ``i_peel_sum.residual`` is not 0 never skips, and goes on to step 2
-   (section 5.5).
+   (section 5.5). An RS CHECK job always starts ``pen_gfinv``, and goes on
+   to step 2 when ``i_gfinv_res.ok`` is set and ``i_gfinv_res.residual`` is
+   not 0.
 #. Scratch check: a binary job needs ``erased + rank`` scratch slots, and an
-   RS job ``erased`` with TRAILERS and none without. A job needing more than
+   RS job ``erased`` with TRAILERS or CHECK and none otherwise. A job needing more than
    it has ends with SCRATCH_TOO_SMALL and goes to step 5 with ``failed``.
 #. Data phase (PH_DATA). An error fails the job. A CRC error starts the next
    attempt at step 1 with ``o_job.attempt`` incremented and
@@ -266,24 +268,34 @@ after the first, whatever caused it.
 * After a data phase without ``crc_error`` and with
   ``i_sched_res.check_error``, the job ends with ERRORS_DETECTED when the
   attempt number equals the retry limit, and goes to step 5 with ``failed``.
-  Below the limit it runs a location phase: ``o_peel_locate`` pulses, and
-  ``i_peel_done`` answers with ``i_peel_loc``. An ECC error fails the job
+  So does an RS job whose ``residual`` is 2 or less. Otherwise it runs a
+  location phase. A binary job pulses ``o_peel_locate``, and ``i_peel_done``
+  answers with ``i_peel_loc``. An RS job pulses ``o_gfinv_locate``, and
+  ``i_gfinv_done`` answers with ``i_gfinv_loc``. An ECC error fails the job
   with ECC_ERROR and ``failed``. ``LOC_ONE`` adds one to the located count,
   keeps ``seg`` as the last located segment and starts the next attempt at
-  step 1 (``pen_peel`` has marked the segment in its failed-segment store).
-  ``LOC_NONE`` and ``LOC_MANY`` end the job with ERRORS_DETECTED and
-  ``failed``.
+  step 1 (``pen_peel`` or ``pen_gfinv`` has marked the segment in the
+  failed-segment store). ``LOC_NONE`` and ``LOC_MANY`` end the job with
+  ERRORS_DETECTED and ``failed``.
 * A data phase with ``crc_error`` is handled as before, whether or not
   ``check_error`` is also set.
 * The record carries the located count, the last located segment and the
-  ``residual`` count of the structure phase of the last attempt. The extra
+  ``residual`` count of the structure phase of the last attempt, which is
+  ``i_gfinv_res.residual`` for an RS job. The extra
   structure phase after a CRC_ERROR does not change it. ``o_evt.located``
   carries the located count to ``pen_regs``.
 * An ABORT or a lost slot during the location phase stops it like any other
   phase, and the bitmap phase follows with ``failed``, because the erasure set
   is known.
-* A DECODE with CHECK on an RS slot ends at dispatch with BAD_DESCRIPTOR and
-  writes no bitmap.
+
+The ports below are added to ``pen_jobq`` for RS location.
+
+=================  ====  ============  ==========================================
+Port               Dir   Type          Function
+=================  ====  ============  ==========================================
+o_gfinv_locate     out   logic         start of an RS location phase
+i_gfinv_loc        in    loc_res_t     its result, with ``i_gfinv_done``
+=================  ====  ============  ==========================================
 
 6 AXI master (pen_axi)
 ======================
@@ -588,8 +600,11 @@ no backpressure, and a requester keeps at most four requests outstanding.
 -------------------
 
 ``i_crc_fail_valid`` sets the bit of segment ``i_crc_fail_seg`` in the
-failed-segment store. It comes from ``pen_xeng`` during the data phase, while
-``pen_peel`` is idle, at most once a cycle and without backpressure. An intake
+failed-segment store. It comes from ``pen_xeng`` during the data phase, or
+from ``pen_gfinv`` with the segment located in an RS location phase, while
+``pen_peel`` is idle, at most once a cycle and without backpressure.
+``pen_top`` joins the two sources by OR, because they are never active at
+the same time. An intake
 with ``i_job.crc_erase`` clear writes zero to the bit of every segment of the
 job, so no bit of an earlier job is ever read. An intake with
 ``i_job.crc_erase`` set reads the bits in index order, up to four ahead of the
@@ -987,6 +1002,60 @@ o_m_rsp             out   gfm_rsp_t
 o_ecc_ce, o_ecc_ue  out   [ECC_CNT_W-1:0]  SEC-DED events
 ==================  ====  ===============  ====================================
 
+11.1 CHECK jobs
+---------------
+
+With ``i_job.flags.check`` set, ``pen_gfinv`` also runs with no erased
+position, and its elimination reduces every one of the r rows on the erased
+columns, as it does without CHECK. The s = r − e rows that are not pivots
+then hold zero on every erased column, and their transform rows are the
+residual checks, numbered q = 0 to s − 1 in increasing row order. Target
+``e + q`` of every received column holds the residual coefficient
+``h'(q, j) = Σ X[u_q][i] · H[i][j]``, u_q being the q-th unused row, formed
+by the same 32 multipliers in the same cycles as the recovery coefficients.
+Every received column then stores ``ceil(r / 4)`` words. ``o_res.residual``
+is s when ``ok`` is set and CHECK is set, and 0 otherwise. With e = 0 the
+transform is the identity and every row is residual.
+
+11.2 Location
+-------------
+
+``i_locate`` starts a location phase after a data phase whose residual
+checks failed, with s ≥ 3. Nothing has changed the recovery matrix RAM or
+the erased positions since the structure phase. ``i_syn`` holds the syndrome
+S of the first failing stripe from ``pen_xeng`` (section 13.5), stable for
+the whole phase. Let a be the lowest q with S(q) not zero. For every
+received segment j in index order, the residual coefficients of column j are
+read through the read port of the RAM, which ``pen_sched`` does not use
+during the phase, and the column matches when ``h'(a, j)`` is not zero and
+``S(q) · h'(a, j) = S(a) · h'(q, j)`` for every q below s. The test is
+pipelined at one RAM word a cycle, so the phase costs about
+``(ceil(r / 4) − floor(e / 4))`` cycles a received segment.
+
+The result in ``o_loc`` is ``LOC_NONE``, ``LOC_ONE`` with the segment in
+``seg``, or ``LOC_MANY``, and holds until the next ``i_start`` or
+``i_locate``. With S zero nothing matches. With ``LOC_ONE``, ``o_mark_valid``
+pulses once with the segment in ``o_mark_seg`` at least one cycle before
+``o_done``, and ``pen_top`` passes it to the failed-segment store of
+``pen_peel`` (section 8.5), so the next attempt erases the segment. An
+uncorrectable RAM word sets ``ecc_error`` and ``LOC_NONE``, and nothing is
+marked. ``i_abort`` stops the phase as section 2.5 describes, with
+``LOC_NONE`` and nothing marked. ``o_done`` answers ``i_locate`` as it answers
+``i_start``.
+
+The ports below are added to ``pen_gfinv``.
+
+==================  ====  ===============  ====================================
+Port                Dir   Type             Function
+==================  ====  ===============  ====================================
+i_locate            in    logic            start of a location phase, from
+                                           ``pen_jobq``
+o_loc               out   loc_res_t        location result
+i_syn               in    gf_syn_t         syndrome, from ``pen_xeng``
+o_mark_valid        out   logic            located segment, to the
+o_mark_seg          out   [IDX_W-1:0]      failed-segment store
+==================  ====  ===============  ====================================
+
 12 Data-phase program (pen_sched)
 =================================
 
@@ -1237,6 +1306,41 @@ i_check_failed     in    logic         a TEST of the phase failed, from
                                        ``pen_xeng``
 =================  ====  ============  ==========================================
 
+12.8 RS CHECK program
+---------------------
+
+With ``i_job.flags.check`` set, the RS data phase changes as follows, with
+s = ``i_rs_residual`` and e erased targets.
+
+* Every written target goes to scratch slot t, as with TRAILERS, and the
+  commit phase runs as with TRAILERS. Its COPY operations carry a trailer
+  beat only with TRAILERS.
+* Targets ``e`` to ``e + s − 1`` are the residual checks, in symbol slots
+  ``e + q``, and their lanes are always valid. A column is then fetched as a
+  chain of ``ceil((e + s) / 4)`` groups, and the target lanes follow the
+  rules of section 12.4.
+* After the stores of the stripe, each residual slot is tested in q order by
+  a TEST with ``seg`` q, ``stripe`` s and the stripe's ``beats``. A stripe
+  that no column feeds clears the residual slots with the target slots.
+* The data phase runs with s not 0 even when nothing is erased or no erased
+  segment is written.
+
+``i_check_failed`` ends the program as in section 12.7. When the flag rises
+during the TESTs of a stripe, they are finished through the last one.
+Otherwise nothing more of the current stripe is computed. Without TRAILERS
+the program then ends with END. With TRAILERS it goes on to the last stripe
+and makes, for every stripe after the current one, the FETCH of every
+received segment that the program reads, with ``crc`` and no valid lane, and
+no STORE, SLOT or TEST.
+
+The port below is added to ``pen_sched``.
+
+=================  ====  ==============  ========================================
+Port               Dir   Type            Function
+=================  ====  ==============  ========================================
+i_rs_residual      in    [RS_RES_W-1:0]  ``o_res.residual`` of ``pen_gfinv``
+=================  ====  ==============  ========================================
+
 13 Symbol engine (pen_xeng)
 ===========================
 
@@ -1429,8 +1533,21 @@ A report follows the read of the TEST's last word by four cycles, and
 high in the cycle of ``o_done``, equal to ``o_res.check_error``, and is low
 from the next cycle. Every report comes at least one cycle before ``o_done``.
 A TEST that completes after an error or an abort of the phase is not reported,
-and ``check_error`` then counts only the TESTs reported before. The ports are
-listed below.
+and ``check_error`` then counts only the TESTs reported before.
+
+For an RS job each reported TEST also gives the first byte b of the stripe
+at which its slot is not zero (16 times the beat plus the byte lane, byte l
+being bits ``8 l + 7`` to ``8 l`` of the word) and the value of that byte.
+``pen_xeng`` keeps the syndrome S, one byte for each ``seg`` below 32, and
+its byte position. The first report of a phase clears S, sets byte ``seg``
+and keeps b. A later report with a lower b does the same, one with the same b
+sets byte ``seg``, and one with a higher b changes nothing. S is then the
+value of every residual check at the first byte at which any of them is not
+zero, because a check whose first non-zero byte comes later is zero there.
+``o_syn`` holds S until the first report of a later phase, so it is stable
+during the location phase that follows.
+
+The ports are listed below.
 
 =================  ====  ============  ==========================================
 Port               Dir   Type          Function
@@ -1438,6 +1555,7 @@ Port               Dir   Type          Function
 o_check_failed     out   logic         a TEST of the phase has failed
 o_chk_fail_valid   out   logic         failing check of the first failing
 o_chk_fail_check   out   [IDX_W-1:0]   stripe, to ``pen_peel``
+o_syn              out   gf_syn_t      syndrome of an RS job, to ``pen_gfinv``
 =================  ====  ============  ==========================================
 
 14 RAMs

@@ -296,6 +296,7 @@ module pen_gfinv
   // Handshake outputs are held low in reset
   assign o_done = done_r && i_rst_n;
   assign o_res.ok = ok_r;
+  assign o_res.residual = '0;
   assign o_res.ecc_error = ecc_r;
 
   // ==========================================================================

@@ -212,6 +212,7 @@ module pen_jobq_exec
       // RS inversion, the second step of an RS structure phase
       EX_GFINV: begin
         if (i_gfinv_done) begin
+          res_nxt.residual = job_r.flags.check ? CNT_W'(i_gfinv_res.residual) : '0;
           if (i_halt) begin
             done_nxt  = 1'b1;
             state_nxt = EX_IDLE;

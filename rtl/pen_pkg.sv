@@ -60,6 +60,7 @@ package pen_pkg;
   localparam int unsigned COL_W    = $clog2(INACT_MAX);   // inactive column
   localparam int unsigned RS_COL_W = 8;                   // RS segment index
   localparam int unsigned RS_GRP_W = $clog2(RS_R_MAX / LANES);
+  localparam int unsigned RS_RES_W = $clog2(RS_R_MAX + 1);  // RS residual checks
   localparam int unsigned LABEL_W  = 32;  // check label of location
   localparam int unsigned LOC_W    = 8;   // located segments of a job
 
@@ -362,9 +363,13 @@ package pen_pkg;
   } tab_rsp_t;
 
   typedef struct packed {
-    logic ok;         // every erased segment is determined
-    logic ecc_error;
+    logic                ok;        // every erased segment is determined
+    logic [RS_RES_W-1:0] residual;  // residual checks of a CHECK job, n - k - e
+    logic                ecc_error;
   } gfinv_res_t;
+
+  // Residual check values at one byte of a stripe, check q in byte q
+  typedef logic [RS_R_MAX-1:0][GF_W-1:0] gf_syn_t;
 
   // Four coefficients of the recovery matrix: targets 4 group to 4 group + 3
   // for received segment column
