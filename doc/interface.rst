@@ -770,7 +770,7 @@ For an RS profile, location uses the syndrome S of the first failing stripe:
 the values S(q) of the residual checks q = 0 to s − 1 at the first byte b of
 the stripe at which any residual check is not zero. Received segment j is
 located when its column h'_j = (h'(0, j), ..., h'(s − 1, j)) is not zero, S
-is a multiple of it (S(q) · h'(a, j) = S(a) · h'(q, j) for every q and a),
+is a non-zero multiple of it (S(q) · h'(a, j) = S(a) · h'(q, j) for every q and a),
 and no other received segment has this property. Location is tried only with
 s ≥ 3. The outcome does not depend on how the residual checks are formed from
 the table rows, because a change of basis multiplies S and every h'_j by the
