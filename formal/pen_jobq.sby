@@ -3,13 +3,18 @@
 # ============================================================================
 
 # ctx2 and ctx4 read the package with 2 or 4 contexts, 5-bit sequence
-# numbers and 3-bit tags (formal.mk), ctx8 reads it unchanged.
+# numbers and 3-bit tags (formal.mk), ctx8 reads it unchanged. The exec
+# tasks keep the coding job unit and prove its rules, c2_exec and its cover
+# without record write errors, c2_exec_halt with them.
 
 [tasks]
-c2 prove ctx2
-c4 prove ctx4
-c8 prove ctx8
-c4_cover cover ctx4
+c2 prove smt ctx2 bbox
+c4 prove smt ctx4 bbox
+c8 prove smt ctx8 bbox
+c4_cover cover ctx4 bbox
+c2_exec prove pdr ctx2 exec nohalt
+c2_exec_halt prove pdr ctx2 exec
+c2_exec_cover cover ctx2 exec nohalt
 
 [options]
 timeout 480
@@ -19,11 +24,14 @@ cover: mode cover
 cover: depth 24
 
 [engines]
-prove: smtbmc bitwuzla
+smt: smtbmc bitwuzla
+pdr: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -f pen_jobq_fv.f --top pen_jobq_fv --blackboxed-module pen_jobq_fetch --blackboxed-module pen_jobq_cpl --blackboxed-module pen_jobq_exec
+bbox: read_slang -f pen_jobq_fv.f --top pen_jobq_fv --blackboxed-module pen_jobq_fetch --blackboxed-module pen_jobq_cpl --blackboxed-module pen_jobq_exec
+nohalt: read_slang -G EXEC_KEPT=1 -G NO_HALT=1 -f pen_jobq_fv.f --top pen_jobq_fv --blackboxed-module pen_jobq_fetch --blackboxed-module pen_jobq_cpl
+c2_exec_halt: read_slang -G EXEC_KEPT=1 -f pen_jobq_fv.f --top pen_jobq_fv --blackboxed-module pen_jobq_fetch --blackboxed-module pen_jobq_cpl
 cutpoint -blackbox
 prep -top pen_jobq_fv
 # A cover task only shows reachability, the proofs hold the assertions

@@ -4,10 +4,15 @@
 
 // The fetch, record and coding job units are black boxes cut free by the
 // script, so their outputs are constrained only by the neighbour rules below.
+// With EXEC_KEPT the script keeps the coding job unit, and its rules are
+// proved. NO_HALT leaves out record write errors, so the queue never halts.
 module pen_jobq_fv
   import pen_pkg::*;
   import pen_jobq_pkg::*;
-(
+#(
+    parameter bit EXEC_KEPT = 1'b0,
+    parameter bit NO_HALT   = 1'b0
+) (
     input logic                      i_clk,
     input logic                      i_rst_n,
     input cfg_t                      i_cfg,
@@ -116,20 +121,35 @@ module pen_jobq_fv
         assume (u_dut.u_jobq_sva.fill_r != u_dut.u_jobq_sva.alloc_r);
         assume (!u_dut.u_jobq_sva.abort_eval_r);
       end
-      if (u_dut.exec_busy) begin
+      if (!EXEC_KEPT && u_dut.exec_busy) begin
         assume (u_dut.u_jobq_sva.coding_r);
       end
-      if (u_dut.exec_stoppable) begin
+      if (!EXEC_KEPT && u_dut.exec_stoppable) begin
         assume (u_dut.exec_busy);
       end
-      if (u_dut.exec_done) begin
+      if (!EXEC_KEPT && u_dut.exec_done) begin
         assume (u_dut.u_jobq_sva.coding_r && !u_dut.exec_busy);
       end
-      if (u_dut.u_jobq_sva.coding_r) begin
+      if (!EXEC_KEPT && u_dut.u_jobq_sva.coding_r) begin
         assume (u_dut.exec_busy || u_dut.exec_done);
       end
-      if (u_dut.exec_done && u_dut.u_jobq_sva.stopped_r) begin
+      if (!EXEC_KEPT && u_dut.exec_done && u_dut.u_jobq_sva.stopped_r) begin
         assume (u_dut.exec_outcome == u_dut.u_jobq_sva.stop_cause_r);
+      end
+      if (!EXEC_KEPT && u_dut.u_jobq_sva.check_fail_r && u_dut.o_sched_start) begin
+        assume (u_dut.o_sched_phase != PH_COMMIT);
+      end
+      if (!EXEC_KEPT && u_dut.u_jobq_sva.check_fail_r && u_dut.exec_done && !u_dut.halted_r) begin
+        assume ((u_dut.exec_outcome != OUT_COMPLETE) && (u_dut.exec_outcome != OUT_PARTIAL));
+      end
+      if (NO_HALT) begin
+        assume (!u_dut.ring_error);
+      end
+      if (i_peel_done) begin
+        assume (u_dut.u_jobq_sva.peel_open_r && !u_dut.o_peel_start && !u_dut.o_peel_locate);
+      end
+      if (i_sched_done) begin
+        assume (u_dut.u_jobq_sva.sched_open_r && !u_dut.o_sched_start);
       end
       if (i_load_done) begin
         assume (u_dut.u_jobq_sva.load_wait_r);
@@ -159,6 +179,37 @@ module pen_jobq_fv
   c_abort_not_found :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       u_dut.u_jobq_sva.abort_eval_r && !u_dut.u_jobq_sva.target_found);
+
+  // CHECK attempts, with the coding job unit kept
+  if (EXEC_KEPT) begin : g_check
+    logic located_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || u_dut.coding_go) begin
+        located_r <= 1'b0;
+      end else if (u_dut.u_jobq_sva.check_fail_r && u_dut.o_peel_locate) begin
+        located_r <= 1'b1;
+      end
+    end
+
+    c_check_located_commit :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        located_r && u_dut.o_sched_start && (u_dut.o_sched_phase == PH_COMMIT));
+
+    c_check_errors_detected :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        u_dut.u_jobq_sva.check_fail_r && u_dut.exec_done
+        && (u_dut.exec_outcome == OUT_ERRORS_DET));
+
+    c_check_record :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        u_dut.rec_valid && u_dut.u_jobq_sva.check_failed_r[u_dut.cpl_idx]);
+
+    c_check_no_residual :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        u_dut.u_jobq_sva.check_fail_r && i_peel_done && !u_dut.u_jobq_sva.peel_locating_r
+        && (i_peel_sum.residual == '0));
+  end
 
   c_window_full_wrap :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -6,106 +6,123 @@ module pen_jobq_sva
   import pen_pkg::*;
   import pen_jobq_pkg::*;
 (
-    input logic                            i_clk,
-    input logic                            i_rst_n,
+    input logic                                      i_clk,
+    input logic                                      i_rst_n,
     // fetch
-    input logic                            i_reserve,
-    input logic       [   CTX_CNT_W-1:0]   i_reserve_count,
-    input logic                            i_fill_valid,
+    input logic                                      i_reserve,
+    input logic        [ CTX_CNT_W-1:0]              i_reserve_count,
+    input logic                                      i_fill_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input desc_t                           i_fill_desc,
+    input desc_t                                     i_fill_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                            i_fill_done,
-    input outcome_e                        i_fill_outcome,
+    input logic                                      i_fill_done,
+    input outcome_e                                  i_fill_outcome,
     // dispatch
-    input logic                            i_dispatch,
-    input logic                            i_disp_skip,
-    input logic                            i_load_go,
-    input logic                            i_coding_go,
-    input logic                            i_coding_invalid,
-    input logic                            i_coding_bad,
+    input logic                                      i_dispatch,
+    input logic                                      i_disp_skip,
+    input logic                                      i_load_go,
+    input logic                                      i_coding_go,
+    input logic                                      i_coding_invalid,
+    input logic                                      i_coding_bad,
     // coding job
-    input logic                            i_exec_stop,
-    input outcome_e                        i_exec_stop_outcome,
-    input logic                            i_exec_stoppable,
-    input logic                            i_exec_busy,
-    input logic                            i_exec_done,
-    input outcome_e                        i_exec_outcome,
+    input logic                                      i_exec_stop,
+    input outcome_e                                  i_exec_stop_outcome,
+    input logic                                      i_exec_stoppable,
+    input logic                                      i_exec_busy,
+    input logic                                      i_exec_done,
+    input outcome_e                                  i_exec_outcome,
     // profile load
-    input logic                            i_load_valid,
-    input logic                            i_load_ready,
-    input logic                            i_load_done,
-    input outcome_e                        i_load_outcome,
-    input logic                            i_load_abort,
+    input logic                                      i_load_valid,
+    input logic                                      i_load_ready,
+    input logic                                      i_load_done,
+    input outcome_e                                  i_load_outcome,
+    input logic                                      i_load_abort,
+    // structure and data phases of the coding job
+    input logic                                      i_peel_start,
+    input logic                                      i_peel_locate,
+    input logic                                      i_peel_done,
+    input logic        [     CNT_W-1:0]              i_peel_residual,
+    input logic                                      i_sched_start,
+    input phase_e                                    i_sched_phase,
+    input logic                                      i_sched_done,
+    input logic                                      i_sched_check_error,
     // records
-    input logic                            i_rec_valid,
+    input logic                                      i_rec_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input cpl_rec_t                        i_rec,
+    input cpl_rec_t                                  i_rec,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                            i_rec_done,
-    input logic                            i_halted,
-    input logic                            i_discard,
+    input logic                                      i_rec_done,
+    input logic                                      i_halted,
+    input logic                                      i_discard,
     // state
-    input logic       [       SEQ_W-1:0]   i_alloc,
-    input logic       [       SEQ_W-1:0]   i_fill,
-    input logic       [       SEQ_W-1:0]   i_disp,
-    input logic       [       SEQ_W-1:0]   i_cpl,
-    input ctx_state_e [    CONTEXTS-1:0]   i_ctx_state,
+    input logic        [     SEQ_W-1:0]              i_alloc,
+    input logic        [     SEQ_W-1:0]              i_fill,
+    input logic        [     SEQ_W-1:0]              i_disp,
+    input logic        [     SEQ_W-1:0]              i_cpl,
+    input ctx_state_e  [  CONTEXTS-1:0]              i_ctx_state,
     /* verilator lint_off UNUSEDSIGNAL */
-    input desc_t      [    CONTEXTS-1:0]   i_ctx_desc,
+    input desc_t       [  CONTEXTS-1:0]              i_ctx_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input outcome_e   [    CONTEXTS-1:0]   i_ctx_outcome,
-    input logic       [    CONTEXTS-1:0]   i_ctx_coded,
-    input logic                            i_abort_pend,
-    input logic       [       SEQ_W-1:0]   i_abort_seq,
-    input logic       [       SEQ_W-1:0]   i_abort_target,
-    input logic                            i_coding_hold,
-    input logic       [       CTX_W-1:0]   i_coding_ctx,
-    input load_state_e                     i_ld_state,
-    input logic       [       CTX_W-1:0]   i_load_ctx,
+    input outcome_e    [  CONTEXTS-1:0]              i_ctx_outcome,
+    input logic        [  CONTEXTS-1:0]              i_ctx_coded,
+    input logic                                      i_abort_pend,
+    input logic        [     SEQ_W-1:0]              i_abort_seq,
+    input logic        [     SEQ_W-1:0]              i_abort_target,
+    input logic                                      i_coding_hold,
+    input logic        [     CTX_W-1:0]              i_coding_ctx,
+    input load_state_e                               i_ld_state,
+    input logic        [     CTX_W-1:0]              i_load_ctx,
     // cycle count
-    input logic       [CONTEXTS-1:0][CYCLE_W-1:0] i_ctx_stamp,
-    input logic       [     CYCLE_W-1:0]   i_now,
-    input logic       [  CYCLE_HALF-1:0]   i_cycles_low,
-    input logic                            i_cycles_carry
+    input logic        [  CONTEXTS-1:0][CYCLE_W-1:0] i_ctx_stamp,
+    input logic        [   CYCLE_W-1:0]              i_now,
+    input logic        [CYCLE_HALF-1:0]              i_cycles_low,
+    input logic                                      i_cycles_carry
 );
 
   // ==========================================================================
   // Reference job window, one entry a context in sequence order
   // ==========================================================================
 
-  logic [SEQ_W-1:0] alloc_r;
-  logic [SEQ_W-1:0] fill_r;
-  logic [SEQ_W-1:0] disp_r;
-  logic [SEQ_W-1:0] cpl_r;
+  logic     [   SEQ_W-1:0]            alloc_r;
+  logic     [   SEQ_W-1:0]            fill_r;
+  logic     [   SEQ_W-1:0]            disp_r;
+  logic     [   SEQ_W-1:0]            cpl_r;
 
-  logic [CONTEXTS-1:0]             started_r;
-  logic [CONTEXTS-1:0]             coded_r;
-  logic [CONTEXTS-1:0]             loaded_r;
-  logic [CONTEXTS-1:0]             decided_r;
-  outcome_e [CONTEXTS-1:0]         outcome_r;
-  logic [CONTEXTS-1:0][TAG_W-1:0]  tag_r;
-  logic [CONTEXTS-1:0][7:0]        opcode_r;
+  logic     [CONTEXTS-1:0]            started_r;
+  logic     [CONTEXTS-1:0]            coded_r;
+  logic     [CONTEXTS-1:0]            loaded_r;
+  logic     [CONTEXTS-1:0]            decided_r;
+  outcome_e [CONTEXTS-1:0]            outcome_r;
+  logic     [CONTEXTS-1:0][TAG_W-1:0] tag_r;
+  logic     [CONTEXTS-1:0][      7:0] opcode_r;
+  logic     [CONTEXTS-1:0]            check_r;
+  logic     [CONTEXTS-1:0]            check_failed_r;
 
-  logic                            coding_r;
-  logic [CTX_W-1:0]                coding_ctx_r;
-  logic                            stopped_r;
-  outcome_e                        stop_cause_r;
-  logic                            loading_r;
-  logic                            load_wait_r;
-  logic [CTX_W-1:0]                load_ctx_r;
+  logic                               coding_r;
+  logic     [   CTX_W-1:0]            coding_ctx_r;
+  logic                               stopped_r;
+  outcome_e                           stop_cause_r;
+  logic                               loading_r;
+  logic                               load_wait_r;
+  logic     [   CTX_W-1:0]            load_ctx_r;
 
-  logic                            abort_eval_r;
-  logic [SEQ_W-1:0]                abort_seq_r;
-  logic [SEQ_W-1:0]                abort_target_r;
-  logic                            load_abort_due_r;
+  logic                               abort_eval_r;
+  logic     [   SEQ_W-1:0]            abort_seq_r;
+  logic     [   SEQ_W-1:0]            abort_target_r;
+  logic                               load_abort_due_r;
 
-  logic [CTX_W-1:0] fill_idx;
-  logic [CTX_W-1:0] disp_idx;
-  logic [CTX_W-1:0] cpl_idx;
-  logic [CTX_W-1:0] target_idx;
-  logic [CTX_W-1:0] self_idx;
-  logic [SEQ_W-1:0] used;
+  logic                               peel_open_r;
+  logic                               peel_locating_r;
+  logic                               sched_open_r;
+  phase_e                             sched_phase_r;
+  logic                               check_fail_r;
+
+  logic     [   CTX_W-1:0]            fill_idx;
+  logic     [   CTX_W-1:0]            disp_idx;
+  logic     [   CTX_W-1:0]            cpl_idx;
+  logic     [   CTX_W-1:0]            target_idx;
+  logic     [   CTX_W-1:0]            self_idx;
+  logic     [   SEQ_W-1:0]            used;
 
   assign fill_idx   = fill_r[CTX_W-1:0];
   assign disp_idx   = disp_r[CTX_W-1:0];
@@ -145,20 +162,28 @@ module pen_jobq_sva
       load_wait_r      <= 1'b0;
       abort_eval_r     <= 1'b0;
       load_abort_due_r <= 1'b0;
+      check_failed_r   <= '0;
+      peel_open_r      <= 1'b0;
+      peel_locating_r  <= 1'b0;
+      sched_open_r     <= 1'b0;
+      sched_phase_r    <= PH_DATA;
+      check_fail_r     <= 1'b0;
     end else begin
       if (i_reserve) begin
         alloc_r <= alloc_r + SEQ_W'(i_reserve_count);
       end
 
       if (i_fill_valid) begin
-        fill_r              <= fill_r + 1'b1;
-        tag_r[fill_idx]     <= i_fill_desc.tag;
-        opcode_r[fill_idx]  <= i_fill_desc.opcode;
-        started_r[fill_idx] <= 1'b0;
-        coded_r[fill_idx]   <= 1'b0;
-        loaded_r[fill_idx]  <= 1'b0;
-        decided_r[fill_idx] <= i_fill_done;
-        outcome_r[fill_idx] <= i_fill_outcome;
+        fill_r                   <= fill_r + 1'b1;
+        tag_r[fill_idx]          <= i_fill_desc.tag;
+        opcode_r[fill_idx]       <= i_fill_desc.opcode;
+        check_r[fill_idx]        <= i_fill_desc.flags.check;
+        started_r[fill_idx]      <= 1'b0;
+        check_failed_r[fill_idx] <= 1'b0;
+        coded_r[fill_idx]        <= 1'b0;
+        loaded_r[fill_idx]       <= 1'b0;
+        decided_r[fill_idx]      <= i_fill_done;
+        outcome_r[fill_idx]      <= i_fill_outcome;
       end
       abort_eval_r <= i_fill_valid && !i_fill_done && (i_fill_desc.opcode == OPC_ABORT);
       if (i_fill_valid) begin
@@ -196,9 +221,36 @@ module pen_jobq_sva
         stop_cause_r <= i_exec_stop_outcome;
       end
       if (i_exec_done) begin
-        coding_r                <= 1'b0;
-        decided_r[coding_ctx_r] <= 1'b1;
-        outcome_r[coding_ctx_r] <= i_exec_outcome;
+        coding_r                     <= 1'b0;
+        decided_r[coding_ctx_r]      <= 1'b1;
+        outcome_r[coding_ctx_r]      <= i_exec_outcome;
+        check_failed_r[coding_ctx_r] <= check_fail_r && !i_halted;
+      end
+
+      // A data phase that reports a failing residual check marks the job
+      // until a later attempt has none to fail
+      if (i_peel_start || i_peel_locate) begin
+        peel_open_r     <= 1'b1;
+        peel_locating_r <= i_peel_locate;
+      end
+      if (i_peel_done) begin
+        peel_open_r <= 1'b0;
+        if (!peel_locating_r && (i_peel_residual == '0)) begin
+          check_fail_r <= 1'b0;
+        end
+      end
+      if (i_sched_start) begin
+        sched_open_r  <= 1'b1;
+        sched_phase_r <= i_sched_phase;
+      end
+      if (i_sched_done) begin
+        sched_open_r <= 1'b0;
+        if (sched_phase_r == PH_DATA) begin
+          check_fail_r <= i_sched_check_error && check_r[coding_ctx_r];
+        end
+      end
+      if (i_coding_go) begin
+        check_fail_r <= 1'b0;
       end
 
       if (i_load_valid && i_load_ready) begin
@@ -258,8 +310,7 @@ module pen_jobq_sva
       !i_exec_done || (coding_r && !i_exec_busy));
 
   e_exec_ends :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !coding_r || i_exec_busy || i_exec_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !coding_r || i_exec_busy || i_exec_done);
 
   e_exec_stop_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -271,6 +322,23 @@ module pen_jobq_sva
   e_load_abort_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_load_done && i_load_abort) || (i_load_outcome == OUT_ABORTED));
+
+  e_peel_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_peel_done || (peel_open_r && !i_peel_start && !i_peel_locate));
+
+  e_sched_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_sched_done || (sched_open_r && !i_sched_start));
+
+  e_check_no_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(check_fail_r && i_sched_start && (i_sched_phase == PH_COMMIT)));
+
+  e_check_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(check_fail_r && i_exec_done && !i_halted)
+      || ((i_exec_outcome != OUT_COMPLETE) && (i_exec_outcome != OUT_PARTIAL)));
 
   e_record_presented :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rec_done || i_rec_valid);
@@ -390,8 +458,7 @@ module pen_jobq_sva
        + 3'(i_coding_bad)) <= 3'd1);
 
   p_skip_decided :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_disp_skip || decided_r[disp_idx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_disp_skip || decided_r[disp_idx]);
 
   p_exec_done_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -424,6 +491,20 @@ module pen_jobq_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_rec_valid || (i_rec.outcome == outcome_r[cpl_idx]));
 
+  // No COMPLETE or PARTIAL record after a failing residual check
+  p_check_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_rec_valid && check_failed_r[cpl_idx])
+      || ((i_rec.outcome != OUT_COMPLETE) && (i_rec.outcome != OUT_PARTIAL)));
+
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_check
+    h_check_failed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !check_failed_r[ctx]
+        || (coded_r[ctx] && decided_r[ctx] && (outcome_r[ctx] != OUT_COMPLETE)
+            && (outcome_r[ctx] != OUT_PARTIAL)));
+  end
+
   // ==========================================================================
   // ABORT, evaluated in the cycle after its descriptor arrives
   // ==========================================================================
@@ -447,8 +528,8 @@ module pen_jobq_sva
 
   // The proof holds from any counter value, so it covers the carry between
   // the halves, which no bounded run from reset reaches.
-  logic [CYCLE_W-1:0]                cycles_r;
-  logic [CONTEXTS-1:0][CYCLE_W-1:0]  stamp_r;
+  logic [ CYCLE_W-1:0]              cycles_r;
+  logic [CONTEXTS-1:0][CYCLE_W-1:0] stamp_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
