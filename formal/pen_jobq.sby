@@ -12,7 +12,7 @@ c2 prove smt ctx2 bbox
 c4 prove smt ctx4 bbox
 c8 prove smt ctx8 bbox
 c4_cover cover ctx4 bbox
-c2_exec prove pdr ctx2 exec nohalt
+c2_exec prove smt ctx2 exec nohalt
 c2_exec_halt prove pdr ctx2 exec
 c2_exec_cover cover ctx2 exec nohalt
 

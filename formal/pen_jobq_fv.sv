@@ -121,6 +121,9 @@ module pen_jobq_fv
         assume (u_dut.u_jobq_sva.fill_r != u_dut.u_jobq_sva.alloc_r);
         assume (!u_dut.u_jobq_sva.abort_eval_r);
       end
+      if (u_dut.fill_valid && !u_dut.fill_done && u_dut.fill_desc.flags.check) begin
+        assume (u_dut.fill_desc.opcode == OPC_DECODE);
+      end
       if (!EXEC_KEPT && u_dut.exec_busy) begin
         assume (u_dut.u_jobq_sva.coding_r);
       end
@@ -179,6 +182,84 @@ module pen_jobq_fv
   c_abort_not_found :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       u_dut.u_jobq_sva.abort_eval_r && !u_dut.u_jobq_sva.target_found);
+
+  // ==========================================================================
+  // Invariants of the coding job unit that make its rules inductive
+  // ==========================================================================
+
+  // Only the task without halts is proved by induction
+  if (EXEC_KEPT && NO_HALT) begin : g_exec
+    exec_state_e state;
+    logic        peel_wait;
+    logic        sched_wait;
+    logic        outcome_ok;
+
+    assign state = u_dut.u_exec.state_r;
+    assign peel_wait = (state == EX_PEEL) || (state == EX_MARK) || (state == EX_LOCATE);
+    assign sched_wait = (state == EX_DATA) || (state == EX_COMMIT) || (state == EX_BITMAP_CHECK)
+        || (state == EX_BITMAP);
+    assign outcome_ok = (u_dut.u_exec.outcome_r != OUT_COMPLETE)
+        && (u_dut.u_exec.outcome_r != OUT_PARTIAL);
+
+    h_exec_state :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (state <= EX_LOCATE) && (!u_dut.u_exec.done_r || (state == EX_IDLE))
+        && (u_dut.u_jobq_sva.coding_r == ((state != EX_IDLE) || u_dut.u_exec.done_r))
+        && !u_dut.halted_r);
+
+    h_exec_stop :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (u_dut.u_exec.stop_r == u_dut.u_jobq_sva.stopped_r)
+        && (!u_dut.u_exec.stop_r
+            || ((u_dut.u_exec.stop_cause_r == u_dut.u_jobq_sva.stop_cause_r)
+                && ((u_dut.u_exec.stop_cause_r == OUT_ABORTED)
+                    || (u_dut.u_exec.stop_cause_r == OUT_ECC_ERROR))
+                && (state != EX_BITMAP_CHECK)
+                && ((state != EX_BITMAP) || u_dut.u_exec.failed_r)
+                && (!(u_dut.u_exec.failed_r || u_dut.u_exec.done_r) || (state == EX_MARK)
+                    || (u_dut.u_exec.outcome_r == u_dut.u_exec.stop_cause_r)))));
+
+    h_exec_peel :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (peel_wait == (u_dut.u_jobq_sva.peel_open_r || u_dut.u_exec.peel_start_r
+                       || u_dut.u_exec.peel_locate_r))
+        && !(u_dut.u_jobq_sva.peel_open_r
+             && (u_dut.u_exec.peel_start_r || u_dut.u_exec.peel_locate_r))
+        && (!u_dut.u_exec.peel_locate_r || (state == EX_LOCATE))
+        && (!u_dut.u_exec.peel_start_r || (state != EX_LOCATE))
+        && (!u_dut.u_jobq_sva.peel_open_r
+            || (u_dut.u_jobq_sva.peel_locating_r == (state == EX_LOCATE))));
+
+    h_exec_sched :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (sched_wait == (u_dut.u_jobq_sva.sched_open_r || u_dut.u_exec.sched_start_r))
+        && !(u_dut.u_jobq_sva.sched_open_r && u_dut.u_exec.sched_start_r)
+        && (!u_dut.u_jobq_sva.sched_open_r
+            || (u_dut.u_jobq_sva.sched_phase_r == u_dut.u_exec.sched_phase_r))
+        && ((state != EX_DATA) || (u_dut.u_exec.sched_phase_r == PH_DATA))
+        && ((state != EX_COMMIT) || (u_dut.u_exec.sched_phase_r == PH_COMMIT))
+        && ((state != EX_BITMAP_CHECK) || (u_dut.u_exec.sched_phase_r == PH_BITMAP_CHECK))
+        && ((state != EX_BITMAP) || (u_dut.u_exec.sched_phase_r == PH_BITMAP)));
+
+    h_exec_check :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (!u_dut.u_jobq_sva.coding_r
+         || (u_dut.u_exec.job_r.flags.check
+             == u_dut.u_jobq_sva.check_r[u_dut.u_jobq_sva.coding_ctx_r]))
+        && (!u_dut.u_exec.failed_r
+            || (outcome_ok && ((state == EX_BITMAP) || (state == EX_MARK) || (state == EX_IDLE))))
+        && ((state != EX_MARK)
+            || (u_dut.u_exec.failed_r && (u_dut.u_exec.outcome_r == OUT_CRC_ERROR)))
+        && ((state != EX_GFINV) || (u_dut.u_exec.job_r.kind == KIND_RS))
+        && (!u_dut.u_exec.job_r.flags.check || (state == EX_IDLE)
+            || ((u_dut.u_exec.job_r.kind != KIND_RS) && (u_dut.u_exec.job_r.opcode == OPC_DECODE)))
+        && (!(u_dut.u_jobq_sva.check_fail_r && u_dut.u_jobq_sva.coding_r)
+            || u_dut.u_exec.job_r.flags.check)
+        && (!u_dut.u_jobq_sva.check_fail_r
+            || ((state != EX_COMMIT) && (state != EX_BITMAP_CHECK)
+                && ((state != EX_BITMAP) || u_dut.u_exec.failed_r)
+                && (!u_dut.u_exec.done_r || outcome_ok))));
+  end
 
   // CHECK attempts, with the coding job unit kept
   if (EXEC_KEPT) begin : g_check

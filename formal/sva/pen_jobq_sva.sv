@@ -298,6 +298,11 @@ module pen_jobq_sva
   e_fill_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_fill_valid || (fill_r != alloc_r));
 
+  e_fill_check_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_fill_valid && !i_fill_done && i_fill_desc.flags.check)
+      || (i_fill_desc.opcode == OPC_DECODE));
+
   e_fill_after_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(abort_eval_r && i_fill_valid));
 
@@ -386,6 +391,11 @@ module pen_jobq_sva
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !fetched || ((i_ctx_desc[ctx].tag == tag_r[ctx]) && (i_ctx_desc[ctx].opcode == opcode_r[ctx])
                      && (!decided_r[ctx] || (i_ctx_outcome[ctx] == outcome_r[ctx]))));
+
+    h_ctx_check :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !fetched || ((i_ctx_desc[ctx].flags.check == check_r[ctx])
+                     && (!check_r[ctx] || decided_r[ctx] || (opcode_r[ctx] == OPC_DECODE))));
 
     h_ctx_started :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
