@@ -178,8 +178,9 @@ module pen_jobq_exec
           res_nxt.rank          = binary ? i_peel_sum.rank : '0;
           res_nxt.residual      = job_r.flags.check ? i_peel_sum.residual : '0;
           if (i_halt) begin
-            done_nxt  = 1'b1;
-            state_nxt = EX_IDLE;
+            outcome_nxt = stopping ? stopping_outcome : outcome_r;
+            done_nxt    = 1'b1;
+            state_nxt   = EX_IDLE;
           end else if (stopping || i_peel_sum.bus_error || i_peel_sum.ecc_error) begin
             if (stopping) begin
               outcome_nxt = stopping_outcome;
@@ -214,8 +215,9 @@ module pen_jobq_exec
         if (i_gfinv_done) begin
           res_nxt.residual = job_r.flags.check ? CNT_W'(i_gfinv_res.residual) : '0;
           if (i_halt) begin
-            done_nxt  = 1'b1;
-            state_nxt = EX_IDLE;
+            outcome_nxt = stopping ? stopping_outcome : outcome_r;
+            done_nxt    = 1'b1;
+            state_nxt   = EX_IDLE;
           end else if (stopping || i_gfinv_res.ecc_error) begin
             outcome_nxt = stopping ? stopping_outcome : OUT_ECC_ERROR;
             failed_nxt  = 1'b1;
@@ -232,8 +234,9 @@ module pen_jobq_exec
       // scratch check
       EX_CHECK: begin
         if (i_halt) begin
-          done_nxt  = 1'b1;
-          state_nxt = EX_IDLE;
+          outcome_nxt = stopping ? stopping_outcome : outcome_r;
+          done_nxt    = 1'b1;
+          state_nxt   = EX_IDLE;
         end else if (stopping) begin
           outcome_nxt = stopping_outcome;
           failed_nxt  = 1'b1;
@@ -253,8 +256,9 @@ module pen_jobq_exec
         if (i_sched_done) begin
           res_nxt.crc_failures = crc_sum[COUNT_W] ? COUNT_MAX : crc_sum[COUNT_W-1:0];
           if (i_halt) begin
-            done_nxt  = 1'b1;
-            state_nxt = EX_IDLE;
+            outcome_nxt = stopping ? stopping_outcome : outcome_r;
+            done_nxt    = 1'b1;
+            state_nxt   = EX_IDLE;
           end else if (stopping) begin
             outcome_nxt = stopping_outcome;
             failed_nxt  = 1'b1;
@@ -300,8 +304,9 @@ module pen_jobq_exec
       EX_MARK: begin
         if (i_peel_done) begin
           if (i_halt) begin
-            done_nxt  = 1'b1;
-            state_nxt = EX_IDLE;
+            outcome_nxt = stopping ? stopping_outcome : outcome_r;
+            done_nxt    = 1'b1;
+            state_nxt   = EX_IDLE;
           end else begin
             bitmap_go = 1'b1;
             if (stopping) begin
@@ -319,8 +324,9 @@ module pen_jobq_exec
       EX_LOCATE: begin
         if (i_peel_done) begin
           if (i_halt) begin
-            done_nxt  = 1'b1;
-            state_nxt = EX_IDLE;
+            outcome_nxt = stopping ? stopping_outcome : outcome_r;
+            done_nxt    = 1'b1;
+            state_nxt   = EX_IDLE;
           end else if (stopping || i_peel_loc.ecc_error || (i_peel_loc.match != LOC_ONE)) begin
             if (stopping) begin
               outcome_nxt = stopping_outcome;
@@ -345,8 +351,9 @@ module pen_jobq_exec
       EX_COMMIT: begin
         if (i_sched_done) begin
           if (i_halt) begin
-            done_nxt  = 1'b1;
-            state_nxt = EX_IDLE;
+            outcome_nxt = stopping ? stopping_outcome : outcome_r;
+            done_nxt    = 1'b1;
+            state_nxt   = EX_IDLE;
           end else begin
             bitmap_go = 1'b1;
             if (stopping) begin
