@@ -13,7 +13,7 @@ c4 prove smt ctx4 bbox
 c8 prove smt ctx8 bbox
 c4_cover cover ctx4 bbox
 c2_exec prove smt ctx2 exec nohalt
-c2_exec_halt prove pdr ctx2 exec
+c2_exec_halt prove smt ctx2 exec
 c2_exec_cover cover ctx2 exec nohalt
 
 [options]
@@ -25,7 +25,6 @@ cover: depth 24
 
 [engines]
 smt: smtbmc bitwuzla
-pdr: abc pdr
 cover: smtbmc yices
 
 [script]

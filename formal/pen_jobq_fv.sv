@@ -187,8 +187,7 @@ module pen_jobq_fv
   // Invariants of the coding job unit that make its rules inductive
   // ==========================================================================
 
-  // Only the task without halts is proved by induction
-  if (EXEC_KEPT && NO_HALT) begin : g_exec
+  if (EXEC_KEPT) begin : g_exec
     exec_state_e state;
     logic        peel_wait;
     logic        sched_wait;
@@ -205,7 +204,7 @@ module pen_jobq_fv
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (state <= EX_LOCATE) && (!u_dut.u_exec.done_r || (state == EX_IDLE))
         && (u_dut.u_jobq_sva.coding_r == ((state != EX_IDLE) || u_dut.u_exec.done_r))
-        && !u_dut.halted_r);
+        && (!u_dut.clear_armed_r || (u_dut.halted_r && !u_dut.u_jobq_sva.coding_r)));
 
     h_exec_stop :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -258,7 +257,7 @@ module pen_jobq_fv
         && (!u_dut.u_jobq_sva.check_fail_r
             || ((state != EX_COMMIT) && (state != EX_BITMAP_CHECK)
                 && ((state != EX_BITMAP) || u_dut.u_exec.failed_r)
-                && (!u_dut.u_exec.done_r || outcome_ok))));
+                && (!u_dut.u_exec.done_r || outcome_ok || u_dut.halted_r))));
   end
 
   // CHECK attempts, with the coding job unit kept
