@@ -11,3 +11,5 @@ pen_xeng_fence_sva.sv
 pen_xeng_fence_bind.sv
 pen_jobq_sva.sv
 pen_jobq_bind.sv
+pen_sched_sva.sv
+pen_sched_bind.sv
