@@ -21,7 +21,8 @@ FORMAL_PROOFS := \
   axi_wr.prove axi_wr.bmc axi_wr.cover \
   axi_rd.bmc axi_rd.cover \
   xeng_fence.d2 xeng_fence.d4_bmc xeng_fence.d4_cover \
-  jobq.c2 jobq.c4 jobq.c8 jobq.c4_cover jobq.c2_exec jobq.c2_exec_halt jobq.c2_exec_cover
+  jobq.c2 jobq.c4 jobq.c8 jobq.c4_cover jobq.c2_exec jobq.c2_exec_halt jobq.c2_exec_cover \
+  sched.gen sched.gen_cover sched.bmc sched.cover
 
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_PROOFS)))
 
