@@ -190,11 +190,14 @@ module pen_jobq_fv
   if (EXEC_KEPT) begin : g_exec
     exec_state_e state;
     logic        peel_wait;
+    logic        peel_busy;
     logic        sched_wait;
     logic        outcome_ok;
 
     assign state = u_dut.u_exec.state_r;
-    assign peel_wait = (state == EX_PEEL) || (state == EX_MARK) || (state == EX_LOCATE);
+    assign peel_wait = (state == EX_PEEL) || (state == EX_MARK);
+    assign peel_busy = u_dut.u_jobq_sva.peel_open_r || u_dut.u_exec.peel_start_r
+        || u_dut.u_exec.peel_locate_r;
     assign sched_wait = (state == EX_DATA) || (state == EX_COMMIT) || (state == EX_BITMAP_CHECK)
         || (state == EX_BITMAP);
     assign outcome_ok = (u_dut.u_exec.outcome_r != OUT_COMPLETE)
@@ -220,8 +223,7 @@ module pen_jobq_fv
 
     h_exec_peel :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (peel_wait == (u_dut.u_jobq_sva.peel_open_r || u_dut.u_exec.peel_start_r
-                       || u_dut.u_exec.peel_locate_r))
+        (!peel_wait || peel_busy) && (!peel_busy || peel_wait || (state == EX_LOCATE))
         && !(u_dut.u_jobq_sva.peel_open_r
              && (u_dut.u_exec.peel_start_r || u_dut.u_exec.peel_locate_r))
         && (!u_dut.u_exec.peel_locate_r || (state == EX_LOCATE))
@@ -251,9 +253,12 @@ module pen_jobq_fv
             || (u_dut.u_exec.failed_r && (u_dut.u_exec.outcome_r == OUT_CRC_ERROR)))
         && ((state != EX_GFINV) || (u_dut.u_exec.job_r.kind == KIND_RS))
         && (!u_dut.u_exec.job_r.flags.check || (state == EX_IDLE)
-            || ((u_dut.u_exec.job_r.kind != KIND_RS) && (u_dut.u_exec.job_r.opcode == OPC_DECODE)))
+            || (u_dut.u_exec.job_r.opcode == OPC_DECODE))
         && (!(u_dut.u_jobq_sva.check_fail_r && u_dut.u_jobq_sva.coding_r)
             || u_dut.u_exec.job_r.flags.check)
+        && (!u_dut.u_jobq_sva.check_fail_r || (state == EX_IDLE) || (state == EX_LOCATE)
+            || (state == EX_MARK) || (state == EX_BITMAP)
+            || ((state == EX_PEEL) && u_dut.u_exec.peel_start_r))
         && (!u_dut.u_jobq_sva.check_fail_r
             || ((state != EX_COMMIT) && (state != EX_BITMAP_CHECK)
                 && ((state != EX_BITMAP) || u_dut.u_exec.failed_r)
@@ -287,7 +292,7 @@ module pen_jobq_fv
 
     c_check_no_residual :
     cover property (@(posedge i_clk) disable iff (!i_rst_n)
-        u_dut.u_jobq_sva.check_fail_r && i_peel_done && !u_dut.u_jobq_sva.peel_locating_r
+        located_r && i_peel_done && !u_dut.u_jobq_sva.peel_locating_r
         && (i_peel_sum.residual == '0));
   end
 

@@ -31,7 +31,6 @@ bind pen_jobq pen_jobq_sva u_jobq_sva (
     .i_peel_start       (o_peel_start),
     .i_peel_locate      (o_peel_locate),
     .i_peel_done        (i_peel_done),
-    .i_peel_residual    (i_peel_sum.residual),
     .i_sched_start      (o_sched_start),
     .i_sched_phase      (o_sched_phase),
     .i_sched_done       (i_sched_done),

@@ -41,7 +41,6 @@ module pen_jobq_sva
     input logic                                      i_peel_start,
     input logic                                      i_peel_locate,
     input logic                                      i_peel_done,
-    input logic        [     CNT_W-1:0]              i_peel_residual,
     input logic                                      i_sched_start,
     input phase_e                                    i_sched_phase,
     input logic                                      i_sched_done,
@@ -227,17 +226,17 @@ module pen_jobq_sva
         check_failed_r[coding_ctx_r] <= check_fail_r && !i_halted;
       end
 
-      // A data phase that reports a failing residual check marks the job
-      // until a later attempt has none to fail
+      // A data phase that reports a failing residual check marks the rest
+      // of its attempt, up to the structure phase of the next one
       if (i_peel_start || i_peel_locate) begin
         peel_open_r     <= 1'b1;
         peel_locating_r <= i_peel_locate;
       end
+      if (i_peel_start) begin
+        check_fail_r <= 1'b0;
+      end
       if (i_peel_done) begin
         peel_open_r <= 1'b0;
-        if (!peel_locating_r && (i_peel_residual == '0)) begin
-          check_fail_r <= 1'b0;
-        end
       end
       if (i_sched_start) begin
         sched_open_r  <= 1'b1;
