@@ -43,55 +43,82 @@ only with the share of the processor it gets.
 The job queue is proved with its fetch, record and coding job units cut free,
 so their outputs are constrained only by the neighbour rules of the checker.
 Those rules are the units' own contracts, and the simulations check them on
-the real units.
+the real units. The exec tasks of the job queue keep the coding job unit
+(``pen_jobq_exec``) and cut free only the fetch and record units, so the
+rules of the coding job are proved on the unit itself. ``jobq.c2_exec`` and
+its cover task leave out record write errors, so the queue never halts, and
+``jobq.c2_exec_halt`` allows them. Both are proved by k-induction with
+invariants of the unit's registers that the harness states.
+
+The block slot rule of the data-phase program is proved on its generator of
+binary operations (``pen_sched_gen``), whose output ``pen_sched`` passes on
+for every binary job. That harness drives the token and variable state
+inputs that the walk feeds in the unit, and applies the checker of
+``pen_sched`` to the generator's output. A phase closes there when its END
+is taken. The same checker is also run on the whole unit, with its walk, FIFOs
+and RS program and every response port driven by the harness, for a bounded
+number of cycles.
 
 2 Proofs
 ========
 
 The proofs run by ``make formal`` are listed in the table below. Sizes are
 the parameters of the unit in the proof. Times are the wall-clock seconds of
-one run of ``make formal NPROC=3`` on the shared 8-core build machine while
-it carried a load of 30 to 45 other processes, so they are several times
-those of an idle machine. In that run ``secded.w128`` and ``secded.w129``
-reached the time limit. On the release RTL, the formal stage of ``.ci/run``
-ran while layouts, synthesis and the mutant stage loaded the machine, and
+one run of ``make formal NPROC=2`` on the RTL with CHECK decoding and the
+halt fix of ``pen_jobq_exec``, on the shared 8-core build machine while two
+top-level tests and other builds ran beside it (load average 10 to 13). On
+the release RTL, the formal stage of ``.ci/run`` ran while layouts,
+synthesis and the mutant stage loaded the machine, and
 ``axi_rd_issue.prove_split`` reached its limit of 480 seconds there, after
-483 seconds. A second run of ``make formal NPROC=3`` on the same clean clone,
-beside two layouts, proved all 36 tasks in 213 seconds, with
-``axi_rd_issue.prove_split`` at 14 seconds, ``secded.w128`` and
-``secded.w129`` at 60 and 61 seconds and the fifo tasks at 2 to 6 seconds
-each.
+483 seconds, when it was still proved by ``abc pdr``.
 
 ========================  ==================  ==================  ==========  ============
 Task                      Unit and size       Kind                Engine      Time
 ========================  ==================  ==================  ==========  ============
-secded.w16 to w40         pen_secded_dec      full                pdr         79 to 218 s
+secded.w16 to w40         pen_secded_dec      full                pdr         5 to 15 s
                           WIDTH 16, 17, 22,
                           28, 29, 32, 40
-secded.w128, w129         pen_secded_dec      full                pdr         time-out
+secded.w128, w129         pen_secded_dec      full                pdr         108 and 80 s
                           WIDTH 128, 129
-fifo.d1 to d32            pen_fifo DEPTH 1,   full, induction     smtbmc      16 to 61 s
+fifo.d1 to d32            pen_fifo DEPTH 1,   full, induction     smtbmc      1 to 5 s
                           2, 3, 4, 5, 6, 8,
                           16, 32, WIDTH 2
-axi_rd_issue.prove_id     pen_axi_rd_issue    full                pdr         51 s
-axi_rd_issue.prove_ar     pen_axi_rd_issue    full                pdr         352 s
-axi_rd_issue.prove_split  pen_axi_rd_issue    full, induction     smtbmc      2 to 28 s
-axi_rd_issue.prove_cap    pen_axi_rd_issue    full, induction     smtbmc      272 s
+axi_rd_issue.prove_id     pen_axi_rd_issue    full                pdr         6 s
+axi_rd_issue.prove_ar     pen_axi_rd_issue    full                pdr         4 s
+axi_rd_issue.prove_split  pen_axi_rd_issue    full, induction     smtbmc      4 s
+axi_rd_issue.prove_cap    pen_axi_rd_issue    full, induction     smtbmc      41 s
                           (16 IDs, 4 a side
                           requester)
-axi_wr.prove              pen_axi_wr          full                pdr         91 s
-axi_wr.bmc                pen_axi_wr          bounded, 10 cycles  bmc3        135 s
-axi_rd.bmc                pen_axi             bounded, 11 cycles  bmc3        279 s
-xeng_fence.d2             pen_xeng_fence      full                pdr         143 s
+axi_wr.prove              pen_axi_wr          full                pdr         18 s
+axi_wr.bmc                pen_axi_wr          bounded, 10 cycles  bmc3        22 s
+axi_rd.bmc                pen_axi             bounded, 11 cycles  bmc3        65 s
+xeng_fence.d2             pen_xeng_fence      full                pdr         15 s
                           DEPTH 2
-xeng_fence.d4_bmc         pen_xeng_fence      bounded, 12 cycles  bmc3        120 s
+xeng_fence.d4_bmc         pen_xeng_fence      bounded, 12 cycles  bmc3        29 s
                           DEPTH 4
-jobq.c2, jobq.c4          pen_jobq with 2     full, induction     smtbmc      8 to 12 s
+jobq.c2, jobq.c4          pen_jobq with 2     full, induction     smtbmc      3 and 5 s
                           or 4 contexts,
                           narrow widths
-jobq.c8                   pen_jobq as built   full, induction     smtbmc      51 s
+jobq.c8                   pen_jobq as built   full, induction     smtbmc      17 s
                           (8 contexts)
+jobq.c2_exec              pen_jobq with       full, induction     smtbmc      4 s
+                          ``pen_jobq_exec``,
+                          2 contexts, no
+                          record write error
+jobq.c2_exec_halt         as ``c2_exec``,     full, induction     smtbmc      5 s
+                          with record write
+                          errors
+sched.gen                 pen_sched_gen,      full, induction     smtbmc      22 s
+                          sizes of section 3  at depth 9
+sched.bmc                 pen_sched, sizes    bounded, 15 cycles  smtbmc      154 s
+                          of section 3
 ========================  ==================  ==================  ==========  ============
+
+The exec tasks and ``sched.gen`` are proved with invariants of the units'
+registers that their harnesses state (the harness table below).
+``sched.gen`` runs its induction at a depth of 9 instead of 2, so that its
+base case also searches 9 cycles from reset, deep enough to reach a STORE of
+a short last stripe (the cover task reaches it at cycle 8).
 
 On the release RTL ``axi_rd_issue.prove_split`` was proved by ``abc pdr``,
 and its run time swung because of the anytime schedule of section 1. Five
@@ -173,11 +200,25 @@ pen_jobq_sva          window: contexts, pointers and free contexts match the
                       gets its abort, and the ABORT ends COMPLETE when it found
                       its target and NOT_FOUND otherwise (a target already
                       completed, in its bitmap phase, finishing in that cycle or
-                      never fetched)
+                      never fetched). CHECK: after a data phase that reported a
+                      failing residual check, and until the structure phase of
+                      the next attempt starts, the coding job starts no commit
+                      phase and ends neither COMPLETE nor PARTIAL, and the
+                      job's record is neither (``e_check_no_commit``,
+                      ``e_check_outcome``, ``p_check_record``). A job that ends
+                      in the halt after a record write error is excepted,
+                      because it gets no record
+pen_sched_sva         block slots of a CHECK job: every STORE of any phase lies
+                      inside the scratch area, from ``scratch_base`` to
+                      ``scratch_base + scratch_slots * stride``, start and end
+                      beat included, and COPY is made only in the commit phase
+                      (``p_check_store_scratch``, ``p_check_copy_commit``). No
+                      operation is offered outside a phase (``p_op_open``).
+                      The job and phase are those of the phase's start
 ====================  ==========================================================
 
 The properties below are stated only in the harnesses, because each needs a
-data pattern or a model that exists only in the proof.
+data pattern, a model or registers that exist only in the proof.
 
 =================  ==========================================================
 Harness            Properties
@@ -194,11 +235,26 @@ pen_axi_rd_fv      every beat of every command is delivered to its
                    in any order and interleaved (memory returns the address
                    as data). RREADY is high, and the unit is idle only when
                    nothing is outstanding
+pen_jobq_fv        invariants of the registers of ``pen_jobq_exec`` (state,
+                   stop, outcome, open phases and CHECK flag) and of the
+                   queue's halt against the checker (``h_exec_state``,
+                   ``h_exec_stop``, ``h_exec_peel``, ``h_exec_sched``,
+                   ``h_exec_check``). They make the exec tasks inductive and
+                   read registers that the other job queue tasks cut away
+pen_sched_gen_fv   invariants of the generator's registers: no operation or
+                   pending close outside a phase, exactly one END in the
+                   pipeline after the walk's END, an open entry of the data
+                   phase homed in scratch below ``erased + rank`` on a stripe
+                   of the segment, and a STORE in the request or product
+                   stage homed in scratch, inside its segment and with the
+                   product of its slot and the stride (``h_gen_open``,
+                   ``h_gen_end``, ``h_gen_end_last``, ``h_gen_end_seen``,
+                   ``h_gen_entry``, ``h_gen_close``, ``h_gen_req``,
+                   ``h_gen_mul``, ``h_gen_copy``)
 =================  ==========================================================
 
 The cover tasks below are run by the same target and reach every statement.
-``axi_rd_issue.cover`` reached the time limit in the run of the table above
-and passed in the later run on the final RTL (191 seconds).
+In the run of the table above they took 1 to 123 seconds each.
 
 ===================  ======================================================
 Task                 States reached
@@ -214,6 +270,14 @@ xeng_fence.d4_cover  a range held and later released while writes remain
 jobq.c4_cover        ABORT of a queued, a running coding and a running load
                      target, an ABORT that finds nothing, a full window
                      after the sequence numbers wrapped
+jobq.c2_exec_cover   a failing residual check followed by location and a
+                     commit, by ERRORS_DETECTED and its record, and by an
+                     attempt without residual checks, with ``pen_jobq_exec``
+                     kept
+sched.gen_cover      a STORE of the data phase, one of a short last stripe
+                     and a COPY of the commit, at the generator
+sched.cover          a STORE of the data phase and a COPY of the commit of a
+                     CHECK job, at the unit's output
 ===================  ======================================================
 
 3 Environment
@@ -237,10 +301,28 @@ the checker states as ``e_`` assertions, plus the limits below.
 * The job queue is proved as built (8 contexts, 16-bit sequence numbers and
   tags) and, in short tasks, with 2 or 4 contexts, 5-bit sequence numbers
   and 3-bit tags. Its fetch reserves only free contexts and
-  fills them in order, never in the cycle after an ABORT. Its coding job
-  ends with the outcome of the first stop it was given, its loader answers
-  an abort with ABORTED, and its record writer completes only a presented
-  record.
+  fills them in order, never in the cycle after an ABORT, and queues CHECK
+  only on a DECODE. Its coding job ends with the outcome of the first stop
+  it was given, its loader answers an abort with ABORTED, and its record
+  writer completes only a presented record. In the exec tasks ``pen_peel``
+  and ``pen_sched`` answer each start with one done, never in the cycle of
+  the start, and no CHECK job is dispatched on an RS profile.
+* Both harnesses of the data-phase program start a phase only after the
+  previous one has ended and hold its job and inputs for the phase. Every
+  job is a binary CHECK DECODE whose scratch area passed the job queue's
+  check (``erased + rank`` slots at most) and ends within the 40-bit
+  address space, with segments of 16 to 512 bytes in whole beats and a
+  stride of at least the segment size.
+* The generator harness also limits the stride to 1,024 bytes and the
+  scratch area to 8 slots, so that the products of the address arithmetic
+  stay small for the solver. Its walk sends the head of an entry before the
+  entry's members, nothing after the END, stripes of the segment only and
+  syndromes below the rank, and reads the variable state of every entry
+  target, whose ordinal is below the erased count.
+* The unit harness allows up to 4 erased segments, rank and inactivations up
+  to 2, and up to 4 record entries and residual checks, with record entries
+  and inactivations not above the erased count. Read responses come only for
+  reads in flight, and every ordinal is below the erased count or 0.
 * ``pen_axi`` is proved with its reorder buffer on the simulation models of
   the SRAM macros (``dv/models``), with no bit errors injected.
 
@@ -269,11 +351,42 @@ pen_axi_wr_sva        top level, ``test-axi``
 pen_xeng_fence_sva    top level, ``test-xeng``. The simulation follows each
                       write in turn, the proof any one write
 pen_jobq_sva          top level
+pen_sched_sva         top level
 ====================  =======================================================
 
 A fault planted in a copy of the RTL, an ABORT reporting NOT_FOUND when it
 found its target and COMPLETE when it did not, made ``h_ctx_job`` of the job
 queue checker fail and stop the top-level test ``abort_queued`` (seed 1).
+
+The faults below were planted in copies of the RTL to show that the CHECK
+properties fail when the rule is broken. They are deliberate test faults and
+are not part of the design.
+
+=====  ==================================  =======================  ==============================
+Fault  Change                              Run                      Result
+=====  ==================================  =======================  ==============================
+1      ``pen_jobq_exec``: a failing        ``jobq.c2_exec``         fails, induction step on
+       residual check ignored, so the                               ``e_check_no_commit`` and
+       commit phase follows                                         ``h_exec_check`` (5 s)
+2      ``pen_jobq_exec``: PARTIAL in       ``jobq.c2_exec``         fails, induction step on
+       place of ERRORS_DETECTED at the                              ``h_exec_check`` (4 s)
+       retry limit
+3      ``pen_jobq_exec``: the halt         ``jobq.c2_exec_halt``    fails, induction step on
+       branches without the stop's                                  ``e_exec_stop_outcome`` and
+       outcome (the RTL before the fix)                             ``h_exec_stop`` (5 s)
+4      ``pen_sched_gen``: a written        ``sched.gen``            fails, trace from reset on
+       variable of a CHECK job without                              ``h_gen_entry`` at step 4
+       TRAILERS homed in its segment                                (5 s)
+4      as above                            top level,               ``p_check_store_scratch``
+                                           ``check_one_peel`` and   stops the tests at cycles
+                                           ``check_ee1`` (seed 1)   2,291 and 4,419
+5      ``pen_sched_gen``: a full stripe    ``sched.gen``            fails, trace from reset on
+       stored on a short last stripe                                ``h_gen_req`` at step 6 (6 s)
+=====  ==================================  =======================  ==============================
+
+The first three reach the checker only after a whole structure and data
+phase, deeper than the base case of the exec tasks, so they fail at the
+induction step and give no trace from reset.
 
 5 Limits
 ========
@@ -288,10 +401,23 @@ The following are not proved, or are proved only in part.
   would need.
 * ``pen_xeng_fence`` is proved in full at DEPTH 2 only, and bounded at 12
   cycles at DEPTH 4.
-* The fetch, record and coding job units of ``pen_jobq`` are proved only
-  through their contracts, which the simulations check. No property states
-  that every job is eventually recorded, which is a liveness property. The
-  halt after a record write error is covered only by the window properties.
+* The fetch and record units of ``pen_jobq`` are proved only through their
+  contracts, which the simulations check. The coding job unit is proved on
+  the unit itself with 2 contexts only (``jobq.c2_exec`` and
+  ``jobq.c2_exec_halt``), and for CHECK jobs on binary profiles only. CHECK
+  jobs on RS profiles, whose location runs in ``pen_gfinv``, are checked by
+  ``pen_jobq_sva`` in simulation only. No property states that every job is
+  eventually recorded, which is a liveness property.
+* The block slot rule of CHECK jobs is proved in full on ``pen_sched_gen``
+  only, at the small sizes of section 3. On the whole of ``pen_sched`` it is
+  bounded at 15 cycles from reset, and the first STORE of a data phase is
+  reached at cycle 13, so the bound covers the first operations of a phase
+  only. A run with a bound of 20 cycles checked cycle 15 in about 4
+  minutes and had not finished cycle 16 after 5 more, so it was stopped.
+  RS jobs are left out of both tasks, so the RS program (``pen_sched_rs``)
+  is checked against the rule in simulation only. That ``pen_sched`` passes
+  the generator's operations unchanged for a binary job is read from the RTL
+  and not proved.
 * No property states that a requester holding its response ready low leaves
   the others' beats flowing. The read path harness only covers that case,
   and the unit testbench measures it (``rd_side_stalled`` and
@@ -309,11 +435,8 @@ The following are not proved, or are proved only in part.
 off each RTL file's assertion section, then runs every task in parallel into
 ``build/formal``. It prints one line a task with its status and wall-clock
 seconds, and ends with ``N passed, M failed``. It fails when any task ends
-with a status other than PASS. The run of the table of section 2 took
-28 min 24 s (11 min 21 s of processor time) and passed 32 of its 36 tasks.
-The later run on the final RTL passed 36 of 36 in about 14 minutes. With
-``axi_rd_issue.prove_split`` proved by k-induction, ``make formal NPROC=2``
-passed 36 of 36 in 4 min 16 s beside other builds on the machine (load
-average 7 to 10), that task in 2 seconds. A single task runs as
+with a status other than PASS. The run of the table of section 2 passed 43
+of 43 tasks in 8 min 50 s (10 min 38 s of processor time). A single task
+runs as
 ``sby -f pen_<unit>.sby <task>`` in ``build/formal`` after
 ``make -f formal/formal.mk formal-src``, with ``TMPDIR`` set to a short path.

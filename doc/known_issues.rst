@@ -21,11 +21,9 @@ The items below are not built yet.
   proportional columns in ``pen_gfinv``, residual slots in the RS program of
   ``pen_sched`` and the capture of the syndrome in ``pen_xeng``). A DECODE
   with CHECK on an RS slot ends with BAD_DESCRIPTOR at dispatch.
-* The closure of CHECK decoding beyond the CI stages: a formal proof that no
-  commit, store to a block slot or COMPLETE record follows an attempt with a
-  failing residual check (the rule is an assertion of ``pen_jobq`` in
-  simulation only), new mutant rows for the changed units, and the layouts,
-  netlist equivalence and gate-level checks of the changed units.
+* The closure of CHECK decoding beyond the CI stages: new mutant rows for
+  the changed units, and the layouts, netlist equivalence and gate-level
+  checks of the changed units.
 
 2 Targets
 =========
@@ -232,11 +230,10 @@ this release.
   only. For three of the four jobs of ``check_two_mixed`` the model's search
   of locations was cut short, so their bounds come from its closed rule
   (section 12 of ``doc/verification.rst``).
-* A bounded formal run of ``pen_jobq_exec`` with record write errors found
-  that a coding job stopped by a lost slot while it waits in its structure
-  phase, and then ended by the halt after a record write error, keeps the
-  outcome COMPLETE instead of ECC_ERROR. The job is dropped without a record,
-  so no record is wrong, and no test reaches the sequence. The halt branches
-  of ``pen_jobq_exec`` do not take the stop's outcome. Not changed yet.
+* The rule that a CHECK job writes block slots only by the COPY of its
+  commit is proved in full on the operation generator of ``pen_sched`` at
+  small sizes only, and on the whole unit for 15 cycles from reset. The job
+  queue proofs leave out CHECK jobs on RS profiles. Both rules are checked
+  for RS jobs in simulation only (``doc/formal.rst`` section 5).
 * CHECK decoding of RS profiles ends with BAD_DESCRIPTOR, so RS location
   (two and three residual checks of the review finding EE3) is not tested.

@@ -182,7 +182,7 @@ row says otherwise. `make top-cycles` was built with `TOP_TOOL=verilator`.
 | sustained read rate, 16 reads, 150-cycle latency | 1.000 beat a cycle | at least 0.95 | `make test-axi` |
 | tests, RTL with CHECK decoding | 2,772 passed, 0 failed, no known failure (2,037 on the release RTL) | every test | `make test` |
 | line and branch coverage, RTL with CHECK decoding | 99.0% of lines and 98.6% of branches, every unit at least 92.7%, 80 of 80 cover points hit | at least 90% | `make coverage` |
-| formal proofs, RTL with CHECK decoding | 36 of 36 tasks proved | every task | `make formal` |
+| formal proofs, RTL with CHECK decoding | 43 of 43 tasks proved | every task | `make formal` |
 | mutants, RTL with CHECK decoding | 38 live rows of 45 killed or proved equivalent (15 at full size, 34 at 8 inactive columns), none survived, none waived, 7 with their lines gone | every row killed or proved, at most two waived | `make mutants` |
 | netlist of `pen_top` for layout, slack at 12.5 ns as written | 0.038 ns on the release RTL, 0.284 ns on the RTL with CHECK decoding | no negative slack | `make synth-layout` |
 | netlist of `pen_top` equal to its RTL | equivalent | proved | `make eq-synth` |
