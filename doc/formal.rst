@@ -367,7 +367,7 @@ Fault  Change                              Run                      Result
 =====  ==================================  =======================  ==============================
 1      ``pen_jobq_exec``: a failing        ``jobq.c2_exec``         fails, induction step on
        residual check ignored, so the                               ``e_check_no_commit`` and
-       commit phase follows                                         ``h_exec_check`` (5 s)
+       commit phase follows                                         ``h_exec_check`` (4 s)
 2      ``pen_jobq_exec``: PARTIAL in       ``jobq.c2_exec``         fails, induction step on
        place of ERRORS_DETECTED at the                              ``h_exec_check`` (4 s)
        retry limit
