@@ -141,8 +141,8 @@ module pen_sched_fv
       var_out_r <= var_out_r + OUT_W'(var_req_valid && i_var_req_ready) - OUT_W'(i_var_rsp_valid);
       row_out_r <= row_out_r + OUT_W'(row_req_valid && i_row_req_ready)
           - OUT_W'(i_row_rsp_valid && row_rsp_ready);
-      dq_due_r  <= dq_valid;
-      m_due_r   <= m_req_valid;
+      dq_due_r <= dq_valid;
+      m_due_r <= m_req_valid;
       if (i_start) begin
         sum_r <= i_peel_sum;
       end
@@ -180,8 +180,7 @@ module pen_sched_fv
       assume (i_peel_sum.inactivations <= INACT_W'(MAX_RANK));
       assume (i_peel_sum.rank <= i_peel_sum.inactivations);
       assume (i_peel_sum.rec_len <= (REC_W + 1)'(MAX_LEN));
-      assume ((32'(i_peel_sum.rec_len) + 32'(i_peel_sum.inactivations))
-              <= 32'(i_peel_sum.erased));
+      assume ((32'(i_peel_sum.rec_len) + 32'(i_peel_sum.inactivations)) <= 32'(i_peel_sum.erased));
       assume (i_peel_sum.rec_first <= i_peel_sum.rec_len);
       assume (i_peel_sum.residual <= CNT_W'(MAX_LEN));
       assume ((32'(i_peel_sum.erased) + 32'(i_peel_sum.rank)) <= 32'(i_job.scratch_slots));
