@@ -4,10 +4,15 @@
 
 // The fetch, record and coding job units are black boxes cut free by the
 // script, so their outputs are constrained only by the neighbour rules below.
+// With EXEC_KEPT the script keeps the coding job unit, and its rules are
+// proved. NO_HALT leaves out record write errors, so the queue never halts.
 module pen_jobq_fv
   import pen_pkg::*;
   import pen_jobq_pkg::*;
-(
+#(
+    parameter bit EXEC_KEPT = 1'b0,
+    parameter bit NO_HALT   = 1'b0
+) (
     input logic                      i_clk,
     input logic                      i_rst_n,
     input cfg_t                      i_cfg,
@@ -116,20 +121,41 @@ module pen_jobq_fv
         assume (u_dut.u_jobq_sva.fill_r != u_dut.u_jobq_sva.alloc_r);
         assume (!u_dut.u_jobq_sva.abort_eval_r);
       end
-      if (u_dut.exec_busy) begin
+      if (u_dut.fill_valid && !u_dut.fill_done && u_dut.fill_desc.flags.check) begin
+        assume (u_dut.fill_desc.opcode == OPC_DECODE);
+      end
+      if (EXEC_KEPT && u_dut.coding_go) begin
+        assume (!(u_dut.disp_desc.flags.check && (i_prof[u_dut.disp_slot].kind == KIND_RS)));
+      end
+      if (!EXEC_KEPT && u_dut.exec_busy) begin
         assume (u_dut.u_jobq_sva.coding_r);
       end
-      if (u_dut.exec_stoppable) begin
+      if (!EXEC_KEPT && u_dut.exec_stoppable) begin
         assume (u_dut.exec_busy);
       end
-      if (u_dut.exec_done) begin
+      if (!EXEC_KEPT && u_dut.exec_done) begin
         assume (u_dut.u_jobq_sva.coding_r && !u_dut.exec_busy);
       end
-      if (u_dut.u_jobq_sva.coding_r) begin
+      if (!EXEC_KEPT && u_dut.u_jobq_sva.coding_r) begin
         assume (u_dut.exec_busy || u_dut.exec_done);
       end
-      if (u_dut.exec_done && u_dut.u_jobq_sva.stopped_r) begin
+      if (!EXEC_KEPT && u_dut.exec_done && u_dut.u_jobq_sva.stopped_r) begin
         assume (u_dut.exec_outcome == u_dut.u_jobq_sva.stop_cause_r);
+      end
+      if (!EXEC_KEPT && u_dut.u_jobq_sva.check_fail_r && u_dut.o_sched_start) begin
+        assume (u_dut.o_sched_phase != PH_COMMIT);
+      end
+      if (!EXEC_KEPT && u_dut.u_jobq_sva.check_fail_r && u_dut.exec_done && !u_dut.halted_r) begin
+        assume ((u_dut.exec_outcome != OUT_COMPLETE) && (u_dut.exec_outcome != OUT_PARTIAL));
+      end
+      if (NO_HALT) begin
+        assume (!u_dut.ring_error);
+      end
+      if (i_peel_done) begin
+        assume (u_dut.u_jobq_sva.peel_open_r && !u_dut.o_peel_start && !u_dut.o_peel_locate);
+      end
+      if (i_sched_done) begin
+        assume (u_dut.u_jobq_sva.sched_open_r && !u_dut.o_sched_start);
       end
       if (i_load_done) begin
         assume (u_dut.u_jobq_sva.load_wait_r);
@@ -159,6 +185,118 @@ module pen_jobq_fv
   c_abort_not_found :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       u_dut.u_jobq_sva.abort_eval_r && !u_dut.u_jobq_sva.target_found);
+
+  // ==========================================================================
+  // Invariants of the coding job unit that make its rules inductive
+  // ==========================================================================
+
+  if (EXEC_KEPT) begin : g_exec
+    exec_state_e state;
+    logic        peel_wait;
+    logic        sched_wait;
+    logic        outcome_ok;
+
+    assign state = u_dut.u_exec.state_r;
+    assign peel_wait = (state == EX_PEEL) || (state == EX_MARK) || (state == EX_LOCATE);
+    assign sched_wait = (state == EX_DATA) || (state == EX_COMMIT) || (state == EX_BITMAP_CHECK)
+        || (state == EX_BITMAP);
+    assign outcome_ok = (u_dut.u_exec.outcome_r != OUT_COMPLETE)
+        && (u_dut.u_exec.outcome_r != OUT_PARTIAL);
+
+    h_exec_state :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (state <= EX_LOCATE) && (!u_dut.u_exec.done_r || (state == EX_IDLE))
+        && (u_dut.u_jobq_sva.coding_r == ((state != EX_IDLE) || u_dut.u_exec.done_r))
+        && (!u_dut.clear_armed_r || (u_dut.halted_r && !u_dut.u_jobq_sva.coding_r)));
+
+    h_exec_stop :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (u_dut.u_exec.stop_r == u_dut.u_jobq_sva.stopped_r)
+        && (!u_dut.u_exec.stop_r
+            || ((u_dut.u_exec.stop_cause_r == u_dut.u_jobq_sva.stop_cause_r)
+                && ((u_dut.u_exec.stop_cause_r == OUT_ABORTED)
+                    || (u_dut.u_exec.stop_cause_r == OUT_ECC_ERROR))
+                && (state != EX_BITMAP_CHECK)
+                && ((state != EX_BITMAP) || u_dut.u_exec.failed_r)
+                && (!(u_dut.u_exec.failed_r || u_dut.u_exec.done_r) || (state == EX_MARK)
+                    || (u_dut.u_exec.outcome_r == u_dut.u_exec.stop_cause_r)))));
+
+    h_exec_peel :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (peel_wait == (u_dut.u_jobq_sva.peel_open_r || u_dut.u_exec.peel_start_r
+                       || u_dut.u_exec.peel_locate_r))
+        && !(u_dut.u_jobq_sva.peel_open_r
+             && (u_dut.u_exec.peel_start_r || u_dut.u_exec.peel_locate_r))
+        && (!u_dut.u_exec.peel_locate_r || (state == EX_LOCATE))
+        && (!u_dut.u_exec.peel_start_r || (state != EX_LOCATE))
+        && (!u_dut.u_jobq_sva.peel_open_r
+            || (u_dut.u_jobq_sva.peel_locating_r == (state == EX_LOCATE))));
+
+    h_exec_sched :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (sched_wait == (u_dut.u_jobq_sva.sched_open_r || u_dut.u_exec.sched_start_r))
+        && !(u_dut.u_jobq_sva.sched_open_r && u_dut.u_exec.sched_start_r)
+        && (!u_dut.u_jobq_sva.sched_open_r
+            || (u_dut.u_jobq_sva.sched_phase_r == u_dut.u_exec.sched_phase_r))
+        && ((state != EX_DATA) || (u_dut.u_exec.sched_phase_r == PH_DATA))
+        && ((state != EX_COMMIT) || (u_dut.u_exec.sched_phase_r == PH_COMMIT))
+        && ((state != EX_BITMAP_CHECK) || (u_dut.u_exec.sched_phase_r == PH_BITMAP_CHECK))
+        && ((state != EX_BITMAP) || (u_dut.u_exec.sched_phase_r == PH_BITMAP)));
+
+    h_exec_check :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (!u_dut.u_jobq_sva.coding_r
+         || (u_dut.u_exec.job_r.flags.check
+             == u_dut.u_jobq_sva.check_r[u_dut.u_jobq_sva.coding_ctx_r]))
+        && (!u_dut.u_exec.failed_r
+            || (outcome_ok && ((state == EX_BITMAP) || (state == EX_MARK) || (state == EX_IDLE))))
+        && ((state != EX_MARK)
+            || (u_dut.u_exec.failed_r && (u_dut.u_exec.outcome_r == OUT_CRC_ERROR)))
+        && ((state != EX_GFINV) || (u_dut.u_exec.job_r.kind == KIND_RS))
+        && ((state != EX_LOCATE) || u_dut.u_exec.job_r.flags.check)
+        && (!u_dut.u_exec.job_r.flags.check || (state == EX_IDLE)
+            || ((u_dut.u_exec.job_r.kind != KIND_RS) && (u_dut.u_exec.job_r.opcode == OPC_DECODE)))
+        && (!(u_dut.u_jobq_sva.check_fail_r && u_dut.u_jobq_sva.coding_r)
+            || u_dut.u_exec.job_r.flags.check)
+        && (!u_dut.u_jobq_sva.check_fail_r || (state == EX_IDLE) || (state == EX_LOCATE)
+            || (state == EX_MARK) || (state == EX_BITMAP)
+            || ((state == EX_PEEL) && u_dut.u_exec.peel_start_r))
+        && (!u_dut.u_jobq_sva.check_fail_r
+            || ((state != EX_COMMIT) && (state != EX_BITMAP_CHECK)
+                && ((state != EX_BITMAP) || u_dut.u_exec.failed_r)
+                && (!u_dut.u_exec.done_r || outcome_ok || u_dut.halted_r))));
+  end
+
+  // CHECK attempts, with the coding job unit kept
+  if (EXEC_KEPT) begin : g_check
+    logic located_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || u_dut.coding_go) begin
+        located_r <= 1'b0;
+      end else if (u_dut.u_jobq_sva.check_fail_r && u_dut.o_peel_locate) begin
+        located_r <= 1'b1;
+      end
+    end
+
+    c_check_located_commit :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        located_r && u_dut.o_sched_start && (u_dut.o_sched_phase == PH_COMMIT));
+
+    c_check_errors_detected :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        u_dut.u_jobq_sva.check_fail_r && u_dut.exec_done
+        && (u_dut.exec_outcome == OUT_ERRORS_DET));
+
+    c_check_record :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        u_dut.rec_valid && u_dut.u_jobq_sva.check_failed_r[u_dut.cpl_idx]);
+
+    c_check_no_residual :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        located_r && i_peel_done && !u_dut.u_jobq_sva.peel_locating_r
+        && (i_peel_sum.residual == '0));
+  end
 
   c_window_full_wrap :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
