@@ -26,7 +26,7 @@ for id in "${ids[@]}"; do
   rm -rf "$dir"
   mkdir -p "$dir/gold" "$dir/gate"
   for side in gold gate; do
-    cp rtl/*.sv rtl/pen_top.f dv/models/*.sv dv/models/models.f "$dir/$side/"
+    cp rtl/*.sv rtl/pen_top.f dv/models/*.sv dv/models/models.f dv/mutants/equiv/*.sv "$dir/$side/"
   done
 
   # A proof at a reduced size edits the package constants of both sides alike
