@@ -1413,3 +1413,86 @@ capacity                   the 129th inactivation and more than 4,096 erasures:
                            the narrower residual count, unseen and located
                            errors
 =========================  ===================================================
+
+13 Mutants
+==========
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
+the sources under ``build/mutants`` and runs the row's test on that copy.
+The rows are deliberate test bugs, and the design itself is never changed.
+``dv/mutants/draw.sh`` draws the lines of a unit with shuf from a seed,
+outside declarations and assertions, and gives each line the first operator
+of ``dv/mutants/operators.txt`` that applies to it. A line that holds a
+condition or names a valid, ready, busy, done, start, count or pointer signal
+is a control line, and any other line is a data line. A row is killed when
+its test fails, whether by a check of the harness, an assertion or the
+testbench's cycle watchdog. A build error or a wall-clock time-out is no
+kill. A row whose test reads ``equivalent`` is run by
+``dv/mutants/equiv/run.sh`` instead, which proves it with eqy, and only a
+full proof counts. ``dv/mutants/equiv/proofs.txt`` gives the argument of each
+proof.
+
+13.1 Rows of CHECK decoding
+---------------------------
+
+Rows 46 to 55 were drawn with seed 59 over the units whose CHECK logic is
+final: the four files that CHECK decoding added to ``pen_peel``
+(``pen_peel_resid``, ``pen_peel_locate``, ``pen_peel_label`` and
+``pen_peel_lram``), ``pen_inact``, ``pen_dense`` and ``pen_regs``. The draw
+took no line of ``pen_peel_resid`` or ``pen_peel_label``. Rows for the CHECK
+logic of ``pen_gfinv``, ``pen_xeng``, ``pen_sched``, ``pen_jobq`` and
+``pen_top`` are not drawn yet. The results below are those of
+``dv/mutants/run.sh 46 47 48 49 50 51 52 53 54 55`` with ``MUTANT_JOBS=2``.
+Eight rows are killed, two are proved equivalent, and none is waived.
+
+====  =====  =======  ======================  ===========================  ==============================
+Row   Unit   Class    Line                    Fault                        Result
+====  =====  =======  ======================  ===========================  ==============================
+46    peel   control  pen_peel_lram.sv:151    write-back register loaded   killed by ``test-peel``, label
+                                              on reads, not updates        sums differ from H'
+47    peel   control  pen_peel_locate.sv:513  row request never raised     killed by ``test-peel``,
+                                                                           location watchdog
+48    peel   data     pen_peel_lram.sv:153    label update by OR           killed by ``test-peel``, label
+                                                                           sums differ from H'
+49    peel   data     pen_peel_locate.sv:500  source entry popped by a     killed by ``test-peel``,
+                                              probe not issued             ``a_no_underflow``
+50    inact  control  pen_inact.sv:324        label stream valid set by    killed by ``test-peel``,
+                                              reset and ``i_start``        ``a_lsend_order``
+51    inact  data     pen_inact.sv:305        label array loop one         proved equivalent at full size
+                                              column past its end          (``mutant_51.eqy``)
+52    dense  control  pen_dense.sv:313        source labels updated        killed by ``test-dense``,
+                                              without a label entry        source labels differ
+53    dense  data     pen_dense.sv:323        free columns by OR           killed by ``test-dense``,
+                                                                           determined bits differ
+54    regs   control  pen_regs.sv:217         counter select held at zero  killed by ``top-run
+                                              out of reset                 TEST=stats_counters``,
+                                                                           ``a_stat_sel_held``
+55    regs   data     pen_regs.sv:299         ring register flag reset     proved equivalent for transfers
+                                              to one                       that start after reset
+                                                                           (``mutant_55.eqy``)
+====  =====  =======  ======================  ===========================  ==============================
+
+Rows 49, 50 and 54 stop on an assertion of the mutated module or of its FIFO
+before any check of the harness fails. Whether the harness checks alone
+would catch them was not run. For row 50 they would not in ``test-peel``,
+because the extra label entry after each ``i_start`` meets the pivot bits
+that the same ``i_start`` clears in ``pen_dense``. ``make test-inact``
+rejects a label entry that no LSEND asked for, but on this row it also
+stopped on ``a_lsend_order`` first.
+
+In row 51 the added pass of the loop writes ``label_r[128]``, which lies
+outside the array and is discarded. The two netlists that eqy reads differ
+only in generated names.
+
+In row 55 the flag is reloaded in every setup phase, so its reset value can
+reach only an access phase that follows no setup phase out of reset. Both
+sides of the proof wrap ``pen_regs`` in ``pen_regs_apb_env``
+(``dv/mutants/equiv``), which passes an access phase only in the cycle after
+a setup phase out of reset. The flag and the wrapper's flop are left
+unmatched, so each partition holds both flops, and the partitions are proved
+by SymbiYosys with smtbmc to a depth of 5. The sat strategy of eqy is not
+used here, because it also passed a control whose gate side loads the
+inverted flag. With the SymbiYosys strategy that control fails, and so does
+the mutant without the wrapper. An APB transfer held across a reset is
+therefore not covered by the proof. By reasoning it meets no ring lock,
+because ENABLE is clear and the job queue is idle after a reset.
