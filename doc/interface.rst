@@ -124,7 +124,9 @@ While ``i_rst_n`` is low, ``o_pready`` is low, every AXI valid output is low,
 ``o_rready`` and ``o_bready`` are low and ``o_irq`` is low. No transfer is
 accepted on either port in a cycle in which ``i_rst_n`` is low. The first APB
 access may start in the first cycle after ``i_rst_n`` rises and completes as
-usual.
+usual. A transfer whose setup phase came before or during the reset, and whose
+access phase is still held when ``i_rst_n`` rises, completes with PSLVERR and
+has no effect, because its setup phase was lost.
 
 Reset returns every register to the value in section 3, empties the job
 contexts, invalidates all four profile slots, clears the statistics and

@@ -89,15 +89,6 @@ this release.
   and takes 4.30 mm² by ``make synth-pen_dense``, because every row is
   reduced against every pivot row at once. The elimination matrix of
   ``pen_gfinv`` adds about 19,000 flops.
-* An APB transfer that is still in its access phase when ``i_rst_n`` falls
-  completes in the second cycle after the reset. ``pen_regs`` registers its
-  address checks in the setup phase, so that access meets them at their
-  reset values. An unmapped or read-only address then completes without
-  ``o_pslverr``, and a ring size outside its limits is written. Section 2.3
-  of the interface specification gives only the earliest start of an access
-  after reset, so the outcome of a transfer held across a reset is not
-  specified. This was found by reasoning, and no test holds a transfer
-  across a reset.
 * ``pen_axi`` issues at most one read burst and one write burst every two
   cycles. This costs nothing for 16-beat bursts, but single-beat commands top
   out at half a beat a cycle.
@@ -191,7 +182,9 @@ this release.
 * Of the mutant rows of CHECK decoding (``doc/verification.rst`` section
   13.1), rows 49, 50 and 54 are killed by assertions, and whether the checks
   of the harness alone would catch them was not run. Row 55 is proved
-  equivalent only for APB transfers that start after reset.
+  equivalent only for APB transfers that start after reset. A transfer held
+  across a reset is refused by the other address checks whatever the flag,
+  which ``reg_reset_held_access`` shows on the design but no proof covers.
 * ``abort_data_16`` posts its ABORT while data reads are outstanding. The
   ABORT's own descriptor read takes one of the 16 read IDs, so the test
   checks that at least two data reads are still out when the ABORT is

@@ -172,6 +172,10 @@ Test                            Checks
 reg_reset                       ID in the first cycle after reset, reset value of
                                 every register, ``sw/pen_regs.h`` offsets, fields and
                                 reset values against the interface specification
+reg_reset_held_access           writes to a RW, a ring size and a read-only register
+                                and a read, each with its setup phase before a reset
+                                and its access phase held through it, complete with
+                                PSLVERR and change nothing
 reg_access                      byte strobes, read-only and unmapped addresses, ring
                                 size limits, ring writes refused while enabled, index
                                 reset on ring writes, W1C and WC registers
@@ -1494,5 +1498,6 @@ by SymbiYosys with smtbmc to a depth of 5. The sat strategy of eqy is not
 used here, because it also passed a control whose gate side loads the
 inverted flag. With the SymbiYosys strategy that control fails, and so does
 the mutant without the wrapper. An APB transfer held across a reset is
-therefore not covered by the proof. By reasoning it meets no ring lock,
-because ENABLE is clear and the job queue is idle after a reset.
+therefore not covered by the proof. Such a transfer is refused with PSLVERR
+whatever the flag, because the other address checks reset to refuse an
+access phase that follows no setup phase (``reg_reset_held_access``).

@@ -292,10 +292,12 @@ module pen_regs
   // and the written size are still taken in the access phase.
   assign setup = i_psel && !i_penable;
 
+  // An access phase with no setup phase since reset is refused with
+  // PSLVERR, because its address checks were lost to the reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      unmapped_r    <= 1'b0;
-      fixed_error_r <= 1'b0;
+      unmapped_r    <= 1'b1;
+      fixed_error_r <= 1'b1;
       ring_reg_r    <= 1'b0;
       size_reg_r    <= 1'b0;
       size_old_r    <= '0;
@@ -593,13 +595,28 @@ module pen_regs
       (&stat_r[stat]) && !stat_clear_r[stat] |=> &stat_r[stat]);
   end
 
+  // setup phase seen since reset
+  logic setup_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      setup_seen_r <= 1'b0;
+    end else if (setup) begin
+      setup_seen_r <= 1'b1;
+    end
+  end
+
+  a_held_access_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access && !setup_seen_r |-> o_pslverr && !write_ok);
+
   // registered counter select
   a_stat_sel_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> stat_sel_r == stat_hit);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    access && setup_seen_r |-> stat_sel_r == stat_hit);
 
   // registered address checks
   a_checks_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access && setup_seen_r |->
     (unmapped_r == !mapped) && (fixed_error_r == (!mapped || read_only)) &&
     (ring_reg_r == ring_reg) && (size_reg_r == size_reg) &&
     (!size_reg_r || (size_new == merged[RING_LOG2_W-1:0])));
@@ -619,7 +636,8 @@ module pen_regs
   ));
 
   a_stat_write_ok :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_access && stat_reg |-> write_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_access && stat_reg && setup_seen_r |-> write_ok);
 
   // APB requester keeps the transfer stable through its access phase
   a_apb_setup :

@@ -476,6 +476,19 @@ uint32_t Env::apb_access(bool write, uint32_t addr, uint32_t data, uint8_t strob
   return apb_rdata_seen_;
 }
 
+uint32_t Env::apb_complete(bool* slverr) {
+  uint32_t waits = 0;
+  for (;;) {
+    tick();
+    if (apb_ready_seen_) break;
+    if (++waits > 32) throw TestAbort("held APB access never completed");
+  }
+  dut->i_psel = 0;
+  dut->i_penable = 0;
+  if (slverr) *slverr = apb_err_seen_;
+  return apb_rdata_seen_;
+}
+
 uint32_t Env::apb_read(uint32_t addr, bool* slverr) {
   return apb_access(false, addr, 0, 0, slverr);
 }

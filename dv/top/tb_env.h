@@ -251,6 +251,8 @@ class Env {
   bool     apb_write(uint32_t addr, uint32_t data, uint8_t strobes = 0xF);
   // starts the access in the very next cycle (no idle cycle)
   bool     apb_first_cycle = false;
+  // completes an access phase already on the pins, such as one held across a reset
+  uint32_t apb_complete(bool* slverr = nullptr);
 
  private:
   bool     in_reset_ = true;

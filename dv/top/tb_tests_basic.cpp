@@ -261,6 +261,61 @@ TB_TEST(reg_reset) {
 #endif
 }
 
+// A transfer whose setup phase came before a reset and whose access phase is
+// still held when the reset ends completes with PSLVERR and changes nothing
+TB_TEST(reg_reset_held_access) {
+  (void)args;
+  Checker& c = checker();
+  struct Held {
+    bool        write;
+    uint32_t    addr;
+    uint32_t    data;
+    const char* what;
+  };
+  const Held cases[] = {
+      {true, R_IRQ_ENABLE, 0x3, "IRQ_ENABLE write"},
+      {true, R_SQ_SIZE, 0x1F, "SQ_SIZE write out of range"},
+      {true, R_ID, 0x12345678, "ID write"},
+      {false, R_ID, 0, "ID read"},
+  };
+  for (const Held& held : cases) {
+    // setup phase, then the access phase held through a reset
+    Vpen_top& dut = *env.dut;
+    dut.i_psel = 1;
+    dut.i_penable = 0;
+    dut.i_pwrite = held.write;
+    dut.i_paddr = held.addr;
+    dut.i_pwdata = held.data;
+    dut.i_pstrb = held.write ? 0xF : 0;
+    env.tick();
+    env.reset_stimulus = [held](Vpen_top& pins, uint32_t) {
+      pins.i_psel = 1;
+      pins.i_penable = 1;
+      pins.i_pwrite = held.write;
+      pins.i_paddr = held.addr;
+      pins.i_pwdata = held.data;
+      pins.i_pstrb = held.write ? 0xF : 0;
+    };
+    env.reset(2 + env.rng.below(6));
+    env.reset_stimulus = nullptr;
+    host.after_reset();
+
+    bool err = false;
+    env.apb_complete(&err);
+    c.check(err, std::string(held.what) + " held across a reset completed without PSLVERR");
+
+    // nothing changed, and the next access completes as usual
+    for (const RegInfo& reg : register_table()) {
+      if (reg.offset != R_IRQ_ENABLE && reg.offset != R_SQ_SIZE && reg.offset != R_ID) continue;
+      bool read_err = true;
+      uint32_t value = env.apb_read(reg.offset, &read_err);
+      c.check(!read_err, std::string(reg.name) + " read after the held access completed with PSLVERR");
+      c.check(value == reg.reset, std::string(reg.name) + " is " + hex(value) + " after the held " + held.what +
+                                      ", expected its reset value " + hex(reg.reset));
+    }
+  }
+}
+
 TB_TEST(reg_access) {
   (void)host;
   (void)args;
