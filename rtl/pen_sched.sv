@@ -10,18 +10,19 @@ module pen_sched
     input logic i_rst_n,
 
     // Job control
-    input  job_t       i_job,
-    input  logic       i_start,
-    input  phase_e     i_phase,
-    input  logic       i_failed,
-    input  logic       i_unknown,
-    output logic       o_done,
-    output sched_res_t o_res,
-    input  logic       i_abort,
-    input  logic       i_rs_ok,
+    input  job_t                      i_job,
+    input  logic                      i_start,
+    input  phase_e                    i_phase,
+    input  logic                      i_failed,
+    input  logic                      i_unknown,
+    output logic                      o_done,
+    output sched_res_t                o_res,
+    input  logic                      i_abort,
+    input  logic                      i_rs_ok,
+    input  logic       [RS_RES_W-1:0] i_rs_residual,
     // The walk bounds and the erased count are read from the summary
     /* verilator lint_off UNUSEDSIGNAL */
-    input  peel_sum_t  i_peel_sum,
+    input  peel_sum_t                 i_peel_sum,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Record reads
@@ -579,7 +580,7 @@ module pen_sched
       .i_rec_first   (rec_first_r),
       .i_erased      (erased_r),
       .i_dense       (dense_r),
-      .i_check_failed(check_failed),
+      .i_check_failed(check_failed && !rs_prog),
       .o_halt        (halt),
       .o_keep_valid  (keep_valid),
       .o_keep_stripe (keep_stripe),
@@ -621,6 +622,8 @@ module pen_sched
       .i_last_stripe  (last_stripe_r),
       .i_last_beats   (last_beats_r),
       .i_seg_beats    (seg_beats_r),
+      .i_rs_residual  (i_rs_residual),
+      .i_check_failed (check_failed),
       .o_err          (rs_err),
       .o_var_req_valid(rs_var_req_valid),
       .o_var_req      (rs_var_req),

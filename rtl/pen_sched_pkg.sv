@@ -153,15 +153,16 @@ package pen_sched_pkg;
   // RS program
   // ==========================================================================
 
-  typedef enum logic [2:0] {
-    RS_IDLE  = 3'd0,
-    RS_WALK  = 3'd1,  // variable states of every segment
-    RS_READ  = 3'd2,  // recovery matrix words of a received segment
-    RS_WAIT  = 3'd3,
-    RS_FETCH = 3'd4,  // one chain of groups for the segment
-    RS_CLEAR = 3'd5,  // target slots of a stripe without any fetch
-    RS_STORE = 3'd6,  // stores of a stripe, or commit copies
-    RS_END   = 3'd7
+  typedef enum logic [3:0] {
+    RS_IDLE  = 4'd0,
+    RS_WALK  = 4'd1,  // variable states of every segment
+    RS_READ  = 4'd2,  // recovery matrix words of a received segment
+    RS_WAIT  = 4'd3,
+    RS_FETCH = 4'd4,  // one chain of groups for the segment
+    RS_CLEAR = 4'd5,  // target slots of a stripe without any fetch
+    RS_STORE = 4'd6,  // stores of a stripe, or commit copies
+    RS_TEST  = 4'd7,  // residual slots of a CHECK job
+    RS_END   = 4'd8
   } rs_state_e;
 
 endpackage

@@ -20,6 +20,8 @@ module pen_sched_rs
     input  logic   [STRIPE_W-1:0] i_last_stripe,
     input  logic   [ BEATS_W-1:0] i_last_beats,
     input  logic   [ BEATS_W-1:0] i_seg_beats,
+    input  logic   [RS_RES_W-1:0] i_rs_residual,
+    input  logic                  i_check_failed,
     output logic                  o_err,
 
     // variable state reads
@@ -47,6 +49,7 @@ module pen_sched_rs
 
   localparam int unsigned TGT_W = $clog2(RS_R_MAX);
   localparam int unsigned ERA_W = RS_COL_W + 1;
+  localparam int unsigned TCNT_W = ERA_W + 1;
   localparam int unsigned GROUPS = RS_R_MAX / LANES;
 
   // ==========================================================================
@@ -63,6 +66,15 @@ module pen_sched_rs
   logic                                        stop;
   logic                                        encode;
   logic                                        parity_wanted;
+  logic                                        scratch_home;
+  logic                                        seg_step;
+  logic                                        grp_step;
+  logic                                        grp_clear;
+  logic                                        tgt_step;
+  logic                                        fed;
+  logic                                        stripe_done;
+  rs_state_e                                   stripe_state;
+  rs_state_e                                   fetched_state;
 
   // variable walk
   logic                                        var_req_valid_r;
@@ -79,10 +91,21 @@ module pen_sched_rs
   logic      [   RS_R_MAX-1:0][  RS_COL_W-1:0] tgt_seg_r;
   logic      [   RS_R_MAX-1:0]                 computed_r;
   logic      [   RS_R_MAX-1:0]                 written_r;
+  logic      [   RS_R_MAX-1:0]                 resid_lanes;
+  logic      [   RS_R_MAX-1:0]                 lanes;
+  logic      [     TCNT_W-1:0]                 tgt_cnt;
   logic      [     GROUPS-1:0]                 active;
   logic      [   RS_GRP_W-1:0]                 last_grp;
   logic      [   RS_GRP_W-1:0]                 last_active;
   logic      [      TGT_W-1:0]                 last_tgt;
+  logic      [      TGT_W-1:0]                 last_test;
+
+  // residual checks and the early end
+  logic      [   RS_RES_W-1:0]                 resid_r;
+  logic                                        halt_r;
+  logic                                        keep_r;
+  logic                                        drain;
+  logic                                        bare;
 
   // program position
   logic      [   STRIPE_W-1:0]                 stripe_r;
@@ -113,6 +136,8 @@ module pen_sched_rs
   op_req_t                                     op_fetch;
   op_req_t                                     op_clear;
   op_req_t                                     op_store;
+  op_req_t                                     op_test;
+  op_req_t                                     op_bare;
   op_req_t                                     op_copy;
   op_req_t                                     op_end;
   logic                                        emit;
@@ -137,18 +162,30 @@ module pen_sched_rs
 
   assign encode        = (i_job.opcode == OPC_ENCODE);
   assign parity_wanted = encode || i_job.flags.restore_parity;
+  assign scratch_home  = i_job.flags.trailers || i_job.flags.check;
+  assign tgt_cnt       = TCNT_W'(era_cnt_r) + TCNT_W'(resid_r);
   assign last_tgt      = TGT_W'(era_cnt_r - 1'b1);
-  assign last_grp      = RS_GRP_W'((era_cnt_r - 1'b1) >> $clog2(LANES));
+  assign last_test     = TGT_W'(tgt_cnt - 1'b1);
+  assign last_grp      = RS_GRP_W'((tgt_cnt - 1'b1) >> $clog2(LANES));
   assign last_seg      = (CNT_W'(seg_r) == i_job.n - 1'b1);
   assign last_stripe   = (stripe_r == i_last_stripe);
   assign stripe_beats  = last_stripe ? i_last_beats : BEATS_W'(STRIPE_BEATS);
   assign stripe_offset = OFFSET_W'({stripe_r, STRIPE_SHIFT'(0)});
 
-  // Groups with a computed target, and the last of them
+  // Residual targets follow the erased ones and are always valid
+  always_comb begin
+    for (int t = 0; t < RS_R_MAX; t++) begin
+      resid_lanes[t] = (TCNT_W'(t) >= TCNT_W'(era_cnt_r)) && (TCNT_W'(t) < tgt_cnt);
+    end
+  end
+
+  assign lanes = computed_r | resid_lanes;
+
+  // Groups with a valid lane, and the last of them
   always_comb begin
     last_active = '0;
     for (int g = 0; g < GROUPS; g++) begin
-      active[g] = |computed_r[g*LANES+:LANES];
+      active[g] = |lanes[g*LANES+:LANES];
       if (active[g]) begin
         last_active = RS_GRP_W'(g);
       end
@@ -166,8 +203,18 @@ module pen_sched_rs
   assign walk_end = (CNT_W'(wk_rsp_r) == i_job.n);
   assign column_in = m_take && (rsp_grp_r == last_grp);
 
+  // After the last column of a stripe, and after its stores and TESTs
+  assign fetched_state = (era_cnt_r != '0) ? RS_STORE : RS_TEST;
+  assign stripe_state = (last_stripe || drain) ? RS_END : RS_READ;
+
   always_comb begin
-    state_nxt = state_r;
+    state_nxt   = state_r;
+    seg_step    = 1'b0;
+    grp_step    = 1'b0;
+    grp_clear   = 1'b0;
+    tgt_step    = 1'b0;
+    fed         = 1'b0;
+    stripe_done = 1'b0;
     unique case (state_r)
       RS_IDLE: begin
         if (i_start) begin
@@ -180,8 +227,8 @@ module pen_sched_rs
           state_nxt = RS_END;
         end else if (walk_end) begin
           if (phase_r == PH_COMMIT) begin
-            state_nxt = RS_STORE;
-          end else if (computed_r != '0) begin
+            state_nxt = (era_cnt_r != '0) ? RS_STORE : RS_END;
+          end else if (lanes != '0) begin
             state_nxt = RS_READ;
           end else begin
             state_nxt = RS_END;
@@ -191,53 +238,115 @@ module pen_sched_rs
 
       // erased segments are passed over, one a cycle
       RS_READ: begin
-        if (stop) begin
+        if (stop || drain) begin
           state_nxt = RS_END;
         end else if (!erased_r[seg_r]) begin
           if (grp_r == last_grp) begin
+            grp_clear = 1'b1;
             state_nxt = RS_WAIT;
+          end else begin
+            grp_step = 1'b1;
           end
-        end else if (last_seg) begin
-          state_nxt = first_r ? RS_CLEAR : RS_STORE;
+        end else if (!last_seg) begin
+          seg_step = 1'b1;
+        end else if (halt_r) begin
+          stripe_done = 1'b1;
+          state_nxt   = stripe_state;
+        end else begin
+          state_nxt = first_r ? RS_CLEAR : fetched_state;
         end
       end
 
       RS_WAIT: begin
-        if (stop) begin
+        if (stop || drain) begin
           state_nxt = RS_END;
         end else if (column_in) begin
           if (nonzero_r || ((rsp_lanes & i_m_rsp.coef) != '0)) begin
             state_nxt = RS_FETCH;
-          end else if (last_seg) begin
-            state_nxt = first_r ? RS_CLEAR : RS_STORE;
-          end else begin
+          end else if (!last_seg) begin
+            seg_step  = 1'b1;
             state_nxt = RS_READ;
+          end else if (halt_r) begin
+            stripe_done = 1'b1;
+            state_nxt   = stripe_state;
+          end else begin
+            state_nxt = first_r ? RS_CLEAR : fetched_state;
           end
         end
       end
 
+      // A chain in progress is finished after a failed check, and a chain
+      // not yet begun becomes one read without a lane.
       RS_FETCH: begin
-        if (req_free && (grp_r == last_active)) begin
-          if (last_seg) begin
-            state_nxt = RS_STORE;
-          end else begin
+        if (drain && (grp_r == '0)) begin
+          state_nxt = RS_END;
+        end else if (req_free && (bare || (grp_r == last_active))) begin
+          grp_clear = 1'b1;
+          fed       = 1'b1;
+          if (drain) begin
+            state_nxt = RS_END;
+          end else if (!last_seg) begin
+            seg_step  = 1'b1;
             state_nxt = RS_READ;
+          end else if (halt_r) begin
+            stripe_done = 1'b1;
+            state_nxt   = stripe_state;
+          end else begin
+            state_nxt = fetched_state;
           end
+        end else if (req_free) begin
+          grp_step = 1'b1;
         end
       end
 
       RS_CLEAR: begin
-        if (req_free && (grp_r == last_active)) begin
-          state_nxt = RS_STORE;
+        if (halt_r && (grp_r == '0)) begin
+          stripe_done = 1'b1;
+          state_nxt   = stripe_state;
+        end else if (req_free && (grp_r == last_active)) begin
+          grp_clear = 1'b1;
+          fed       = 1'b1;
+          if (halt_r) begin
+            stripe_done = 1'b1;
+            state_nxt   = stripe_state;
+          end else begin
+            state_nxt = fetched_state;
+          end
+        end else if (req_free) begin
+          grp_step = 1'b1;
         end
       end
 
       RS_STORE: begin
-        if (req_free && (tgt_r == last_tgt)) begin
-          if ((phase_r == PH_COMMIT) || last_stripe) begin
-            state_nxt = RS_END;
-          end else begin
-            state_nxt = RS_READ;
+        if (halt_r) begin
+          stripe_done = 1'b1;
+          state_nxt   = stripe_state;
+        end else if (req_free) begin
+          tgt_step = 1'b1;
+          if (tgt_r == last_tgt) begin
+            if (phase_r == PH_COMMIT) begin
+              state_nxt = RS_END;
+            end else if (resid_r != '0) begin
+              state_nxt = RS_TEST;
+            end else begin
+              stripe_done = 1'b1;
+              state_nxt   = stripe_state;
+            end
+          end
+        end
+      end
+
+      // TESTs that have begun are finished after a failed check, because the
+      // failure may be one of their own
+      RS_TEST: begin
+        if (halt_r && !keep_r) begin
+          stripe_done = 1'b1;
+          state_nxt   = stripe_state;
+        end else if (req_free) begin
+          tgt_step = 1'b1;
+          if (tgt_r == last_test) begin
+            stripe_done = 1'b1;
+            state_nxt   = stripe_state;
           end
         end
       end
@@ -270,6 +379,32 @@ module pen_sched_rs
       end else begin
         err_r   <= err_r || err_now;
         abort_r <= abort_r || (i_abort && (state_r != RS_IDLE));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Residual checks and the early end
+  // ==========================================================================
+
+  assign drain = halt_r && !i_job.flags.trailers;
+  assign bare  = halt_r && (grp_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resid_r <= '0;
+      halt_r  <= 1'b0;
+      keep_r  <= 1'b0;
+    end else if (i_start) begin
+      resid_r <= (i_job.flags.check && (i_phase == PH_DATA)) ? i_rs_residual : '0;
+      halt_r  <= 1'b0;
+      keep_r  <= 1'b0;
+    end else begin
+      if (i_check_failed && !halt_r && (state_r != RS_IDLE)) begin
+        halt_r <= 1'b1;
+        keep_r <= (state_r == RS_TEST);
+      end else if (stripe_done) begin
+        keep_r <= 1'b0;
       end
     end
   end
@@ -345,7 +480,7 @@ module pen_sched_rs
 
   // Lanes of the responding group whose targets are computed
   always_comb begin
-    rsp_mask  = computed_r[rsp_grp_r*LANES+:LANES];
+    rsp_mask  = lanes[rsp_grp_r*LANES+:LANES];
     rsp_lanes = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       rsp_lanes[lane*GF_W+:GF_W] = {GF_W{rsp_mask[lane]}};
@@ -393,59 +528,33 @@ module pen_sched_rs
       grp_r    <= '0;
       tgt_r    <= '0;
       first_r  <= 1'b0;
+    end else if (state_r == RS_WALK) begin
+      stripe_r <= '0;
+      seg_r    <= '0;
+      grp_r    <= '0;
+      tgt_r    <= '0;
+      first_r  <= 1'b1;
+    end else if (stripe_done) begin
+      stripe_r <= stripe_r + 1'b1;
+      seg_r    <= '0;
+      grp_r    <= '0;
+      tgt_r    <= '0;
+      first_r  <= 1'b1;
     end else begin
-      unique case (state_r)
-        RS_WALK: begin
-          stripe_r <= '0;
-          seg_r    <= '0;
-          grp_r    <= '0;
-          tgt_r    <= '0;
-          first_r  <= 1'b1;
-        end
-        RS_READ: begin
-          if (erased_r[seg_r]) begin
-            if (!last_seg) begin
-              seg_r <= seg_r + 1'b1;
-            end
-          end else if (grp_r == last_grp) begin
-            grp_r <= '0;
-          end else begin
-            grp_r <= grp_r + 1'b1;
-          end
-        end
-        RS_WAIT: begin
-          if (column_in && (state_nxt == RS_READ)) begin
-            seg_r <= seg_r + 1'b1;
-          end
-        end
-        RS_FETCH, RS_CLEAR: begin
-          if (req_free) begin
-            if (grp_r == last_active) begin
-              grp_r   <= '0;
-              first_r <= 1'b0;
-              if (state_r == RS_FETCH && !last_seg) begin
-                seg_r <= seg_r + 1'b1;
-              end
-            end else begin
-              grp_r <= grp_r + 1'b1;
-            end
-          end
-        end
-        RS_STORE: begin
-          if (req_free) begin
-            if (tgt_r == last_tgt) begin
-              tgt_r    <= '0;
-              seg_r    <= '0;
-              first_r  <= 1'b1;
-              stripe_r <= stripe_r + 1'b1;
-            end else begin
-              tgt_r <= tgt_r + 1'b1;
-            end
-          end
-        end
-        default: begin
-        end
-      endcase
+      if (seg_step) begin
+        seg_r <= seg_r + 1'b1;
+      end
+      if (grp_clear) begin
+        grp_r <= '0;
+      end else if (grp_step) begin
+        grp_r <= grp_r + 1'b1;
+      end
+      if (tgt_step) begin
+        tgt_r <= tgt_r + 1'b1;
+      end
+      if (fed) begin
+        first_r <= 1'b0;
+      end
     end
   end
 
@@ -478,14 +587,19 @@ module pen_sched_rs
     op_clear.src_slot    = SLOT_W'({grp_r, 2'b00});
 
     for (int lane = 0; lane < LANES; lane++) begin
-      op_fetch.grp.valid[lane] = computed_r[grp_r*LANES+lane];
-      op_fetch.grp.load[lane]  = computed_r[grp_r*LANES+lane] && first_r;
+      op_fetch.grp.valid[lane] = lanes[grp_r*LANES+lane];
+      op_fetch.grp.load[lane]  = lanes[grp_r*LANES+lane] && first_r;
       op_fetch.grp.slot[lane]  = SLOT_W'({grp_r, 2'(lane)});
       op_fetch.grp.coef[lane]  = words_r[grp_r][lane*GF_W+:GF_W];
-      op_clear.grp.valid[lane] = computed_r[grp_r*LANES+lane];
-      op_clear.grp.load[lane]  = computed_r[grp_r*LANES+lane];
+      op_clear.grp.valid[lane] = lanes[grp_r*LANES+lane];
+      op_clear.grp.load[lane]  = lanes[grp_r*LANES+lane];
       op_clear.grp.slot[lane]  = SLOT_W'({grp_r, 2'(lane)});
     end
+
+    // first read of a segment after a failed check, applied to no slot
+    op_bare              = op_fetch;
+    op_bare.chain        = 1'b0;
+    op_bare.grp          = '0;
 
     // target to its final home
     op_store             = op_blank;
@@ -496,7 +610,7 @@ module pen_sched_rs
     op_store.stripe      = stripe_r;
     op_store.last_stripe = last_stripe;
     op_store.src_slot    = SLOT_W'(tgt_r);
-    if (i_job.flags.trailers) begin
+    if (scratch_home) begin
       op_store.base  = BASE_SCRATCH;
       op_store.index = IDX_W'(tgt_r);
     end else begin
@@ -504,17 +618,26 @@ module pen_sched_rs
       op_store.index = IDX_W'(tgt_seg_r[tgt_r]);
     end
 
-    // commit copy from scratch to the segment
-    op_copy            = op_blank;
-    op_copy.kind       = XOP_COPY;
-    op_copy.base       = BASE_SCRATCH;
-    op_copy.index      = IDX_W'(tgt_r);
-    op_copy.dest_index = IDX_W'(tgt_seg_r[tgt_r]);
-    op_copy.beats      = i_seg_beats;
-    op_copy.seg        = IDX_W'(tgt_seg_r[tgt_r]);
+    // residual slot tested for zero, as check q
+    op_test             = op_blank;
+    op_test.kind        = XOP_TEST;
+    op_test.beats       = stripe_beats;
+    op_test.seg         = IDX_W'(tgt_r - TGT_W'(era_cnt_r));
+    op_test.stripe      = stripe_r;
+    op_test.last_stripe = last_stripe;
+    op_test.src_slot    = SLOT_W'(tgt_r);
 
-    op_end             = op_blank;
-    op_end.kind        = XOP_END;
+    // commit copy from scratch to the segment
+    op_copy             = op_blank;
+    op_copy.kind        = XOP_COPY;
+    op_copy.base        = BASE_SCRATCH;
+    op_copy.index       = IDX_W'(tgt_r);
+    op_copy.dest_index  = IDX_W'(tgt_seg_r[tgt_r]);
+    op_copy.beats       = i_seg_beats;
+    op_copy.seg         = IDX_W'(tgt_seg_r[tgt_r]);
+
+    op_end              = op_blank;
+    op_end.kind         = XOP_END;
   end
 
   always_comb begin
@@ -522,11 +645,16 @@ module pen_sched_rs
     emit_op = op_end;
     unique case (state_r)
       RS_FETCH: begin
-        emit    = active[grp_r];
-        emit_op = op_fetch;
+        if (bare) begin
+          emit    = !drain;
+          emit_op = op_bare;
+        end else begin
+          emit    = active[grp_r];
+          emit_op = op_fetch;
+        end
       end
       RS_CLEAR: begin
-        emit    = active[grp_r];
+        emit    = active[grp_r] && !bare;
         emit_op = op_clear;
       end
       RS_STORE: begin
@@ -534,9 +662,13 @@ module pen_sched_rs
           emit    = written_r[tgt_r];
           emit_op = op_copy;
         end else begin
-          emit    = computed_r[tgt_r];
+          emit    = computed_r[tgt_r] && !halt_r;
           emit_op = op_store;
         end
+      end
+      RS_TEST: begin
+        emit    = !halt_r || keep_r;
+        emit_op = op_test;
       end
       RS_END: begin
         emit = (var_out_r == '0) && (m_out_r == '0);
@@ -673,6 +805,42 @@ module pen_sched_rs
   a_chain_same_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     accept && chain_open_r |-> o_op.kind inside {XOP_FETCH, XOP_SLOT});
+
+  logic made;
+
+  assign made = req_free && emit;
+
+  a_targets_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == RS_READ |-> tgt_cnt <= TCNT_W'(RS_R_MAX));
+
+  a_residual_check_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    resid_r != '0 |-> i_job.flags.check && (phase_r == PH_DATA));
+
+  a_test_check_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    made && (emit_op.kind == XOP_TEST) |-> resid_r != '0);
+
+  a_halt_check_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    halt_r |-> i_job.flags.check && (phase_r == PH_DATA));
+
+  a_no_store_after_halt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    made && halt_r |-> emit_op.kind != XOP_STORE);
+
+  a_test_after_halt_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    made && halt_r && (emit_op.kind == XOP_TEST) |-> keep_r);
+
+  a_drain_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    made && drain && (grp_r == '0) |-> emit_op.kind inside {XOP_END, XOP_TEST});
+
+  a_bare_read_after_halt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept && (o_op.kind == XOP_FETCH) && (o_op.grp.valid == '0) |-> o_op.crc && !o_op.chain);
 
   a_end_closes_chains :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

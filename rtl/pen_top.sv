@@ -613,6 +613,7 @@ module pen_top
     .o_done          (sched_done),
     .o_res           (sched_res),
     .i_rs_ok         (gfinv_res.ok),
+    .i_rs_residual   (gfinv_res.residual),
     .i_abort         (datapath_abort),
     .i_peel_sum      (peel_sum),
     .o_rec_req_valid (rec_req_valid),
