@@ -29,6 +29,7 @@ module pen_jobq_fv
     input loc_res_t                  i_peel_loc,
     input logic                      i_gfinv_done,
     input gfinv_res_t                i_gfinv_res,
+    input loc_res_t                  i_gfinv_loc,
     input logic                      i_sched_done,
     input sched_res_t                i_sched_res
 );
@@ -85,8 +86,10 @@ module pen_jobq_fv
       .i_peel_sum     (i_peel_sum),
       .i_peel_loc     (i_peel_loc),
       .o_gfinv_start  (),
+      .o_gfinv_locate (),
       .i_gfinv_done   (i_gfinv_done),
       .i_gfinv_res    (i_gfinv_res),
+      .i_gfinv_loc    (i_gfinv_loc),
       .o_sched_start  (),
       .o_sched_phase  (),
       .o_sched_failed (),

@@ -43,8 +43,10 @@ module pen_jobq
   input  peel_sum_t                 i_peel_sum,
   input  loc_res_t                  i_peel_loc,
   output logic                      o_gfinv_start,
+  output logic                      o_gfinv_locate,
   input  logic                      i_gfinv_done,
   input  gfinv_res_t                i_gfinv_res,
+  input  loc_res_t                  i_gfinv_loc,
   output logic                      o_sched_start,
   output phase_e                    o_sched_phase,
   output logic                      o_sched_failed,
@@ -247,8 +249,6 @@ module pen_jobq
   logic                    coding_ok;
   logic                    coding_go;
   logic                    coding_invalid;
-  logic                    coding_bad;
-  logic                    check_rs;
   logic                    dispatch;
 
   assign disp_desc = ctx_desc_r[disp_idx];
@@ -265,15 +265,10 @@ module pen_jobq
 
   assign coding_ok = disp_ready && (disp_state == CTX_QUEUED) && disp_coding && !coding_hold_r &&
       !(load_active && (load_cmd_r.slot == disp_slot));
-  // CHECK decoding of an RS profile is refused once the slot's kind is known
-  assign check_rs = (disp_desc.opcode == OPC_DECODE) && disp_desc.flags.check &&
-      (i_prof[disp_slot].kind == KIND_RS);
-
-  assign coding_go = coding_ok && i_prof[disp_slot].valid && !check_rs;
+  assign coding_go = coding_ok && i_prof[disp_slot].valid;
   assign coding_invalid = coding_ok && !i_prof[disp_slot].valid;
-  assign coding_bad = coding_ok && i_prof[disp_slot].valid && check_rs;
 
-  assign dispatch = disp_skip || load_go || coding_go || coding_invalid || coding_bad;
+  assign dispatch = disp_skip || load_go || coding_go || coding_invalid;
   assign exec_start = coding_go;
 
   // ==========================================================================
@@ -353,8 +348,10 @@ module pen_jobq
     .i_peel_sum     (i_peel_sum),
     .i_peel_loc     (i_peel_loc),
     .o_gfinv_start  (o_gfinv_start),
+    .o_gfinv_locate (o_gfinv_locate),
     .i_gfinv_done   (i_gfinv_done),
     .i_gfinv_res    (i_gfinv_res),
+    .i_gfinv_loc    (i_gfinv_loc),
     .o_sched_start  (o_sched_start),
     .o_sched_phase  (o_sched_phase),
     .o_sched_failed (o_sched_failed),
@@ -440,10 +437,6 @@ module pen_jobq
         if (coding_invalid) begin
           ctx_state_nxt[ctx]   = CTX_DONE;
           ctx_outcome_nxt[ctx] = OUT_PROFILE_INVAL;
-        end
-        if (coding_bad) begin
-          ctx_state_nxt[ctx]   = CTX_DONE;
-          ctx_outcome_nxt[ctx] = OUT_BAD_DESC;
         end
       end
 
@@ -748,10 +741,6 @@ module pen_jobq
 
   a_cycles_carry_after_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cycles_carry_r |-> cycles_low_r == '0);
-
-  a_check_rs_not_run :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    coding_go |-> !(disp_desc.flags.check && (i_prof[disp_slot].kind == KIND_RS)));
 
   a_check_decode_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -28,8 +28,10 @@ module pen_jobq_exec
     input  peel_sum_t              i_peel_sum,
     input  loc_res_t               i_peel_loc,
     output logic                   o_gfinv_start,
+    output logic                   o_gfinv_locate,
     input  logic                   i_gfinv_done,
     input  gfinv_res_t             i_gfinv_res,
+    input  loc_res_t               i_gfinv_loc,
     output logic                   o_sched_start,
     output phase_e                 o_sched_phase,
     output logic                   o_sched_failed,
@@ -64,6 +66,8 @@ module pen_jobq_exec
   logic                    peel_locate_nxt;
   logic                    gfinv_start_r;
   logic                    gfinv_start_nxt;
+  logic                    gfinv_locate_r;
+  logic                    gfinv_locate_nxt;
   logic                    sched_start_r;
   logic                    sched_start_nxt;
   phase_e                  sched_phase_r;
@@ -83,6 +87,9 @@ module pen_jobq_exec
   logic                    parity_only;
   logic                    check_data;
   logic                    check_failed;
+  logic                    check_small;
+  logic                    loc_done;
+  loc_res_t                loc;
   logic        [SUM_W-1:0] scratch_need;
   logic        [SUM_W-1:0] crc_sum;
   logic                    bitmap_go;
@@ -94,13 +101,13 @@ module pen_jobq_exec
                        && (i_peel_sum.erased_source == '0);
 
   // A CHECK job with residual checks runs its data phase to test them
-  assign check_data = job_r.flags.check && (i_peel_sum.residual != '0);
+  assign check_data = binary && job_r.flags.check && (i_peel_sum.residual != '0);
 
-  // RS needs one slot an erased segment with trailers and none without
+  // RS needs one slot an erased segment with trailers or CHECK, else none
   always_comb begin
     if (binary) begin
       scratch_need = SUM_W'(erased_r) + SUM_W'(res_r.rank);
-    end else if (job_r.flags.trailers) begin
+    end else if (job_r.flags.trailers || job_r.flags.check) begin
       scratch_need = SUM_W'(erased_r);
     end else begin
       scratch_need = '0;
@@ -110,6 +117,13 @@ module pen_jobq_exec
   assign crc_sum = SUM_W'(res_r.crc_failures) + SUM_W'(i_sched_res.crc_failures);
 
   assign check_failed = job_r.flags.check && i_sched_res.check_error;
+
+  // Two RS residual checks or fewer can detect an error but never locate it
+  assign check_small = !binary && (res_r.residual <= CNT_W'(2));
+
+  // Location result of the running unit
+  assign loc_done = binary ? i_peel_done : i_gfinv_done;
+  assign loc = binary ? i_peel_loc : i_gfinv_loc;
 
   // Stop from outside (ABORT or a profile word lost to the scrubber)
   logic     stopping;
@@ -129,6 +143,7 @@ module pen_jobq_exec
     peel_start_nxt  = 1'b0;
     peel_locate_nxt = 1'b0;
     gfinv_start_nxt = 1'b0;
+    gfinv_locate_nxt = 1'b0;
     sched_start_nxt = 1'b0;
     sched_phase_nxt = sched_phase_r;
     done_nxt        = 1'b0;
@@ -176,7 +191,7 @@ module pen_jobq_exec
           res_nxt.cap_inact     = i_peel_sum.cap_inact;
           res_nxt.inactivations = binary ? i_peel_sum.inactivations : '0;
           res_nxt.rank          = binary ? i_peel_sum.rank : '0;
-          res_nxt.residual      = job_r.flags.check ? i_peel_sum.residual : '0;
+          res_nxt.residual      = check_data ? i_peel_sum.residual : '0;
           if (i_halt) begin
             done_nxt  = 1'b1;
             state_nxt = EX_IDLE;
@@ -192,6 +207,10 @@ module pen_jobq_exec
             failed_nxt            = 1'b1;
             unknown_nxt           = 1'b1;
             bitmap_go             = 1'b1;
+          end else if (!binary && job_r.flags.check) begin
+            // An RS CHECK job always inverts, because that finds its residual checks
+            gfinv_start_nxt = 1'b1;
+            state_nxt       = EX_GFINV;
           end else if (check_data) begin
             state_nxt = EX_CHECK;
           end else if ((i_peel_sum.erased == '0) || parity_only) begin
@@ -222,6 +241,10 @@ module pen_jobq_exec
             unknown_nxt = 1'b1;
             bitmap_go   = 1'b1;
           end else if (!i_gfinv_res.ok) begin
+            bitmap_go = 1'b1;
+          end else if (job_r.flags.check && (i_gfinv_res.residual == '0)
+                       && ((erased_r == '0) || parity_only)) begin
+            // Nothing to check and nothing requested
             bitmap_go = 1'b1;
           end else begin
             state_nxt = EX_CHECK;
@@ -278,14 +301,15 @@ module pen_jobq_exec
             res_nxt.attempts  = res_r.attempts + 1'b1;
             peel_start_nxt    = 1'b1;
             state_nxt         = EX_PEEL;
-          end else if (check_failed && (job_r.attempt == job_r.retry_limit)) begin
+          end else if (check_failed && ((job_r.attempt == job_r.retry_limit) || check_small)) begin
             // A residual check failed and every CRC passed
             outcome_nxt = OUT_ERRORS_DET;
             failed_nxt  = 1'b1;
             bitmap_go   = 1'b1;
           end else if (check_failed) begin
-            peel_locate_nxt = 1'b1;
-            state_nxt       = EX_LOCATE;
+            peel_locate_nxt  = binary;
+            gfinv_locate_nxt = !binary;
+            state_nxt        = EX_LOCATE;
           end else if (job_r.flags.trailers || job_r.flags.check) begin
             sched_start_nxt = 1'b1;
             sched_phase_nxt = PH_COMMIT;
@@ -317,22 +341,22 @@ module pen_jobq_exec
 
       // location of one wrong received segment
       EX_LOCATE: begin
-        if (i_peel_done) begin
+        if (loc_done) begin
           if (i_halt) begin
             done_nxt  = 1'b1;
             state_nxt = EX_IDLE;
-          end else if (stopping || i_peel_loc.ecc_error || (i_peel_loc.match != LOC_ONE)) begin
+          end else if (stopping || loc.ecc_error || (loc.match != LOC_ONE)) begin
             if (stopping) begin
               outcome_nxt = stopping_outcome;
             end else begin
-              outcome_nxt = i_peel_loc.ecc_error ? OUT_ECC_ERROR : OUT_ERRORS_DET;
+              outcome_nxt = loc.ecc_error ? OUT_ECC_ERROR : OUT_ERRORS_DET;
             end
             failed_nxt = 1'b1;
             bitmap_go  = 1'b1;
           end else begin
-            // pen_peel has marked the segment, so the next attempt erases it
+            // The segment is marked failed, so the next attempt erases it
             res_nxt.located      = res_r.located + 1'b1;
-            res_nxt.last_located = i_peel_loc.seg;
+            res_nxt.last_located = loc.seg;
             job_nxt.attempt      = job_r.attempt + 1'b1;
             job_nxt.crc_erase    = 1'b1;
             res_nxt.attempts     = res_r.attempts + 1'b1;
@@ -432,6 +456,7 @@ module pen_jobq_exec
       peel_start_r  <= 1'b0;
       peel_locate_r <= 1'b0;
       gfinv_start_r <= 1'b0;
+      gfinv_locate_r <= 1'b0;
       sched_start_r <= 1'b0;
       sched_phase_r <= PH_DATA;
       done_r        <= 1'b0;
@@ -447,6 +472,7 @@ module pen_jobq_exec
       peel_start_r  <= peel_start_nxt;
       peel_locate_r <= peel_locate_nxt;
       gfinv_start_r <= gfinv_start_nxt;
+      gfinv_locate_r <= gfinv_locate_nxt;
       sched_start_r <= sched_start_nxt;
       sched_phase_r <= sched_phase_nxt;
       done_r        <= done_nxt;
@@ -478,6 +504,7 @@ module pen_jobq_exec
   assign o_peel_start = peel_start_r;
   assign o_peel_locate = peel_locate_r;
   assign o_gfinv_start = gfinv_start_r;
+  assign o_gfinv_locate = gfinv_locate_r;
   assign o_sched_start = sched_start_r;
   assign o_sched_phase = sched_phase_r;
   assign o_sched_failed = failed_r;
@@ -552,11 +579,25 @@ module pen_jobq_exec
 
   a_gfinv_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_gfinv_done |-> (state_r == EX_GFINV) && !gfinv_start_r);
+    i_gfinv_done |-> ((state_r == EX_GFINV) || ((state_r == EX_LOCATE) && !binary)) &&
+      !gfinv_start_r && !gfinv_locate_r);
 
   a_gfinv_rs_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == EX_GFINV |-> job_r.kind == KIND_RS);
+
+  a_gfinv_locate_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    gfinv_locate_r |-> (state_r == EX_LOCATE) && !binary && !gfinv_start_r ##1 !gfinv_locate_r);
+
+  a_rs_locate_residual :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == EX_LOCATE) && !binary |-> res_r.residual >= CNT_W'(3));
+
+  a_rs_check_inverts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == EX_PEEL) && i_peel_done && !binary && job_r.flags.check && !i_halt && !stopping &&
+      !i_peel_sum.bus_error && !i_peel_sum.ecc_error |-> gfinv_start_nxt);
 
   a_gfinv_start_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gfinv_start_r |=> !gfinv_start_r);
@@ -567,11 +608,11 @@ module pen_jobq_exec
   // CHECK jobs
   a_check_binary_decode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r != EX_IDLE) && job_r.flags.check |-> binary && (job_r.opcode == OPC_DECODE));
+    (state_r != EX_IDLE) && job_r.flags.check |-> job_r.opcode == OPC_DECODE);
 
   a_locate_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    peel_locate_r |-> (state_r == EX_LOCATE) && !peel_start_r ##1 !peel_locate_r);
+    peel_locate_r |-> (state_r == EX_LOCATE) && binary && !peel_start_r ##1 !peel_locate_r);
 
   a_locate_below_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
