@@ -612,102 +612,114 @@ label in ``dv/coverage/cover_points.tsv`` with its hit count, and fails when a
 listed point is missing or was not hit (``doc/coverage.rst``). The points and
 the tests meant to reach them are listed in the table below.
 
-==================================  ==========================  ====================
-Cover point                         Labels                      Tests
-==================================  ==========================  ====================
-APB access in the first cycle       c_apb_after_reset           reg_reset,
-after each reset                                                reset_mid_decode
-both ring wraps, phase bit flip     c_sq_wrap, c_cq_phase_flip  ring_wrap,
-                                                                cq_cross_4k
-completion ring full and released   c_cq_full, c_cq_released    cq_full
-record crossing 4 KiB               c_record_cross_4k           cq_cross_4k
-every descriptor rule, every        c_desc_opcode,              bad_descriptor,
-image rule                          c_desc_size,                profile_invalid
+==================================  ==============================  ====================
+Cover point                         Labels                          Tests
+==================================  ==============================  ====================
+APB access in the first cycle       c_apb_after_reset               reg_reset,
+after each reset                                                    reset_mid_decode
+both ring wraps, phase bit flip     c_sq_wrap, c_cq_phase_flip      ring_wrap,
+                                                                    cq_cross_4k
+completion ring full and released   c_cq_full, c_cq_released        cq_full
+record crossing 4 KiB               c_record_cross_4k               cq_cross_4k
+every descriptor rule, every        c_desc_opcode,                  bad_descriptor,
+image rule                          c_desc_size,                    profile_invalid
                                     c_desc_stride,
                                     c_desc_align,
                                     c_desc_load_align,
                                     c_image_invalid,
                                     c_pool_conflict
-load beside a running job, reload   c_load_beside_job,          multi_profile
+load beside a running job, reload   c_load_beside_job,              multi_profile
 in place                            c_reload_in_place
-no erasures, no data reads          c_no_erasures               no_erasures
-peeling stops, rank deficient,      c_peeling_stops,            partial,
-free inactive variable              c_rank_deficient            inactivation
-exactly 128 inactivations, and the  c_inact_128, c_inact_129    ml_inact_128,
-129th                                                           ml_inact_129
-more than 4,096 erasures            c_cap_erasures              cap_erasures,
-                                                                ml_cap_erasures
-more erasures than parity, rank     c_more_erased_than_parity   ml_deficient
+no erasures, no data reads          c_no_erasures                   no_erasures
+peeling stops, rank deficient,      c_peeling_stops,                partial,
+free inactive variable              c_rank_deficient                inactivation
+exactly 128 inactivations, and the  c_inact_128, c_inact_129        ml_inact_128,
+129th                                                               ml_inact_129
+more than 4,096 erasures            c_cap_erasures                  cap_erasures,
+                                                                    ml_cap_erasures
+more erasures than parity, rank     c_more_erased_than_parity       ml_deficient
 deficient
-determined variable depending on a  c_free_with_determined      ml_free_dependent
+determined variable depending on a  c_free_with_determined          ml_free_dependent
 free inactive one
-RS with 0, n − k and n − k + 1      c_rs_no_erasures,           rs_15_11, rs_64_56,
-erasures                            c_rs_parity_count,          rs_40_8, rs_255_223
+RS with 0, n − k and n − k + 1      c_rs_no_erasures,               rs_15_11, rs_64_56,
+erasures                            c_rs_parity_count,              rs_40_8, rs_255_223
                                     c_rs_beyond_parity
-``pen_inact``, ``pen_dense``,       c_top_inact, c_top_dense,   inactivation,
-``pen_gfinv`` and ``pen_scrub`` at  c_top_gfinv,                ml_deficient,
-the top level                       c_top_scrub_read            rs_15_11,
-                                                                scrub_single
-CRC failure on the last data-phase  c_crc_last_read             crc_last_read,
-read                                                            ml_crc_last_read,
-                                                                rs_crc_last_read
-CRC failure followed by a           c_crc_redecode              crc_last_read,
-re-decode                                                       crc_retry_jitter,
-                                                                xeng_trailer_retry
-overlapping writes and reads held   c_fence_hold                commit_fence,
-by the fence                                                    crc_retry_jitter
-error response on each requester    c_err_desc, c_err_load,     desc_read_error,
-                                    c_err_erasure,              read_error_image_bitmap,
-                                    c_err_data_read,            data_read_error,
-                                    c_err_record,               record_write_error,
-                                    c_err_data_write            stats_sequence
-abort with 16 reads in flight       c_abort_16_reads            abort_running,
-                                                                abort_data_16
-no read ID or buffer region lost    c_reads_16_after_abort      abort_data_16,
-after an abort                                                  abort_load_body,
-                                                                abort_reload
-abort in each job phase, of a       c_abort_structure,          abort_*
+``pen_inact``, ``pen_dense``,       c_top_inact, c_top_dense,       inactivation,
+``pen_gfinv`` and ``pen_scrub`` at  c_top_gfinv,                    ml_deficient,
+the top level                       c_top_scrub_read                rs_15_11,
+                                                                    scrub_single
+CRC failure on the last data-phase  c_crc_last_read                 crc_last_read,
+read                                                                ml_crc_last_read,
+                                                                    rs_crc_last_read
+CRC failure followed by a           c_crc_redecode                  crc_last_read,
+re-decode                                                           crc_retry_jitter,
+                                                                    xeng_trailer_retry
+overlapping writes and reads held   c_fence_hold                    commit_fence,
+by the fence                                                        crc_retry_jitter
+error response on each requester    c_err_desc, c_err_load,         desc_read_error,
+                                    c_err_erasure,                  read_error_image_bitmap,
+                                    c_err_data_read,                data_read_error,
+                                    c_err_record,                   record_write_error,
+                                    c_err_data_write                stats_sequence
+abort with 16 reads in flight       c_abort_16_reads                abort_running,
+                                                                    abort_data_16
+no read ID or buffer region lost    c_reads_16_after_abort          abort_data_16,
+after an abort                                                      abort_load_body,
+                                                                    abort_reload
+abort in each job phase, of a       c_abort_structure,              abort_*
 running load and reload             c_abort_data,
                                     c_abort_commit,
                                     c_abort_bitmap_read,
                                     c_abort_load,
                                     c_abort_record
-reset in each job phase, in the     c_reset_load,               reset_*,
-dense step and in the RS inversion  c_reset_bitmap_read,        ml_reset_dense,
-                                    c_reset_structure,          rs_reset_inversion
+reset in each job phase, in the     c_reset_load,                   reset_*,
+dense step and in the RS inversion  c_reset_bitmap_read,            ml_reset_dense,
+                                    c_reset_structure,              rs_reset_inversion
                                     c_reset_data,
                                     c_reset_commit,
                                     c_reset_record,
                                     c_reset_dense_step,
                                     c_reset_inversion
-SEC-DED correction and detection    c_ce_axi to c_ce_gfinv,     ecc_*, flip1_*,
-in six units                        c_ue_axi to c_ue_gfinv      flip2_*
-uncorrectable state word found in   c_ue_bitmap_phase           flip2_peel_var_late,
-the bitmap phase                                                sched_bitmap_check
-scrubber correction and write-back  c_scrub_write_back          scrub_single
-scrubber skips unwritten words and  c_scrub_during_load         scrub_unwritten
+SEC-DED correction and detection    c_ce_axi to c_ce_gfinv,         ecc_*, flip1_*,
+in six units                        c_ue_axi to c_ue_gfinv          flip2_*
+uncorrectable state word found in   c_ue_bitmap_phase               flip2_peel_var_late,
+the bitmap phase                                                    sched_bitmap_check
+scrubber correction and write-back  c_scrub_write_back              scrub_single
+scrubber skips unwritten words and  c_scrub_during_load             scrub_unwritten
 slots being loaded
-slot lost to the scrubber during a  c_scrub_slot_lost           scrub_double
+slot lost to the scrubber during a  c_scrub_slot_lost               scrub_double
 data phase
-location with one match, no match   c_loc_one, c_loc_none,      check_one_*, check_ee1,
-and more than one match             c_loc_many                  check_ee2,
-                                                                check_two_same,
-                                                                check_two_mixed
-CHECK data phase ended early by a   c_check_early_end,          check_one_stripe,
-failing residual check, without     c_check_early_end_trailers  check_one_*,
-and with trailers                                               check_ee4
-residual check failing at the       c_check_retry_limit         check_located_limit0,
-retry limit                                                     check_two_limit0,
-                                                                check_ee1, check_stats
-ABORT of a CHECK job in its data    c_abort_check_pass,         check_abort_check_pass,
-phase and in location, reset in     c_abort_location,           check_abort_location,
-location                            c_reset_location            check_reset_location
-==================================  ==========================  ====================
+location with one match, no match   c_loc_one, c_loc_none,          check_one_*, check_ee1,
+and more than one match             c_loc_many                      check_ee2,
+                                                                    check_two_same,
+                                                                    check_two_mixed
+CHECK data phase ended early by a   c_check_early_end,              check_one_stripe,
+failing residual check, without     c_check_early_end_trailers      check_one_*,
+and with trailers                                                   check_ee4
+residual check failing at the       c_check_retry_limit             check_located_limit0,
+retry limit                                                         check_two_limit0,
+                                                                    check_ee1, check_stats
+ABORT of a CHECK job in its data    c_abort_check_pass,             check_abort_check_pass,
+phase and in location, reset in     c_abort_location,               check_abort_location,
+location                            c_reset_location                check_reset_location
+RS location with one proportional   c_rs_loc_one,                   rs_check_*
+column, and with none or more than  c_rs_loc_none
+one
+RS residual check failing with s    c_rs_small_residual             rs_check_*
+of 2 or less
+RS CHECK data phase with nothing    c_rs_check_no_erasures          rs_check_*
+erased
+RS CHECK data phase ended early,    c_rs_check_early_end,           rs_check_*
+without and with trailers           c_rs_check_early_end_trailers
+ABORT of an RS location phase       c_rs_abort_location             rs_check_*
+==================================  ==============================  ====================
 
 The CHECK points are sampled on the ports of ``pen_jobq`` (``o_peel_locate``,
 ``i_peel_done``, ``i_peel_loc`` and ``i_sched_res``). A location phase runs
 from ``o_peel_locate`` to ``i_peel_done``, and one stopped by an ABORT, which
-ends with no match, does not count as ``c_loc_none``. An early end is a data phase of a
+ends with no match, does not count as ``c_loc_none``. The RS points use
+``o_gfinv_locate``, ``i_gfinv_done``, ``i_gfinv_loc`` and
+``i_gfinv_res.residual`` in the same way. An early end is a data phase of a
 CHECK job of more than one stripe that ends with ``check_error`` and no CRC
 failure, and it reaches the retry limit when ``attempt`` equals the retry
 limit.

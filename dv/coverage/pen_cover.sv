@@ -91,6 +91,9 @@ module pen_cover
   logic             rs_job;
   logic             check_end;
   logic             loc_done;
+  logic             rs_locating_r;
+  logic             rs_loc_stopped_r;
+  logic             rs_loc_done;
 
   assign ar_fire     = o_arvalid && i_arready;
   assign r_last_fire = i_rvalid && o_rready && i_rlast;
@@ -105,6 +108,7 @@ module pen_cover
   assign check_end   = sched_done && (sched_phase == PH_DATA) && job.flags.check &&
                        u_jobq.i_sched_res.check_error && !u_jobq.i_sched_res.crc_error;
   assign loc_done    = locating_r && u_jobq.i_peel_done;
+  assign rs_loc_done = rs_locating_r && u_jobq.i_gfinv_done;
 
   always_ff @(posedge i_clk) begin
     reset_prev_r <= !i_rst_n;
@@ -125,6 +129,8 @@ module pen_cover
       sq_head_r      <= '0;
       locating_r     <= 1'b0;
       loc_stopped_r  <= 1'b0;
+      rs_locating_r  <= 1'b0;
+      rs_loc_stopped_r <= 1'b0;
       cq_phase_r     <= 1'b1;
       sq_reset_r     <= 1'b0;
       cq_reset_r     <= 1'b0;
@@ -148,6 +154,10 @@ module pen_cover
       else if (u_jobq.i_peel_done) locating_r <= 1'b0;
       if (u_jobq.o_peel_locate) loc_stopped_r <= 1'b0;
       else if (locating_r && datapath_abort) loc_stopped_r <= 1'b1;
+      if (u_jobq.o_gfinv_locate) rs_locating_r <= 1'b1;
+      else if (u_jobq.i_gfinv_done) rs_locating_r <= 1'b0;
+      if (u_jobq.o_gfinv_locate) rs_loc_stopped_r <= 1'b0;
+      else if (rs_locating_r && datapath_abort) rs_loc_stopped_r <= 1'b1;
       sq_head_r  <= jq_stat.sq_head;
       cq_phase_r <= jq_stat.cq_phase;
       sq_reset_r <= cfg.sq_reset;
@@ -269,6 +279,19 @@ module pen_cover
   `PEN_COVER_RUN(c_abort_check_pass, datapath_abort && in_sched_r && (sched_phase == PH_DATA) && job.flags.check)
   `PEN_COVER_RUN(c_abort_location, datapath_abort && locating_r)
   `PEN_COVER(c_reset_location, !i_rst_n && !reset_prev_r && locating_r)
+
+  // CHECK decoding of RS profiles
+  `PEN_COVER_RUN(c_rs_loc_one, rs_loc_done && (u_jobq.i_gfinv_loc.match == LOC_ONE))
+  `PEN_COVER_RUN(c_rs_loc_none,
+                 rs_loc_done && (u_jobq.i_gfinv_loc.match != LOC_ONE) && !u_jobq.i_gfinv_loc.ecc_error &&
+                 !rs_loc_stopped_r && !datapath_abort)
+  `PEN_COVER_RUN(c_rs_small_residual, check_end && rs_job && (u_jobq.i_gfinv_res.residual <= RS_RES_W'(2)))
+  `PEN_COVER_RUN(c_rs_check_no_erasures,
+                 sched_start && (sched_phase == PH_DATA) && rs_job && job.flags.check && (peel_sum.erased == '0))
+  `PEN_COVER_RUN(c_rs_check_early_end, check_end && rs_job && !job.flags.trailers && (job.seg_size > SIZE_W'(256)))
+  `PEN_COVER_RUN(c_rs_check_early_end_trailers,
+                 check_end && rs_job && job.flags.trailers && (job.seg_size > SIZE_W'(256)))
+  `PEN_COVER_RUN(c_rs_abort_location, datapath_abort && rs_locating_r)
 
   // scrubber
   `PEN_COVER_RUN(c_scrub_write_back,
