@@ -207,7 +207,9 @@ bitmap phase and its check pass.
    ``i_peel_sum.residual`` is not 0 never skips, and goes on to step 2
    (section 5.5). An RS CHECK job always starts ``pen_gfinv``, and goes on
    to step 2 when ``i_gfinv_res.ok`` is set and ``i_gfinv_res.residual`` is
-   not 0.
+   not 0. With ``ok`` set and no residual check it follows the rules above,
+   which skip to step 5 a job with nothing erased or a DECODE without
+   RESTORE_PARITY that lost no source segment.
 #. Scratch check: a binary job needs ``erased + rank`` scratch slots, and an
    RS job ``erased`` with TRAILERS or CHECK and none otherwise. A job needing more than
    it has ends with SCRATCH_TOO_SMALL and goes to step 5 with ``failed``.
@@ -1320,18 +1322,24 @@ s = ``i_rs_residual`` and e erased targets.
   chain of ``ceil((e + s) / 4)`` groups, and the target lanes follow the
   rules of section 12.4.
 * After the stores of the stripe, each residual slot is tested in q order by
-  a TEST with ``seg`` q, ``stripe`` s and the stripe's ``beats``. A stripe
-  that no column feeds clears the residual slots with the target slots.
+  a TEST with ``seg`` q, ``stripe`` s and the stripe's ``beats``. With
+  nothing erased there are no stores, and the TESTs follow the fetches. A
+  stripe that no column feeds clears the residual slots with the target
+  slots.
 * The data phase runs with s not 0 even when nothing is erased or no erased
-  segment is written.
+  segment is written. A commit with nothing written sends only its END.
 
 ``i_check_failed`` ends the program as in section 12.7. When the flag rises
-during the TESTs of a stripe, they are finished through the last one.
-Otherwise nothing more of the current stripe is computed. Without TRAILERS
-the program then ends with END. With TRAILERS it goes on to the last stripe
-and makes, for every stripe after the current one, the FETCH of every
-received segment that the program reads, with ``crc`` and no valid lane, and
-no STORE, SLOT or TEST.
+while the program is making the TESTs of a stripe, they are finished through
+the last one. Otherwise nothing more of the current stripe is computed,
+except that a chain already begun is finished, because a chain cannot be cut
+short. Without TRAILERS the program then ends with END. With TRAILERS it goes
+on to the last stripe. Every received segment that the program reads gets
+one FETCH with ``crc``, no valid lane and no chain, for each stripe in which
+it has not yet been read, the current stripe included. No STORE, SLOT or
+TEST is made. The recovery matrix is still read column by column to find the
+segments that the program reads, so the columns are walked at the rate of
+the full program.
 
 The port below is added to ``pen_sched``.
 
