@@ -1015,7 +1015,10 @@ residual checks, numbered q = 0 to s − 1 in increasing row order. Target
 by the same 32 multipliers in the same cycles as the recovery coefficients.
 Every received column then stores ``ceil(r / 4)`` words. ``o_res.residual``
 is s when ``ok`` is set and CHECK is set, and 0 otherwise. With e = 0 the
-transform is the identity and every row is residual.
+transform is the identity and every row is residual. The unused rows are
+numbered after the last column is swept, one row a cycle, so a CHECK job
+costs r cycles more than the same job without CHECK, besides the longer
+columns.
 
 11.2 Location
 -------------

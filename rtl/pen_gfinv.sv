@@ -11,7 +11,7 @@ module pen_gfinv
 
     // job control
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the shape and profile of the job are read
+    // Only the shape, profile and CHECK flag of the job are read
     input  job_t       i_job,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic       i_abort,
@@ -60,6 +60,8 @@ module pen_gfinv
   logic         [               EDGE_W-1:0]               half;
   logic         [             RS_COL_W-1:0]               last_seg;
   logic         [                ROW_W-1:0]               last_tgt;
+  logic                                                   check;
+  logic         [            ERA_CNT_W-1:0]               targets;
   logic         [                      3:0]               groups;
 
   // sequencing
@@ -73,6 +75,7 @@ module pen_gfinv
   logic                                                   ok_r;
   logic                                                   ok_nxt;
   logic                                                   ecc_r;
+  logic         [             RS_RES_W-1:0]               residual_r;
 
   // variable walk
   logic                                                   var_req_valid_r;
@@ -111,7 +114,7 @@ module pen_gfinv
   // elimination
   mat_row_t     [             RS_R_MAX-1:0]               mat_r;
   logic         [             RS_R_MAX-1:0]               used_r;
-  logic         [             RS_R_MAX-1:0][   ROW_W-1:0] pivot_r;
+  logic         [             RS_R_MAX-1:0][   ROW_W-1:0] tgt_row_r;
   logic         [                ROW_W-1:0]               col_r;
   logic                                                   found_r;
   logic         [                ROW_W-1:0]               cand_r;
@@ -136,6 +139,11 @@ module pen_gfinv
   logic                                                   sweep_write;
   logic                                                   sweep_found;
   logic                                                   sweep_end;
+
+  // residual check numbering
+  logic         [                ROW_W-1:0]               rk_row_r;
+  logic         [                  ROW_W:0]               rk_tgt_r;
+  logic                                                   rank_end;
 
   // recovery matrix columns
   logic                                                   b1_valid_r;
@@ -172,7 +180,11 @@ module pen_gfinv
   assign half      = EDGE_W'((i_job.n + 1'b1) >> 1);
   assign last_seg  = RS_COL_W'(i_job.n - 1'b1);
   assign last_tgt  = ROW_W'(era_cnt_r - 1'b1);
-  assign groups    = 4'((era_cnt_r + ERA_CNT_W'(LANES - 1)) >> $clog2(LANES));
+  assign check     = i_job.flags.check;
+
+  // With CHECK the residual checks follow the erased targets in every column
+  assign targets   = check ? ERA_CNT_W'(rows) : era_cnt_r;
+  assign groups    = 4'((targets + ERA_CNT_W'(LANES - 1)) >> $clog2(LANES));
 
   // ==========================================================================
   // Sequencing
@@ -181,6 +193,7 @@ module pen_gfinv
   assign stop      = err_r || abort_r;
   assign walk_end  = (CNT_W'(wk_rsp_r) == i_job.n);
   assign sweep_end = sw_issued_r && !s1_live_r;
+  assign rank_end  = (rk_row_r == last_row);
   assign build_end = is_done_r && tag_empty && !b1_valid_r && (out_left_r == '0);
 
   always_comb begin
@@ -202,6 +215,8 @@ module pen_gfinv
           if (CNT_W'(era_cnt_r) > rows) begin
             state_nxt = GI_IDLE;
             done_nxt  = 1'b1;
+          end else if ((era_cnt_r == '0) && check) begin
+            state_nxt = GI_RANK;
           end else if (era_cnt_r == '0) begin
             state_nxt = GI_IDLE;
             done_nxt  = 1'b1;
@@ -235,8 +250,18 @@ module pen_gfinv
       GI_SWEEP: begin
         if (stop) begin
           state_nxt = GI_DRAIN;
+        end else if (sweep_end && (col_r != last_tgt)) begin
+          state_nxt = GI_PREP;
         end else if (sweep_end) begin
-          state_nxt = (col_r == last_tgt) ? GI_BUILD : GI_PREP;
+          state_nxt = check ? GI_RANK : GI_BUILD;
+        end
+      end
+
+      GI_RANK: begin
+        if (stop) begin
+          state_nxt = GI_DRAIN;
+        end else if (rank_end) begin
+          state_nxt = GI_BUILD;
         end
       end
 
@@ -265,20 +290,22 @@ module pen_gfinv
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= GI_IDLE;
-      err_r   <= 1'b0;
-      abort_r <= 1'b0;
-      done_r  <= 1'b0;
-      ok_r    <= 1'b0;
-      ecc_r   <= 1'b0;
+      state_r    <= GI_IDLE;
+      err_r      <= 1'b0;
+      abort_r    <= 1'b0;
+      done_r     <= 1'b0;
+      ok_r       <= 1'b0;
+      ecc_r      <= 1'b0;
+      residual_r <= '0;
     end else begin
       state_r <= state_nxt;
       done_r  <= done_nxt;
       ok_r    <= ok_nxt;
       if (i_start) begin
-        err_r   <= 1'b0;
-        abort_r <= 1'b0;
-        ecc_r   <= 1'b0;
+        err_r      <= 1'b0;
+        abort_r    <= 1'b0;
+        ecc_r      <= 1'b0;
+        residual_r <= '0;
       end else begin
         if ((var_take && i_var_rsp_ecc) || (i_tab_rsp_valid && i_tab_rsp.ecc_error)) begin
           err_r <= 1'b1;
@@ -289,6 +316,9 @@ module pen_gfinv
         if (done_nxt) begin
           ecc_r <= err_r;
         end
+        if (done_nxt && ok_nxt && check) begin
+          residual_r <= RS_RES_W'(rows - CNT_W'(era_cnt_r));
+        end
       end
     end
   end
@@ -296,7 +326,7 @@ module pen_gfinv
   // Handshake outputs are held low in reset
   assign o_done = done_r && i_rst_n;
   assign o_res.ok = ok_r;
-  assign o_res.residual = '0;
+  assign o_res.residual = residual_r;
   assign o_res.ecc_error = ecc_r;
 
   // ==========================================================================
@@ -399,7 +429,8 @@ module pen_gfinv
         tab_req_valid_r <= 1'b0;
       end
 
-      if ((state_r == GI_WALK) || ((state_r == GI_SWEEP) && (state_nxt == GI_BUILD))) begin
+      if ((state_r == GI_WALK) || (state_r == GI_RANK)
+          || ((state_r == GI_SWEEP) && (state_nxt == GI_BUILD))) begin
         is_row_r  <= '0;
         is_tgt_r  <= '0;
         is_seg_r  <= '0;
@@ -575,8 +606,11 @@ module pen_gfinv
       prep_inv_r <= GF_INV[prep_elem_r];
     end
     if (prep_write) begin
-      piv_row_r      <= prep_scaled;
-      pivot_r[col_r] <= cand_r;
+      piv_row_r        <= prep_scaled;
+      tgt_row_r[col_r] <= cand_r;
+    end
+    if ((state_r == GI_RANK) && !used_r[rk_row_r]) begin
+      tgt_row_r[rk_tgt_r[ROW_W-1:0]] <= rk_row_r;
     end
     if ((state_r == GI_SWEEP) && !sw_issued_r) begin
       s1_row_r    <= mat_r[sw_row_r];
@@ -585,16 +619,37 @@ module pen_gfinv
   end
 
   // ==========================================================================
+  // Residual check numbering
+  // ==========================================================================
+
+  // Unused rows, in increasing order, become targets e and up. The row of
+  // each target is written with the datapath registers above.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rk_row_r <= '0;
+      rk_tgt_r <= '0;
+    end else if (state_r != GI_RANK) begin
+      rk_row_r <= '0;
+      rk_tgt_r <= (ROW_W + 1)'(era_cnt_r);
+    end else begin
+      rk_row_r <= rk_row_r + 1'b1;
+      if (!used_r[rk_row_r]) begin
+        rk_tgt_r <= rk_tgt_r + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Recovery matrix columns
   // ==========================================================================
 
-  // Column i of the transform, then the rows of the pivots in target order
+  // Column i of the transform, then the rows of the targets in order
   always_comb begin
     for (int row = 0; row < RS_R_MAX; row++) begin
       transform_col[row] = mat_r[row][MAT_COL_W'(XCOL0)+MAT_COL_W'(tag_head.row)];
     end
     for (int tgt = 0; tgt < RS_R_MAX; tgt++) begin
-      xcol[tgt] = (ERA_CNT_W'(tgt) < era_cnt_r) ? transform_col[pivot_r[tgt]] : '0;
+      xcol[tgt] = (ERA_CNT_W'(tgt) < targets) ? transform_col[tgt_row_r[tgt]] : '0;
     end
   end
 
@@ -705,8 +760,28 @@ module pen_gfinv
 
   a_erased_within_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r inside {GI_LOAD, GI_PREP, GI_SWEEP, GI_BUILD}
-    |-> (era_cnt_r != '0) && (CNT_W'(era_cnt_r) <= rows) && (rows <= CNT_W'(RS_R_MAX)));
+    state_r inside {GI_LOAD, GI_PREP, GI_SWEEP, GI_RANK, GI_BUILD}
+    |-> (CNT_W'(era_cnt_r) <= rows) && (rows <= CNT_W'(RS_R_MAX)));
+
+  a_erased_without_check :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r inside {GI_LOAD, GI_PREP, GI_SWEEP, GI_BUILD} && !check |-> era_cnt_r != '0);
+
+  a_rank_with_check :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == GI_RANK |-> check);
+
+  // every pivot is used, so the unused rows fill exactly the targets after e
+  a_rank_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == GI_RANK) && rank_end && !stop
+    |-> CNT_W'(rk_tgt_r) + CNT_W'(!used_r[rk_row_r]) == rows);
+
+  a_rank_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == GI_RANK) && !used_r[rk_row_r] |-> rk_tgt_r < (ROW_W + 1)'(RS_R_MAX));
+
+  a_residual_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (residual_r != '0) |-> ok_r);
 
   a_load_tags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -28,14 +28,16 @@ package pen_gfinv_pkg;
   // Types
   // ==========================================================================
 
-  typedef enum logic [2:0] {
-    GI_IDLE  = 3'd0,
-    GI_WALK  = 3'd1,  // variable state reads
-    GI_LOAD  = 3'd2,  // table entries of the erased columns
-    GI_PREP  = 3'd3,  // pivot row read, inverse and scaling
-    GI_SWEEP = 3'd4,  // row updates against the pivot row
-    GI_BUILD = 3'd5,  // recovery matrix columns
-    GI_DRAIN = 3'd6   // error or abort, waiting for reads in flight
+  typedef enum logic [3:0] {
+    GI_IDLE   = 4'd0,
+    GI_WALK   = 4'd1,  // variable state reads
+    GI_LOAD   = 4'd2,  // table entries of the erased columns
+    GI_PREP   = 4'd3,  // pivot row read, inverse and scaling
+    GI_SWEEP  = 4'd4,  // row updates against the pivot row
+    GI_RANK   = 4'd5,  // unused rows numbered as residual checks
+    GI_BUILD  = 4'd6,  // recovery matrix columns
+    GI_DRAIN  = 4'd7,  // error or abort, waiting for reads in flight
+    GI_LOCATE = 4'd8   // location phase
   } gfinv_state_e;
 
   typedef logic [MAT_COLS-1:0][GF_W-1:0] mat_row_t;

@@ -28,6 +28,83 @@ std::string g_cases = "dv/tests/cases";
 std::string g_out = "build/gfinv";
 
 // ============================================================================
+// GF(2^8) elimination of the testbench
+// ============================================================================
+
+// Log and antilog tables over x^8 + x^4 + x^3 + x^2 + 1
+struct Field {
+  uint8_t exp[512];
+  int log[256];
+  Field() {
+    int x = 1;
+    for (int i = 0; i < 255; ++i) {
+      exp[i] = exp[i + 255] = static_cast<uint8_t>(x);
+      log[x] = i;
+      x <<= 1;
+      if (x & 0x100) x ^= 0x11d;
+    }
+    exp[510] = exp[511] = 0;
+    log[0] = -1;
+  }
+  uint8_t mul(uint8_t a, uint8_t b) const { return (a && b) ? exp[log[a] + log[b]] : 0; }
+  uint8_t inv(uint8_t a) const { return exp[(255 - log[a]) % 255]; }
+};
+
+const Field gf;
+
+// Gauss-Jordan over all r rows with the first unused non-zero row as pivot.
+// Row t of coef is target t: erased targets, then the residual checks, each
+// over all n segments.
+struct Solution {
+  bool ok = false;
+  uint32_t e = 0;
+  uint32_t s = 0;
+  std::vector<uint32_t> erased;
+  std::vector<uint32_t> received;
+  std::vector<std::vector<uint8_t>> coef;
+};
+
+Solution solve(const pen::Code &code, const std::vector<uint8_t> &erased) {
+  Solution sol;
+  uint32_t r = code.n - code.k;
+  for (uint32_t j = 0; j < code.n; ++j) (erased[j] ? sol.erased : sol.received).push_back(j);
+  sol.e = sol.erased.size();
+  if (sol.e > r) return sol;
+  std::vector<std::vector<uint8_t>> a(r, std::vector<uint8_t>(sol.e)), x(r, std::vector<uint8_t>(r, 0));
+  for (uint32_t i = 0; i < r; ++i) {
+    x[i][i] = 1;
+    for (uint32_t t = 0; t < sol.e; ++t) a[i][t] = code.h[i][sol.erased[t]];
+  }
+  std::vector<bool> used(r, false);
+  std::vector<uint32_t> rows;
+  for (uint32_t c = 0; c < sol.e; ++c) {
+    uint32_t p = 0;
+    while (p < r && (used[p] || !a[p][c])) ++p;
+    if (p == r) return sol;
+    uint8_t scale = gf.inv(a[p][c]);
+    for (auto &v : a[p]) v = gf.mul(v, scale);
+    for (auto &v : x[p]) v = gf.mul(v, scale);
+    for (uint32_t i = 0; i < r; ++i) {
+      uint8_t f = a[i][c];
+      if (i == p || !f) continue;
+      for (uint32_t t = 0; t < sol.e; ++t) a[i][t] ^= gf.mul(f, a[p][t]);
+      for (uint32_t t = 0; t < r; ++t) x[i][t] ^= gf.mul(f, x[p][t]);
+    }
+    used[p] = true;
+    rows.push_back(p);
+  }
+  for (uint32_t i = 0; i < r; ++i)
+    if (!used[i]) rows.push_back(i);
+  sol.ok = true;
+  sol.s = r - sol.e;
+  sol.coef.assign(r, std::vector<uint8_t>(code.n, 0));
+  for (uint32_t t = 0; t < r; ++t)
+    for (uint32_t j = 0; j < code.n; ++j)
+      for (uint32_t i = 0; i < r; ++i) sol.coef[t][j] ^= gf.mul(x[rows[t]][i], code.h[i][j]);
+  return sol;
+}
+
+// ============================================================================
 // Ports and jobs
 // ============================================================================
 
@@ -45,6 +122,7 @@ struct Job {
   std::string code_name;
   std::vector<uint8_t> erased;
   int profile = 0;
+  bool check = false;
   int var_ecc_at = -1;   // variable state response flagged uncorrectable
   int tab_ecc_at = -1;   // table response flagged uncorrectable
   int reset_after = -1;  // cycles after the start at which reset is applied
@@ -128,6 +206,7 @@ class Bench {
     top_->i_k = code.k;
     top_->i_profile = job.profile;
     top_->i_seq = seq_;
+    top_->i_check = job.check;
     top_->i_abort = abort;
     top_->i_var_req_ready = pct() < job.knobs.var_ready_pct;
     top_->i_tab_req_ready = pct() < job.knobs.tab_ready_pct;
@@ -196,6 +275,7 @@ class Bench {
       top_->i_k = job.code->k;
       top_->i_profile = job.profile;
       top_->i_seq = seq_;
+      top_->i_check = job.check;
       if (i == 0) {
         top_->i_m_req_valid = 1;
         top_->i_m_column = column;
@@ -277,6 +357,7 @@ bool Bench::run(const Job &job, std::ofstream &dump) {
   top_->i_k = code.k;
   top_->i_profile = job.profile;
   top_->i_seq = seq_;
+  top_->i_check = job.check;
   top_->i_start = 1;
   top_->i_clk = 0;
   top_->eval();
@@ -318,10 +399,28 @@ bool Bench::run(const Job &job, std::ofstream &dump) {
     check_matrix = ok && model.determined;
   }
 
+  // residual count and the testbench's own solution
+  Solution sol = solve(code, job.erased);
+  uint32_t rows = code.n - code.k;
+  uint32_t residual = top_->o_residual;
+  uint32_t want_residual = (ok && job.check) ? sol.s : 0;
+  if (residual != want_residual)
+    fail("residual " + std::to_string(residual) + ", expected " + std::to_string(want_residual));
+  if (!injected && !aborted && sol.ok != model.determined) fail("testbench solution and model disagree on ok");
+  if (sol.ok) {
+    for (uint32_t t = 0; t < rows; ++t)
+      for (uint32_t j : sol.erased)
+        if (sol.coef[t][j] != (t < sol.e && j == sol.erased[t])) fail("testbench solution is not reduced");
+    for (uint32_t t = 0; t < e && t < sol.e; ++t)
+      for (size_t r = 0; r < model.received.size(); ++r)
+        if (sol.coef[t][model.received[r]] != model.recovery[t][r]) fail("testbench recovery differs from the model");
+  }
+
   // recovery matrix against the model, lanes past e read as zero
   std::vector<std::vector<uint8_t>> m(e, std::vector<uint8_t>(model.received.size(), 0));
   if (check_matrix) {
-    uint32_t groups = (e + LANES - 1) / LANES;
+    uint32_t targets = job.check ? rows : e;
+    uint32_t groups = (targets + LANES - 1) / LANES;
     int mismatches = 0;
     for (size_t r = 0; r < model.received.size(); ++r) {
       for (uint32_t g = 0; g < groups; ++g) {
@@ -332,7 +431,7 @@ bool Bench::run(const Job &job, std::ofstream &dump) {
         for (int l = 0; l < LANES; ++l) {
           uint32_t t = g * LANES + l;
           uint8_t got = (word >> (8 * l)) & 0xff;
-          uint8_t want = t < e ? model.recovery[t][r] : 0;
+          uint8_t want = t < targets ? sol.coef[t][model.received[r]] : 0;
           if (t < e) m[t][r] = got;
           if (got != want && mismatches++ < 4)
             fail("M[" + std::to_string(t) + "][" + std::to_string(model.received[r]) + "] = " +
@@ -399,8 +498,8 @@ bool Bench::run(const Job &job, std::ofstream &dump) {
                 static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(table_reads_));
   }
   if (reset_fault_) fail("a port was active during reset");
-  std::printf("%-36s %s e=%u ok=%d cycles=%llu\n", job.name.c_str(), failures_ ? "FAIL" : "pass", e, ok,
-              static_cast<unsigned long long>(cycles));
+  std::printf("%-36s %s e=%u ok=%d s=%u cycles=%llu\n", job.name.c_str(), failures_ ? "FAIL" : "pass", e, ok,
+              residual, static_cast<unsigned long long>(cycles));
   return failures_ == 0;
 }
 
@@ -559,6 +658,59 @@ int main(int argc, char **argv) {
     const pen::Code &code = codes[name];
     uint32_t e = r(1, code.n - code.k + 1);
     tally(bench.run(job_for("random_" + std::to_string(i), name, pick(rng, code.n, 0, code.n, e)), dump));
+  }
+
+  // residual checks: no erasure, small and large s, s = 0, past capacity
+  for (const char *name : names) {
+    const pen::Code &code = codes[name];
+    uint32_t rows = code.n - code.k;
+    std::vector<uint32_t> counts = {0, 1, rows / 2, rows - 3, rows - 2, rows - 1, rows, rows + 1};
+    for (uint32_t e : counts) {
+      if (e > rows + 1 || (e == rows - 3 && rows < 3)) continue;
+      Job job = job_for(std::string(name) + "_check_e" + std::to_string(e), name, pick(rng, code.n, 0, code.n, e));
+      job.check = true;
+      tally(bench.run(job, dump));
+    }
+    Job job = job_for(std::string(name) + "_check_parity", name, pick(rng, code.n, code.k, code.n, r(1, rows)));
+    job.check = true;
+    tally(bench.run(job, dump));
+  }
+
+  // residual checks of a systematic table whose first rows are singular
+  {
+    std::vector<uint8_t> erased(255, 0);
+    erased[0] = erased[230] = 1;
+    Job job = job_for("check_dr7_sys_0_230", "rs_255_223_sys", erased);
+    job.check = true;
+    tally(bench.run(job, dump));
+  }
+
+  // abort and reset in each stretch of a CHECK structure phase
+  for (int after : {30, 300, 1200, 3000}) {
+    Job job = job_for("check_abort_" + std::to_string(after), "rs_64_56_root", pick(rng, 64, 0, 64, r(0, 5)));
+    job.check = true;
+    job.abort_after = after;
+    tally(bench.run(job, dump));
+  }
+  for (int after : {50, 400, 2000}) {
+    Job job = job_for("check_reset_" + std::to_string(after), "rs_64_56_sys", pick(rng, 64, 0, 64, r(0, 5)));
+    job.check = true;
+    job.knobs = Knobs();
+    job.reset_after = after;
+    bool ok = bench.run(job, dump);
+    Job next = job_for("check_after_reset_" + std::to_string(after), "rs_15_11_root", pick(rng, 15, 0, 15, r(0, 3)));
+    next.check = true;
+    tally(bench.run(next, dump) && ok);
+  }
+
+  // random CHECK jobs between plain ones
+  for (int i = 0; i < 24; ++i) {
+    const char *name = names[r(0, 7)];
+    const pen::Code &code = codes[name];
+    Job job = job_for("check_random_" + std::to_string(i), name,
+                      pick(rng, code.n, 0, code.n, r(0, code.n - code.k + 1)));
+    job.check = i % 3 != 2;
+    tally(bench.run(job, dump));
   }
 
   bench.write_coverage();

@@ -9,15 +9,17 @@ module tb_gfinv
     input logic i_rst_n,
 
     // job
-    input  logic [ CNT_W-1:0] i_n,
-    input  logic [ CNT_W-1:0] i_k,
-    input  logic [PROF_W-1:0] i_profile,
-    input  logic [ SEQ_W-1:0] i_seq,
-    input  logic              i_abort,
-    input  logic              i_start,
-    output logic              o_done,
-    output logic              o_ok,
-    output logic              o_ecc_error,
+    input  logic [   CNT_W-1:0] i_n,
+    input  logic [   CNT_W-1:0] i_k,
+    input  logic [  PROF_W-1:0] i_profile,
+    input  logic [   SEQ_W-1:0] i_seq,
+    input  logic                i_check,
+    input  logic                i_abort,
+    input  logic                i_start,
+    output logic                o_done,
+    output logic                o_ok,
+    output logic [RS_RES_W-1:0] o_residual,
+    output logic                o_ecc_error,
 
     // variable state reads
     output logic             o_var_req_valid,
@@ -67,6 +69,7 @@ module tb_gfinv
     job.erasure_addr = {i_seq, 24'h0};
     job.scratch_base = {8'h00, i_seq, i_seq};
     job.kind         = KIND_RS;
+    job.flags.check  = i_check;
     job.n            = i_n;
     job.k            = i_k;
     job.m            = i_n - i_k;
@@ -110,6 +113,7 @@ module tb_gfinv
   );
 
   assign o_ok         = res.ok;
+  assign o_residual   = res.residual;
   assign o_ecc_error  = res.ecc_error;
   assign o_tab_slot   = tab_req.slot;
   assign o_tab_offset = tab_req.offset;
