@@ -19,6 +19,13 @@ module pen_gfinv
     output logic       o_done,
     output gfinv_res_t o_res,
 
+    // location
+    input  logic                 i_locate,
+    output loc_res_t             o_loc,
+    input  gf_syn_t              i_syn,
+    output logic                 o_mark_valid,
+    output logic     [IDX_W-1:0] o_mark_seg,
+
     // variable state reads
     output logic                o_var_req_valid,
     output logic    [IDX_W-1:0] o_var_req,
@@ -162,8 +169,17 @@ module pen_gfinv
   logic         [                      3:0]               out_left_r;
   logic                                                   build_end;
 
+  // location
+  logic                                                   loc_busy;
+  logic                                                   loc_done;
+  logic         [             RS_COL_W-1:0]               loc_scan_seg;
+  logic                                                   loc_re;
+  gfm_req_t                                               loc_req;
+
   // recovery matrix RAM
   logic                                                   m_we;
+  logic                                                   m_re;
+  gfm_req_t                                               m_req;
   logic         [             M_ADDR_W-1:0]               m_waddr;
   logic         [           LANES*GF_W-1:0]               m_wdata;
   logic                                                   m_rvalid;
@@ -205,6 +221,15 @@ module pen_gfinv
         if (i_start) begin
           state_nxt = GI_WALK;
           ok_nxt    = 1'b0;
+        end else if (i_locate) begin
+          state_nxt = GI_LOCATE;
+        end
+      end
+
+      // the result and the done pulse come from the location pipeline
+      GI_LOCATE: begin
+        if (loc_done) begin
+          state_nxt = GI_IDLE;
         end
       end
 
@@ -310,7 +335,7 @@ module pen_gfinv
         if ((var_take && i_var_rsp_ecc) || (i_tab_rsp_valid && i_tab_rsp.ecc_error)) begin
           err_r <= 1'b1;
         end
-        if (i_abort && (state_r != GI_IDLE)) begin
+        if (i_abort && (state_r != GI_IDLE) && (state_r != GI_LOCATE)) begin
           abort_r <= 1'b1;
         end
         if (done_nxt) begin
@@ -324,7 +349,7 @@ module pen_gfinv
   end
 
   // Handshake outputs are held low in reset
-  assign o_done = done_r && i_rst_n;
+  assign o_done = (done_r || loc_done) && i_rst_n;
   assign o_res.ok = ok_r;
   assign o_res.residual = residual_r;
   assign o_res.ecc_error = ecc_r;
@@ -696,8 +721,40 @@ module pen_gfinv
   end
 
   // ==========================================================================
+  // Location
+  // ==========================================================================
+
+  pen_gfinv_locate u_locate (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_abort      (i_abort),
+      .i_start      (i_locate),
+      .i_clear      (i_start),
+      .o_busy       (loc_busy),
+      .o_done       (loc_done),
+      .o_loc        (o_loc),
+      .i_n          (i_job.n),
+      .i_erased     (RS_RES_W'(era_cnt_r)),
+      .i_rows       (RS_RES_W'(rows)),
+      .i_syn        (i_syn),
+      .o_scan_seg   (loc_scan_seg),
+      .i_scan_erased(erased_r[loc_scan_seg]),
+      .o_m_re       (loc_re),
+      .o_m_req      (loc_req),
+      .i_m_rvalid   (m_rvalid),
+      .i_m_rdata    (m_rdata),
+      .i_m_ue       (m_ue),
+      .o_mark_valid (o_mark_valid),
+      .o_mark_seg   (o_mark_seg)
+  );
+
+  // ==========================================================================
   // Recovery matrix RAM
   // ==========================================================================
+
+  // The data phase does not read the RAM while a location phase runs
+  assign m_re    = loc_busy ? loc_re : (i_m_req_valid && i_rst_n);
+  assign m_req   = loc_busy ? loc_req : i_m_req;
 
   assign m_we    = (out_left_r != '0) && !stop;
   assign m_waddr = {out_seg_r, out_grp_r};
@@ -712,15 +769,15 @@ module pen_gfinv
       .i_we    (m_we),
       .i_waddr (m_waddr),
       .i_wdata (m_wdata),
-      .i_re    (i_m_req_valid && i_rst_n),
-      .i_raddr ({i_m_req.column, i_m_req.group}),
+      .i_re    (m_re),
+      .i_raddr ({m_req.column, m_req.group}),
       .o_rvalid(m_rvalid),
       .o_rdata (m_rdata),
       .o_ce    (m_ce),
       .o_ue    (m_ue)
   );
 
-  assign o_m_rsp_valid     = m_rvalid && i_rst_n;
+  assign o_m_rsp_valid     = m_rvalid && !loc_busy && i_rst_n;
   assign o_m_rsp.coef      = m_rdata;
   assign o_m_rsp.ecc_error = m_ue;
   assign o_ecc_ce          = ECC_CNT_W'(m_ce);
@@ -741,6 +798,47 @@ module pen_gfinv
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+
+  a_locate_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_locate |-> (state_r == GI_IDLE) && !i_start);
+
+  // location follows a CHECK structure phase with at least three residual checks
+  a_locate_residual :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_locate |-> ok_r && (residual_r >= RS_RES_W'(3)));
+
+  a_locate_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) loc_busy |-> state_r == GI_LOCATE);
+
+  a_m_read_conflict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_m_req_valid && loc_busy));
+
+  a_no_write_in_location :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) loc_busy |-> !m_we);
+
+  a_done_sources :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(done_r && loc_done));
+
+  // one located segment a phase, at least a cycle ahead of its done
+  a_mark_before_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mark_valid |-> !o_done ##1 o_done);
+
+  logic mark_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_locate || i_start) begin
+      mark_seen_r <= 1'b0;
+    end else if (o_mark_valid) begin
+      mark_seen_r <= 1'b1;
+    end
+  end
+
+  a_mark_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mark_valid |-> !mark_seen_r);
+
+  a_mark_in_location :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mark_valid |-> state_r == GI_LOCATE);
 
   a_var_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) var_hold |=> o_var_req_valid && $stable(

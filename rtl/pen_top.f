@@ -43,6 +43,7 @@ pen_sched_walk.sv
 pen_sched_gen.sv
 pen_sched_rs.sv
 pen_sched.sv
+pen_gfinv_locate.sv
 pen_gfinv.sv
 pen_xeng_crc128.sv
 pen_xeng_claim.sv

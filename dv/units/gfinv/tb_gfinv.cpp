@@ -23,6 +23,14 @@ namespace {
 constexpr int LANES = 4;
 constexpr int CODEWORD_BITS = 39;  // 32 data bits and 7 check bits
 constexpr uint64_t WATCHDOG = 200000;
+constexpr uint64_t LOC_WATCHDOG = 20000;
+
+// syndromes of a location phase
+enum { LOC_OFF, LOC_SYN_ONE, LOC_SYN_TWO, LOC_SYN_ZERO };
+
+// results of a location phase, as loc_match_e
+enum { MATCH_NONE, MATCH_ONE, MATCH_MANY };
+const char *match_name(int match) { return match == MATCH_ONE ? "ONE" : match == MATCH_MANY ? "MANY" : "NONE"; }
 
 std::string g_cases = "dv/tests/cases";
 std::string g_out = "build/gfinv";
@@ -129,7 +137,18 @@ struct Job {
   int abort_after = -1;  // cycles after the start at which the abort rises
   int m_flips = 0;       // bits flipped in one recovery matrix word after done
   bool measure = false;
+  bool readback = true;     // recovery matrix read back before the location
+  bool galois = true;       // solutions checked by galois, for tables of case files
   Knobs knobs;
+
+  // location after the structure phase
+  int locate = LOC_OFF;
+  bool syn_junk = false;    // bytes at and above s are not zero
+  int wrong_seg = -1;       // column of a one-column syndrome, random when negative
+  int loc_abort_after = -1;
+  int loc_reset_after = -1;
+  int loc_flips = 0;        // bits flipped in one residual word before the phase
+  bool loc_measure = false;
 };
 
 struct Pending {
@@ -171,6 +190,7 @@ class Bench {
   }
 
   bool run(const Job &job, std::ofstream &dump);
+  void locate(const Job &job, const Solution &sol);
 
   void write_coverage() {
 #if VM_COVERAGE
@@ -196,6 +216,23 @@ class Bench {
     top_->i_m_req_valid = 0;
     top_->i_m_column = 0;
     top_->i_m_group = 0;
+    top_->i_locate = 0;
+  }
+
+  void set_syn(const std::vector<uint8_t> &syn) {
+    for (int w = 0; w < 8; ++w) {
+      uint32_t word = 0;
+      for (int b = 0; b < 4; ++b) word |= uint32_t(syn[4 * w + b]) << (8 * b);
+      top_->i_syn[w] = word;
+    }
+  }
+
+  void job_inputs(const Job &job) {
+    top_->i_n = job.code->n;
+    top_->i_k = job.code->k;
+    top_->i_profile = job.profile;
+    top_->i_seq = seq_;
+    top_->i_check = job.check;
   }
 
   // One clock: inputs from the models, outputs sampled before the edge
@@ -316,6 +353,7 @@ class Bench {
   int failures_ = 0;
   bool done_seen_ = false;
   bool reset_fault_ = false;
+  bool loc_reset_ = false;
   std::map<std::string, Codeword> codewords_;
 
  public:
@@ -396,7 +434,7 @@ bool Bench::run(const Job &job, std::ofstream &dump) {
     if (ecc) fail("ECC error without an injected one");
     if (ok != model.determined)
       fail(std::string("ok is ") + (ok ? "set" : "clear") + ", model " + (model.determined ? "determined" : "not"));
-    check_matrix = ok && model.determined;
+    check_matrix = ok && model.determined && job.readback;
   }
 
   // residual count and the testbench's own solution
@@ -470,7 +508,7 @@ bool Bench::run(const Job &job, std::ofstream &dump) {
   }
 
   // solutions for the galois check: the unit's matrix applied to codewords
-  if (!injected && !aborted && e > 0) {
+  if (!injected && !aborted && e > 0 && job.galois) {
     const Codeword &cw = codeword(job);
     dump << "case " << job.code_name << ".code " << code.n << " " << code.k << "\nerased";
     for (uint32_t v : model.erased) dump << " " << v;
@@ -493,6 +531,17 @@ bool Bench::run(const Job &job, std::ofstream &dump) {
     dump << "end\n";
   }
 
+  if (job.locate != LOC_OFF) {
+    if (injected || aborted || !ok || sol.s < 3)
+      fail("location case without ok and three residual checks");
+    else
+      locate(job, sol);
+    if (loc_reset_) {
+      loc_reset_ = false;
+      return failures_ == 0 && !reset_fault_;
+    }
+  }
+
   if (job.measure) {
     std::printf("MEASURE gfinv_%u_%u_e%u cycles=%llu table_reads=%llu (make test-gfinv)\n", code.n, code.k, e,
                 static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(table_reads_));
@@ -501,6 +550,169 @@ bool Bench::run(const Job &job, std::ofstream &dump) {
   std::printf("%-36s %s e=%u ok=%d s=%u cycles=%llu\n", job.name.c_str(), failures_ ? "FAIL" : "pass", e, ok,
               residual, static_cast<unsigned long long>(cycles));
   return failures_ == 0;
+}
+
+// ============================================================================
+// Location
+// ============================================================================
+
+void Bench::locate(const Job &job, const Solution &sol) {
+  const pen::Code &code = *job.code;
+  uint32_t e = sol.e, s = sol.s, rows = code.n - code.k;
+  auto pick_index = [&](size_t size) { return std::uniform_int_distribution<size_t>(0, size - 1)(rng_); };
+
+  // syndrome: one or two received columns with random multiples
+  std::vector<uint8_t> syn(32, 0);
+  std::vector<uint32_t> wrong;
+  int columns = job.locate == LOC_SYN_ONE ? 1 : job.locate == LOC_SYN_TWO ? 2 : 0;
+  while (int(wrong.size()) < columns) {
+    uint32_t j = sol.received[pick_index(sol.received.size())];
+    if (job.wrong_seg >= 0) j = uint32_t(job.wrong_seg);
+    if (std::find(wrong.begin(), wrong.end(), j) != wrong.end()) continue;
+    wrong.push_back(j);
+    uint8_t y = static_cast<uint8_t>(std::uniform_int_distribution<int>(1, 255)(rng_));
+    for (uint32_t q = 0; q < s; ++q) syn[q] ^= gf.mul(y, sol.coef[e + q][j]);
+  }
+  if (job.syn_junk)
+    for (uint32_t q = s; q < 32; ++q) syn[q] = static_cast<uint8_t>(rng_() | 1);
+
+  // expected result: columns proportional to the syndrome
+  int anchor = -1;
+  for (uint32_t q = 0; q < s && anchor < 0; ++q)
+    if (syn[q]) anchor = q;
+  int matches = 0;
+  uint32_t located = 0;
+  for (uint32_t j : sol.received) {
+    if (anchor < 0) break;
+    uint8_t ha = sol.coef[e + anchor][j];
+    bool match = ha != 0;
+    for (uint32_t q = 0; q < s && match; ++q)
+      match = gf.mul(syn[q], ha) == gf.mul(syn[anchor], sol.coef[e + q][j]);
+    if (match && matches++ == 0) located = j;
+  }
+  int want = matches == 0 ? MATCH_NONE : matches == 1 ? MATCH_ONE : MATCH_MANY;
+  if (job.locate == LOC_SYN_ONE && (want != MATCH_ONE || located != wrong[0]) && matches < 2)
+    fail("testbench finds no single match for a one-column syndrome");
+
+  // flipped bits in a residual word of the located column, or of any received one
+  int array = -1, first_bit = 0, second_bit = 0;
+  uint32_t flip_addr = 0;
+  if (job.loc_flips) {
+    array = pen_ram_find("u_m_ram");
+    if (array < 0) {
+      fail("recovery matrix RAM not registered");
+    } else {
+      uint32_t j = (job.loc_flips == 1 && want == MATCH_ONE) ? located : sol.received[pick_index(sol.received.size())];
+      uint32_t lo = e / LANES, hi = (rows - 1) / LANES;
+      flip_addr = 8 * j + lo + uint32_t(pick_index(hi - lo + 1));
+      first_bit = int(pick_index(CODEWORD_BITS));
+      second_bit = (first_bit + 1 + int(pick_index(CODEWORD_BITS - 1))) % CODEWORD_BITS;
+      pen_ram_flip(array, flip_addr, first_bit);
+      if (job.loc_flips == 2) pen_ram_flip(array, flip_addr, second_bit);
+    }
+  }
+  bool want_ecc = job.loc_flips == 2 && array >= 0;
+  if (want_ecc) want = MATCH_NONE;
+
+  // start pulse, then the syndrome held for the whole phase
+  idle_inputs();
+  job_inputs(job);
+  set_syn(syn);
+  top_->i_locate = 1;
+  top_->i_clk = 0;
+  top_->eval();
+  top_->i_clk = 1;
+  top_->eval();
+  ctx_->timeInc(1);
+  uint64_t start = cycle_++;
+
+  int marks = 0, ce = 0, ue = 0;
+  uint32_t mark_seg = 0;
+  uint64_t mark_cycle = 0, done_cycle = 0;
+  bool done = false, aborted = false;
+  while (!done && cycle_ - start < LOC_WATCHDOG) {
+    uint64_t elapsed = cycle_ - start;
+    if (job.loc_reset_after >= 0 && elapsed == uint64_t(job.loc_reset_after)) {
+      reset(3);
+      if (array >= 0) {
+        pen_ram_flip(array, flip_addr, first_bit);
+        if (job.loc_flips == 2) pen_ram_flip(array, flip_addr, second_bit);
+      }
+      std::printf("%-36s reset after %d cycles of location\n", job.name.c_str(), job.loc_reset_after);
+      loc_reset_ = true;
+      return;
+    }
+    idle_inputs();
+    job_inputs(job);
+    set_syn(syn);
+    bool abort = job.loc_abort_after >= 0 && elapsed >= uint64_t(job.loc_abort_after);
+    top_->i_abort = abort;
+    top_->i_clk = 0;
+    top_->eval();
+    if (top_->o_mark_valid) {
+      if (marks++ == 0) mark_cycle = cycle_;
+      mark_seg = top_->o_mark_seg;
+    }
+    if (top_->o_done) {
+      done = true;
+      done_cycle = cycle_;
+    }
+    aborted |= abort && !done && !marks;
+    if (top_->o_m_rsp_valid) fail("recovery matrix response to the data phase during location");
+    if (top_->o_var_req_valid || top_->o_tab_req_valid) fail("variable or table read during location");
+    ce += top_->o_ecc_ce;
+    ue += top_->o_ecc_ue;
+    top_->i_clk = 1;
+    top_->eval();
+    ctx_->timeInc(1);
+    cycle_++;
+  }
+  uint64_t cycles = cycle_ - start;
+  if (array >= 0) {
+    pen_ram_flip(array, flip_addr, first_bit);
+    if (job.loc_flips == 2) pen_ram_flip(array, flip_addr, second_bit);
+  }
+  if (!done) {
+    fail("no location done within " + std::to_string(LOC_WATCHDOG) + " cycles");
+    return;
+  }
+
+  // an abort taken before the mark gives no location
+  int got = top_->o_loc_match;
+  if (aborted) want = MATCH_NONE;
+  if (got != want) fail(std::string("location ") + match_name(got) + ", expected " + match_name(want));
+  if (want == MATCH_ONE && top_->o_loc_seg != located)
+    fail("located " + std::to_string(top_->o_loc_seg) + ", expected " + std::to_string(located));
+  if (bool(top_->o_loc_ecc) != want_ecc) fail(want_ecc ? "uncorrectable word not reported" : "ECC error reported");
+  if (want == MATCH_ONE) {
+    if (marks != 1) fail("marked " + std::to_string(marks) + " times");
+    if (mark_seg != located) fail("marked segment " + std::to_string(mark_seg));
+    if (marks && mark_cycle >= done_cycle) fail("mark not ahead of done");
+  } else if (marks) {
+    fail("segment marked without a single match");
+  }
+  if (job.loc_flips == 1 && (ce != 1 || ue != 0)) fail("corrected word not counted once");
+  if (want_ecc && ue != 1) fail("uncorrectable word counted " + std::to_string(ue) + " times");
+  if (!job.loc_flips && (ce || ue)) fail("SEC-DED event without a flip");
+
+  // the result holds after done
+  for (int i = 0; i < 3; ++i) {
+    idle_inputs();
+    job_inputs(job);
+    top_->i_clk = 0;
+    top_->eval();
+    if (top_->o_loc_match != got || top_->o_mark_valid || top_->o_done) fail("location result not held");
+    top_->i_clk = 1;
+    top_->eval();
+    ctx_->timeInc(1);
+    cycle_++;
+  }
+
+  if (job.loc_measure)
+    std::printf("MEASURE gfinv_locate_%u_%u_e%u cycles=%llu (make test-gfinv)\n", code.n, code.k, e,
+                static_cast<unsigned long long>(cycles));
+  std::printf("%-36s location %s a=%d matches=%d cycles=%llu\n", job.name.c_str(), match_name(got), anchor, matches,
+              static_cast<unsigned long long>(cycles));
 }
 
 // ============================================================================
@@ -711,6 +923,103 @@ int main(int argc, char **argv) {
                       pick(rng, code.n, 0, code.n, r(0, code.n - code.k + 1)));
     job.check = i % 3 != 2;
     tally(bench.run(job, dump));
+  }
+
+  // location: one, two and no wrong columns, s = 3, 22 and 32
+  auto located_job = [&](const std::string &name, const std::string &code_name, uint32_t e, int kind) {
+    const pen::Code &code = codes[code_name];
+    Job job = job_for(name, code_name, pick(rng, code.n, 0, code.n, e));
+    job.check = true;
+    job.locate = kind;
+    return job;
+  };
+  for (const char *name : {"rs_255_223_sys", "rs_255_223_root"}) {
+    std::string base = std::string(name) + "_loc";
+    for (uint32_t e : {29u, 10u, 0u}) {
+      Job job = located_job(base + "_one_e" + std::to_string(e), name, e, LOC_SYN_ONE);
+      job.loc_measure = (e != 0) && std::string(name) == "rs_255_223_sys";
+      if (job.loc_measure) job.knobs = Knobs();
+      tally(bench.run(job, dump));
+    }
+    tally(bench.run(located_job(base + "_two_e20", name, 20, LOC_SYN_TWO), dump));
+    tally(bench.run(located_job(base + "_two_e29", name, 29, LOC_SYN_TWO), dump));
+    tally(bench.run(located_job(base + "_zero_e12", name, 12, LOC_SYN_ZERO), dump));
+  }
+  for (const char *name : {"rs_40_8_sys", "rs_40_8_root"}) {
+    tally(bench.run(located_job(std::string(name) + "_loc_one_e0", name, 0, LOC_SYN_ONE), dump));
+    tally(bench.run(located_job(std::string(name) + "_loc_two_e5", name, 5, LOC_SYN_TWO), dump));
+  }
+  for (const char *name : {"rs_64_56_sys", "rs_15_11_root"}) {
+    const pen::Code &code = codes[name];
+    uint32_t rows = code.n - code.k;
+    tally(bench.run(located_job(std::string(name) + "_loc_one_s3", name, rows - 3, LOC_SYN_ONE), dump));
+    tally(bench.run(located_job(std::string(name) + "_loc_two_s3", name, rows - 3, LOC_SYN_TWO), dump));
+  }
+  {
+    Job job = located_job("loc_syn_junk", "rs_64_56_root", 3, LOC_SYN_ONE);
+    job.syn_junk = true;
+    tally(bench.run(job, dump));
+  }
+
+  // two proportional columns of a systematic table
+  {
+    pen::Code twin = codes["rs_64_56_sys"];
+    for (uint32_t i = 0; i < twin.n - twin.k; ++i) twin.h[i][41] = gf.mul(0x53, twin.h[i][17]);
+    codes["rs_64_56_twin"] = twin;
+    std::vector<uint8_t> erased(64, 0);
+    erased[3] = erased[60] = 1;
+    Job job = job_for("loc_many_twin", "rs_64_56_twin", erased);
+    job.check = true;
+    job.locate = LOC_SYN_ONE;
+    job.wrong_seg = 41;
+    job.galois = false;
+    tally(bench.run(job, dump));
+  }
+
+  // flipped RAM bits during location
+  for (int bits = 1; bits <= 2; ++bits) {
+    for (const char *name : {"rs_255_223_sys", "rs_64_56_root"}) {
+      Job job = located_job(std::string("loc_flip") + std::to_string(bits) + "_" + name, name, r(0, 5), LOC_SYN_ONE);
+      job.loc_flips = bits;
+      tally(bench.run(job, dump));
+    }
+  }
+
+  // abort in setup, in the scan and late in the scan
+  for (int after : {0, 2, 40, 900}) {
+    Job job = located_job("loc_abort_" + std::to_string(after), "rs_255_223_root", 10, LOC_SYN_ONE);
+    job.loc_abort_after = after;
+    tally(bench.run(job, dump));
+  }
+
+  // back to back: each location follows a new structure phase
+  for (int i = 0; i < 3; ++i) {
+    Job job = located_job("loc_back_to_back_" + std::to_string(i), "rs_64_56_sys", r(0, 5), LOC_SYN_ONE);
+    job.knobs = Knobs();
+    job.readback = false;
+    job.galois = false;
+    tally(bench.run(job, dump));
+  }
+
+  // reset in mid-location, then a structure phase in the first cycle after it
+  for (int after : {1, 30, 500}) {
+    Job job = located_job("loc_reset_" + std::to_string(after), "rs_255_223_sys", 12, LOC_SYN_ONE);
+    job.loc_reset_after = after;
+    bool ok = bench.run(job, dump);
+    Job next = located_job("loc_after_reset_" + std::to_string(after), "rs_64_56_root", r(0, 5), LOC_SYN_ONE);
+    next.knobs = Knobs();
+    tally(bench.run(next, dump) && ok);
+  }
+
+  // random locations between plain jobs
+  for (int i = 0; i < 30; ++i) {
+    const char *name = names[r(0, 7)];
+    const pen::Code &code = codes[name];
+    uint32_t rows = code.n - code.k;
+    Job job = located_job("loc_random_" + std::to_string(i), name, r(0, rows - 3), r(LOC_SYN_ONE, LOC_SYN_ZERO));
+    job.syn_junk = r(0, 3) == 0;
+    tally(bench.run(job, dump));
+    if (i % 4 == 3) tally(bench.run(job_for("plain_" + std::to_string(i), name, pick(rng, code.n, 0, code.n, r(1, rows))), dump));
   }
 
   bench.write_coverage();

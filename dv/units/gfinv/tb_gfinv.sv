@@ -21,6 +21,15 @@ module tb_gfinv
     output logic [RS_RES_W-1:0] o_residual,
     output logic                o_ecc_error,
 
+    // location
+    input  logic                     i_locate,
+    input  logic [RS_R_MAX*GF_W-1:0] i_syn,
+    output logic [              1:0] o_loc_match,
+    output logic [        IDX_W-1:0] o_loc_seg,
+    output logic                     o_loc_ecc,
+    output logic                     o_mark_valid,
+    output logic [        IDX_W-1:0] o_mark_seg,
+
     // variable state reads
     output logic             o_var_req_valid,
     output logic [IDX_W-1:0] o_var_req,
@@ -58,6 +67,7 @@ module tb_gfinv
   tab_rsp_t   tab_rsp;
   gfm_req_t   m_req;
   gfm_rsp_t   m_rsp;
+  loc_res_t   loc;
 
   // Fields the unit must not use are filled from the sequence number
   always_comb begin
@@ -93,6 +103,11 @@ module tb_gfinv
       .i_start        (i_start),
       .o_done         (o_done),
       .o_res          (res),
+      .i_locate       (i_locate),
+      .o_loc          (loc),
+      .i_syn          (i_syn),
+      .o_mark_valid   (o_mark_valid),
+      .o_mark_seg     (o_mark_seg),
       .o_var_req_valid(o_var_req_valid),
       .o_var_req      (o_var_req),
       .i_var_req_ready(i_var_req_ready),
@@ -114,6 +129,9 @@ module tb_gfinv
 
   assign o_ok         = res.ok;
   assign o_residual   = res.residual;
+  assign o_loc_match  = loc.match;
+  assign o_loc_seg    = loc.seg;
+  assign o_loc_ecc    = loc.ecc_error;
   assign o_ecc_error  = res.ecc_error;
   assign o_tab_slot   = tab_req.slot;
   assign o_tab_offset = tab_req.offset;

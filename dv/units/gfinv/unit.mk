@@ -14,6 +14,7 @@ GFINV_RTL := \
   rtl/pen_ram_array.sv \
   rtl/pen_ram_tp.sv \
   rtl/pen_ecc_tp.sv \
+  rtl/pen_gfinv_locate.sv \
   rtl/pen_gfinv.sv
 
 # Checkers of the formal properties, bound into the unit
