@@ -1545,7 +1545,16 @@ sets byte ``seg``, and one with a higher b changes nothing. S is then the
 value of every residual check at the first byte at which any of them is not
 zero, because a check whose first non-zero byte comes later is zero there.
 ``o_syn`` holds S until the first report of a later phase, so it is stable
-during the location phase that follows.
+during the location phase that follows. A report of a binary job leaves S as
+it is, and a report with ``seg`` of 32 or more sets no byte but is otherwise
+taken as above. Reset clears S and b.
+
+The word of each TEST beat is registered after the bank read, its
+correction and the source select. In the next stage, beside the last OR of
+the TEST, the lowest non-zero byte lane of the word is found and its byte
+picked, and the first beat of the TEST that has one gives b. A report
+therefore keeps the timing given above, and ``o_syn`` shows its update from
+the cycle of its ``o_chk_fail_valid`` pulse.
 
 The ports are listed below.
 

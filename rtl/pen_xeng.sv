@@ -12,7 +12,7 @@ module pen_xeng
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    // only the TRAILERS flag of the job is needed here
+    // only the TRAILERS flag and the kind of the job are needed here
     /* verilator lint_off UNUSEDSIGNAL */
     input job_t i_job,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -30,9 +30,10 @@ module pen_xeng
     output logic [IDX_W-1:0] o_crc_fail_seg,
 
     // residual checks that failed a TEST
-    output logic             o_check_failed,
-    output logic             o_chk_fail_valid,
-    output logic [IDX_W-1:0] o_chk_fail_check,
+    output logic                o_check_failed,
+    output logic                o_chk_fail_valid,
+    output logic    [IDX_W-1:0] o_chk_fail_check,
+    output gf_syn_t             o_syn,
 
     // data read port
     output logic    o_rd_req_valid,
@@ -61,6 +62,8 @@ module pen_xeng
   localparam int unsigned RCRED_W = $clog2(RD_OUTSTANDING + 1);
   localparam int unsigned WOUT_W = 8;
   localparam int unsigned BURST_W = $clog2(WR_BURST_MAX);
+  localparam int unsigned SYN_POS_W = $clog2(STRIPE_BEATS * STRB_W);
+  localparam int unsigned SYN_SEL_W = $clog2(RS_R_MAX);
 
   // ==========================================================================
   // Skid register
@@ -404,28 +407,30 @@ module pen_xeng
   // Execution
   // ==========================================================================
 
-  logic                   crc_beat_valid;
-  logic                   crc_beat_ready;
-  logic                   gather_beat_room;
-  logic                   gather_cmd_room;
-  logic                   gather_reserve_beat;
-  logic                   gather_reserve_cmd;
-  logic                   gather_valid;
-  logic    [  DATA_W-1:0] gather_data;
-  logic                   gather_bad;
-  logic                   gather_first;
-  logic                   gather_last;
-  wr_req_t                gather_cmd;
-  logic                   at_end;
-  logic    [         2:0] exec_ce;
-  logic    [         2:0] exec_ue;
+  logic                    crc_beat_valid;
+  logic                    crc_beat_ready;
+  logic                    gather_beat_room;
+  logic                    gather_cmd_room;
+  logic                    gather_reserve_beat;
+  logic                    gather_reserve_cmd;
+  logic                    gather_valid;
+  logic    [   DATA_W-1:0] gather_data;
+  logic                    gather_bad;
+  logic                    gather_first;
+  logic                    gather_last;
+  wr_req_t                 gather_cmd;
+  logic                    at_end;
+  logic    [          2:0] exec_ce;
+  logic    [          2:0] exec_ue;
 
   // TEST results
-  logic                   test_valid;
-  logic                   test_nonzero;
-  logic                   test_bad;
-  logic    [   IDX_W-1:0] test_check;
-  logic    [STRIPE_W-1:0] test_stripe;
+  logic                    test_valid;
+  logic                    test_nonzero;
+  logic                    test_bad;
+  logic    [    IDX_W-1:0] test_check;
+  logic    [ STRIPE_W-1:0] test_stripe;
+  logic    [SYN_POS_W-1:0] test_first_byte;
+  logic    [     GF_W-1:0] test_first_value;
 
   pen_xeng_exec #(
       .DEPTH(QUEUE_DEPTH)
@@ -459,6 +464,8 @@ module pen_xeng
       .o_test_bad           (test_bad),
       .o_test_check         (test_check),
       .o_test_stripe        (test_stripe),
+      .o_test_first_byte    (test_first_byte),
+      .o_test_first_value   (test_first_value),
       .o_at_end             (at_end),
       .o_ecc_ce             (exec_ce),
       .o_ecc_ue             (exec_ue)
@@ -600,6 +607,7 @@ module pen_xeng
   // ==========================================================================
 
   logic                test_fail;
+  logic                test_report;
   logic                check_failed_r;
   logic [STRIPE_W-1:0] fail_stripe_r;
   logic                chk_fail_valid_r;
@@ -622,11 +630,13 @@ module pen_xeng
   end
 
   // only failures of the first failing stripe go to location
+  assign test_report = test_fail && (!check_failed_r || test_stripe == fail_stripe_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       chk_fail_valid_r <= 1'b0;
     end else begin
-      chk_fail_valid_r <= test_fail && (!check_failed_r || test_stripe == fail_stripe_r);
+      chk_fail_valid_r <= test_report;
     end
   end
 
@@ -636,9 +646,46 @@ module pen_xeng
     end
   end
 
-  assign o_check_failed = check_failed_r;
+  assign o_check_failed   = check_failed_r;
   assign o_chk_fail_valid = chk_fail_valid_r;
   assign o_chk_fail_check = chk_fail_check_r;
+
+  // ==========================================================================
+  // Syndrome of an RS job
+  // ==========================================================================
+
+  gf_syn_t                 syn_r;
+  gf_syn_t                 syn_nxt;
+  logic    [SYN_POS_W-1:0] syn_pos_r;
+  logic                    syn_rs;
+  logic                    syn_lower;
+  logic                    syn_equal;
+  logic                    syn_write;
+
+  // S is kept past done, so that location reads it after the phase
+  assign syn_rs    = i_job.kind == KIND_RS;
+  assign syn_lower = !check_failed_r || test_first_byte < syn_pos_r;
+  assign syn_equal = check_failed_r && test_first_byte == syn_pos_r;
+  assign syn_write = test_report && syn_rs && (syn_lower || syn_equal);
+
+  always_comb begin
+    syn_nxt = syn_lower ? '0 : syn_r;
+    if (test_check < IDX_W'(RS_R_MAX)) begin
+      syn_nxt[test_check[SYN_SEL_W-1:0]] = test_first_value;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      syn_r     <= '0;
+      syn_pos_r <= '0;
+    end else if (syn_write) begin
+      syn_r     <= syn_nxt;
+      syn_pos_r <= syn_lower ? test_first_byte : syn_pos_r;
+    end
+  end
+
+  assign o_syn = syn_r;
 
   assign drained = at_end && rd_out_r == 0 && !rd_valid_r && wr_out_r == 0 && crc_idle &&
       gather_send_idle && !o_wr_req_valid && (error || gather_idle) && !done_r;
@@ -818,6 +865,48 @@ module pen_xeng
 
   a_check_error_at_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> o_res.check_error == o_check_failed);
+
+  // Syndrome capture
+  a_syn_cleared_by_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> o_syn == '0 && syn_pos_r == '0);
+
+  a_syn_changes_at_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(test_report && syn_rs) |=> $stable(
+      o_syn
+  ) && $stable(
+      syn_pos_r
+  ));
+
+  a_syn_binary_unchanged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !syn_rs |=> $stable(o_syn));
+
+  a_syn_first_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    test_report && syn_rs && !check_failed_r |=> syn_pos_r == $past(
+      test_first_byte
+  ));
+
+  a_syn_position_falls :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    check_failed_r && !o_done |=> syn_pos_r <= $past(
+      syn_pos_r
+  ));
+
+  a_syn_byte_of_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    syn_write && test_check < IDX_W'(RS_R_MAX) |=> o_chk_fail_valid && o_syn[$past(
+      test_check[SYN_SEL_W-1:0]
+  )] == $past(
+      test_first_value
+  ) && o_syn[$past(
+      test_check[SYN_SEL_W-1:0]
+  )] != '0);
+
+  a_syn_later_byte_ignored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    test_report && syn_rs && check_failed_r && test_first_byte > syn_pos_r |=> $stable(
+      o_syn
+  ));
 
   a_test_result_before_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) test_valid |-> !drained);

@@ -43,11 +43,13 @@ module pen_xeng_exec
     output wr_req_t              o_gather_cmd,
 
     // TEST results, one a TEST in program order
-    output logic                o_test_valid,
-    output logic                o_test_nonzero,
-    output logic                o_test_bad,
-    output logic [   IDX_W-1:0] o_test_check,
-    output logic [STRIPE_W-1:0] o_test_stripe,
+    output logic                                   o_test_valid,
+    output logic                                   o_test_nonzero,
+    output logic                                   o_test_bad,
+    output logic [                      IDX_W-1:0] o_test_check,
+    output logic [                   STRIPE_W-1:0] o_test_stripe,
+    output logic [$clog2(STRIPE_BEATS*STRB_W)-1:0] o_test_first_byte,
+    output logic [                       GF_W-1:0] o_test_first_value,
 
     output logic       o_at_end,
     output logic [2:0] o_ecc_ce,
@@ -60,6 +62,8 @@ module pen_xeng_exec
   localparam int unsigned WORD_W = $clog2(WORDS);
   localparam int unsigned BEAT_W = $clog2(STRIPE_BEATS);
   localparam int unsigned BURST_W = $clog2(WR_BURST_MAX);
+  localparam int unsigned LANE_W = $clog2(STRB_W);
+  localparam int unsigned POS_W = BEAT_W + LANE_W;
   localparam logic [31:0] CRC_PRESET = 32'hFFFF_FFFF;
 
   // ==========================================================================
@@ -250,6 +254,7 @@ module pen_xeng_exec
     logic                         test;
     logic                         test_first;
     logic                         test_last;
+    logic [BEAT_W-1:0]            test_beat;
     logic [IDX_W-1:0]             test_check;
     logic [STRIPE_W-1:0]          test_stripe;
   } step_t;
@@ -443,6 +448,7 @@ module pen_xeng_exec
           step.test          = 1'b1;
           step.test_first    = beat_r == 0;
           step.test_last     = beat_r == head_op.beats - 1'b1;
+          step.test_beat     = beat_r[BEAT_W-1:0];
           step.test_check    = head_op.seg;
           step.test_stripe   = head_op.stripe;
           end_of_beat        = 1'b1;
@@ -712,6 +718,85 @@ module pen_xeng_exec
   assign o_test_stripe = test_stripe_r;
 
   // ==========================================================================
+  // First non-zero byte of a TEST (E3)
+  // ==========================================================================
+
+  // The word is registered before the search, because the E2 path already
+  // holds the bank read, its correction and the source select. The search
+  // then runs beside the last OR of the TEST, so the report keeps its cycle.
+  logic              search_valid_r;
+  logic              search_first_r;
+  logic [BEAT_W-1:0] search_beat_r;
+  logic [STRB_W-1:0] search_bytes_r;
+  logic [DATA_W-1:0] search_word_r;
+  logic              found_r;
+  logic [ POS_W-1:0] found_pos_r;
+  logic [  GF_W-1:0] found_value_r;
+
+  logic [STRB_W-1:0] lowest_byte;
+  logic [LANE_W-1:0] beat_lane;
+  logic [  GF_W-1:0] beat_value;
+  logic              earlier_found;
+  logic              test_found;
+  logic [ POS_W-1:0] test_pos;
+  logic [  GF_W-1:0] test_value;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      search_valid_r <= 1'b0;
+    end else begin
+      search_valid_r <= e2_r.valid && e2_r.test;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (e2_r.valid && e2_r.test) begin
+      search_first_r <= e2_r.test_first;
+      search_beat_r  <= e2_r.test_beat;
+      search_bytes_r <= test_bytes;
+      search_word_r  <= src_data;
+    end
+  end
+
+  // lowest non-zero byte lane of the beat, one-hot, then encoded
+  assign lowest_byte = search_bytes_r & (~search_bytes_r + 1'b1);
+
+  always_comb begin
+    beat_lane  = '0;
+    beat_value = '0;
+    for (int lane = 0; lane < STRB_W; lane++) begin
+      if (lowest_byte[lane]) begin
+        beat_lane  = beat_lane | LANE_W'(lane);
+        beat_value = beat_value | search_word_r[8*lane+:8];
+      end
+    end
+  end
+
+  // an earlier beat of the same TEST wins
+  assign earlier_found = !search_first_r && found_r;
+  assign test_found    = earlier_found || search_bytes_r != '0;
+  assign test_pos      = earlier_found ? found_pos_r : {search_beat_r, beat_lane};
+  assign test_value    = earlier_found ? found_value_r : beat_value;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      found_r <= 1'b0;
+    end else if (search_valid_r) begin
+      found_r <= test_found;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (search_valid_r) begin
+      found_pos_r   <= test_pos;
+      found_value_r <= test_value;
+    end
+  end
+
+  assign o_test_first_byte = test_pos;
+  assign o_test_first_value = test_value;
+
+  // ==========================================================================
   // Status
   // ==========================================================================
 
@@ -791,6 +876,27 @@ module pen_xeng_exec
   a_test_has_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     count_r != 0 && head_op.kind == XOP_TEST |-> head_op.beats != 0);
+
+  // first non-zero byte: searched with the last word, agrees with the OR
+  a_search_with_last_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) test_done_r |-> search_valid_r);
+
+  a_search_beats_consecutive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    search_valid_r && !search_first_r |-> search_beat_r == BEAT_W'($past(
+      search_beat_r
+  ) + 1'b1) && $past(
+      search_valid_r
+  ));
+
+  a_first_byte_found :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    test_done_r |-> test_found == o_test_nonzero && (!test_found || test_value != '0));
+
+  a_first_byte_lowest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    search_valid_r && !earlier_found && test_found |->
+        (search_bytes_r & ((STRB_W'(1) << beat_lane) - 1'b1)) == '0 && search_bytes_r[beat_lane]);
 
   a_test_words_consecutive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
