@@ -32,6 +32,7 @@ constexpr int BEAT = 16;
 constexpr int STRIPE_BEATS = 16;
 constexpr int SLOTS = 64;
 constexpr int LANES = 4;
+constexpr int RS_R_MAX = 32;
 constexpr uint64_t MEM_BYTES = 1u << 20;
 constexpr int READ_LATENCY = 150;
 constexpr int LATENCY_JITTER = 40;
@@ -40,6 +41,7 @@ constexpr uint64_t WATCHDOG = 400000;
 enum Kind { FETCH = 0, SLOT = 1, STORE = 2, COPY = 3, BITMAP = 4, END = 5, TEST = 6 };
 
 using Beat = std::array<uint8_t, BEAT>;
+using Syn = std::array<uint8_t, RS_R_MAX>;
 
 // ============================================================================
 // Reference arithmetic
@@ -109,6 +111,18 @@ struct RefModel {
   bool check_error = false;          // a TEST of the phase found a non-zero word
   int first_fail_stripe = -1;
   std::vector<int> reported_checks;  // failing TESTs of the first failing stripe
+  // syndrome of an RS job: S after each report, and S with its byte position
+  // across phases
+  bool rs = false;
+  Syn syn{};
+  int syn_pos = 0;
+  std::vector<Syn> report_syn;
+  struct Tested {
+    int seg;
+    int stripe;
+    std::vector<uint8_t> bytes;
+  };
+  std::vector<Tested> tested;  // every TEST of the phase with the words it read
   std::map<int, int> trailer_reads;  // by segment, over the attempt
   uint64_t read_beats = 0;
   std::map<uint64_t, int> beat_reads;  // reads of each beat address
@@ -130,6 +144,29 @@ struct RefModel {
     check_error = false;
     first_fail_stripe = -1;
     reported_checks.clear();
+    report_syn.clear();
+    tested.clear();
+  }
+
+  // S by its definition: every residual check of the first failing stripe at
+  // the first byte at which any of them is not zero
+  Syn syn_of_stripe() const {
+    Syn expected{};
+    int first = -1;
+    for (const Tested& t : tested) {
+      if (t.stripe != first_fail_stripe) continue;
+      for (size_t i = 0; i < t.bytes.size(); i++) {
+        if (t.bytes[i] != 0) {
+          if (first < 0 || int(i) < first) first = int(i);
+          break;
+        }
+      }
+    }
+    for (const Tested& t : tested) {
+      if (t.stripe == first_fail_stripe && t.seg < RS_R_MAX && first >= 0 && size_t(first) < t.bytes.size())
+        expected[t.seg] = t.bytes[first];
+    }
+    return expected;
   }
 
   void apply(const Beat& src, const Group& g, int b) {
@@ -201,16 +238,35 @@ struct RefModel {
     } else if (op.kind == BITMAP) {
       std::memcpy(&mem[op.addr], op.imm.data(), BEAT);
     } else if (op.kind == TEST) {
-      bool nonzero = false;
+      Tested t{op.seg, op.stripe, {}};
       for (int b = 0; b < op.beats; b++) {
-        for (uint8_t byte : slot[op.src_slot][b]) nonzero = nonzero || byte != 0;
+        for (uint8_t byte : slot[op.src_slot][b]) t.bytes.push_back(byte);
       }
-      if (nonzero) {
+      int pos = -1;
+      for (size_t i = 0; i < t.bytes.size() && pos < 0; i++) {
+        if (t.bytes[i] != 0) pos = int(i);
+      }
+      if (pos >= 0) {
         check_error = true;
-        if (first_fail_stripe < 0) first_fail_stripe = op.stripe;
-        if (op.stripe == first_fail_stripe) reported_checks.push_back(op.seg);
+        bool first_report = first_fail_stripe < 0;
+        if (first_report) first_fail_stripe = op.stripe;
+        if (op.stripe == first_fail_stripe) {
+          reported_checks.push_back(op.seg);
+          if (rs) report_rs(first_report, op.seg, pos, t.bytes[size_t(pos)]);
+          report_syn.push_back(syn);
+        }
       }
+      tested.push_back(t);
     }
+  }
+
+  // the update rule of S for one reported TEST
+  void report_rs(bool first_report, int seg, int pos, uint8_t value) {
+    if (first_report || pos < syn_pos) {
+      syn.fill(0);
+      syn_pos = pos;
+    }
+    if (pos == syn_pos && seg < RS_R_MAX) syn[size_t(seg)] = value;
   }
 
   void run_program(const std::vector<Op>& program) {
@@ -310,6 +366,9 @@ struct Harness {
   // residual check reports of the phase, and the flag across phases
   std::vector<int> chk_fail_checks;
   std::vector<uint64_t> chk_fail_cycles;
+  std::vector<Syn> chk_fail_syn;  // o_syn in the cycle of each report
+  Syn syn_last{};
+  uint64_t syn_changes = 0;
   bool res_check_error = false;
   bool check_failed_at_done = false;
   bool in_phase = false;
@@ -354,12 +413,26 @@ struct Harness {
     ecc_ue = 0;
     chk_fail_checks.clear();
     chk_fail_cycles.clear();
+    chk_fail_syn.clear();
+    syn_changes = 0;
     op_fires = 0;
     top->i_trailers = 0;
+    top->i_rs = 0;
     reset();
   }
 
   int rand_pct() { return int(rng() % 100); }
+
+  void clear_reports() {
+    chk_fail_checks.clear();
+    chk_fail_syn.clear();
+  }
+
+  Syn syn_now() const {
+    Syn now;
+    for (int q = 0; q < RS_R_MAX; q++) now[size_t(q)] = static_cast<uint8_t>(top->o_syn[q / 4] >> (8 * (q % 4)));
+    return now;
+  }
 
   void violation(const std::string& what) {
     if (violations < 8) notes.push_back(what);
@@ -420,6 +493,7 @@ struct Harness {
     writes_outstanding.clear();
     ops.clear();
     op_driving = false;
+    syn_last = syn_now();
     in_phase = false;
     check_failed_high = false;
     done_last = false;
@@ -510,10 +584,18 @@ struct Harness {
       if (!done_last) violation("o_check_failed fell before o_done");
     }
     done_last = top->o_done;
+    Syn syn = syn_now();
+    if (syn != syn_last) {
+      syn_changes++;
+      if (!top->o_chk_fail_valid) violation("o_syn changed outside a report");
+      if (!top->i_rs) violation("o_syn changed in a binary job");
+    }
+    syn_last = syn;
     if (top->o_chk_fail_valid) {
       if (!top->o_check_failed) violation("a failing check reported without o_check_failed");
       chk_fail_checks.push_back(static_cast<int>(top->o_chk_fail_check));
       chk_fail_cycles.push_back(cycle);
+      chk_fail_syn.push_back(syn);
     }
     if (top->o_done) {
       done = true;
@@ -2031,7 +2113,18 @@ std::string list_text(const std::vector<int>& values) {
   return text + "}";
 }
 
-// Reports, flag and result of one phase against the model
+std::string syn_text(const Syn& syn) {
+  std::string text;
+  char buf[8];
+  for (int q = 0; q < RS_R_MAX; q++) {
+    if (syn[size_t(q)] == 0) continue;
+    std::snprintf(buf, sizeof buf, "%02x", syn[size_t(q)]);
+    text += (text.empty() ? "" : " ") + std::to_string(q) + ":" + buf;
+  }
+  return "{" + text + "}";
+}
+
+// Reports, flag, result and syndrome of one phase against the model
 bool check_reports(Harness& h, const RefModel& ref, std::string& detail) {
   if (h.chk_fail_checks != ref.reported_checks) {
     detail = "reported checks " + list_text(h.chk_fail_checks) + ", model " + list_text(ref.reported_checks);
@@ -2042,6 +2135,17 @@ bool check_reports(Harness& h, const RefModel& ref, std::string& detail) {
              std::to_string(h.check_failed_at_done) + " at done, model " + std::to_string(ref.check_error);
     return false;
   }
+  for (size_t i = 0; i < h.chk_fail_syn.size() && i < ref.report_syn.size(); i++) {
+    if (h.chk_fail_syn[i] != ref.report_syn[i]) {
+      detail = "o_syn at report " + std::to_string(i) + " " + syn_text(h.chk_fail_syn[i]) + ", model " +
+               syn_text(ref.report_syn[i]);
+      return false;
+    }
+  }
+  if (h.syn_now() != ref.syn) {
+    detail = "o_syn after the phase " + syn_text(h.syn_now()) + ", model " + syn_text(ref.syn);
+    return false;
+  }
   return true;
 }
 
@@ -2049,7 +2153,7 @@ bool check_reports(Harness& h, const RefModel& ref, std::string& detail) {
 bool run_checked(Harness& h, RefModel& ref, const std::vector<Op>& prog, std::string& detail) {
   ref.new_phase();
   ref.run_program(prog);
-  h.chk_fail_checks.clear();
+  h.clear_reports();
   h.chk_fail_cycles.clear();
   bool ok = h.run_phase(prog) && finish(h, detail) && compare_memory(h, ref, detail) && check_reports(h, ref, detail);
   if (ok && (h.res_bus_error || h.res_ecc_error || h.res_crc_error)) {
@@ -2338,7 +2442,7 @@ Result test_check_poisoned(Harness& h) {
     prog.push_back(make_store(0, OUT_BASE, 16));
     prog.push_back(make_end());
     std::vector<uint8_t> before = h.mem;
-    h.chk_fail_checks.clear();
+    h.clear_reports();
     h.writes_presented = 0;
     ok = ok && h.run_phase(prog) && finish(h, detail);
     bool expect_ecc = variant != 2;
@@ -2463,7 +2567,7 @@ Result test_check_abort(Harness& h) {
     ok = ok && run_checked(h, ref, zero, detail);
 
     std::vector<uint8_t> before = h.mem;
-    h.chk_fail_checks.clear();
+    h.clear_reports();
     h.writes_presented = 0;
     for (const Op& op : prog) h.ops.push_back(op);
     h.done = false;
@@ -2587,7 +2691,7 @@ std::vector<Op> stripes_program(const std::vector<int>& failing_stripes, int che
 bool run_after_done(Harness& h, RefModel& ref, const std::vector<Op>& prog, int delay, std::string& detail) {
   ref.new_phase();
   ref.run_program(prog);
-  h.chk_fail_checks.clear();
+  h.clear_reports();
   h.chk_fail_cycles.clear();
   h.done = false;
   int stale = 0;
@@ -2743,7 +2847,7 @@ Result test_laneless_fetch(Harness& h) {
     h.beat_reads.clear();
     h.req_beats = 0;
     h.crc_fail_segs.clear();
-    h.chk_fail_checks.clear();
+    h.clear_reports();
     h.rsp_log.clear();
     h.log_rsp = true;
     uint64_t start = h.cycle;
@@ -2878,7 +2982,7 @@ Result test_reset_op_port(Harness& h) {
     for (const Op& op : prog) h.ops.push_back(op);
     h.op_driving = true;
     ref.run_program(prog);
-    h.chk_fail_checks.clear();
+    h.clear_reports();
     ok = ok && h.wait_done() && finish(h, detail) && compare_memory(h, ref, detail) && check_reports(h, ref, detail);
     taken_after = h.first_op_cycle - reset_end;
     if (ok && ref.reported_checks.size() != 1) {
@@ -3012,6 +3116,458 @@ Result test_abort_crc_head(Harness& h) {
 }  // namespace
 
 // ============================================================================
+// Syndrome of RS jobs
+// ============================================================================
+
+constexpr int PAIRS = 256;  // pairs of stripes from CASE_BASE, 512 bytes each
+
+uint64_t pair_addr(int pair) { return CASE_BASE + uint64_t(pair % PAIRS) * 512; }
+
+// A pair of stripes that agree before byte `first` and differ at it and at
+// random bytes after it. Added with one coefficient, they leave a slot that
+// is zero before `first` and not zero at it (zero throughout for first -1).
+void write_pair(Harness& h, RefModel* ref, int pair, int first) {
+  uint64_t at = pair_addr(pair);
+  for (int i = 0; i < 256; i++) h.mem[at + uint64_t(i)] = static_cast<uint8_t>(h.rng());
+  std::memcpy(&h.mem[at + 256], &h.mem[at], 256);
+  if (first >= 0) {
+    h.mem[at + 256 + uint64_t(first)] ^= static_cast<uint8_t>(1 + h.rng() % 255);
+    for (int i = first + 1; i < 256; i++) {
+      if (h.rng() % 2) h.mem[at + 256 + uint64_t(i)] = static_cast<uint8_t>(h.rng());
+    }
+  }
+  if (ref) std::memcpy(&ref->mem[at], &h.mem[at], 512);
+}
+
+// Residual checks `segs` from one pair, in slots of distinct banks, each the
+// pair scaled by its own coefficient. Without `test` only the slots are
+// built. With `copy` each slot is moved by a SLOT with another coefficient
+// before its TEST. Returns the first slot.
+int add_checks(Harness& h, RefModel* ref, std::vector<Op>& prog, int& pair, const std::vector<int>& segs, int first,
+               int beats, int stripe, bool copy = false, bool test = true) {
+  write_pair(h, ref, pair, first);
+  uint64_t at = pair_addr(pair);
+  pair++;
+  Group g;
+  int base = 4 * int(h.rng() % 8);
+  for (size_t l = 0; l < segs.size(); l++) {
+    g.valid |= 1 << l;
+    g.slot[l] = base + int(l);
+    g.coef[l] = 1 + int(h.rng() % 255);
+  }
+  Group load = g;
+  load.load = g.valid;
+  prog.push_back(make_fetch(at, beats, load));
+  prog.push_back(make_fetch(at + 256, beats, g));
+  for (size_t l = 0; test && l < segs.size(); l++) {
+    int slot = g.slot[l];
+    if (copy) {
+      int target = 32 + (slot + 1 + int(l)) % 32;
+      prog.push_back(make_slot(slot, beats, one_lane(target, true, 1 + int(h.rng() % 255))));
+      slot = target;
+    }
+    prog.push_back(make_test(slot, beats, segs[l], stripe));
+  }
+  return base;
+}
+
+struct SynCase {
+  int seg;
+  int first;  // first non-zero byte of the check, -1 for none
+};
+
+std::vector<Op> syn_program(Harness& h, RefModel& ref, int& pair, const std::vector<SynCase>& cases, int beats,
+                            int stripe = 0) {
+  std::vector<Op> prog;
+  for (size_t i = 0; i < cases.size(); i++) {
+    add_checks(h, &ref, prog, pair, {cases[i].seg}, cases[i].first, beats, stripe, i % 3 == 2);
+  }
+  prog.push_back(make_end());
+  return prog;
+}
+
+size_t failing(const std::vector<SynCase>& cases) {
+  return size_t(std::count_if(cases.begin(), cases.end(), [](const SynCase& c) { return c.first >= 0; }));
+}
+
+// One RS phase against the model, and o_syn against the definition of S over
+// the first failing stripe
+bool run_syn(Harness& h, RefModel& ref, const std::vector<Op>& prog, size_t reports, std::string& detail) {
+  bool ok = run_checked(h, ref, prog, detail);
+  if (ok && ref.reported_checks.size() != reports) {
+    ok = false;
+    detail = "test setup: the model reports " + list_text(ref.reported_checks);
+  }
+  if (ok && ref.check_error && ref.rs && h.syn_now() != ref.syn_of_stripe()) {
+    ok = false;
+    detail = "o_syn " + syn_text(h.syn_now()) + ", by definition " + syn_text(ref.syn_of_stripe());
+  }
+  return ok;
+}
+
+// Reports with lower, equal and higher first bytes than the kept one, in
+// four orders, and checks of one group sharing a first byte
+Result test_syn_order(Harness& h) {
+  h.begin(90);
+  h.top->i_rs = 1;
+  RefModel ref(h.mem);
+  ref.rs = true;
+  int pair = 0;
+  std::vector<SynCase> order = {{0, 37}, {1, 37},  {2, 200}, {3, -1},  {4, 146}, {5, 5}, {6, 5},
+                                {7, 37}, {8, 255}, {9, 0},   {10, 0}, {31, 0},  {11, 1}};
+  std::vector<SynCase> reversed(order.rbegin(), order.rend());
+  std::vector<SynCase> shuffled = order;
+  std::shuffle(shuffled.begin(), shuffled.end(), h.rng);
+  std::string detail;
+  bool ok = true;
+  int phase = 0;
+  for (const auto& cases : {order, reversed, shuffled}) {
+    ok = run_syn(h, ref, syn_program(h, ref, pair, cases, 16), failing(cases), detail);
+    if (!ok) {
+      detail = "order " + std::to_string(phase) + ": " + detail;
+      return {"syndrome of reports with lower, equal and higher first bytes", ok, detail};
+    }
+    phase++;
+  }
+
+  // groups of four lanes fed by one pair share their first byte
+  std::vector<Op> prog;
+  add_checks(h, &ref, prog, pair, {12, 13, 14, 15}, 64, 16, 0);
+  add_checks(h, &ref, prog, pair, {16, 17}, 64, 16, 0, true);
+  add_checks(h, &ref, prog, pair, {18, 19, 20}, 30, 16, 0);
+  add_checks(h, &ref, prog, pair, {21}, 31, 16, 0);
+  add_checks(h, &ref, prog, pair, {22, 23, 24, 25}, 30, 16, 0, true);
+  add_checks(h, &ref, prog, pair, {26, 27}, -1, 16, 0);
+  prog.push_back(make_end());
+  ok = run_syn(h, ref, prog, 14, detail);
+  if (ok && ref.syn_pos != 30) {
+    ok = false;
+    detail = "test setup: model's first byte " + std::to_string(ref.syn_pos);
+  }
+  if (!ok) detail = "groups: " + detail;
+  return {"syndrome of reports with lower, equal and higher first bytes", ok, detail};
+}
+
+// First bytes in a later beat and in the last byte of a 16-beat stripe,
+// single-beat stripes, short last stripes, and failing TESTs of later
+// stripes, which are not reported and leave S
+Result test_syn_positions(Harness& h) {
+  h.begin(91);
+  h.top->i_rs = 1;
+  RefModel ref(h.mem);
+  ref.rs = true;
+  int pair = 0;
+  std::string detail;
+  struct Stripe {
+    int beats;
+    std::vector<SynCase> cases;
+  };
+  const std::vector<std::vector<Stripe>> phases = {
+      {{16, {{0, 255}, {1, -1}, {2, 255}}}},
+      {{16, {{3, 247}, {4, 192}, {5, 192}, {6, 223}, {7, 193}}}},
+      {{1, {{0, 15}, {1, 3}, {2, 15}, {3, 3}, {4, -1}, {5, 4}}}, {1, {{0, 0}, {1, 0}}}, {1, {{2, 1}, {3, 2}}}},
+      {{16, {{0, -1}, {1, -1}}}, {5, {{0, 79}, {1, 64}, {2, 79}}}, {16, {{0, 0}, {1, 0}, {2, 0}}}},
+      {{16, {{8, 16}, {9, 17}}}, {16, {{8, 0}, {9, 0}}}},
+  };
+  const std::vector<Syn> kept = {
+      [] { Syn s{}; s[0] = s[2] = 1; return s; }(),
+      [] { Syn s{}; s[4] = s[5] = 1; return s; }(),
+      [] { Syn s{}; s[1] = s[3] = 1; return s; }(),
+      [] { Syn s{}; s[1] = 1; return s; }(),
+      [] { Syn s{}; s[8] = 1; return s; }(),
+  };
+  bool ok = true;
+  for (size_t p = 0; p < phases.size() && ok; p++) {
+    std::vector<Op> prog;
+    size_t reports = 0;
+    bool failed = false;
+    for (size_t stripe = 0; stripe < phases[p].size(); stripe++) {
+      const Stripe& st = phases[p][stripe];
+      for (size_t i = 0; i < st.cases.size(); i++) {
+        add_checks(h, &ref, prog, pair, {st.cases[i].seg}, st.cases[i].first, st.beats, int(stripe), i % 2 == 1);
+      }
+      if (!failed) reports += failing(st.cases);
+      failed = failed || failing(st.cases) != 0;
+    }
+    prog.push_back(make_end());
+    ok = run_syn(h, ref, prog, reports, detail);
+    for (int q = 0; ok && q < RS_R_MAX; q++) {
+      if ((ref.syn[size_t(q)] != 0) != (kept[p][size_t(q)] != 0)) {
+        ok = false;
+        detail = "test setup: model's syndrome " + syn_text(ref.syn);
+      }
+    }
+    if (!ok) detail = "phase " + std::to_string(p) + ": " + detail;
+  }
+  return {"syndrome in later beats, the last byte, single-beat and short stripes, later stripes ignored", ok,
+          detail};
+}
+
+// S is held across o_done, an idle stretch, a binary phase with failing
+// TESTs and a clean RS phase, and replaced by the first report of the next
+// failing RS phase, though its first byte is higher
+Result test_syn_held(Harness& h) {
+  h.begin(92);
+  h.op_gap_pct = 0;
+  h.top->i_rs = 1;
+  RefModel ref(h.mem);
+  ref.rs = true;
+  int pair = 0;
+  std::string detail;
+  bool ok = run_syn(h, ref, syn_program(h, ref, pair, {{0, 100}, {1, 100}, {2, 150}}, 16), 3, detail);
+  Syn held = h.syn_now();
+  if (ok && (held[0] == 0 || held[1] == 0 || held[2] != 0)) {
+    ok = false;
+    detail = "test setup: syndrome " + syn_text(held);
+  }
+  for (int i = 0; ok && i < 300; i++) {
+    h.step();
+    if (h.syn_now() != held) {
+      ok = false;
+      detail = "o_syn changed " + std::to_string(i + 1) + " cycles after o_done";
+    }
+  }
+  if (!ok) return {"syndrome held across done, idle, binary and clean phases", ok, "first phase: " + detail};
+
+  h.top->i_rs = 0;
+  ref.rs = false;
+  ok = run_syn(h, ref, syn_program(h, ref, pair, {{0, 2}, {5, 0}, {6, 1}, {7, -1}}, 16), 3, detail);
+  if (ok && h.syn_now() != held) {
+    ok = false;
+    detail = "o_syn changed to " + syn_text(h.syn_now());
+  }
+  if (!ok) return {"syndrome held across done, idle, binary and clean phases", ok, "binary phase: " + detail};
+
+  h.top->i_rs = 1;
+  ref.rs = true;
+  std::vector<SynCase> clean = {{0, -1}, {1, -1}, {2, -1}};
+  ok = run_after_done(h, ref, syn_program(h, ref, pair, clean, 16), 0, detail);
+  if (ok && (h.syn_now() != held || ref.check_error)) {
+    ok = false;
+    detail = "o_syn " + syn_text(h.syn_now()) + " after a clean phase";
+  }
+  if (!ok) return {"syndrome held across done, idle, binary and clean phases", ok, "clean RS phase: " + detail};
+
+  for (int delay : {0, 1}) {
+    std::vector<SynCase> cases = {{7, 180}, {8, 180}, {9, -1}, {10, 181}};
+    ok = run_after_done(h, ref, syn_program(h, ref, pair, cases, 16), delay, detail);
+    if (ok && (ref.reported_checks.size() != 3 || h.syn_now() != ref.syn_of_stripe() || h.syn_now()[0] != 0 ||
+               h.syn_now()[7] == 0)) {
+      ok = false;
+      detail = "o_syn " + syn_text(h.syn_now()) + ", by definition " + syn_text(ref.syn_of_stripe());
+    }
+    if (!ok) {
+      detail = "failing phase offered " + std::string(delay ? "after" : "with") + " o_done: " + detail;
+      break;
+    }
+  }
+  return {"syndrome held across done, idle, binary and clean phases", ok, detail};
+}
+
+// TESTs after an abort or a bus error are not reported and leave S: a phase
+// with a report before the abort or error replaces S with that report only,
+// and a phase without one keeps S of the phase before
+Result test_syn_error_abort(Harness& h) {
+  std::string detail;
+  bool ok = true;
+  for (int variant = 0; variant < 4 && ok; variant++) {
+    bool abort = variant < 2;
+    bool early = variant % 2 == 1;
+    h.begin(93 + uint64_t(variant));
+    h.ready_pct = 100;
+    h.op_gap_pct = 0;
+    h.top->i_rs = 1;
+    RefModel ref(h.mem);
+    ref.rs = true;
+    int pair = 0;
+
+    // slots 0 to 7 hold random words, slot 40 the check of the phase, and
+    // slot 44 sets S before it
+    std::vector<Op> fill;
+    for (int slot = 0; slot < 8; slot++)
+      fill.push_back(make_fetch(SRC_BASE + uint64_t(slot) * 256, 16, one_lane(slot, true)));
+    int before_slot = add_checks(h, &ref, fill, pair, {3}, 50, 16, 0, false, false);
+    fill.push_back(make_slot(before_slot, 16, one_lane(44, true, 1)));
+    fill.push_back(make_test(44, 16, 3));
+    int check_slot = add_checks(h, &ref, fill, pair, {1}, early ? 100 : -1, 16, 0, false, false);
+    fill.push_back(make_slot(check_slot, 16, one_lane(40, true, 1)));
+    fill.push_back(make_end());
+    ok = run_syn(h, ref, fill, 1, detail);
+
+    // the model sees the phase up to the abort or error only
+    std::vector<Op> prog{make_test(40, 16, 1)};
+    std::vector<Op> expected_prog = prog;
+    expected_prog.push_back(make_end());
+    const uint64_t bad = SRC_BASE + 0x3000;
+    if (abort) {
+      for (int i = 0; i < 16; i++)
+        prog.push_back(make_fetch(SRC_BASE + uint64_t(i + 20) * 256, 16, one_lane(i % 8, false)));
+    } else {
+      h.slverr = [bad](uint64_t a) { return a == bad; };
+      prog.push_back(make_fetch(bad, 16, one_lane(7, false)));
+    }
+    for (int i = 0; i < 8; i++) prog.push_back(make_test(i, 16, 10 + i));
+    prog.push_back(make_end());
+    ref.new_phase();
+    ref.run_program(expected_prog);
+    h.clear_reports();
+
+    if (abort) {
+      for (const Op& op : prog) h.ops.push_back(op);
+      h.done = false;
+      h.rsp_hold = true;
+      uint64_t start = h.cycle;
+      while (h.reads.size() < 16 && !h.done && h.cycle - start < WATCHDOG) h.step();
+      for (int i = 0; i < 60; i++) h.step();
+      if (ok && (h.reads.size() < 16 || h.chk_fail_checks.size() != size_t(early))) {
+        ok = false;
+        detail = "test setup: the TESTs were not queued behind 16 reads";
+      }
+      h.abort = true;
+      h.step();
+      h.rsp_hold = false;
+      ok = ok && h.wait_done();
+      for (int i = 0; i < 6; i++) h.step();
+      h.abort = false;
+    } else {
+      ok = ok && h.run_phase(prog);
+      if (ok && !h.res_bus_error) {
+        ok = false;
+        detail = "test setup: bus_error not reported";
+      }
+    }
+    ok = ok && finish(h, detail);
+    if (ok && h.chk_fail_checks != ref.reported_checks) {
+      ok = false;
+      detail = "reported checks " + list_text(h.chk_fail_checks) + ", model " + list_text(ref.reported_checks);
+    }
+    if (ok && (h.syn_now() != ref.syn || (early && h.chk_fail_syn[0] != ref.report_syn[0]))) {
+      ok = false;
+      detail = "o_syn " + syn_text(h.syn_now()) + ", model " + syn_text(ref.syn);
+    }
+    if (ok && ((ref.syn[1] != 0) != early || (ref.syn[3] != 0) == early)) {
+      ok = false;
+      detail = "test setup: model's syndrome " + syn_text(ref.syn);
+    }
+    if (!ok) {
+      detail = std::string(abort ? "abort" : "bus error") + (early ? " after a report: " : " without a report: ") +
+               detail;
+    }
+  }
+  return {"TESTs after an abort or a bus error leave the syndrome", ok, detail};
+}
+
+// Reset in mid-TEST clears S, and an RS phase whose first operation is
+// offered from the first cycle after reset captures its own S
+Result test_syn_reset(Harness& h) {
+  h.begin(97);
+  h.top->i_rs = 1;
+  std::string detail;
+  bool ok = true;
+  int pair = 0;
+
+  std::vector<Op> prog;
+  for (int i = 0; i < 12; i++) {
+    int base = add_checks(h, nullptr, prog, pair, {i}, 200 - 10 * i, 16, 0, false, false);
+    prog.push_back(make_slot(base, 16, one_lane(32 + i, true, 1)));
+  }
+  for (int i = 0; i < 12; i++) prog.push_back(make_test(32 + i, 16, i));
+  prog.push_back(make_end());
+  for (const Op& op : prog) h.ops.push_back(op);
+  uint64_t start = h.cycle;
+  while (h.chk_fail_checks.size() < 3 && h.cycle - start < WATCHDOG) h.step();
+  for (int i = 0; i < 7; i++) h.step();
+  Syn before = h.syn_now();
+  if (h.chk_fail_checks.size() < 3 || h.ops.size() != 0 || before == Syn{}) {
+    return {"syndrome cleared by a reset in mid-TEST", false, "test setup: no TEST in flight at the reset"};
+  }
+
+  // next phase's first operation offered throughout the reset
+  std::vector<Op> next;
+  add_checks(h, nullptr, next, pair, {4}, 90, 16, 0);
+  add_checks(h, nullptr, next, pair, {5}, 90, 16, 0);
+  add_checks(h, nullptr, next, pair, {6}, 120, 16, 0);
+  next.push_back(make_end());
+  h.drive_op(next[0]);
+  h.top->i_op_valid = 1;
+  h.top->i_rst_n = 0;
+  h.top->i_rd_rsp_valid = 0;
+  h.top->i_wr_rsp_valid = 0;
+  for (int i = 0; i < 4; i++) {
+    h.clock();
+    if (h.syn_now() != Syn{}) {
+      ok = false;
+      detail = "o_syn " + syn_text(h.syn_now()) + " after reset cycle " + std::to_string(i + 1);
+    }
+  }
+  h.top->i_rst_n = 1;
+  h.forget_traffic();
+  h.clear_reports();
+  uint64_t reset_end = h.cycle;
+
+  RefModel ref(h.mem);
+  ref.rs = true;
+  for (const Op& op : next) h.ops.push_back(op);
+  h.op_driving = true;
+  ref.run_program(next);
+  ok = ok && h.wait_done() && finish(h, detail) && compare_memory(h, ref, detail) && check_reports(h, ref, detail);
+  if (ok && (ref.reported_checks.size() != 3 || h.syn_now() != ref.syn_of_stripe())) {
+    ok = false;
+    detail = "o_syn " + syn_text(h.syn_now()) + ", by definition " + syn_text(ref.syn_of_stripe());
+  }
+  return {"syndrome cleared by a reset in mid-TEST, next phase taken in cycle " +
+              std::to_string(h.first_op_cycle - reset_end) + " after reset",
+          ok, detail};
+}
+
+// Random phases of RS and binary jobs: stripes of 1, 5 or 16 beats, checks
+// with first bytes drawn from a few values so that ties are frequent, groups
+// of up to four checks from one pair, and stripes that fail or not
+Result test_syn_random(Harness& h, uint64_t seed) {
+  h.begin(seed);
+  RefModel ref(h.mem);
+  std::mt19937_64& r = h.rng;
+  int pair = 0;
+  int reports = 0;
+  std::string detail;
+  bool ok = true;
+  for (int phase = 0; phase < 10 && ok; phase++) {
+    bool rs = r() % 4 != 0;
+    h.top->i_rs = rs;
+    ref.rs = rs;
+    std::vector<Op> prog;
+    int stripes = 1 + int(r() % 3);
+    for (int stripe = 0; stripe < stripes; stripe++) {
+      const int beat_choice[] = {16, 16, 1, 5};
+      int beats = beat_choice[r() % 4];
+      int checks = 3 + int(r() % 14);
+      int fail_pct = int(r() % 3) * 30;
+      for (int q = 0; q < checks;) {
+        int lanes = std::min(checks - q, 1 + int(r() % 4));
+        std::vector<int> segs;
+        for (int l = 0; l < lanes; l++) segs.push_back(q + l);
+        const int firsts[] = {0, 1, 15, 16, 17, 40, 79, 80, 128, 200, 255};
+        int first = firsts[r() % 11] % (16 * beats);
+        if (h.rand_pct() >= fail_pct) first = -1;
+        add_checks(h, &ref, prog, pair, segs, first, beats, stripe, r() % 4 == 0);
+        q += lanes;
+      }
+    }
+    prog.push_back(make_end());
+    ok = run_after_done(h, ref, prog, int(r() % 3), detail);
+    reports += int(ref.reported_checks.size());
+    if (ok && rs && ref.check_error && h.syn_now() != ref.syn_of_stripe()) {
+      ok = false;
+      detail = "o_syn " + syn_text(h.syn_now()) + ", by definition " + syn_text(ref.syn_of_stripe());
+    }
+    if (!ok) detail = "phase " + std::to_string(phase) + (rs ? " (RS): " : " (binary): ") + detail;
+  }
+  return {"random RS and binary phases, " + std::to_string(reports) + " reports, " +
+              std::to_string(h.syn_changes) + " syndrome updates, seed " + std::to_string(seed),
+          ok, detail};
+}
+
+// ============================================================================
 // Main
 // ============================================================================
 
@@ -3071,6 +3627,12 @@ int main(int argc, char** argv) {
   for (uint64_t seed : {5, 6, 7}) results.push_back(test_random_checks(h, seed));
   results.push_back(test_check_flag_cleared(h));
   results.push_back(test_laneless_fetch(h));
+  results.push_back(test_syn_order(h));
+  results.push_back(test_syn_positions(h));
+  results.push_back(test_syn_held(h));
+  results.push_back(test_syn_error_abort(h));
+  results.push_back(test_syn_reset(h));
+  for (uint64_t seed : {98, 99, 100}) results.push_back(test_syn_random(h, seed));
 
   int passed = 0;
   int failed = 0;

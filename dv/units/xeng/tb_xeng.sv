@@ -10,36 +10,38 @@ module tb_xeng
     input logic i_clk,
     input logic i_rst_n,
     input logic i_trailers,
+    input logic i_rs,
     input logic i_abort,
 
-    input  logic                    i_op_valid,
-    input  logic [             2:0] i_op_kind,
-    input  logic [      ADDR_W-1:0] i_op_addr,
-    input  logic [      ADDR_W-1:0] i_op_dest,
-    input  logic [     BEATS_W-1:0] i_op_beats,
-    input  logic [       IDX_W-1:0] i_op_seg,
-    input  logic [    STRIPE_W-1:0] i_op_stripe,
-    input  logic                    i_op_crc,
-    input  logic                    i_op_last_stripe,
-    input  logic                    i_op_chain,
-    input  logic [      SLOT_W-1:0] i_op_src_slot,
-    input  logic [       LANES-1:0] i_op_grp_valid,
-    input  logic [       LANES-1:0] i_op_grp_load,
-    input  logic [LANES*SLOT_W-1:0] i_op_grp_slot,
-    input  logic [  LANES*GF_W-1:0] i_op_grp_coef,
-    input  logic [      DATA_W-1:0] i_op_imm,
-    output logic                    o_op_ready,
-    output logic                    o_done,
-    output logic                    o_res_crc_error,
-    output logic [       CNT_W-1:0] o_res_crc_failures,
-    output logic                    o_res_bus_error,
-    output logic                    o_res_ecc_error,
-    output logic                    o_res_check_error,
-    output logic                    o_crc_fail_valid,
-    output logic [       IDX_W-1:0] o_crc_fail_seg,
-    output logic                    o_check_failed,
-    output logic                    o_chk_fail_valid,
-    output logic [       IDX_W-1:0] o_chk_fail_check,
+    input  logic                     i_op_valid,
+    input  logic [              2:0] i_op_kind,
+    input  logic [       ADDR_W-1:0] i_op_addr,
+    input  logic [       ADDR_W-1:0] i_op_dest,
+    input  logic [      BEATS_W-1:0] i_op_beats,
+    input  logic [        IDX_W-1:0] i_op_seg,
+    input  logic [     STRIPE_W-1:0] i_op_stripe,
+    input  logic                     i_op_crc,
+    input  logic                     i_op_last_stripe,
+    input  logic                     i_op_chain,
+    input  logic [       SLOT_W-1:0] i_op_src_slot,
+    input  logic [        LANES-1:0] i_op_grp_valid,
+    input  logic [        LANES-1:0] i_op_grp_load,
+    input  logic [ LANES*SLOT_W-1:0] i_op_grp_slot,
+    input  logic [   LANES*GF_W-1:0] i_op_grp_coef,
+    input  logic [       DATA_W-1:0] i_op_imm,
+    output logic                     o_op_ready,
+    output logic                     o_done,
+    output logic                     o_res_crc_error,
+    output logic [        CNT_W-1:0] o_res_crc_failures,
+    output logic                     o_res_bus_error,
+    output logic                     o_res_ecc_error,
+    output logic                     o_res_check_error,
+    output logic                     o_crc_fail_valid,
+    output logic [        IDX_W-1:0] o_crc_fail_seg,
+    output logic                     o_check_failed,
+    output logic                     o_chk_fail_valid,
+    output logic [        IDX_W-1:0] o_chk_fail_check,
+    output logic [RS_R_MAX*GF_W-1:0] o_syn,
 
     output logic               o_rd_req_valid,
     output logic [ ADDR_W-1:0] o_rd_req_addr,
@@ -70,6 +72,7 @@ module tb_xeng
   job_t     job;
   xop_t     op;
   xres_t    res;
+  gf_syn_t  syn;
   rd_req_t  rd_req;
   rd_rsp_t  rd_rsp;
   wr_req_t  wr_req;
@@ -79,6 +82,7 @@ module tb_xeng
   always_comb begin
     job = '0;
     job.flags.trailers = i_trailers;
+    job.kind = i_rs ? KIND_RS : KIND_BINARY;
     op = '0;
     op.kind = xop_kind_e'(i_op_kind);
     op.addr = i_op_addr;
@@ -121,6 +125,7 @@ module tb_xeng
       .o_check_failed  (o_check_failed),
       .o_chk_fail_valid(o_chk_fail_valid),
       .o_chk_fail_check(o_chk_fail_check),
+      .o_syn           (syn),
       .o_rd_req_valid  (o_rd_req_valid),
       .o_rd_req        (rd_req),
       .i_rd_req_ready  (i_rd_req_ready),
@@ -144,6 +149,7 @@ module tb_xeng
   assign o_res_bus_error    = res.bus_error;
   assign o_res_ecc_error    = res.ecc_error;
   assign o_res_check_error  = res.check_error;
+  assign o_syn              = syn;
   assign o_rd_req_addr      = rd_req.addr;
   assign o_rd_req_beats     = rd_req.beats;
   assign o_wr_req_addr      = wr_req.addr;
