@@ -762,9 +762,16 @@ void Host::judge_check(Job& job) {
   if (check.exact) {
     std::vector<uint8_t> erased(code.n, 0);
     for (uint32_t v : job.pred.erased) erased[v] = 1;
-    pen::ResidualInfo info = pen::residual_info(code, erased);
-    for (const pen::SegmentError& error : job.segment_errors)
-      undetectable |= !erased[error.segment] && !info.detectable[error.segment];
+    if (code.kind == pen::KIND_RS) {
+      // every column of H' of an MDS table is non-zero while a residual check is left
+      uint32_t count = static_cast<uint32_t>(job.pred.erased.size());
+      bool none_left = count >= code.m;
+      for (const pen::SegmentError& error : job.segment_errors) undetectable |= !erased[error.segment] && none_left;
+    } else {
+      pen::ResidualInfo info = pen::residual_info(code, erased);
+      for (const pen::SegmentError& error : job.segment_errors)
+        undetectable |= !erased[error.segment] && !info.detectable[error.segment];
+    }
   } else {
     for (const pen::ErrorClass& error : check.errors) undetectable |= !error.detectable;
   }

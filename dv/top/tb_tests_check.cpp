@@ -864,24 +864,22 @@ TB_TEST(check_bad_descriptor) {
   Job& encode_job = host.post(desc, true, &block);
   expect_outcome(encode_job, pen::OUT_BAD_DESCRIPTOR);
 
+  // a DECODE with CHECK on an RS slot runs, and writes its bitmap
   Block& rs_block_data = rs_block(host, blocks, rs, 256, 256, false, random_count(rs.n, 2, env.rng));
   pen::Descriptor rs_desc = host.coding(pen::OP_DECODE, 1, rs_block_data, 8);
   rs_desc.check = true;
   Job& rs_job = host.post(rs_desc, true, &rs_block_data);
-  expect_outcome(rs_job, pen::OUT_BAD_DESCRIPTOR);
-  c.check(!rs_job.pred.has_bitmap, "test setup: the model writes a bitmap for a CHECK decode of an RS slot");
-  std::vector<uint8_t> bitmap_before(pen::bitmap_bytes(rs.k));
-  env.axi.memory.read_block(rs_desc.unrec_addr, bitmap_before.data(), bitmap_before.size());
+  expect_outcome(rs_job, pen::OUT_COMPLETE);
+  c.check(rs_job.pred.has_bitmap, "test setup: the model writes no bitmap for a CHECK decode of an RS slot");
+  std::vector<uint8_t> rs_before = block_image(env, rs_block_data);
 
   // a job after both still runs
   Block& next = blocks.add(host, code, 256, 256, false, peelable_erasures(code, 10, env.rng));
   expect_check(check_decode(host, 0, next, {}, 1), pen::OUT_COMPLETE, 0);
   host.wait_all();
   c.check(host.segment_reads(block) == 0, "the ENCODE with CHECK read its block");
-  c.check(host.segment_reads(rs_block_data) == 0, "the RS DECODE with CHECK read its block");
-  std::vector<uint8_t> bitmap_after(bitmap_before.size());
-  env.axi.memory.read_block(rs_desc.unrec_addr, bitmap_after.data(), bitmap_after.size());
-  c.check(bitmap_after == bitmap_before, "the RS DECODE with CHECK wrote its unrecovered bitmap");
+  c.check(host.segment_reads(rs_block_data) > 0, "the RS DECODE with CHECK did not read its block");
+  check_recovered_set(env, rs_job, rs_block_data, rs_before);
 }
 
 // ============================================================================

@@ -53,7 +53,7 @@ class Mix {
   Flipper           flipper_;
   Blocks            blocks_;
   const pen::Code*  slot_code_[4] = {};
-  uint32_t          counts_[12] = {};
+  uint32_t          counts_[13] = {};
   uint32_t          step_ = 0;
   uint64_t          bus_errors_base_ = 0;
 
@@ -152,11 +152,15 @@ void Mix::load(uint32_t slot, const pen::Code& code) {
 }
 
 void Mix::coding_job(uint8_t opcode) {
-  uint32_t slot = pick_slot(opcode == pen::OP_ENCODE || want_double_flip());
+  // a stream with RS and CHECK draws at least one wrong RS segment
+  bool rs_wanted = options_.check && options_.rs && opcode == pen::OP_DECODE && late() && !counts_[12];
+  uint32_t slot = rs_wanted ? 3 : pick_slot(opcode == pen::OP_ENCODE || want_double_flip());
   const pen::Code& code = *slot_code_[slot];
   Block& block = make_block(code, opcode == pen::OP_ENCODE);
   pen::Descriptor desc = coding_desc(opcode, slot, block);
-  desc.check = options_.check && opcode == pen::OP_DECODE && code.kind == pen::KIND_BINARY && rng_.chance(0.5);
+  // RS slots take CHECK only in streams that load one
+  desc.check = rs_wanted || (options_.check && opcode == pen::OP_DECODE &&
+                              (code.kind == pen::KIND_BINARY || options_.rs) && rng_.chance(0.5));
   pen::Model probe = host_.model;
   pen::Prediction plan = probe.predict(desc, host_.next_seq, env_.axi.memory);
   if (!options_.ml && needs_ml(plan)) return;
@@ -181,7 +185,7 @@ void Mix::coding_job(uint8_t opcode) {
           break;
         }
     }
-    if (!read.empty() && rng_.chance(0.6)) {
+    if (!read.empty() && (rs_wanted || rng_.chance(0.6))) {
       pen::SegmentError error;
       error.segment = read[rng_.below(static_cast<uint32_t>(read.size()))];
       uint32_t bytes = 1 + rng_.below(std::min<uint32_t>(16, block.T));
@@ -190,6 +194,7 @@ void Mix::coding_job(uint8_t opcode) {
       error.recompute_trailer = rng_.chance(0.85);
       host_.inject(desc, {error});
       counts_[11]++;
+      counts_[12] += code.kind == pen::KIND_RS;
     }
   }
 
@@ -486,7 +491,8 @@ void Mix::run() {
          std::to_string(counts_[8]) + ", double flips " + std::to_string(counts_[3]) + ", single flips " +
          std::to_string(counts_[4]) + ", queued aborts " + std::to_string(counts_[6]) + ", running aborts " +
          std::to_string(counts_[7]) + ", resets " + std::to_string(counts_[9]) + ", CHECK decodes " +
-         std::to_string(counts_[10]) + " with " + std::to_string(counts_[11]) + " wrong segments");
+         std::to_string(counts_[10]) + " with " + std::to_string(counts_[11]) + " wrong segments, " +
+         std::to_string(counts_[12]) + " of them RS");
 
   // the stream must have drawn every fault it stands for
   c.check(counts_[2] > 0, "the stream drew no read error response");
@@ -495,6 +501,7 @@ void Mix::run() {
   c.check(counts_[6] + counts_[7] > 0, "the stream drew no ABORT");
   c.check(counts_[9] == (options_.reset ? 1u : 0u), "the stream did not reset as asked");
   if (options_.check) c.check(counts_[11] > 0, "the stream drew no CHECK decode with a wrong segment");
+  if (options_.check && options_.rs) c.check(counts_[12] > 0, "the stream drew no RS CHECK decode with a wrong segment");
 }
 
 }  // namespace
