@@ -281,10 +281,7 @@ Prediction Model::predict_coding(const Descriptor& desc, const MemView& mem, con
   }
   const Code& code = slot.code;
   if (desc.check && desc.opcode == OP_DECODE) {
-    if (code.kind != KIND_BINARY) {
-      rec.outcome = OUT_BAD_DESCRIPTOR;
-      return p;
-    }
+    if (code.kind == KIND_RS) return predict_rs_check(desc, code, mem, faults);
     return predict_check(desc, code, mem, faults);
   }
   const uint32_t n = code.n;

@@ -342,10 +342,14 @@ struct ResidualInfo {
                                      // unique among received segments
   std::vector<uint8_t>  read;        // received segment read by the data phase
   bool     labels_unique = true;     // equal mu exactly where columns are equal
+  // RS: row q holds h'(q, j) for every segment j, zero on the erased ones.
+  // columns, detectable, locatable and twin then follow proportionality.
+  std::vector<std::vector<uint8_t>> gf_rows;
 };
 
 // capacity selects the narrower rule for a job with a capacity flag. The
 // second form takes the flags from the structure phase of the erased set.
+// Both take RS codes too, where capacity is ignored.
 ResidualInfo residual_info(const Code& code, const std::vector<uint8_t>& erased, bool capacity);
 ResidualInfo residual_info(const Code& code, const std::vector<uint8_t>& erased);
 
@@ -357,6 +361,24 @@ ResidualInfo residual_info(const Code& code, const std::vector<uint8_t>& erased)
 // span them.
 ResidualInfo residual_info_pivots(const Code& code, const std::vector<uint8_t>& erased, bool capacity,
                                   const std::vector<uint32_t>& pivots);
+
+// H' of an RS table: the s = n - k - e table rows left after the model's
+// Gauss-Jordan elimination of the erased columns, none when e exceeds n - k
+// or the erased columns are dependent. Any other basis of the left null
+// space of the erased columns gives H' times an invertible matrix.
+ResidualInfo rs_residual_info(const Code& code, const std::vector<uint8_t>& erased);
+
+// Syndrome u is a multiple of column v: u[q] * v[a] == u[a] * v[q] for all q, a
+bool gf_proportional(const std::vector<uint8_t>& u, const std::vector<uint8_t>& v);
+
+// Column j of an RS H'
+std::vector<uint8_t> rs_column(const ResidualInfo& res, uint32_t j);
+
+// RS location: the one received segment with a non-zero column of which the
+// syndrome is a multiple, or -1. Never locates with fewer than 3 residual
+// checks.
+int32_t rs_locate(const ResidualInfo& res, const std::vector<uint8_t>& syndrome,
+                  const std::vector<uint8_t>& erased);
 
 // An error injected into a received segment: pattern is XORed into the
 // payload from offset on. With recompute_trailer the trailer is rewritten to
@@ -459,6 +481,10 @@ struct AttemptTrace {
   std::vector<uint32_t> crc_failed;        // new in this attempt
   int32_t               located = -1;
   bool                  location_exact = true;
+  // RS: byte offset in the segment and residual values S(q) there, the
+  // first non-zero byte of the failing stripe
+  int32_t               failing_byte = -1;
+  std::vector<uint8_t>  syndrome;
 };
 
 struct CheckPrediction {

@@ -227,10 +227,12 @@ ResidualInfo build_residual(const Code& code, const std::vector<uint8_t>& erased
 }  // namespace
 
 ResidualInfo residual_info(const Code& code, const std::vector<uint8_t>& erased, bool capacity) {
+  if (code.kind == KIND_RS) return rs_residual_info(code, erased);
   return build_residual(code, erased, capacity, nullptr);
 }
 
 ResidualInfo residual_info(const Code& code, const std::vector<uint8_t>& erased) {
+  if (code.kind == KIND_RS) return rs_residual_info(code, erased);
   BinaryStructure b = binary_structure(code, erased);
   return residual_info(code, erased, b.cap_erasures || b.cap_inact);
 }
@@ -1075,6 +1077,423 @@ Prediction predict_check(const Descriptor& desc, const Code& code, const MemView
       chk.why += "; no bound on wrong writes";
     }
   }
+
+  p.bitmap_stopped = bitmap_of(erased);
+  p.record_stopped = rec;
+  p.record_stopped.outcome = OUT_ABORTED;
+  p.record_stopped.recovered = 0;
+  p.record_stopped.restored = 0;
+  p.record_stopped.unrecovered = uint16_t(popcount(p.bitmap_stopped));
+  return p;
+}
+
+// ============================================================================
+// DECODE with CHECK on an RS profile
+// ============================================================================
+
+namespace {
+
+struct RsAttempt {
+  // Structure phase
+  RsStructure  st;
+  ResidualInfo res;
+  std::vector<uint32_t> erased;
+  std::vector<uint32_t> determined;
+  std::vector<uint32_t> written;
+  bool     complete       = true;
+
+  // Data phase
+  bool     data_phase     = false;
+  uint32_t need           = 0;
+  std::vector<uint32_t> read_segments;
+  std::vector<Range>    reads;          // certain
+  bool     bus_error      = false;
+  bool     bus_error_late = false;      // only after the failing stripe
+  std::vector<uint32_t> crc_failed;
+  int32_t  failing_stripe = -1;
+  int32_t  failing_byte   = -1;
+  std::vector<uint8_t>  syndrome;
+  int32_t  located        = -1;         // by proportionality, any basis
+};
+
+class RsCheckJob {
+ public:
+  RsCheckJob(const Descriptor& desc, const Code& code, const MemView& mem, const Faults& faults)
+      : d_(desc),
+        code_(code),
+        faults_(faults),
+        clean_(mem, desc, faults.segment_errors),
+        job_{desc, code, mem},
+        clean_job_{desc, code, clean_} {}
+
+  RsAttempt attempt(const std::vector<uint8_t>& erased);
+  Commit commit(const RsAttempt& a);
+
+ private:
+  const Descriptor& d_;
+  const Code& code_;
+  const Faults& faults_;
+  CleanView clean_;
+  JobMemory job_;
+  JobMemory clean_job_;
+  std::vector<std::vector<uint8_t>> payload_;
+
+  const std::vector<uint8_t>& payload(uint32_t j);
+  void stripes(RsAttempt& a, const std::vector<uint8_t>& erased);
+};
+
+const std::vector<uint8_t>& RsCheckJob::payload(uint32_t j) {
+  if (payload_.empty()) payload_.resize(code_.n);
+  if (payload_[j].empty()) payload_[j] = job_.payload(j);
+  return payload_[j];
+}
+
+RsAttempt RsCheckJob::attempt(const std::vector<uint8_t>& erased) {
+  RsAttempt a;
+  const uint32_t n = code_.n;
+  const uint32_t k = code_.k;
+
+  // Structure phase
+  a.st = rs_structure(code_, erased);
+  a.res = rs_residual_info(code_, erased);
+  bool source_erased = false;
+  for (uint32_t i = 0; i < n; i++) {
+    if (!erased[i]) continue;
+    a.erased.push_back(i);
+    source_erased |= i < k;
+    bool requested = i < k || d_.restore_parity;
+    if (a.st.determined) {
+      a.determined.push_back(i);
+      if (requested) a.written.push_back(i);
+    } else if (requested) {
+      a.complete = false;
+    }
+  }
+
+  // A residual check keeps the data phase, whatever section 7.3 says
+  a.data_phase = a.res.count > 0 || (!a.determined.empty() && (d_.restore_parity || source_erased));
+  if (!a.data_phase) return a;
+  a.need = uint32_t(a.erased.size());
+  for (uint32_t j = 0; j < n; j++) {
+    if (a.res.read[j]) a.read_segments.push_back(j);
+  }
+
+  if (a.res.count > 0) stripes(a, erased);
+
+  // Reads: an attempt without trailers stops at the end of its failing stripe
+  for (uint32_t j : a.read_segments) {
+    Range whole = job_.read_range(j);
+    Range sure = whole;
+    if (!d_.trailers && a.failing_stripe >= 0) {
+      sure.size = std::min<uint64_t>(d_.seg_size, uint64_t(a.failing_stripe + 1) * STRIPE_BYTES);
+    }
+    a.reads.push_back(sure);
+    if (any_overlap(faults_.read_errors, sure)) {
+      a.bus_error = true;
+    } else if (any_overlap(faults_.read_errors, whole)) {
+      a.bus_error_late = true;
+    }
+  }
+
+  if (d_.trailers) {
+    for (uint32_t j : a.read_segments) {
+      if (!job_.crc_ok(j)) a.crc_failed.push_back(j);
+    }
+  }
+  return a;
+}
+
+// Residual values stripe by stripe, up to the first non-zero byte
+void RsCheckJob::stripes(RsAttempt& a, const std::vector<uint8_t>& erased) {
+  const uint32_t t = d_.seg_size;
+  const uint32_t s = a.res.count;
+  for (uint32_t first = 0; first < t; first += STRIPE_BYTES) {
+    uint32_t length = std::min(STRIPE_BYTES, t - first);
+    std::vector<std::vector<uint8_t>> value(s, std::vector<uint8_t>(length, 0));
+    for (uint32_t j : a.read_segments) {
+      if (!a.res.detectable[j]) continue;
+      const std::vector<uint8_t>& x = payload(j);
+      for (uint32_t q = 0; q < s; q++) {
+        uint8_t f = a.res.gf_rows[q][j];
+        if (f == 0) continue;
+        for (uint32_t b = 0; b < length; b++) value[q][b] ^= gf_mul(f, x[first + b]);
+      }
+    }
+    for (uint32_t b = 0; b < length; b++) {
+      bool failing = false;
+      for (uint32_t q = 0; q < s; q++) failing |= value[q][b] != 0;
+      if (!failing) continue;
+      a.failing_stripe = int32_t(first / STRIPE_BYTES);
+      a.failing_byte = int32_t(first + b);
+      for (uint32_t q = 0; q < s; q++) a.syndrome.push_back(value[q][b]);
+      a.located = rs_locate(a.res, a.syndrome, erased);
+      return;
+    }
+  }
+}
+
+// Values of the written segments, from memory and from memory without the
+// injected errors
+Commit RsCheckJob::commit(const RsAttempt& a) {
+  Commit c;
+  const uint32_t t = d_.seg_size;
+  c.values.assign(a.written.size(), std::vector<uint8_t>(t, 0));
+  c.correct.assign(a.written.size(), 1);
+  if (a.written.empty()) return c;
+  std::vector<std::vector<uint8_t>> truth(a.written.size(), std::vector<uint8_t>(t, 0));
+  std::vector<int32_t> row(code_.n, -1);
+  for (uint32_t i = 0; i < a.st.erased.size(); i++) row[a.st.erased[i]] = int32_t(i);
+  for (size_t r = 0; r < a.st.received.size(); r++) {
+    uint32_t j = a.st.received[r];
+    const std::vector<uint8_t>& x = payload(j);
+    std::vector<uint8_t> y = clean_job_.payload(j);
+    for (uint32_t w = 0; w < a.written.size(); w++) {
+      uint8_t f = a.st.recovery[uint32_t(row[a.written[w]])][r];
+      if (f == 0) continue;
+      for (uint32_t b = 0; b < t; b++) {
+        c.values[w][b] ^= gf_mul(f, x[b]);
+        truth[w][b] ^= gf_mul(f, y[b]);
+      }
+    }
+  }
+  for (size_t w = 0; w < a.written.size(); w++) c.correct[w] = c.values[w] == truth[w];
+  return c;
+}
+
+}  // namespace
+
+Prediction predict_rs_check(const Descriptor& desc, const Code& code, const MemView& mem,
+                            const Faults& faults) {
+  Prediction p;
+  Record& rec = p.record;
+  const uint32_t n = code.n;
+  const uint32_t k = code.k;
+  CheckPrediction& chk = p.check;
+  chk.enabled = true;
+  JobMemory job{desc, code, mem};
+
+  p.scratch = {desc.scratch_base, uint64_t(desc.scratch_slots) * desc.stride};
+  p.has_bitmap = true;
+  p.bitmap_addr = desc.unrec_addr;
+  p.bitmap.assign(bitmap_bytes(k), 0);
+
+  auto bitmap_of = [&](const std::vector<uint8_t>& erased) {
+    std::vector<uint8_t> bm(bitmap_bytes(k), 0);
+    for (uint32_t i = 0; i < k; i++) {
+      if (erased[i]) bm[i / 8] |= uint8_t(1u << (i % 8));
+    }
+    return bm;
+  };
+  auto list_of = [&](const std::vector<uint8_t>& erased) {
+    std::vector<uint32_t> list;
+    for (uint32_t i = 0; i < n; i++) {
+      if (erased[i]) list.push_back(i);
+    }
+    return list;
+  };
+
+  // Erasure intake
+  std::vector<uint8_t> erased(n, 0);
+  Range bm{desc.erasure_addr, uint64_t((n + 127) / 128) * BEAT_BYTES};
+  p.meta_reads.push_back(bm);
+  if (any_overlap(faults.read_errors, bm)) {
+    std::fill(erased.begin(), erased.begin() + k, 1);
+    rec.attempts = 1;
+    rec.outcome = OUT_BUS_ERROR;
+    p.bitmap = bitmap_of(erased);
+    p.erased = list_of(erased);
+    p.writes.push_back({desc.unrec_addr, W_BITMAP, 0, p.bitmap});
+    rec.unrecovered = uint16_t(popcount(p.bitmap));
+    p.bitmap_stopped = p.bitmap;
+    p.record_stopped = rec;
+    p.record_stopped.outcome = OUT_ABORTED;
+    chk.outcomes = {OUT_BUS_ERROR};
+    for (const SegmentError& e : faults.segment_errors) chk.errors.push_back({e.segment, false, EF_OPEN});
+    return p;
+  }
+  for (uint32_t i = 0; i < n; i++) erased[i] = (mem.read(desc.erasure_addr + i / 8) >> (i % 8)) & 1u;
+  const std::vector<uint8_t> initial = erased;
+  for (const SegmentError& e : faults.segment_errors) {
+    if (e.segment >= n) throw std::runtime_error("segment error beyond the block");
+  }
+
+  // Attempts. Location by proportionality holds in every basis of H', so
+  // the run is the engine's own.
+  RsCheckJob run(desc, code, mem, faults);
+  RsAttempt last;
+  std::vector<uint8_t> crc_of(n, 0);
+  bool writes = false;
+  bool late_bus = false;
+  std::vector<uint8_t> first_detectable;
+  for (uint32_t attempt = 0;; attempt++) {
+    last = run.attempt(erased);
+    const RsAttempt& a = last;
+    if (attempt == 0) first_detectable = a.res.detectable;
+    rec.attempts = uint8_t(attempt + 1);
+    rec.residual = uint16_t(a.res.count);
+    p.erased = a.erased;
+    p.determined = a.determined;
+    p.data_reads = a.reads;
+
+    AttemptTrace trace;
+    trace.erased = a.erased;
+    trace.residual = a.res.count;
+    trace.failing_stripe = a.failing_stripe;
+    trace.failing_byte = a.failing_byte;
+    trace.syndrome = a.syndrome;
+
+    auto fail = [&](uint8_t outcome) {
+      rec.outcome = outcome;
+      rec.recovered = 0;
+      rec.restored = 0;
+      p.bitmap = bitmap_of(erased);
+    };
+
+    if (a.need > desc.scratch_slots) {
+      chk.attempts.push_back(trace);
+      fail(OUT_SCRATCH_TOO_SMALL);
+      break;
+    }
+    if (a.bus_error) {
+      chk.attempts.push_back(trace);
+      fail(OUT_BUS_ERROR);
+      break;
+    }
+    late_bus |= a.bus_error_late;
+    if (!a.crc_failed.empty()) {
+      trace.crc_failed = a.crc_failed;
+      chk.attempts.push_back(trace);
+      for (uint32_t j : a.crc_failed) {
+        p.crc_failed.push_back(j);
+        crc_of[j] = 1;
+        erased[j] = 1;
+      }
+      rec.crc_failures = uint16_t(rec.crc_failures + a.crc_failed.size());
+      if (attempt >= desc.retry_limit) {
+        p.erased = list_of(erased);
+        fail(OUT_CRC_ERROR);
+        break;
+      }
+      continue;
+    }
+    if (a.failing_stripe < 0) {
+      chk.attempts.push_back(trace);
+      rec.outcome = a.complete ? OUT_COMPLETE : OUT_PARTIAL;
+      writes = true;
+      for (uint32_t i : a.written) {
+        if (i < k) {
+          rec.recovered++;
+        } else {
+          rec.restored++;
+        }
+      }
+      for (uint32_t i = 0; i < k; i++) {
+        if (erased[i] && !std::binary_search(a.written.begin(), a.written.end(), i)) {
+          p.bitmap[i / 8] |= uint8_t(1u << (i % 8));
+        }
+      }
+      break;
+    }
+
+    // A failing check at the retry limit, or with fewer than three residual
+    // checks, ends the job without location
+    if (attempt >= desc.retry_limit || a.res.count < 3) {
+      chk.attempts.push_back(trace);
+      fail(OUT_ERRORS_DETECTED);
+      break;
+    }
+    trace.located = a.located;
+    chk.attempts.push_back(trace);
+    if (a.located < 0) {
+      fail(OUT_ERRORS_DETECTED);
+      break;
+    }
+    chk.located.push_back(uint32_t(a.located));
+    rec.located = uint8_t(rec.located + 1);
+    rec.last_located = uint16_t(a.located);
+    erased[uint32_t(a.located)] = 1;
+  }
+
+  // Writes and their values
+  std::vector<uint32_t> written;
+  std::vector<uint8_t> correct;
+  if (writes) {
+    written = last.written;
+    Commit c = run.commit(last);
+    correct = c.correct;
+    for (uint32_t w = 0; w < written.size(); w++) {
+      uint32_t i = written[w];
+      p.writes.push_back({job.segment_addr(i), W_PAYLOAD, i, c.values[w], c.correct[w] != 0});
+      if (desc.trailers) {
+        std::vector<uint8_t> t(BEAT_BYTES, 0);
+        uint32_t crc = crc32(c.values[w].data(), c.values[w].size());
+        t[0] = uint8_t(crc >> 24);
+        t[1] = uint8_t(crc >> 16);
+        t[2] = uint8_t(crc >> 8);
+        t[3] = uint8_t(crc);
+        p.writes.push_back({job.segment_addr(i) + desc.seg_size, W_TRAILER, i, t, c.correct[w] != 0});
+      }
+    }
+  }
+  bool clean = rec.outcome == OUT_COMPLETE || rec.outcome == OUT_PARTIAL;
+  if (clean) {
+    bool write_error = false;
+    for (const WriteChunk& w : p.writes) {
+      write_error |= any_overlap(faults.write_errors, {w.addr, w.bytes.size()});
+    }
+    if (write_error) {
+      rec.outcome = OUT_BUS_ERROR;
+      rec.recovered = 0;
+      rec.restored = 0;
+      p.bitmap = bitmap_of(erased);
+      clean = false;
+    } else if (any_overlap(faults.write_errors, {desc.unrec_addr, p.bitmap.size()})) {
+      rec.outcome = OUT_BUS_ERROR;
+      rec.recovered = 0;
+      rec.restored = 0;
+      clean = false;
+    }
+  }
+  p.writes_required = clean;
+  p.written = clean ? written : std::vector<uint32_t>();
+  p.writes.push_back({desc.unrec_addr, W_BITMAP, 0, p.bitmap});
+  rec.unrecovered = uint16_t(popcount(p.bitmap));
+  for (uint32_t w = 0; w < written.size(); w++) {
+    if (!correct[w]) chk.wrong.push_back(written[w]);
+  }
+
+  // Injected errors
+  std::vector<uint8_t> located_of(n, 0);
+  for (uint32_t j : chk.located) located_of[j] = 1;
+  for (const SegmentError& e : faults.segment_errors) {
+    ErrorClass c;
+    c.segment = e.segment;
+    c.detectable = !initial[e.segment] && !first_detectable.empty() && first_detectable[e.segment];
+    if (initial[e.segment]) {
+      c.fate = EF_ERASED;
+    } else if (crc_of[e.segment]) {
+      c.fate = EF_CRC;
+    } else if (located_of[e.segment]) {
+      c.fate = EF_LOCATED;
+    } else if (rec.outcome == OUT_COMPLETE || rec.outcome == OUT_PARTIAL) {
+      c.fate = EF_UNSEEN;
+    } else if (rec.outcome == OUT_ERRORS_DETECTED) {
+      c.fate = EF_DETECTED;
+    }
+    chk.errors.push_back(c);
+  }
+
+  // Bounds. A read error beyond the failing stripe of an attempt without
+  // trailers is met or not, depending on how far the reads ran ahead.
+  chk.exact = !late_bus;
+  chk.outcomes = {rec.outcome};
+  if (late_bus) {
+    chk.why = "a read error after the failing stripe may or may not be met";
+    if (rec.outcome != OUT_BUS_ERROR) chk.outcomes.push_back(OUT_BUS_ERROR);
+    std::sort(chk.outcomes.begin(), chk.outcomes.end());
+  }
+  chk.may_write = clean ? written : std::vector<uint32_t>();
+  chk.wrong_write_possible = clean && !chk.wrong.empty();
 
   p.bitmap_stopped = bitmap_of(erased);
   p.record_stopped = rec;

@@ -83,6 +83,10 @@ void binary_values_peel(const JobMemory& job, const std::vector<uint8_t>& erased
 Prediction predict_check(const Descriptor& desc, const Code& code, const MemView& mem,
                          const Faults& faults);
 
+// DECODE with CHECK on an RS profile
+Prediction predict_rs_check(const Descriptor& desc, const Code& code, const MemView& mem,
+                            const Faults& faults);
+
 }  // namespace pen
 
 #endif  // PEN_MODEL_INT_H

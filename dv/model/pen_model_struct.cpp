@@ -295,3 +295,120 @@ RsStructure rs_structure(const Code& code, const std::vector<uint8_t>& erased) {
 }
 
 }  // namespace pen
+
+// ============================================================================
+// RS residual checks
+// ============================================================================
+
+namespace pen {
+
+bool gf_proportional(const std::vector<uint8_t>& u, const std::vector<uint8_t>& v) {
+  if (u.size() != v.size()) return false;
+  for (size_t q = 0; q < u.size(); q++) {
+    for (size_t a = q + 1; a < u.size(); a++) {
+      if (gf_mul(u[q], v[a]) != gf_mul(u[a], v[q])) return false;
+    }
+  }
+  return true;
+}
+
+std::vector<uint8_t> rs_column(const ResidualInfo& res, uint32_t j) {
+  std::vector<uint8_t> column(res.count);
+  for (uint32_t q = 0; q < res.count; q++) column[q] = res.gf_rows[q][j];
+  return column;
+}
+
+int32_t rs_locate(const ResidualInfo& res, const std::vector<uint8_t>& syndrome,
+                  const std::vector<uint8_t>& erased) {
+  if (res.count < 3 || syndrome.size() != res.count) return -1;
+  bool any = std::any_of(syndrome.begin(), syndrome.end(), [](uint8_t x) { return x != 0; });
+  if (!any) return -1;
+  int32_t found = -1;
+  for (uint32_t j = 0; j < erased.size(); j++) {
+    if (erased[j] || !res.detectable[j]) continue;
+    if (!gf_proportional(syndrome, rs_column(res, j))) continue;
+    if (found >= 0) return -1;
+    found = int32_t(j);
+  }
+  return found;
+}
+
+ResidualInfo rs_residual_info(const Code& code, const std::vector<uint8_t>& erased) {
+  if (code.kind != KIND_RS) throw std::runtime_error("rs_residual_info on a binary code");
+  const uint32_t n = code.n;
+  const uint32_t rows = code.n - code.k;
+  ResidualInfo info;
+
+  // Elimination of the erased columns from the rows not yet used
+  std::vector<std::vector<uint8_t>> a = code.h;
+  std::vector<uint8_t> used(rows, 0);
+  bool independent = true;
+  for (uint32_t col = 0; col < n; col++) {
+    if (!erased[col]) continue;
+    uint32_t p = rows;
+    for (uint32_t i = 0; i < rows && p == rows; i++) {
+      if (!used[i] && a[i][col] != 0) p = i;
+    }
+    if (p == rows) {
+      independent = false;
+      continue;
+    }
+    used[p] = 1;
+    info.rank++;
+    uint8_t inv = gf_inv(a[p][col]);
+    for (uint8_t& x : a[p]) x = gf_mul(x, inv);
+    for (uint32_t i = 0; i < rows; i++) {
+      if (used[i] || a[i][col] == 0) continue;
+      uint8_t f = a[i][col];
+      for (uint32_t t = 0; t < n; t++) a[i][t] ^= gf_mul(f, a[p][t]);
+    }
+  }
+  if (independent) {
+    for (uint32_t i = 0; i < rows; i++) {
+      if (!used[i]) info.gf_rows.push_back(a[i]);
+    }
+  }
+  info.count = uint32_t(info.gf_rows.size());
+
+  // Columns, proportional twins and reads
+  for (uint32_t q = 0; q < info.count; q++) {
+    ResidualRow r;
+    r.check = q;
+    for (uint32_t j = 0; j < n; j++) {
+      if (erased[j] && info.gf_rows[q][j] != 0) throw std::logic_error("RS residual row on an erased column");
+      if (info.gf_rows[q][j] != 0) r.segments.push_back(j);
+    }
+    info.rows.push_back(std::move(r));
+  }
+  info.columns.assign(n, {});
+  for (uint32_t q = 0; q < info.count; q++) {
+    for (uint32_t j : info.rows[q].segments) info.columns[j].push_back(q);
+  }
+  info.mu.assign(n, 0);
+  info.detectable.assign(n, 0);
+  info.locatable.assign(n, 0);
+  info.twin.assign(n, n);
+  info.read.assign(n, 0);
+  for (uint32_t j = 0; j < n; j++) info.detectable[j] = !erased[j] && !info.columns[j].empty();
+  for (uint32_t j = 0; j < n; j++) {
+    if (!info.detectable[j]) continue;
+    std::vector<uint8_t> column = rs_column(info, j);
+    for (uint32_t i = 0; i < n && info.twin[j] == n; i++) {
+      if (i != j && info.detectable[i] && gf_proportional(column, rs_column(info, i))) info.twin[j] = i;
+    }
+    info.locatable[j] = info.count >= 3 && info.twin[j] == n;
+  }
+
+  // A received segment is read when a recovery or residual coefficient of it
+  // is not zero
+  RsStructure st = rs_structure(code, erased);
+  for (uint32_t t = 0; t < st.received.size(); t++) {
+    uint32_t j = st.received[t];
+    bool needed = info.detectable[j];
+    for (const auto& row : st.recovery) needed |= row[t] != 0;
+    info.read[j] = needed;
+  }
+  return info;
+}
+
+}  // namespace pen

@@ -1377,14 +1377,364 @@ void test_check_dispatch() {
   b.load(rs, 1);
   Descriptor d = coding(OP_DECODE, 1, 32, false);
   d.check = true;
+  write_erasures(b, std::vector<uint8_t>(rs.n, 0));
   Prediction p = b.run(d);
-  check(p.record.outcome == OUT_BAD_DESCRIPTOR && !p.has_bitmap && p.writes.empty() && p.record.attempts == 0,
-        "CHECK on an RS slot: BAD_DESCRIPTOR without a bitmap");
+  check(p.record.outcome != OUT_BAD_DESCRIPTOR && p.has_bitmap && p.check.enabled && p.record.attempts >= 1 &&
+            p.record.residual == rs.m,
+        "CHECK on an RS slot runs with every table row residual: " + p.record.to_string());
   d.profile = 2;
   check(b.run(d).record.outcome == OUT_PROFILE_INVALID, "CHECK on an empty slot: PROFILE_INVALID");
   d.profile = 1;
   d.check = false;
   check(b.run(d).record.residual == 0, "no residual count without CHECK");
+}
+
+// ============================================================================
+// CHECK decoding of RS profiles
+// ============================================================================
+
+// A single-byte error at offset, never zero
+SegmentError byte_error(uint32_t segment, uint32_t offset, uint8_t value, bool recompute_trailer = true) {
+  SegmentError e;
+  e.segment = segment;
+  e.offset = offset;
+  e.pattern = {value};
+  e.recompute_trailer = recompute_trailer;
+  return e;
+}
+
+// Erased set of e positions drawn from rng, none of them in keep
+std::vector<uint8_t> random_erased(std::mt19937& rng, uint32_t n, uint32_t e,
+                                   const std::vector<uint32_t>& keep = {}) {
+  std::vector<uint32_t> order;
+  for (uint32_t i = 0; i < n; i++) {
+    if (std::find(keep.begin(), keep.end(), i) == keep.end()) order.push_back(i);
+  }
+  std::shuffle(order.begin(), order.end(), rng);
+  std::vector<uint8_t> erased(n, 0);
+  for (uint32_t i = 0; i < e && i < order.size(); i++) erased[order[i]] = 1;
+  return erased;
+}
+
+uint32_t random_received(std::mt19937& rng, const std::vector<uint8_t>& erased, uint32_t avoid = ~0u) {
+  for (;;) {
+    uint32_t j = uint32_t(rng() % erased.size());
+    if (!erased[j] && j != avoid) return j;
+  }
+}
+
+// Case dump for check_galois.py and check_reedsolo.py: the first attempt's
+// H', the byte column at its first non-zero residual value, the model's
+// syndrome and location, and the segments wrong in that column
+void dump_rs_check(std::ofstream& dump, const std::string& name, const Code& code, const Descriptor& d,
+                   Bench& b, const std::vector<uint8_t>& erased, const std::vector<SegmentError>& errors,
+                   const Prediction& p) {
+  if (!dump || p.check.attempts.empty() || p.check.attempts[0].failing_byte < 0) return;
+  const AttemptTrace& first = p.check.attempts[0];
+  ResidualInfo res = rs_residual_info(code, erased);
+  uint32_t byte = uint32_t(first.failing_byte);
+  dump << "case " << name << " " << code.n << " " << code.k << "\nerased";
+  for (uint32_t i = 0; i < code.n; i++) {
+    if (erased[i]) dump << " " << i;
+  }
+  dump << "\n";
+  for (const auto& row : res.gf_rows) {
+    dump << "hp";
+    for (uint8_t x : row) dump << " " << unsigned(x);
+    dump << "\n";
+  }
+  dump << "column";
+  for (uint32_t i = 0; i < code.n; i++) {
+    dump << " " << unsigned(b.mem.read(d.block_base + uint64_t(i) * d.stride + byte));
+  }
+  dump << "\nsyndrome";
+  for (uint8_t x : first.syndrome) dump << " " << unsigned(x);
+  dump << "\nlocated " << first.located << "\nwrong";
+  std::vector<uint32_t> wrong;
+  for (const SegmentError& e : errors) {
+    if (erased[e.segment] || byte < e.offset || byte >= e.offset + e.pattern.size()) continue;
+    if (e.pattern[byte - e.offset] != 0) wrong.push_back(e.segment);
+  }
+  std::sort(wrong.begin(), wrong.end());
+  for (uint32_t j : wrong) dump << " " << j;
+  dump << "\nend\n";
+}
+
+// Syndrome values and location of the model against a plain evaluation of
+// its own H' over memory
+bool syndrome_consistent(const Code& code, const Descriptor& d, Bench& b, const std::vector<uint8_t>& erased,
+                         const AttemptTrace& trace) {
+  ResidualInfo res = rs_residual_info(code, erased);
+  if (trace.failing_byte < 0 || trace.syndrome.size() != res.count) return false;
+  uint32_t stripe_start = uint32_t(trace.failing_byte) / STRIPE_BYTES * STRIPE_BYTES;
+  for (uint32_t byte = stripe_start; byte <= uint32_t(trace.failing_byte); byte++) {
+    std::vector<uint8_t> s(res.count, 0);
+    for (uint32_t q = 0; q < res.count; q++) {
+      for (uint32_t j = 0; j < code.n; j++) {
+        s[q] ^= gf_mul(res.gf_rows[q][j], b.mem.read(d.block_base + uint64_t(j) * d.stride + byte));
+      }
+    }
+    bool zero = std::all_of(s.begin(), s.end(), [](uint8_t x) { return x == 0; });
+    if (byte < uint32_t(trace.failing_byte) && !zero) return false;
+    if (byte == uint32_t(trace.failing_byte) && (zero || s != trace.syndrome)) return false;
+  }
+  return true;
+}
+
+// Directed cases
+void test_rs_check_directed() {
+  std::mt19937 rng(2023);
+
+  // s = 2 and s = 1: detected, never located (review case EE3)
+  {
+    Bench b;
+    Code code = Code::load(g_cases + "/rs_255_223_root.code");
+    b.load(code, 1);
+    const uint32_t t = 64;
+    bool complete = false;
+    auto cw = make_codeword(b, code, 1, t, rng, &complete);
+    CheckBench cb{b, code, 1, t, cw};
+    for (uint32_t s : {2u, 1u}) {
+      std::vector<uint8_t> erased = random_erased(rng, code.n, code.m - s);
+      uint32_t x = random_received(rng, erased);
+      uint32_t y = random_received(rng, erased, x);
+      ResidualInfo res = rs_residual_info(code, erased);
+      check(res.count == s && res.detectable[x] && !res.locatable[x], "RS s = " + std::to_string(s) + ": H'");
+      Prediction p = cb.run(erased, {byte_error(x, 7, 0x5A)}, false, 2);
+      check(p.record.outcome == OUT_ERRORS_DETECTED && p.record.attempts == 1 && p.record.located == 0 &&
+                p.record.residual == s && p.written.empty() && p.writes.size() == 1 && p.check.exact &&
+                p.record.unrecovered == std::count(erased.begin(), erased.begin() + code.k, 1),
+            "RS s = " + std::to_string(s) + ", one error: ERRORS_DETECTED: " + p.record.to_string());
+      p = cb.run(erased, {byte_error(x, 7, 0x5A), byte_error(y, 7, 0xC3)}, false, 2);
+      check(p.record.outcome == OUT_ERRORS_DETECTED && p.record.located == 0 && p.written.empty(),
+            "RS s = " + std::to_string(s) + ", two errors: ERRORS_DETECTED: " + p.record.to_string());
+      p = cb.run(erased, {}, false, 2);
+      check(p.record.outcome == OUT_COMPLETE && p.record.residual == s && cb.values_judged(p) &&
+                p.record.recovered == std::count(erased.begin(), erased.begin() + code.k, 1),
+            "RS s = " + std::to_string(s) + ", clean block: COMPLETE: " + p.record.to_string());
+    }
+  }
+
+  Bench b;
+  Code code = Code::load(g_cases + "/rs_64_56_sys.code");
+  b.load(code, 1);
+  const uint32_t t = 1024;
+  bool complete = false;
+  auto cw = make_codeword(b, code, 1, t, rng, &complete);
+  CheckBench cb{b, code, 1, t, cw};
+
+  // s = 0: nothing checked, an error reaches the decoded values
+  {
+    std::vector<uint8_t> erased = erased_set(code.n, {1, 2, 40, 60, 61, 62, 63, 0});
+    check(rs_residual_info(code, erased).count == 0, "RS s = 0: no residual row");
+    Prediction p = cb.run(erased, {byte_error(10, 300, 0x11)}, false, 2);
+    check(p.record.outcome == OUT_COMPLETE && p.record.residual == 0 && p.record.attempts == 1 &&
+              !p.check.wrong.empty() && !p.check.errors[0].detectable && p.check.errors[0].fate == EF_UNSEEN &&
+              cb.values_judged(p),
+          "RS s = 0: error unseen and decoded values flagged wrong: " + p.record.to_string());
+    erased[30] = 1;
+    p = cb.run(erased, {byte_error(10, 300, 0x11)}, false, 2);
+    check(p.record.outcome == OUT_PARTIAL && p.record.residual == 0 && p.data_reads.empty() &&
+              p.written.empty() && p.record.unrecovered == 5,
+          "RS e > n - k: no check and no data phase: " + p.record.to_string());
+  }
+
+  // e = 0: every segment read and every row residual
+  {
+    std::vector<uint8_t> none(code.n, 0);
+    Prediction p = cb.run(none, {}, true, 1);
+    check(p.record.outcome == OUT_COMPLETE && p.record.residual == code.m && p.data_reads.size() == code.n &&
+              p.written.empty() && p.writes.size() == 1 && p.record.attempts == 1,
+          "RS no erasures: residual n - k and every segment read: " + p.record.to_string());
+    p = cb.run(none, {byte_error(3, 700, 0x80)}, false, 2);
+    check(p.record.outcome == OUT_COMPLETE && p.record.attempts == 2 && p.record.located == 1 &&
+              p.record.last_located == 3 && p.record.recovered == 1 && p.written == std::vector<uint32_t>({3}) &&
+              p.check.wrong.empty() && cb.values_judged(p) && p.record.unrecovered == 0 &&
+              p.check.attempts[0].failing_stripe == 2 &&
+              syndrome_consistent(code, cb.desc(false, 2, false), b, none, p.check.attempts[0]),
+          "RS no erasures: wrong source located and rewritten: " + p.record.to_string());
+    p = cb.run(none, {byte_error(3, 700, 0x80)}, false, 0);
+    check(p.record.outcome == OUT_ERRORS_DETECTED && p.record.attempts == 1 && p.record.located == 0 &&
+              p.record.unrecovered == 0 && p.writes.size() == 1 && p.record.residual == code.m,
+          "RS no erasures, retry limit 0: ERRORS_DETECTED: " + p.record.to_string());
+    Descriptor d = cb.desc(false, 2, false);
+    d.scratch_slots = 0;
+    check(b.run(d).record.outcome == OUT_SCRATCH_TOO_SMALL, "RS located segment needs its scratch slot");
+    cb.run(none, {}, false, 2);
+    check(b.run(d).record.outcome == OUT_COMPLETE, "RS no erasures needs no scratch slot");
+  }
+
+  // Parity errors, with and without RESTORE_PARITY
+  {
+    std::vector<uint8_t> erased = erased_set(code.n, {60});
+    Prediction p = cb.run(erased, {}, false, 1);
+    check(p.record.outcome == OUT_COMPLETE && p.record.residual == code.m - 1 && !p.data_reads.empty() &&
+              p.written.empty() && p.record.restored == 0,
+          "RS parity-only loss keeps its data phase: " + p.record.to_string());
+    p = cb.run(erased, {byte_error(58, 5, 0x3C)}, false, 1);
+    check(p.record.outcome == OUT_COMPLETE && p.record.located == 1 && p.record.last_located == 58 &&
+              p.written.empty() && p.record.restored == 0 && p.record.unrecovered == 0 && p.check.wrong.empty(),
+          "RS parity error without RESTORE_PARITY: located, nothing written: " + p.record.to_string());
+    p = cb.run(erased, {byte_error(58, 5, 0x3C)}, false, 1, true);
+    check(p.record.outcome == OUT_COMPLETE && p.record.located == 1 && p.record.last_located == 58 &&
+              p.written == std::vector<uint32_t>({58, 60}) && p.record.restored == 2 && p.check.wrong.empty() &&
+              cb.values_judged(p),
+          "RS parity error with RESTORE_PARITY: both parities rewritten: " + p.record.to_string());
+    Descriptor d = cb.desc(false, 1, false);
+    d.scratch_slots = 0;
+    cb.run(erased, {}, false, 1);
+    check(b.run(d).record.outcome == OUT_SCRATCH_TOO_SMALL, "RS CHECK data phase needs e scratch slots");
+    d.scratch_slots = 1;
+    check(b.run(d).record.outcome == OUT_COMPLETE, "RS CHECK data phase with exactly e scratch slots");
+  }
+
+  // CRC failure beside an undetected error in stripe 0 (review case EE4)
+  {
+    std::vector<uint8_t> erased = erased_set(code.n, {4, 50});
+    SegmentError loud = byte_error(9, 20, 0x44, false);
+    SegmentError quiet = byte_error(7, 30, 0x21);
+    Prediction p = cb.run(erased, {loud, quiet}, true, 2);
+    check(p.record.outcome == OUT_COMPLETE && p.record.attempts == 3 && p.record.crc_failures == 1 &&
+              p.record.located == 1 && p.record.last_located == 7 && p.check.attempts[0].failing_stripe == 0 &&
+              p.check.attempts[0].crc_failed == std::vector<uint32_t>({9}) && p.check.attempts[0].located < 0 &&
+              p.check.errors[0].fate == EF_CRC && p.check.errors[1].fate == EF_LOCATED &&
+              p.written == std::vector<uint32_t>({4, 7, 9, 50}) && p.check.wrong.empty() && cb.values_judged(p) &&
+              p.record.residual == code.m - 4,
+          "RS CRC failure erased first, then the hidden error located: " + p.record.to_string());
+    bool whole = true;
+    for (const Range& r : p.data_reads) whole &= r.size == t + 16;
+    check(whole, "RS with trailers: every segment read whole");
+    p = cb.run(erased, {loud, quiet}, true, 0);
+    check(p.record.outcome == OUT_CRC_ERROR && p.record.attempts == 1 && p.record.located == 0 &&
+              p.record.crc_failures == 1 && p.written.empty() && has_bit(p.bitmap, 9) && has_bit(p.bitmap, 4) &&
+              p.record.unrecovered == 3,
+          "RS CRC failure at retry limit 0 is CRC_ERROR: " + p.record.to_string());
+    p = cb.run(erased, {loud, quiet}, true, 1);
+    check(p.record.outcome == OUT_ERRORS_DETECTED && p.record.attempts == 2 && p.record.crc_failures == 1 &&
+              p.record.located == 0 && p.record.unrecovered == 3,
+          "RS hidden error at the retry limit is ERRORS_DETECTED: " + p.record.to_string());
+  }
+
+  // Errors in two stripes, located one an attempt
+  {
+    std::vector<uint8_t> erased = erased_set(code.n, {0, 33, 57});
+    std::vector<SegmentError> errors = {byte_error(12, 100, 0x0F), byte_error(20, 600, 0xF0)};
+    Prediction p = cb.run(erased, errors, false, 2);
+    check(p.record.outcome == OUT_COMPLETE && p.record.attempts == 3 && p.record.located == 2 &&
+              p.record.last_located == 20 && p.check.located == std::vector<uint32_t>({12, 20}) &&
+              p.check.attempts[0].failing_stripe == 0 && p.check.attempts[1].failing_stripe == 2 &&
+              p.record.recovered == 4 && p.check.wrong.empty() && cb.values_judged(p) &&
+              p.record.residual == code.m - 5,
+          "RS errors in two stripes located one an attempt: " + p.record.to_string());
+    p = cb.run(erased, errors, false, 1);
+    uint64_t end = 3 * STRIPE_BYTES;
+    bool to_stripe = !p.data_reads.empty();
+    for (const Range& r : p.data_reads) to_stripe &= r.size == end;
+    check(p.record.outcome == OUT_ERRORS_DETECTED && p.record.attempts == 2 && p.record.located == 1 &&
+              p.record.last_located == 12 && has_bit(p.bitmap, 12) && p.record.unrecovered == 3 && to_stripe,
+          "RS second error at retry limit 1: ERRORS_DETECTED, reads up to stripe 2: " + p.record.to_string());
+  }
+
+  // Two errors in one stripe
+  {
+    std::vector<uint8_t> erased = erased_set(code.n, {2, 45});
+    Prediction p = cb.run(erased, {byte_error(11, 40, 0x99), byte_error(30, 40, 0x17)}, false, 3);
+    check(p.record.outcome == OUT_ERRORS_DETECTED && p.record.attempts == 1 && p.record.located == 0 &&
+              p.written.empty(),
+          "RS two errors in one byte column: nothing located: " + p.record.to_string());
+    p = cb.run(erased, {byte_error(11, 40, 0x99), byte_error(30, 41, 0x17)}, false, 3);
+    check(p.record.outcome == OUT_COMPLETE && p.record.attempts == 3 &&
+              p.check.located == std::vector<uint32_t>({11, 30}) && p.check.wrong.empty() && cb.values_judged(p),
+          "RS two errors at different bytes of one stripe, one located at a time: " + p.record.to_string());
+  }
+
+  // Retry limits 0 and 2 with one error
+  {
+    std::vector<uint8_t> erased = erased_set(code.n, {8});
+    Prediction p = cb.run(erased, {byte_error(41, 1000, 0x01)}, true, 0);
+    check(p.record.outcome == OUT_ERRORS_DETECTED && p.record.attempts == 1 && p.record.located == 0 &&
+              p.check.attempts[0].failing_stripe == 3 && p.record.unrecovered == 1,
+          "RS retry limit 0: ERRORS_DETECTED: " + p.record.to_string());
+    p = cb.run(erased, {byte_error(41, 1000, 0x01)}, true, 2);
+    check(p.record.outcome == OUT_COMPLETE && p.record.attempts == 2 && p.record.located == 1 &&
+              p.record.last_located == 41 && p.record.recovered == 2 && cb.values_judged(p),
+          "RS retry limit 2: located and COMPLETE: " + p.record.to_string());
+  }
+
+  // Read errors before and after the failing stripe
+  {
+    std::vector<uint8_t> erased = erased_set(code.n, {8});
+    Faults f;
+    f.read_errors.push_back({cb.desc(false, 0, false).block_base + uint64_t(17) * (t + 32) + 900, 16});
+    Prediction p = cb.run(erased, {byte_error(41, 10, 0x01)}, false, 0, false, f);
+    check(!p.check.exact && p.record.outcome == OUT_ERRORS_DETECTED &&
+              p.check.outcomes == std::vector<uint8_t>({OUT_BUS_ERROR, OUT_ERRORS_DETECTED}),
+          "RS read error after the failing stripe: both outcomes allowed: " + p.record.to_string());
+    p = cb.run(erased, {byte_error(41, 1000, 0x01)}, false, 2, false, f);
+    check(p.check.exact && p.record.outcome == OUT_BUS_ERROR && p.written.empty() && p.writes.size() == 1,
+          "RS read error before the failing stripe is BUS_ERROR: " + p.record.to_string());
+  }
+
+  // The harness's residual_info takes an RS code
+  std::vector<uint8_t> erased = erased_set(code.n, {3, 4});
+  ResidualInfo a = residual_info(code, erased);
+  ResidualInfo c = rs_residual_info(code, erased);
+  check(a.count == 6 && a.gf_rows == c.gf_rows && a.detectable == c.detectable && !a.detectable[3] &&
+            a.detectable[5] && a.locatable[5],
+        "residual_info of an RS code");
+}
+
+// Random erased sets with s >= 3: one wrong segment located, two in one byte
+// column never located, fewer than three residual rows never located
+void test_rs_check_random(const std::string& name, int trials, std::ofstream& dump) {
+  Bench b;
+  Code code = Code::load(g_cases + "/" + name);
+  b.load(code, 1);
+  std::mt19937 rng(uint32_t(code.n * 7 + code.k));
+  const uint32_t t = 512;
+  bool complete = false;
+  auto cw = make_codeword(b, code, 1, t, rng, &complete);
+  CheckBench cb{b, code, 1, t, cw};
+  const uint32_t m = code.m;
+  int one = 0, two = 0, few = 0;
+  for (int trial = 0; trial < trials; trial++) {
+    bool trailers = trial % 2;
+    uint32_t e = m >= 3 ? uint32_t(rng() % (m - 2)) : 0;
+    std::vector<uint8_t> erased = random_erased(rng, code.n, e);
+    uint32_t x = random_received(rng, erased);
+    uint32_t offset = uint32_t(rng() % t);
+    SegmentError ex = byte_error(x, offset, uint8_t(1 + rng() % 255));
+    Prediction p = cb.run(erased, {ex}, trailers, 2, trial % 3 == 0);
+    one += p.record.outcome == OUT_COMPLETE && p.record.located == 1 && p.record.last_located == x &&
+           p.record.attempts == 2 && p.record.residual == m - e - 1 && p.check.exact && p.check.wrong.empty() &&
+           cb.values_judged(p) && p.check.attempts[0].failing_stripe == int32_t(offset / STRIPE_BYTES) &&
+           p.check.attempts[0].failing_byte == int32_t(offset) &&
+           syndrome_consistent(code, cb.desc(trailers, 2, false), b, erased, p.check.attempts[0]);
+    dump_rs_check(dump, name, code, cb.desc(trailers, 2, false), b, erased, {ex}, p);
+
+    uint32_t y = random_received(rng, erased, x);
+    SegmentError ey = byte_error(y, offset, uint8_t(1 + rng() % 255));
+    p = cb.run(erased, {ex, ey}, trailers, 2);
+    two += p.record.outcome == OUT_ERRORS_DETECTED && p.record.located == 0 && p.record.attempts == 1 &&
+           p.written.empty() && p.check.attempts[0].located < 0;
+    dump_rs_check(dump, name, code, cb.desc(trailers, 2, false), b, erased, {ex, ey}, p);
+  }
+  check(one == trials, name + ": one wrong segment located in " + std::to_string(one) + " of " +
+                           std::to_string(trials));
+  check(two == trials, name + ": two wrong segments in a byte column never located, " + std::to_string(two) +
+                           " of " + std::to_string(trials));
+
+  // s = 1 and 2 where the table allows
+  for (uint32_t s = 1; s <= 2 && s < m; s++) {
+    for (int trial = 0; trial < 4; trial++) {
+      std::vector<uint8_t> erased = random_erased(rng, code.n, m - s);
+      uint32_t x = random_received(rng, erased);
+      Prediction p = cb.run(erased, {byte_error(x, uint32_t(rng() % t), 0x77)}, false, 3);
+      few += p.record.outcome == OUT_ERRORS_DETECTED && p.record.located == 0 && p.record.residual == s;
+    }
+  }
+  uint32_t expected = m > 2 ? 8 : (m == 2 ? 4 : 0);
+  check(uint32_t(few) == expected, name + ": s of 1 and 2 end ERRORS_DETECTED");
 }
 
 }  // namespace
@@ -1432,6 +1782,13 @@ int main(int argc, char** argv) {
     test_check_two_errors();
     test_check_crc_first();
     test_check_capacity(residual);
+    test_rs_check_directed();
+    std::ofstream rs_check(g_out + "/rs_check_cases.txt");
+    for (const char* name : {"rs_15_11_root.code", "rs_15_11_sys.code", "rs_64_56_root.code",
+                             "rs_64_56_sys.code", "rs_40_8_root.code", "rs_40_8_sys.code",
+                             "rs_255_223_root.code", "rs_255_223_sys.code"}) {
+      test_rs_check_random(name, 16, rs_check);
+    }
   } catch (const std::exception& e) {
     std::printf("FAIL exception: %s\n", e.what());
     g_fail++;
