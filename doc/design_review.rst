@@ -434,7 +434,8 @@ row says otherwise, the tests named are CHECK tests of ``test-top``
      - CHECK decoding is defined for binary profiles only. A DECODE with
        CHECK on an RS slot ends with BAD_DESCRIPTOR at dispatch and writes
        no bitmap (interface specification section 5).
-     - check_bad_descriptor. No RS location exists to test.
+     - rscheck_detect, rscheck_two_same_byte, rscheck_two_bytes,
+       rscheck_parity_only, rscheck_one, rscheck_stats.
    * - EE4
      - With trailers, segment 9 has a CRC-detectable error and segment 7 an
        undetected one, both in stripe 0 of four. An attempt that ends at
@@ -446,7 +447,7 @@ row says otherwise, the tests named are CHECK tests of ``test-top``
        stripes, so every trailer is compared, and location runs only when no
        CRC failed (interface specification sections 10.2 and 10.3).
      - check_ee4 (retry limit 2: COMPLETE with 9 erased and 7 located;
-       retry limit 0: CRC_ERROR, with every trailer read).
+       retry limit 0: CRC_ERROR, with every trailer read), rscheck_ee4.
    * - EE5
      - The team code loses parity segment 1,500 and source 7 arrives wrong.
        Without RESTORE_PARITY the job has no data phase and completes with
@@ -456,7 +457,7 @@ row says otherwise, the tests named are CHECK tests of ``test-top``
        with no erasures, after a parity-only loss and when nothing is
        determined (interface specification section 10.2).
      - check_no_erasures, check_parity_only and check_nothing_determined,
-       binary only (see EE3).
+       rscheck_no_erasures, rscheck_parity_only.
    * - EE6
      - The check sums of the team code at erasure probability 0.40 cost about
        80,000 cycles, 30 % of the decode, and a block with no erasures about

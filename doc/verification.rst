@@ -570,9 +570,9 @@ check_unseen                every parity erased with RESTORE_PARITY (no
 check_cap_inact,            the 129th inactivation and more than 4,096 erasures
 check_cap_erasures          with a wrong segment that the kept result's
                             residual checks locate
-check_bad_descriptor        ENCODE with CHECK, and DECODE with CHECK on an RS
-                            slot: BAD_DESCRIPTOR, no read of the block, no
-                            bitmap
+check_bad_descriptor        ENCODE with CHECK: BAD_DESCRIPTOR and no read of
+                            the block. A DECODE with CHECK on an RS slot runs
+                            and completes as the model predicts
 check_abort_check_pass      ABORT with 16 reads in flight in a CHECK job without
                             erasures, whose data phase is all residual sums
 check_abort_location,       ABORT or reset once the first data phase of a
@@ -601,6 +601,116 @@ The codes ``ee1_32_16`` and ``ee2_32_16`` are written by
 ``dv/gen/gen_codes.py``. Each holds the checks of its review case with a
 parity each, and the other checks hold only sources that the case does not
 erase.
+
+3.4 RS CHECK decoding tests
+---------------------------
+
+The RS CHECK tests run on the (255, 223) tables in root and systematic form,
+and one on the (40, 8) systematic table. Each test states the outcome,
+located count, last located segment, attempts and residual count that the
+rules of the interface specification (section 10.5) give for an MDS table,
+and checks before the run that the model predicts the same. With e erased
+segments the residual count is s = n − k − e, a single wrong received
+segment is located when s is 3 or more, detected when s is 1 or 2, and not
+seen when s is 0. After the records each test checks the recovered set and
+bitmap against the model, checks that a job ending CRC_ERROR,
+ERRORS_DETECTED or SCRATCH_TOO_SMALL left its block unchanged, and checks
+the reads of the first attempt: no erased segment is read, every received
+segment is read from its first beat while residual checks exist, and read
+whole when the job carries trailers or commits, unless a later attempt
+erased it. For every located job that commits, the received bytes of the
+first attempt, wrong segment included, are dumped with the model's
+codeword, and reedsolo decodes them from the first attempt's erasures alone
+(``dv/check/check_reedsolo.py``, one ``reedsolo`` line of the run). The
+tests are listed in the table below.
+
+==========================  =====================================================
+Test                        Case
+==========================  =====================================================
+rscheck_one                 s = 3 and s = 32 in both table forms, one wrong
+                            source or parity in stripe 0 or 1, with and without
+                            trailers and RESTORE_PARITY: COMPLETE, the segment
+                            located in attempt 0 and decoded in attempt 1,
+                            seeds 1 and 2
+rscheck_detect              one wrong source with s = 2 (retry limit 3) and
+                            s = 1 (trailers), and s = 2 on the (40, 8) table:
+                            ERRORS_DETECTED in one attempt, nothing written.
+                            s = 0 with RESTORE_PARITY: COMPLETE with the
+                            segments decoded from the wrong one written as the
+                            model decodes them
+rscheck_two_same_byte       two wrong segments whose errors start at the same
+                            byte, s = 3, 8 and 32, retry limit 3:
+                            ERRORS_DETECTED, nothing located
+rscheck_two_bytes           two wrong segments whose first wrong bytes differ:
+                            s = 32 and s = 4 at retry limit 2 locate both and
+                            complete in three attempts. s = 32 at retry limit 1
+                            and s = 3 end ERRORS_DETECTED with one located
+rscheck_later_stripe        T = 1,024, the error in stripe 3 only, with and
+                            without trailers: located and COMPLETE
+rscheck_parity              six erased sources and one erased parity, a wrong
+                            parity located without and with RESTORE_PARITY,
+                            written only with it, in both table forms
+rscheck_no_erasures         no erasures: residual 32 and every segment read,
+                            then a wrong source (written) and a wrong parity
+                            (not written) located
+rscheck_parity_only         five parities lost without RESTORE_PARITY (EE5):
+                            clean, then a wrong source located and written.
+                            30 parities lost and a wrong source:
+                            ERRORS_DETECTED. Every parity lost, or 33 erasures:
+                            residual 0 and no read of the block
+rscheck_ee4                 trailers, T = 1,024, ten erasures: one segment
+                            fails its CRC and a source is wrong under a valid
+                            trailer, both in stripe 0. Retry limit 2: COMPLETE
+                            with the first erased and the second located in
+                            three attempts. Retry limit 1: ERRORS_DETECTED
+                            without location. Retry limit 0: CRC_ERROR
+rscheck_scratch_small       six erasures with five slots, six slots with a
+                            located error (the next attempt needs seven), and a
+                            parity-only loss of four with three slots:
+                            SCRATCH_TOO_SMALL with no read of the block, while
+                            the same loss without CHECK needs no slot and with
+                            four slots completes. No erasures needs no slot
+rscheck_stats               one located, two located, ERRORS_DETECTED with
+                            s = 2, a clean CHECK job and a DECODE without
+                            CHECK: the records' located, last located and
+                            residual fields, STAT_LOCATED,
+                            STAT_OUT_ERRORS_DETECTED, STAT_RETRIES,
+                            STAT_FAILED and STAT_JOBS, and a clear of
+                            STAT_LOCATED
+rscheck_abort_location,     ABORT or reset in the middle of location, timed
+rscheck_reset_location      from a first run of the same job (below): the
+                            target ends ABORTED with its block unchanged and
+                            no second attempt, or after the reset, with an
+                            access in the first cycle, a fresh CHECK job
+                            locates
+rscheck_flip1_matrix,       single or double flip, kept from the middle of
+rscheck_flip2_matrix        location to the next attempt's bitmap read, of the
+                            last word of the highest received column of the
+                            recovery-matrix RAM, which holds residual
+                            coefficients only: COMPLETE as predicted with
+                            STAT_CE_GFINV, or ECC_ERROR with STAT_UE_GFINV, no
+                            second attempt and the block unchanged
+random_mix (``+check=1      the binary CHECK stream of section 3.3 with the RS
++rs=1``)                    slot as well, seeds 11 and 12 (12 with inactivation
+                            patterns). At least one RS CHECK decode of each
+                            stream has a wrong segment
+==========================  =====================================================
+
+The location phase is not visible at the ports, so the stop and flip tests
+time it. The job (no trailers, T = 1,024, four erasures, a wrong source in
+stripe 0, retry limit 2) is first run alone on memory without jitter. Its
+first attempt ends after stripe 0, and location reads seven words of each of
+251 columns, about 1,757 cycles at the rate of the unit specification
+(section 11.2). That run gives the cycles from the first erasure bitmap read
+to the second one, which starts the next attempt. The same block is then
+decoded again, and the stop or flip is placed half the location estimate
+before the second bitmap read would come (an ABORT is posted one read
+latency and 60 cycles earlier, because it acts when its descriptor has been
+read). The tests then check that the stopped job had made every block read
+of its first data phase, within 200 cycles of the first run, and never read
+its erasure bitmap a second time. A job stopped in location may or may not
+have marked its segment, so its bitmap must list exactly its erased sources,
+the located source being free.
 
 4 Cover points
 ==============
@@ -766,8 +876,9 @@ checks the same 99 % rate but is not the acceptance figure.
 
 The requirements set no target for DECODE with CHECK, so ``make
 top-check-cycles`` measures it and reports the figures as they are. Each
-case decodes the team code with T = 1,024 and trailers on the same memory
-model, first a DECODE without CHECK of the block and then a DECODE with
+binary case decodes the team code with T = 1,024 and trailers on the same
+memory model, and each RS case the (255, 223) code with T = 1,024 and no
+trailers, first a DECODE without CHECK of the block and then a DECODE with
 CHECK of a copy of it. The runs are listed below.
 
 ========================  ====================================================
@@ -778,6 +889,10 @@ check_cycles_located      ε = 0.40, one wrong source in stripe 0 with a valid
                           trailer, located and decoded again
 check_cycles_no_erasures  no erasures and no wrong segment, so every check is
                           residual and every segment is read
+rscheck_cycles_decode     RS (255, 223) systematic, ten erased segments,
+                          T = 1,024 without trailers, no wrong segment
+rscheck_cycles_located    the same with one wrong source in stripe 0, located
+                          and decoded again
 ========================  ====================================================
 
 Each run prints a ``MEASURE`` line with the record's cycles, attempts,

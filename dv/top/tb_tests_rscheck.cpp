@@ -703,9 +703,9 @@ TB_TEST(rscheck_stats) {
   uint32_t jobs = 0, located = 0, detected = 0, retries = 0;
   for (const Job& job : host.jobs) {
     jobs++;
-    located += job.record.located;
-    detected += job.record.outcome == pen::OUT_ERRORS_DETECTED;
-    retries += job.record.attempts > 1 ? job.record.attempts - 1 : 0;
+    located += job.expect.located;
+    detected += job.expect.outcome == pen::OUT_ERRORS_DETECTED;
+    retries += job.expect.attempts > 1 ? job.expect.attempts - 1 : 0;
   }
   c.check(located == 3 && detected == 1 && retries == 3,
           "test setup: the sequence locates " + std::to_string(located) + ", detects " + std::to_string(detected) +
