@@ -908,10 +908,9 @@ TB_TEST(rscheck_reset_location) {
   calibrate(env, host, setup);
   Job& target = location_job(env, host, setup, false);
   uint64_t start = run_to_location(env, host, setup, target, 0);
-  uint64_t at = env.cycle;
+  check_stopped_in_location(env, target, setup, start, env.cycle);
   env.reset(3 + env.rng.below(5));
   host.after_reset();
-  check_stopped_in_location(env, target, setup, start, at);
 
   Checker& c = checker();
   env.apb_first_cycle = true;
