@@ -147,8 +147,12 @@ module pen_top
   logic                                   sched_done;
   sched_res_t                             sched_res;
   logic                                   gfinv_start;
+  logic                                   gfinv_locate;
   logic                                   gfinv_done;
   gfinv_res_t                             gfinv_res;
+  loc_res_t                               gfinv_loc;
+  logic                                   gfinv_mark_valid;
+  logic       [IDX_W-1:0]                 gfinv_mark_seg;
 
   // RS table and recovery matrix
   logic                                   tab_req_valid;
@@ -218,8 +222,11 @@ module pen_top
   logic                                   op_ready;
   logic                                   xeng_done;
   xres_t                                  xeng_res;
+  logic                                   xeng_crc_fail_valid;
+  logic       [IDX_W-1:0]                 xeng_crc_fail_seg;
   logic                                   crc_fail_valid;
   logic       [IDX_W-1:0]                 crc_fail_seg;
+  gf_syn_t                                xeng_syn;
   logic                                   check_failed;
   logic                                   chk_fail_valid;
   logic       [IDX_W-1:0]                 chk_fail_check;
@@ -303,8 +310,10 @@ module pen_top
     .i_peel_sum       (peel_sum),
     .i_peel_loc       (peel_loc),
     .o_gfinv_start    (gfinv_start),
+    .o_gfinv_locate   (gfinv_locate),
     .i_gfinv_done     (gfinv_done),
     .i_gfinv_res      (gfinv_res),
+    .i_gfinv_loc      (gfinv_loc),
     .o_sched_start    (sched_start),
     .o_sched_phase    (sched_phase),
     .o_sched_failed   (sched_failed),
@@ -520,8 +529,13 @@ module pen_top
     .i_job           (job),
     .i_abort         (datapath_abort),
     .i_start         (gfinv_start),
+    .i_locate        (gfinv_locate),
     .o_done          (gfinv_done),
     .o_res           (gfinv_res),
+    .o_loc           (gfinv_loc),
+    .i_syn           (xeng_syn),
+    .o_mark_valid    (gfinv_mark_valid),
+    .o_mark_seg      (gfinv_mark_seg),
     .o_var_req_valid (gfinv_var_req_valid),
     .o_var_req       (gfinv_var_req),
     .i_var_req_ready (var_req_ready),
@@ -664,11 +678,12 @@ module pen_top
     .o_op_ready      (op_ready),
     .o_done          (xeng_done),
     .o_res           (xeng_res),
-    .o_crc_fail_valid(crc_fail_valid),
-    .o_crc_fail_seg  (crc_fail_seg),
+    .o_crc_fail_valid(xeng_crc_fail_valid),
+    .o_crc_fail_seg  (xeng_crc_fail_seg),
     .o_check_failed  (check_failed),
     .o_chk_fail_valid(chk_fail_valid),
     .o_chk_fail_check(chk_fail_check),
+    .o_syn           (xeng_syn),
     .o_rd_req_valid  (rd_req_valid[RDP_DATA]),
     .o_rd_req        (rd_req[RDP_DATA]),
     .i_rd_req_ready  (rd_req_ready[RDP_DATA]),
@@ -688,20 +703,36 @@ module pen_top
   );
 
   // ==========================================================================
+  // Failed-segment store
+  // ==========================================================================
+
+  // CRC failures of the data phase and segments located by the RS inversion
+  // come in different phases, so they are simply joined
+  assign crc_fail_valid = xeng_crc_fail_valid || gfinv_mark_valid;
+  assign crc_fail_seg   = gfinv_mark_valid ? gfinv_mark_seg : xeng_crc_fail_seg;
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
+
+  a_fail_sources_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(xeng_crc_fail_valid && gfinv_mark_valid));
+
+  a_rs_locate_check_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    gfinv_locate |-> job.flags.check && (job.kind == KIND_RS));
 
   a_var_port_one_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(sched_var_req_valid && gfinv_var_req_valid));
 
-  // CHECK decoding of binary profiles only
   a_locate_check_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     peel_locate |-> job.flags.check && (job.kind == KIND_BINARY));
 
   a_check_fail_check_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    chk_fail_valid |-> job.flags.check && (job.kind == KIND_BINARY));
+    chk_fail_valid |-> job.flags.check);
 
 endmodule
