@@ -812,16 +812,16 @@ retry limit                                                         check_two_li
 ABORT of a CHECK job in its data    c_abort_check_pass,             check_abort_check_pass,
 phase and in location, reset in     c_abort_location,               check_abort_location,
 location                            c_reset_location                check_reset_location
-RS location with one proportional   c_rs_loc_one,                   rs_check_*
-column, and with none or more than  c_rs_loc_none
-one
-RS residual check failing with s    c_rs_small_residual             rs_check_*
-of 2 or less
-RS CHECK data phase with nothing    c_rs_check_no_erasures          rs_check_*
+RS location with one proportional   c_rs_loc_one,                   rscheck_one,
+column, and with none or more than  c_rs_loc_none                   rscheck_two_same_byte,
+one                                                                 rscheck_two_bytes
+RS residual check failing with s    c_rs_small_residual             rscheck_detect,
+of 2 or less                                                        rscheck_stats
+RS CHECK data phase with nothing    c_rs_check_no_erasures          rscheck_no_erasures
 erased
-RS CHECK data phase ended early,    c_rs_check_early_end,           rs_check_*
-without and with trailers           c_rs_check_early_end_trailers
-ABORT of an RS location phase       c_rs_abort_location             rs_check_*
+RS CHECK data phase ended early,    c_rs_check_early_end,           rscheck_later_stripe,
+without and with trailers           c_rs_check_early_end_trailers   rscheck_ee4
+ABORT of an RS location phase       c_rs_abort_location             rscheck_abort_location
 ==================================  ==============================  ====================
 
 The CHECK points are sampled on the ports of ``pen_jobq`` (``o_peel_locate``,
