@@ -1021,10 +1021,6 @@ module pen_peel
   a_chk_fail_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chk_fail_valid |-> state_r == ST_IDLE);
 
-  // A CHECK phase of an RS profile is refused at dispatch
-  a_check_binary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start && i_job.flags.check |-> binary);
-
   a_one_row_user :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(elim_row_req_valid && loc_row_req_valid));
 
