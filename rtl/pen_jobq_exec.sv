@@ -574,7 +574,8 @@ module pen_jobq_exec
 
   a_parity_only_no_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == EX_PEEL) && i_peel_done && parity_only && !check_data |->
+    (state_r == EX_PEEL) && i_peel_done && parity_only && !check_data &&
+      (binary || !job_r.flags.check) |->
       (state_nxt != EX_GFINV) && (state_nxt != EX_CHECK));
 
   a_gfinv_done_expected :

@@ -599,7 +599,9 @@ module pen_sched_rs
     // first read of a segment after a failed check, applied to no slot
     op_bare              = op_fetch;
     op_bare.chain        = 1'b0;
-    op_bare.grp          = '0;
+    op_bare.grp.valid    = '0;
+    op_bare.grp.load     = '0;
+    op_bare.grp.coef     = '0;
 
     // target to its final home
     op_store             = op_blank;
