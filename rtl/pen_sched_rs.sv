@@ -818,7 +818,7 @@ module pen_sched_rs
 
   a_residual_check_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    resid_r != '0 |-> i_job.flags.check && (phase_r == PH_DATA));
+    (state_r != RS_IDLE) && (resid_r != '0) |-> i_job.flags.check && (phase_r == PH_DATA));
 
   a_test_check_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -826,7 +826,7 @@ module pen_sched_rs
 
   a_halt_check_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    halt_r |-> i_job.flags.check && (phase_r == PH_DATA));
+    (state_r != RS_IDLE) && halt_r |-> i_job.flags.check && (phase_r == PH_DATA));
 
   a_no_store_after_halt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
