@@ -984,6 +984,12 @@ i_abort             in    logic            section 2.5
 i_start             in    logic            from ``pen_jobq``
 o_done              out   logic
 o_res               out   gfinv_res_t
+i_locate            in    logic            start of a location phase, from
+                                           ``pen_jobq``
+o_loc               out   loc_res_t        location result
+i_syn               in    gf_syn_t         syndrome, from ``pen_xeng``
+o_mark_valid        out   logic            located segment, to the
+o_mark_seg          out   [IDX_W-1:0]      failed-segment store
 o_var_req_valid     out   logic            variable state reads, as
 o_var_req           out   [IDX_W-1:0]      ``pen_sched`` does them
 i_var_req_ready     in    logic
@@ -1046,18 +1052,55 @@ marked. ``i_abort`` stops the phase as section 2.5 describes, with
 ``LOC_NONE`` and nothing marked. ``o_done`` answers ``i_locate`` as it answers
 ``i_start``.
 
-The ports below are added to ``pen_gfinv``.
+The phase runs in ``pen_gfinv_locate``. Two setup cycles find a with a
+priority encoder over the s low bytes of S, then take S(a) and the group of
+target ``e + a``. Bytes of S at and above s are ignored. When the s low
+bytes are all zero, no word is read and the phase ends with ``LOC_NONE``.
+Otherwise each received column is read from the word that holds
+``h'(a, j)``, wrapping round groups ``floor(e / 4)`` to ``floor((r − 1) / 4)``,
+so ``h'(a, j)`` is held before the other words of the column are compared.
+An erased segment costs one cycle without a read. Every word then passes
+the stages below, one word a cycle with no stall.
 
-==================  ====  ===============  ====================================
-Port                Dir   Type             Function
-==================  ====  ===============  ====================================
-i_locate            in    logic            start of a location phase, from
-                                           ``pen_jobq``
-o_loc               out   loc_res_t        location result
-i_syn               in    gf_syn_t         syndrome, from ``pen_xeng``
-o_mark_valid        out   logic            located segment, to the
-o_mark_seg          out   [IDX_W-1:0]      failed-segment store
-==================  ====  ===============  ====================================
+=======  ======  ==============================================================
+Stage    Cycle   Work
+=======  ======  ==============================================================
+read     0       RAM read of word ``8 j + g``
+RAM      1, 2    SRAM and SEC-DED correction in ``pen_ecc_tp``
+word     3       the word, ``h'(a, j)`` from the first word of the column, the
+                 bytes ``S(4 g + l − e)`` of its lanes and the mask of lanes
+                 that hold residual targets
+compare  4       ``S(q) · h'(a, j) = S(a) · h'(q, j)`` on each masked lane,
+                 two multiplies and a byte compare, ANDed over the lanes
+count    5       result ANDed over the words of the column, ``h'(a, j)`` not
+                 zero, matching columns counted up to two
+=======  ======  ==============================================================
+
+Each stage holds at most one GF(2^8) multiply and a compare, or a 32-to-1
+byte select, between registers. The pipeline has 8 multipliers, four 32-to-1
+byte selects on ``i_syn`` and about 200 flip-flops. It drains after the last
+read, and the mark and ``o_done`` follow. A phase with S not zero costs
+``(n − e) · w + e + 10`` cycles from ``i_locate`` to ``o_done``, where
+``w = ceil(r / 4) − floor(e / 4)`` is the number of words of a column. The
+phase does not change ``o_res``. Its reads are not returned on ``o_m_rsp``,
+and the assertions of the unit check that ``pen_sched`` issues no read during
+the phase.
+
+The location cycle counts below were measured by ``make test-gfinv`` on the
+RS (255, 223) tables, with S the multiple of one residual column.
+
+=====  ====  =======  ======================================
+e      s     Cycles   Test
+=====  ====  =======  ======================================
+10     22    1,490    ``gfinv_locate_255_223_e10``
+29     3     265      ``gfinv_locate_255_223_e29``
+=====  ====  =======  ======================================
+
+Synthesis of the whole unit (``make synth-pen_gfinv``) meets the 12.5 ns
+clock at the slow corner with 0.47 ns to spare by the layout estimate. The
+worst path into the location pipeline ends at the anchor register, with
+1.15 ns to spare in the netlist with wires by fan-out. The location phase
+adds about 74,000 um² and 6,600 cells to the unit.
 
 12 Data-phase program (pen_sched)
 =================================

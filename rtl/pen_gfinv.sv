@@ -62,6 +62,7 @@ module pen_gfinv
   // ==========================================================================
 
   // job shape
+  logic         [                CNT_W-1:0]               n_r;
   logic         [                CNT_W-1:0]               rows;
   logic         [                ROW_W-1:0]               last_row;
   logic         [               EDGE_W-1:0]               half;
@@ -191,12 +192,27 @@ module pen_gfinv
   // Job shape
   // ==========================================================================
 
-  assign rows      = i_job.n - i_job.k;
-  assign last_row  = ROW_W'(rows - 1'b1);
-  assign half      = EDGE_W'((i_job.n + 1'b1) >> 1);
-  assign last_seg  = RS_COL_W'(i_job.n - 1'b1);
+  // Registered at the start of each phase, to keep the job input off the
+  // paths of the phase
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      n_r      <= '0;
+      rows     <= '0;
+      last_row <= '0;
+      half     <= '0;
+      last_seg <= '0;
+      check    <= 1'b0;
+    end else if (i_start) begin
+      n_r      <= i_job.n;
+      rows     <= i_job.n - i_job.k;
+      last_row <= ROW_W'(i_job.n - i_job.k - 1'b1);
+      half     <= EDGE_W'((i_job.n + 1'b1) >> 1);
+      last_seg <= RS_COL_W'(i_job.n - 1'b1);
+      check    <= i_job.flags.check;
+    end
+  end
+
   assign last_tgt  = ROW_W'(era_cnt_r - 1'b1);
-  assign check     = i_job.flags.check;
 
   // With CHECK the residual checks follow the erased targets in every column
   assign targets   = check ? ERA_CNT_W'(rows) : era_cnt_r;
@@ -207,7 +223,7 @@ module pen_gfinv
   // ==========================================================================
 
   assign stop      = err_r || abort_r;
-  assign walk_end  = (CNT_W'(wk_rsp_r) == i_job.n);
+  assign walk_end  = (CNT_W'(wk_rsp_r) == n_r);
   assign sweep_end = sw_issued_r && !s1_live_r;
   assign rank_end  = (rk_row_r == last_row);
   assign build_end = is_done_r && tag_empty && !b1_valid_r && (out_left_r == '0);
@@ -361,7 +377,7 @@ module pen_gfinv
   // Responses are taken only while reads of this unit are out, because the
   // port is shared with the data phase.
   assign var_take = i_var_rsp_valid && (var_out_r != '0);
-  assign var_issue = (state_r == GI_WALK) && !stop && (CNT_W'(wk_next_r) != i_job.n)
+  assign var_issue = (state_r == GI_WALK) && !stop && (CNT_W'(wk_next_r) != n_r)
                      && (!var_req_valid_r || i_var_req_ready)
                      && (var_out_r != VCRED_W'(VAR_CREDITS));
 
@@ -733,7 +749,7 @@ module pen_gfinv
       .o_busy       (loc_busy),
       .o_done       (loc_done),
       .o_loc        (o_loc),
-      .i_n          (i_job.n),
+      .i_n          (n_r),
       .i_erased     (RS_RES_W'(era_cnt_r)),
       .i_rows       (RS_RES_W'(rows)),
       .i_syn        (i_syn),
