@@ -39,89 +39,70 @@ module pen_gfinv_locate
     output logic [IDX_W-1:0] o_mark_seg
 );
 
-  localparam int unsigned Q_W = $clog2(RS_R_MAX);
-
   // ==========================================================================
   // Declarations
   // ==========================================================================
 
-  typedef enum logic [2:0] {
-    LC_IDLE  = 3'd0,
-    LC_SETUP = 3'd1,  // lowest non-zero syndrome byte
-    LC_PICK  = 3'd2,  // its value and the word that holds h'(a, j)
-    LC_SCAN  = 3'd3,  // one RAM word a cycle
-    LC_DRAIN = 3'd4,  // reads and compares in flight
-    LC_MARK  = 3'd5   // located segment to the failed-segment store
-  } loc_state_e;
-
-  // Word of a received column on its way through the pipeline
-  typedef struct packed {
-    logic [RS_COL_W-1:0] seg;
-    logic [RS_GRP_W-1:0] group;
-    logic                first;  // the word that holds h'(a, j)
-    logic                last;
-  } loc_tag_t;
-
   // sequencing
-  loc_state_e                          state_r;
-  loc_state_e                          state_nxt;
-  logic                                done_nxt;
-  logic                                done_r;
-  logic                                err_r;
-  logic                                abort_r;
-  logic                                stop;
-  logic                                empty;
-  logic                                located;
-  loc_res_t                            loc_r;
+  locate_state_e                          state_r;
+  locate_state_e                          state_nxt;
+  logic                                   done_nxt;
+  logic                                   done_r;
+  logic                                   err_r;
+  logic                                   abort_r;
+  logic                                   stop;
+  logic                                   empty;
+  logic                                   located;
+  loc_res_t                               loc_r;
 
   // syndrome
-  logic       [RS_RES_W-1:0]           residual;
-  logic       [RS_R_MAX-1:0]           syn_nz;
-  logic       [     Q_W-1:0]           lowest;
-  logic                                syn_zero_r;
-  logic       [     Q_W-1:0]           anchor_r;
-  logic       [    GF_W-1:0]           syn_anchor_r;
-  logic       [RS_RES_W-1:0]           anchor_target;
-  logic       [RS_GRP_W-1:0]           anchor_group_r;
-  logic       [         1:0]           anchor_lane_r;
-  logic       [RS_GRP_W-1:0]           first_group_r;
-  logic       [RS_GRP_W-1:0]           last_group_r;
+  logic          [RS_RES_W-1:0]           residual;
+  logic          [RS_R_MAX-1:0]           syn_nz;
+  logic          [ SYN_Q_W-1:0]           lowest;
+  logic                                   syn_zero_r;
+  logic          [ SYN_Q_W-1:0]           anchor_r;
+  logic          [    GF_W-1:0]           syn_anchor_r;
+  logic          [RS_RES_W-1:0]           anchor_target;
+  logic          [RS_GRP_W-1:0]           anchor_group_r;
+  logic          [         1:0]           anchor_lane_r;
+  logic          [RS_GRP_W-1:0]           first_group_r;
+  logic          [RS_GRP_W-1:0]           last_group_r;
 
   // scan
-  logic       [RS_COL_W-1:0]           seg_r;
-  logic       [RS_GRP_W-1:0]           group_r;
-  logic       [RS_GRP_W-1:0]           group_next;
-  logic                                column_last;
-  logic                                scan_last;
-  logic                                issue;
-  logic                                skip;
+  logic          [RS_COL_W-1:0]           seg_r;
+  logic          [RS_GRP_W-1:0]           group_r;
+  logic          [RS_GRP_W-1:0]           group_next;
+  logic                                   column_last;
+  logic                                   scan_last;
+  logic                                   issue;
+  logic                                   skip;
 
   // pipeline
-  logic                                rd1_valid_r;
-  loc_tag_t                            rd1_tag_r;
-  logic                                rd2_valid_r;
-  loc_tag_t                            rd2_tag_r;
-  logic                                wr_valid_r;
-  logic       [RS_COL_W-1:0]           wr_seg_r;
-  logic                                wr_first_r;
-  logic                                wr_last_r;
-  logic       [   LANES-1:0][GF_W-1:0] wr_word_r;
-  logic       [   LANES-1:0][GF_W-1:0] wr_syn_r;
-  logic       [   LANES-1:0]           wr_mask_r;
-  logic       [    GF_W-1:0]           wr_anchor_r;
-  logic       [   LANES-1:0][GF_W-1:0] lane_syn;
-  logic       [   LANES-1:0]           lane_mask;
-  logic       [   LANES-1:0]           lane_eq;
-  logic                                cmp_valid_r;
-  logic       [RS_COL_W-1:0]           cmp_seg_r;
-  logic                                cmp_first_r;
-  logic                                cmp_last_r;
-  logic                                cmp_eq_r;
-  logic                                cmp_nonzero_r;
-  logic                                col_ok_r;
-  logic                                col_match;
-  logic       [         1:0]           count_r;
-  logic       [RS_COL_W-1:0]           found_r;
+  logic                                   rd1_valid_r;
+  locate_tag_t                            rd1_tag_r;
+  logic                                   rd2_valid_r;
+  locate_tag_t                            rd2_tag_r;
+  logic                                   wr_valid_r;
+  logic          [RS_COL_W-1:0]           wr_seg_r;
+  logic                                   wr_first_r;
+  logic                                   wr_last_r;
+  logic          [   LANES-1:0][GF_W-1:0] wr_word_r;
+  logic          [   LANES-1:0][GF_W-1:0] wr_syn_r;
+  logic          [   LANES-1:0]           wr_mask_r;
+  logic          [    GF_W-1:0]           wr_anchor_r;
+  logic          [   LANES-1:0][GF_W-1:0] lane_syn;
+  logic          [   LANES-1:0]           lane_mask;
+  logic          [   LANES-1:0]           lane_eq;
+  logic                                   cmp_valid_r;
+  logic          [RS_COL_W-1:0]           cmp_seg_r;
+  logic                                   cmp_first_r;
+  logic                                   cmp_last_r;
+  logic                                   cmp_eq_r;
+  logic                                   cmp_nonzero_r;
+  logic                                   col_ok_r;
+  logic                                   col_match;
+  logic          [         1:0]           count_r;
+  logic          [RS_COL_W-1:0]           found_r;
 
   // ==========================================================================
   // Sequencing
@@ -233,7 +214,7 @@ module pen_gfinv_locate
     lowest = '0;
     for (int q = RS_R_MAX - 1; q >= 0; q--) begin
       if (syn_nz[q]) begin
-        lowest = Q_W'(q);
+        lowest = SYN_Q_W'(q);
       end
     end
   end
@@ -307,10 +288,10 @@ module pen_gfinv_locate
   // Syndrome byte q = 4 g + l - e of each lane, and lanes of residual targets
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      logic [RS_RES_W:0] target;
-      logic [Q_W-1:0] q;
+      logic [ RS_RES_W:0] target;
+      logic [SYN_Q_W-1:0] q;
       target = (RS_RES_W + 1)'({rd2_tag_r.group, 2'(lane)});
-      q = Q_W'(target - (RS_RES_W + 1)'(i_erased));
+      q = SYN_Q_W'(target - (RS_RES_W + 1)'(i_erased));
       lane_mask[lane] = (target >= (RS_RES_W + 1)'(i_erased)) && (target < (RS_RES_W + 1)'(i_rows));
       lane_syn[lane] = i_syn[q];
     end
@@ -401,7 +382,8 @@ module pen_gfinv_locate
     o_m_re |-> (o_m_req.group >= first_group_r) && (o_m_req.group <= last_group_r));
 
   a_mark_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mark_valid |=> !o_mark_valid && o_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mark_valid |=> !o_mark_valid && o_done);
 
   a_mark_located :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -21,6 +21,7 @@ package pen_gfinv_pkg;
   localparam int unsigned ERA_CNT_W   = RS_COL_W + 1;  // erased count, up to 255
   localparam int unsigned VAR_CREDITS = 4;
   localparam int unsigned TAB_CREDITS = 8;
+  localparam int unsigned SYN_Q_W     = $clog2(RS_R_MAX);  // residual check index
   localparam logic [GF_W-1:0] GF_POLY = 8'h1D;     // x^8 + x^4 + x^3 + x^2 + 1
   // verilog_format: on
 
@@ -50,6 +51,24 @@ package pen_gfinv_pkg;
     logic                high;    // odd segment, byte 1 of the word
     logic                build;
   } tab_tag_t;
+
+  // Location
+  typedef enum logic [2:0] {
+    LC_IDLE  = 3'd0,
+    LC_SETUP = 3'd1,  // lowest non-zero syndrome byte
+    LC_PICK  = 3'd2,  // its value and the word that holds h'(a, j)
+    LC_SCAN  = 3'd3,  // one RAM word a cycle
+    LC_DRAIN = 3'd4,  // reads and compares in flight
+    LC_MARK  = 3'd5   // located segment to the failed-segment store
+  } locate_state_e;
+
+  // Word of a received column on its way through the pipeline
+  typedef struct packed {
+    logic [RS_COL_W-1:0] seg;
+    logic [RS_GRP_W-1:0] group;
+    logic                first;  // the word that holds h'(a, j)
+    logic                last;
+  } locate_tag_t;
 
   // ==========================================================================
   // Functions
