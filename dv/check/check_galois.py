@@ -3,6 +3,7 @@
 # check_galois.py : GF(2) ranks and GF(2^8) solutions of the model
 # ============================================================================
 
+import os
 import sys
 
 try:
@@ -219,6 +220,93 @@ def check_residual(case):
     return errors
 
 
+# ============================================================================
+# GF(2^8): residual checks and location of RS CHECK decoding
+# ============================================================================
+
+
+def read_rs_check(path):
+    cases = []
+    case = None
+    with open(path) as f:
+        for line in f:
+            w = line.split()
+            if not w:
+                continue
+            if w[0] == "case":
+                case = {"name": w[1], "n": int(w[2]), "k": int(w[3]), "hp": [], "wrong": []}
+            elif w[0] == "end":
+                cases.append(case)
+                case = None
+            elif case is None:
+                raise ValueError("line outside a case: %s" % line.strip())
+            elif w[0] == "hp":
+                case["hp"].append([int(x) for x in w[1:]])
+            elif w[0] in ("erased", "column", "syndrome", "wrong"):
+                case[w[0]] = [int(x) for x in w[1:]]
+            elif w[0] == "located":
+                case["located"] = int(w[1])
+            else:
+                raise ValueError("unknown line: %s" % line.strip())
+    if case is not None:
+        raise ValueError("unterminated case in %s" % path)
+    return cases
+
+
+def check_rs_residual(case, tables, cases_dir):
+    n, k = case["n"], case["k"]
+    if case["name"] not in tables:
+        tables[case["name"]] = load_table(cases_dir, case["name"])
+    h = tables[case["name"]]
+    erased = case.get("erased", [])
+    received = [j for j in range(n) if j not in erased]
+    errors = []
+
+    # Residual count: the left null space of independent erased columns
+    he = h[:, erased]
+    rank = int(np.linalg.matrix_rank(he)) if erased else 0
+    count = n - k - len(erased) if rank == len(erased) and len(erased) <= n - k else 0
+    if len(case["hp"]) != count:
+        return ["residual count %d, model %d" % (count, len(case["hp"]))]
+    if count == 0:
+        return errors
+    model = GF256(np.array(case["hp"], dtype=np.uint8))
+    if erased and np.any(model[:, erased]):
+        errors.append("model row not zero on an erased column")
+    null = he.T.null_space() if erased else GF256(np.eye(n - k, dtype=np.uint8))
+    reference = null @ h
+
+    # Model rows as a basis change of the reference rows
+    reduced = reference.row_reduce()
+    pivots = [int(np.flatnonzero(row)[0]) for row in reduced if np.any(row)]
+    if len(pivots) != count:
+        return errors + ["reference rows of rank %d, not %d" % (len(pivots), count)]
+    change = model[:, pivots] @ np.linalg.inv(reference[:, pivots])
+    if int(np.linalg.matrix_rank(change)) != count:
+        errors.append("basis change is singular")
+    if not np.array_equal(change @ reference, model):
+        errors.append("model H' is not a basis change of the left null space applied to H")
+
+    # Syndrome of the dumped byte column, and location in the reference basis
+    column = GF256(np.array(case["column"], dtype=np.uint8))
+    syndrome_ref = reference[:, received] @ column[received]
+    syndrome = GF256(np.array(case["syndrome"], dtype=np.uint8))
+    if not np.array_equal(change @ syndrome_ref, syndrome):
+        errors.append("model syndrome differs from the basis change of the reference syndrome")
+    located = -1
+    if count >= 3 and np.any(syndrome_ref):
+        columns = reference[:, received]
+        # cross[q, a, j] = S(q) h'(a, j), symmetric in q and a exactly when
+        # column j is proportional to S
+        cross = syndrome_ref[:, np.newaxis, np.newaxis] * columns[np.newaxis, :, :]
+        symmetric = np.all(cross == np.transpose(cross, (1, 0, 2)), axis=(0, 1))
+        matches = [j for i, j in enumerate(received) if symmetric[i] and np.any(columns[:, i])]
+        located = matches[0] if len(matches) == 1 else -1
+    if located != case["located"]:
+        errors.append("located %d in the reference basis, model %d" % (located, case["located"]))
+    return errors
+
+
 def main():
     args = sys.argv[1:]
     rs_only = bool(args) and args[0] == "--rs-only"
@@ -261,8 +349,21 @@ def main():
         failed += bool(errors)
         for e in errors:
             print("FAIL residual %s: %s" % (case["name"], e))
-    print("galois %s: %d GF(2) cases, %d GF(2^8) cases, %d residual cases" %
-          (galois.__version__, len(gf2), len(rs), len(residual)))
+    rs_check_path = "%s/rs_check_cases.txt" % out
+    rs_check = []
+    if os.path.exists(rs_check_path) or not rs_only:
+        rs_check = read_rs_check(rs_check_path) if os.path.exists(rs_check_path) else []
+        if not rs_check:
+            print("FAIL no RS CHECK cases dumped")
+            failed += 1
+    for case in rs_check:
+        errors = check_rs_residual(case, tables, cases_dir)
+        passed += not errors
+        failed += bool(errors)
+        for e in errors:
+            print("FAIL rs residual %s: %s" % (case["name"], e))
+    print("galois %s: %d GF(2) cases, %d GF(2^8) cases, %d residual cases, %d RS residual cases" %
+          (galois.__version__, len(gf2), len(rs), len(residual), len(rs_check)))
     print("%d passed, %d failed" % (passed, failed))
     sys.exit(1 if failed else 0)
 

@@ -46,7 +46,7 @@ test-model: $(MODEL_BUILD)/pen_model_test model-cases
 	@set -o pipefail; \
 	{ $(MODEL_BUILD)/pen_model_test $(MODEL_CASES) $(MODEL_BUILD) && \
 	  $(MODEL_PYTHON) dv/check/check_galois.py $(MODEL_BUILD) $(MODEL_CASES) && \
-	  $(MODEL_PYTHON) dv/check/check_reedsolo.py $(MODEL_BUILD); } 2>&1 | tee $(MODEL_BUILD)/test.log; \
+	  $(MODEL_PYTHON) dv/check/check_reedsolo.py --check $(MODEL_BUILD); } 2>&1 | tee $(MODEL_BUILD)/test.log; \
 	status=$$?; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3 } END { print p " passed, " f " failed" }' \
 	  $(MODEL_BUILD)/test.log; \
