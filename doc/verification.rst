@@ -1321,7 +1321,7 @@ Target                  Content
 ``make test-model``     the reference model: record fields, structure phases
                         against the rank rule with galois, RS root and
                         systematic tables, capacity rules, and CHECK
-                        decoding (section 12)
+                        decoding of binary and RS profiles (section 12)
 ``make test-top``       the top-level tests of sections 2 to 5
 ======================  ======================================================
 
@@ -1388,7 +1388,8 @@ Case                       Content
 =========================  ===================================================
 labels and formats         λ(0) and λ(1), every label of 16,384 checks
                            distinct and not zero, the CHECK bit, the record
-                           fields, ENCODE with CHECK and CHECK on an RS slot
+                           fields, ENCODE with CHECK, and CHECK on an RS slot
+                           running with n − k residual rows
 review case EE1            rank 1 short, c0 + c1 + c2 residual on segments 3
                            to 6, an error on segment 3 detected
 review case EE2            segments 6 and 7 share their column in the model's
@@ -1413,3 +1414,69 @@ capacity                   the 129th inactivation and more than 4,096 erasures:
                            the narrower residual count, unseen and located
                            errors
 =========================  ===================================================
+
+12.1 RS profiles
+----------------
+
+For an RS profile the model eliminates the erased columns from the whole
+table by Gauss-Jordan, with pivots on the erased columns in ascending order
+and the lowest unused row as each pivot (``rs_residual_info`` in
+``dv/model/pen_model_struct.cpp``). The s = n − k − e rows it does not use
+form its H', and s is 0 when e exceeds n − k or the erased columns are
+dependent. Location compares the syndrome of the first non-zero byte of the
+first failing stripe with every non-zero received column by the cross
+products of the specification and is tried only with s ≥ 3. Because
+proportionality holds in every basis, every RS prediction is exact, except
+where a read error lies after the failing stripe of an attempt without
+trailers. ``check.outcomes`` then holds BUS_ERROR beside the model's own
+outcome.
+
+The self-test runs the directed cases below on the (64, 56) systematic
+table with 1,024-byte segments, and the s = 1 and s = 2 cases on the
+(255, 223) root table.
+
+=========================  ===================================================
+Case                       Content
+=========================  ===================================================
+s = 2 and s = 1            one and two wrong segments end ERRORS_DETECTED with
+                           nothing located at retry limit 2 (review case
+                           EE3), and a clean block is COMPLETE
+s = 0                      e = n − k: the error is unseen and the decoded
+                           values are flagged wrong. e > n − k: PARTIAL with
+                           no data phase and residual 0
+no erasures                every segment read and residual n − k, a wrong
+                           source located and rewritten, ERRORS_DETECTED at
+                           retry limit 0, scratch for the located segment
+parity errors              parity-only loss keeps its data phase and needs e
+                           scratch slots, a wrong parity segment is located
+                           and written only with RESTORE_PARITY
+CRC first                  a CRC failure and an undetected error in stripe 0
+                           with trailers (review case EE4), retry limits 0, 1
+                           and 2, every segment read whole
+two stripes                errors in stripes 0 and 2 located one an attempt,
+                           and ERRORS_DETECTED at retry limit 1 with reads up
+                           to the end of stripe 2
+one stripe                 two errors in one byte column locate nothing, two
+                           at different bytes are located one an attempt
+retry limits               one error with limits 0 and 2
+read errors                before the failing stripe BUS_ERROR, after it
+                           both outcomes allowed
+random                     16 erased sets of s ≥ 3 per table, for the root
+                           and systematic forms of all four RS codes: one
+                           wrong segment is located at its byte and the
+                           block rewritten correctly, two wrong segments in
+                           one byte column locate nothing. Four sets each
+                           of s = 1 and s = 2 end ERRORS_DETECTED
+=========================  ===================================================
+
+The random cases also dump, for each first attempt, the model's H', the
+byte column at the failing byte, the syndrome and the located segment
+(256 cases). ``dv/check/check_galois.py`` takes a basis of the left null
+space of the erased columns from galois, applies it to the table, and
+checks that the model's H' and syndrome are that basis changed by one
+invertible matrix and that location in that basis picks the same segment.
+``dv/check/check_reedsolo.py`` decodes each column with reedsolo given the
+erasure positions. With one wrong segment reedsolo must find that segment
+alone and the model must have located it. With two, the model must locate
+nothing and reedsolo must fail or find more than one position, the two
+wrong segments themselves once s ≥ 4 puts them within its decoding radius.
