@@ -46,9 +46,15 @@ void Checker::fail(const std::string& message) {
   failures_++;
   if (failures_ <= 100) std::printf("  FAIL: %s\n", message.c_str());
   if (failures_ == 101) std::printf("  (further failures not printed)\n");
+  std::fflush(stdout);
 }
 
-void Checker::note(const std::string& message) { std::printf("  %s\n", message.c_str()); }
+// A failed assertion stops the simulation without flushing stdout, so notes
+// are flushed as they are printed to keep the lines before it
+void Checker::note(const std::string& message) {
+  std::printf("  %s\n", message.c_str());
+  std::fflush(stdout);
+}
 
 std::string hex(uint64_t value) {
   char text[24];

@@ -96,7 +96,22 @@ Job& rs_check(Host& host, uint32_t slot, const Block& block, const std::vector<p
   desc.check = true;
   desc.retry_limit = retry_limit;
   host.inject(desc, errors);
-  return host.post(desc, doorbell, &block);
+  Job& job = host.post(desc, doorbell, &block);
+
+  // the case and its record time, to place a failure among the jobs
+  std::string wrong;
+  for (const pen::SegmentError& error : errors)
+    wrong += " " + std::to_string(error.segment) + "@" + std::to_string(error.offset) +
+             (error.recompute_trailer ? "" : "(crc)");
+  checker().note("job " + std::to_string(job.seq) + ": n " + std::to_string(block.code->n) + ", e " +
+                 std::to_string(e) + ", T " + std::to_string(block.T) + (block.trailers ? " with trailers" : "") +
+                 ", retry limit " + std::to_string(retry_limit) + (restore ? ", RESTORE_PARITY" : "") +
+                 ", scratch " + std::to_string(scratch) + ", wrong" + (wrong.empty() ? " none" : wrong));
+  job.on_done = [](Job& done) {
+    checker().note("job " + std::to_string(done.seq) + " record " + pen::outcome_name(done.record.outcome) +
+                   " at cycle " + std::to_string(done.done_cycle));
+  };
+  return job;
 }
 
 // What a test sets out to exercise, judged from the rules of the
@@ -743,6 +758,7 @@ void expect_stopped_location(Job& job, uint8_t outcome) {
   stop_expected(job, outcome);
   job.check_bitmap = false;
   job.ignore |= pen::F_UNRECOVERED;
+  job.any_value.push_back({job.pred.bitmap_addr, job.pred.bitmap.size()});
 }
 
 void check_stopped_bitmap(Env& env, const Job& job, const Block& block, uint32_t located) {
