@@ -9,7 +9,7 @@ Peniche-FEC known issues
 1 Failing tests
 ===============
 
-One test is listed as a known failure in ``dv/top/known_failures.list``.
+Two tests are listed as known failures in ``dv/top/known_failures.list``.
 
 * ``rscheck_scratch_small``: an RS DECODE with CHECK on the (255, 223) root
   table with six erasures, six scratch slots and a wrong source (segment 141
@@ -20,6 +20,9 @@ One test is listed as a known failure in ``dv/top/known_failures.list``.
   without a data phase. Instead the assertion ``a_residual_check_data`` of
   ``pen_sched_rs`` fails during it. Without the first job the same sequence
   passes.
+* ``random_mix_rscheck`` (seeds 11 and 12): the same assertion fails in
+  both streams, after an RS CHECK job predicted to end CRC_ERROR (seed 11)
+  or BUS_ERROR (seed 12), which suggests the same fault.
 
 On the release RTL ``make test`` passed 2,037 tests with none failed,
 and on the RTL with CHECK decoding 2,772 in the ``.ci/run`` of a clean clone.

@@ -690,10 +690,10 @@ rscheck_flip2_matrix        location to the next attempt's bitmap read, of the
                             coefficients only: COMPLETE as predicted with
                             STAT_CE_GFINV, or ECC_ERROR with STAT_UE_GFINV, no
                             second attempt and the block unchanged
-random_mix (``+check=1      the binary CHECK stream of section 3.3 with the RS
-+rs=1``)                    slot as well, seeds 11 and 12 (12 with inactivation
-                            patterns). At least one RS CHECK decode of each
-                            stream has a wrong segment
+random_mix_rscheck          the stream of random_mix with ``+check=1 +rs=1``,
+                            so CHECK on the RS slot as well, seeds 11 and 12
+                            (12 with inactivation patterns). At least one RS
+                            CHECK decode of each stream has a wrong segment
 ==========================  =====================================================
 
 The location phase is not visible at the ports, so the stop and flip tests
@@ -942,6 +942,29 @@ located run takes less than two clean CHECK decodes, because its first
 attempt ends its sums after stripe 0. With trailers that attempt still reads
 every later stripe of each received segment once, so that every trailer is
 compared.
+
+The RS runs below were measured by ``make top-check-cycles`` on the
+simulator build of the RTL with RS CHECK decoding. The DECODE without CHECK
+of the same block, with ten erased segments, took 54,063 cycles.
+
+========================  ============  ========  ========  ==================
+Run                       Cycles        Attempts  Residual  Phases at the ports
+========================  ============  ========  ========  ==================
+rscheck_cycles_decode     139,348       1         22        structure 9,545,
+                                                            data 130,113
+rscheck_cycles_located    182,241       2         21        structure 9,545,
+                                                            end of attempt 0 to
+                                                            next bitmap read
+                                                            2,117
+========================  ============  ========  ========  ==================
+
+A CHECK decode scales every received beat into all 32 slots, so it costs
+about what a decode with 32 erasures costs (127,476 cycles in the RS
+acceptance run of ``make top-cycles``), whatever the number of erasures. The
+located run adds one stripe of the first attempt, the residual tests and the
+location phase (the gap of 2,117 cycles, against 1,470 cycles for 245
+columns of six words at the rate of the unit specification), and a second
+structure phase.
 
 5.2 Pattern shards
 ------------------

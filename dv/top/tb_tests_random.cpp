@@ -253,6 +253,10 @@ void Mix::coding_job(uint8_t opcode) {
 
   Job& job = host_.post(desc, false, &block);
   host_.faults = {};
+  if (desc.check && code.kind == pen::KIND_RS)
+    checker().note("job " + std::to_string(job.seq) + ": RS CHECK, n " + std::to_string(code.n) + ", e " +
+                   std::to_string(std::count(block.erased.begin(), block.erased.end(), 1)) + ", scratch " +
+                   std::to_string(desc.scratch_slots) + ", " + pen::outcome_name(job.expect.outcome) + " predicted");
 
   // a bitmap beat with an error response is not applied to memory
   if (bitmap_error) job.check_bitmap = false;
@@ -506,16 +510,26 @@ void Mix::run() {
 
 }  // namespace
 
-TB_TEST(random_mix) {
+namespace {
+
+void run_mix(Env& env, Host& host, const TestArgs& args, bool rs_check) {
   MixOptions options;
   options.jobs = static_cast<uint32_t>(args.get("jobs", 36));
-  options.rs = args.get("rs", 0) != 0;
+  options.rs = rs_check || args.get("rs", 0) != 0;
   options.ml = args.get("ml", 0) != 0;
   options.abort_running = args.get("abort_running", 0) != 0;
   options.reset = args.get("reset", 1) != 0;
-  options.check = args.get("check", 0) != 0;
+  options.check = rs_check || args.get("check", 0) != 0;
   Mix mix(env, host, options);
   mix.run();
 }
+
+}  // namespace
+
+TB_TEST(random_mix) { run_mix(env, host, args, false); }
+
+// The stream with CHECK on binary and RS slots alike, under its own name so
+// that its seeds are listed apart from the other streams
+TB_TEST(random_mix_rscheck) { run_mix(env, host, args, true); }
 
 }  // namespace tb
