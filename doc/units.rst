@@ -207,7 +207,9 @@ bitmap phase and its check pass.
    ``i_peel_sum.residual`` is not 0 never skips, and goes on to step 2
    (section 5.5). An RS CHECK job always starts ``pen_gfinv``, and goes on
    to step 2 when ``i_gfinv_res.ok`` is set and ``i_gfinv_res.residual`` is
-   not 0.
+   not 0. With ``ok`` set and no residual check it follows the rules above,
+   which skip to step 5 a job with nothing erased or a DECODE without
+   RESTORE_PARITY that lost no source segment.
 #. Scratch check: a binary job needs ``erased + rank`` scratch slots, and an
    RS job ``erased`` with TRAILERS or CHECK and none otherwise. A job needing more than
    it has ends with SCRATCH_TOO_SMALL and goes to step 5 with ``failed``.
@@ -984,6 +986,12 @@ i_abort             in    logic            section 2.5
 i_start             in    logic            from ``pen_jobq``
 o_done              out   logic
 o_res               out   gfinv_res_t
+i_locate            in    logic            start of a location phase, from
+                                           ``pen_jobq``
+o_loc               out   loc_res_t        location result
+i_syn               in    gf_syn_t         syndrome, from ``pen_xeng``
+o_mark_valid        out   logic            located segment, to the
+o_mark_seg          out   [IDX_W-1:0]      failed-segment store
 o_var_req_valid     out   logic            variable state reads, as
 o_var_req           out   [IDX_W-1:0]      ``pen_sched`` does them
 i_var_req_ready     in    logic
@@ -1015,7 +1023,10 @@ residual checks, numbered q = 0 to s − 1 in increasing row order. Target
 by the same 32 multipliers in the same cycles as the recovery coefficients.
 Every received column then stores ``ceil(r / 4)`` words. ``o_res.residual``
 is s when ``ok`` is set and CHECK is set, and 0 otherwise. With e = 0 the
-transform is the identity and every row is residual.
+transform is the identity and every row is residual. The unused rows are
+numbered after the last column is swept, one row a cycle, so a CHECK job
+costs r cycles more than the same job without CHECK, besides the longer
+columns.
 
 11.2 Location
 -------------
@@ -1043,18 +1054,55 @@ marked. ``i_abort`` stops the phase as section 2.5 describes, with
 ``LOC_NONE`` and nothing marked. ``o_done`` answers ``i_locate`` as it answers
 ``i_start``.
 
-The ports below are added to ``pen_gfinv``.
+The phase runs in ``pen_gfinv_locate``. Two setup cycles find a with a
+priority encoder over the s low bytes of S, then take S(a) and the group of
+target ``e + a``. Bytes of S at and above s are ignored. When the s low
+bytes are all zero, no word is read and the phase ends with ``LOC_NONE``.
+Otherwise each received column is read from the word that holds
+``h'(a, j)``, wrapping round groups ``floor(e / 4)`` to ``floor((r − 1) / 4)``,
+so ``h'(a, j)`` is held before the other words of the column are compared.
+An erased segment costs one cycle without a read. Every word then passes
+the stages below, one word a cycle with no stall.
 
-==================  ====  ===============  ====================================
-Port                Dir   Type             Function
-==================  ====  ===============  ====================================
-i_locate            in    logic            start of a location phase, from
-                                           ``pen_jobq``
-o_loc               out   loc_res_t        location result
-i_syn               in    gf_syn_t         syndrome, from ``pen_xeng``
-o_mark_valid        out   logic            located segment, to the
-o_mark_seg          out   [IDX_W-1:0]      failed-segment store
-==================  ====  ===============  ====================================
+=======  ======  ==============================================================
+Stage    Cycle   Work
+=======  ======  ==============================================================
+read     0       RAM read of word ``8 j + g``
+RAM      1, 2    SRAM and SEC-DED correction in ``pen_ecc_tp``
+word     3       the word, ``h'(a, j)`` from the first word of the column, the
+                 bytes ``S(4 g + l − e)`` of its lanes and the mask of lanes
+                 that hold residual targets
+compare  4       ``S(q) · h'(a, j) = S(a) · h'(q, j)`` on each masked lane,
+                 two multiplies and a byte compare, ANDed over the lanes
+count    5       result ANDed over the words of the column, ``h'(a, j)`` not
+                 zero, matching columns counted up to two
+=======  ======  ==============================================================
+
+Each stage holds at most one GF(2^8) multiply and a compare, or a 32-to-1
+byte select, between registers. The pipeline has 8 multipliers, four 32-to-1
+byte selects on ``i_syn`` and about 200 flip-flops. It drains after the last
+read, and the mark and ``o_done`` follow. A phase with S not zero costs
+``(n − e) · w + e + 10`` cycles from ``i_locate`` to ``o_done``, where
+``w = ceil(r / 4) − floor(e / 4)`` is the number of words of a column. The
+phase does not change ``o_res``. Its reads are not returned on ``o_m_rsp``,
+and the assertions of the unit check that ``pen_sched`` issues no read during
+the phase.
+
+The location cycle counts below were measured by ``make test-gfinv`` on the
+RS (255, 223) tables, with S the multiple of one residual column.
+
+=====  ====  =======  ======================================
+e      s     Cycles   Test
+=====  ====  =======  ======================================
+10     22    1,490    ``gfinv_locate_255_223_e10``
+29     3     265      ``gfinv_locate_255_223_e29``
+=====  ====  =======  ======================================
+
+Synthesis of the whole unit (``make synth-pen_gfinv``) meets the 12.5 ns
+clock at the slow corner with 0.47 ns to spare by the layout estimate. The
+worst path into the location pipeline ends at the anchor register, with
+1.15 ns to spare in the netlist with wires by fan-out. The location phase
+adds about 74,000 um² and 6,600 cells to the unit.
 
 12 Data-phase program (pen_sched)
 =================================
@@ -1320,18 +1368,24 @@ s = ``i_rs_residual`` and e erased targets.
   chain of ``ceil((e + s) / 4)`` groups, and the target lanes follow the
   rules of section 12.4.
 * After the stores of the stripe, each residual slot is tested in q order by
-  a TEST with ``seg`` q, ``stripe`` s and the stripe's ``beats``. A stripe
-  that no column feeds clears the residual slots with the target slots.
+  a TEST with ``seg`` q, ``stripe`` s and the stripe's ``beats``. With
+  nothing erased there are no stores, and the TESTs follow the fetches. A
+  stripe that no column feeds clears the residual slots with the target
+  slots.
 * The data phase runs with s not 0 even when nothing is erased or no erased
-  segment is written.
+  segment is written. A commit with nothing written sends only its END.
 
 ``i_check_failed`` ends the program as in section 12.7. When the flag rises
-during the TESTs of a stripe, they are finished through the last one.
-Otherwise nothing more of the current stripe is computed. Without TRAILERS
-the program then ends with END. With TRAILERS it goes on to the last stripe
-and makes, for every stripe after the current one, the FETCH of every
-received segment that the program reads, with ``crc`` and no valid lane, and
-no STORE, SLOT or TEST.
+while the program is making the TESTs of a stripe, they are finished through
+the last one. Otherwise nothing more of the current stripe is computed,
+except that a chain already begun is finished, because a chain cannot be cut
+short. Without TRAILERS the program then ends with END. With TRAILERS it goes
+on to the last stripe. Every received segment that the program reads gets
+one FETCH with ``crc``, no valid lane and no chain, for each stripe in which
+it has not yet been read, the current stripe included. No STORE, SLOT or
+TEST is made. The recovery matrix is still read column by column to find the
+segments that the program reads, so the columns are walked at the rate of
+the full program.
 
 The port below is added to ``pen_sched``.
 
@@ -1545,7 +1599,16 @@ sets byte ``seg``, and one with a higher b changes nothing. S is then the
 value of every residual check at the first byte at which any of them is not
 zero, because a check whose first non-zero byte comes later is zero there.
 ``o_syn`` holds S until the first report of a later phase, so it is stable
-during the location phase that follows.
+during the location phase that follows. A report of a binary job leaves S as
+it is, and a report with ``seg`` of 32 or more sets no byte but is otherwise
+taken as above. Reset clears S and b.
+
+The word of each TEST beat is registered after the bank read, its
+correction and the source select. In the next stage, beside the last OR of
+the TEST, the lowest non-zero byte lane of the word is found and its byte
+picked, and the first beat of the TEST that has one gives b. A report
+therefore keeps the timing given above, and ``o_syn`` shows its update from
+the cycle of its ``o_chk_fail_valid`` pulse.
 
 The ports are listed below.
 

@@ -574,9 +574,9 @@ check_unseen                every parity erased with RESTORE_PARITY (no
 check_cap_inact,            the 129th inactivation and more than 4,096 erasures
 check_cap_erasures          with a wrong segment that the kept result's
                             residual checks locate
-check_bad_descriptor        ENCODE with CHECK, and DECODE with CHECK on an RS
-                            slot: BAD_DESCRIPTOR, no read of the block, no
-                            bitmap
+check_bad_descriptor        ENCODE with CHECK: BAD_DESCRIPTOR and no read of
+                            the block. A DECODE with CHECK on an RS slot runs
+                            and completes as the model predicts
 check_abort_check_pass      ABORT with 16 reads in flight in a CHECK job without
                             erasures, whose data phase is all residual sums
 check_abort_location,       ABORT or reset once the first data phase of a
@@ -606,6 +606,116 @@ The codes ``ee1_32_16`` and ``ee2_32_16`` are written by
 parity each, and the other checks hold only sources that the case does not
 erase.
 
+3.4 RS CHECK decoding tests
+---------------------------
+
+The RS CHECK tests run on the (255, 223) tables in root and systematic form,
+and one on the (40, 8) systematic table. Each test states the outcome,
+located count, last located segment, attempts and residual count that the
+rules of the interface specification (section 10.5) give for an MDS table,
+and checks before the run that the model predicts the same. With e erased
+segments the residual count is s = n − k − e, a single wrong received
+segment is located when s is 3 or more, detected when s is 1 or 2, and not
+seen when s is 0. After the records each test checks the recovered set and
+bitmap against the model, checks that a job ending CRC_ERROR,
+ERRORS_DETECTED or SCRATCH_TOO_SMALL left its block unchanged, and checks
+the reads of the first attempt: no erased segment is read, every received
+segment is read from its first beat while residual checks exist, and read
+whole when the job carries trailers or commits, unless a later attempt
+erased it. For every located job that commits, the received bytes of the
+first attempt, wrong segment included, are dumped with the model's
+codeword, and reedsolo decodes them from the first attempt's erasures alone
+(``dv/check/check_reedsolo.py``, one ``reedsolo`` line of the run). The
+tests are listed in the table below.
+
+==========================  =====================================================
+Test                        Case
+==========================  =====================================================
+rscheck_one                 s = 3 and s = 32 in both table forms, one wrong
+                            source or parity in stripe 0 or 1, with and without
+                            trailers and RESTORE_PARITY: COMPLETE, the segment
+                            located in attempt 0 and decoded in attempt 1,
+                            seeds 1 and 2
+rscheck_detect              one wrong source with s = 2 (retry limit 3) and
+                            s = 1 (trailers), and s = 2 on the (40, 8) table:
+                            ERRORS_DETECTED in one attempt, nothing written.
+                            s = 0 with RESTORE_PARITY: COMPLETE with the
+                            segments decoded from the wrong one written as the
+                            model decodes them
+rscheck_two_same_byte       two wrong segments whose errors start at the same
+                            byte, s = 3, 8 and 32, retry limit 3:
+                            ERRORS_DETECTED, nothing located
+rscheck_two_bytes           two wrong segments whose first wrong bytes differ:
+                            s = 32 and s = 4 at retry limit 2 locate both and
+                            complete in three attempts. s = 32 at retry limit 1
+                            and s = 3 end ERRORS_DETECTED with one located
+rscheck_later_stripe        T = 1,024, the error in stripe 3 only, with and
+                            without trailers: located and COMPLETE
+rscheck_parity              six erased sources and one erased parity, a wrong
+                            parity located without and with RESTORE_PARITY,
+                            written only with it, in both table forms
+rscheck_no_erasures         no erasures: residual 32 and every segment read,
+                            then a wrong source (written) and a wrong parity
+                            (not written) located
+rscheck_parity_only         five parities lost without RESTORE_PARITY (EE5):
+                            clean, then a wrong source located and written.
+                            30 parities lost and a wrong source:
+                            ERRORS_DETECTED. Every parity lost, or 33 erasures:
+                            residual 0 and no read of the block
+rscheck_ee4                 trailers, T = 1,024, ten erasures: one segment
+                            fails its CRC and a source is wrong under a valid
+                            trailer, both in stripe 0. Retry limit 2: COMPLETE
+                            with the first erased and the second located in
+                            three attempts. Retry limit 1: ERRORS_DETECTED
+                            without location. Retry limit 0: CRC_ERROR
+rscheck_scratch_small       six erasures with five slots, six slots with a
+                            located error (the next attempt needs seven), and a
+                            parity-only loss of four with three slots:
+                            SCRATCH_TOO_SMALL with no read of the block, while
+                            the same loss without CHECK needs no slot and with
+                            four slots completes. No erasures needs no slot
+rscheck_stats               one located, two located, ERRORS_DETECTED with
+                            s = 2, a clean CHECK job and a DECODE without
+                            CHECK: the records' located, last located and
+                            residual fields, STAT_LOCATED,
+                            STAT_OUT_ERRORS_DETECTED, STAT_RETRIES,
+                            STAT_FAILED and STAT_JOBS, and a clear of
+                            STAT_LOCATED
+rscheck_abort_location,     ABORT or reset in the middle of location, timed
+rscheck_reset_location      from a first run of the same job (below): the
+                            target ends ABORTED with its block unchanged and
+                            no second attempt, or after the reset, with an
+                            access in the first cycle, a fresh CHECK job
+                            locates
+rscheck_flip1_matrix,       single or double flip, kept from the middle of
+rscheck_flip2_matrix        location to the next attempt's bitmap read, of the
+                            last word of the highest received column of the
+                            recovery-matrix RAM, which holds residual
+                            coefficients only: COMPLETE as predicted with
+                            STAT_CE_GFINV, or ECC_ERROR with STAT_UE_GFINV, no
+                            second attempt and the block unchanged
+random_mix_rscheck          the stream of random_mix with ``+check=1 +rs=1``,
+                            so CHECK on the RS slot as well, seeds 11 and 12
+                            (12 with inactivation patterns). At least one RS
+                            CHECK decode of each stream has a wrong segment
+==========================  =====================================================
+
+The location phase is not visible at the ports, so the stop and flip tests
+time it. The job (no trailers, T = 1,024, four erasures, a wrong source in
+stripe 0, retry limit 2) is first run alone on memory without jitter. Its
+first attempt ends after stripe 0, and location reads seven words of each of
+251 columns, about 1,757 cycles at the rate of the unit specification
+(section 11.2). That run gives the cycles from the first erasure bitmap read
+to the second one, which starts the next attempt. The same block is then
+decoded again, and the stop or flip is placed half the location estimate
+before the second bitmap read would come (an ABORT is posted one read
+latency and 60 cycles earlier, because it acts when its descriptor has been
+read). The tests then check that the stopped job had made every block read
+of its first data phase, within 200 cycles of the first run, and never read
+its erasure bitmap a second time. A job stopped in location may or may not
+have marked its segment, so its bitmap must list exactly its erased sources,
+the located source being free.
+
 4 Cover points
 ==============
 
@@ -616,102 +726,114 @@ label in ``dv/coverage/cover_points.tsv`` with its hit count, and fails when a
 listed point is missing or was not hit (``doc/coverage.rst``). The points and
 the tests meant to reach them are listed in the table below.
 
-==================================  ==========================  ====================
-Cover point                         Labels                      Tests
-==================================  ==========================  ====================
-APB access in the first cycle       c_apb_after_reset           reg_reset,
-after each reset                                                reset_mid_decode
-both ring wraps, phase bit flip     c_sq_wrap, c_cq_phase_flip  ring_wrap,
-                                                                cq_cross_4k
-completion ring full and released   c_cq_full, c_cq_released    cq_full
-record crossing 4 KiB               c_record_cross_4k           cq_cross_4k
-every descriptor rule, every        c_desc_opcode,              bad_descriptor,
-image rule                          c_desc_size,                profile_invalid
+==================================  ==============================  ====================
+Cover point                         Labels                          Tests
+==================================  ==============================  ====================
+APB access in the first cycle       c_apb_after_reset               reg_reset,
+after each reset                                                    reset_mid_decode
+both ring wraps, phase bit flip     c_sq_wrap, c_cq_phase_flip      ring_wrap,
+                                                                    cq_cross_4k
+completion ring full and released   c_cq_full, c_cq_released        cq_full
+record crossing 4 KiB               c_record_cross_4k               cq_cross_4k
+every descriptor rule, every        c_desc_opcode,                  bad_descriptor,
+image rule                          c_desc_size,                    profile_invalid
                                     c_desc_stride,
                                     c_desc_align,
                                     c_desc_load_align,
                                     c_image_invalid,
                                     c_pool_conflict
-load beside a running job, reload   c_load_beside_job,          multi_profile
+load beside a running job, reload   c_load_beside_job,              multi_profile
 in place                            c_reload_in_place
-no erasures, no data reads          c_no_erasures               no_erasures
-peeling stops, rank deficient,      c_peeling_stops,            partial,
-free inactive variable              c_rank_deficient            inactivation
-exactly 128 inactivations, and the  c_inact_128, c_inact_129    ml_inact_128,
-129th                                                           ml_inact_129
-more than 4,096 erasures            c_cap_erasures              cap_erasures,
-                                                                ml_cap_erasures
-more erasures than parity, rank     c_more_erased_than_parity   ml_deficient
+no erasures, no data reads          c_no_erasures                   no_erasures
+peeling stops, rank deficient,      c_peeling_stops,                partial,
+free inactive variable              c_rank_deficient                inactivation
+exactly 128 inactivations, and the  c_inact_128, c_inact_129        ml_inact_128,
+129th                                                               ml_inact_129
+more than 4,096 erasures            c_cap_erasures                  cap_erasures,
+                                                                    ml_cap_erasures
+more erasures than parity, rank     c_more_erased_than_parity       ml_deficient
 deficient
-determined variable depending on a  c_free_with_determined      ml_free_dependent
+determined variable depending on a  c_free_with_determined          ml_free_dependent
 free inactive one
-RS with 0, n − k and n − k + 1      c_rs_no_erasures,           rs_15_11, rs_64_56,
-erasures                            c_rs_parity_count,          rs_40_8, rs_255_223
+RS with 0, n − k and n − k + 1      c_rs_no_erasures,               rs_15_11, rs_64_56,
+erasures                            c_rs_parity_count,              rs_40_8, rs_255_223
                                     c_rs_beyond_parity
-``pen_inact``, ``pen_dense``,       c_top_inact, c_top_dense,   inactivation,
-``pen_gfinv`` and ``pen_scrub`` at  c_top_gfinv,                ml_deficient,
-the top level                       c_top_scrub_read            rs_15_11,
-                                                                scrub_single
-CRC failure on the last data-phase  c_crc_last_read             crc_last_read,
-read                                                            ml_crc_last_read,
-                                                                rs_crc_last_read
-CRC failure followed by a           c_crc_redecode              crc_last_read,
-re-decode                                                       crc_retry_jitter,
-                                                                xeng_trailer_retry
-overlapping writes and reads held   c_fence_hold                commit_fence,
-by the fence                                                    crc_retry_jitter
-error response on each requester    c_err_desc, c_err_load,     desc_read_error,
-                                    c_err_erasure,              read_error_image_bitmap,
-                                    c_err_data_read,            data_read_error,
-                                    c_err_record,               record_write_error,
-                                    c_err_data_write            stats_sequence
-abort with 16 reads in flight       c_abort_16_reads            abort_running,
-                                                                abort_data_16
-no read ID or buffer region lost    c_reads_16_after_abort      abort_data_16,
-after an abort                                                  abort_load_body,
-                                                                abort_reload
-abort in each job phase, of a       c_abort_structure,          abort_*
+``pen_inact``, ``pen_dense``,       c_top_inact, c_top_dense,       inactivation,
+``pen_gfinv`` and ``pen_scrub`` at  c_top_gfinv,                    ml_deficient,
+the top level                       c_top_scrub_read                rs_15_11,
+                                                                    scrub_single
+CRC failure on the last data-phase  c_crc_last_read                 crc_last_read,
+read                                                                ml_crc_last_read,
+                                                                    rs_crc_last_read
+CRC failure followed by a           c_crc_redecode                  crc_last_read,
+re-decode                                                           crc_retry_jitter,
+                                                                    xeng_trailer_retry
+overlapping writes and reads held   c_fence_hold                    commit_fence,
+by the fence                                                        crc_retry_jitter
+error response on each requester    c_err_desc, c_err_load,         desc_read_error,
+                                    c_err_erasure,                  read_error_image_bitmap,
+                                    c_err_data_read,                data_read_error,
+                                    c_err_record,                   record_write_error,
+                                    c_err_data_write                stats_sequence
+abort with 16 reads in flight       c_abort_16_reads                abort_running,
+                                                                    abort_data_16
+no read ID or buffer region lost    c_reads_16_after_abort          abort_data_16,
+after an abort                                                      abort_load_body,
+                                                                    abort_reload
+abort in each job phase, of a       c_abort_structure,              abort_*
 running load and reload             c_abort_data,
                                     c_abort_commit,
                                     c_abort_bitmap_read,
                                     c_abort_load,
                                     c_abort_record
-reset in each job phase, in the     c_reset_load,               reset_*,
-dense step and in the RS inversion  c_reset_bitmap_read,        ml_reset_dense,
-                                    c_reset_structure,          rs_reset_inversion
+reset in each job phase, in the     c_reset_load,                   reset_*,
+dense step and in the RS inversion  c_reset_bitmap_read,            ml_reset_dense,
+                                    c_reset_structure,              rs_reset_inversion
                                     c_reset_data,
                                     c_reset_commit,
                                     c_reset_record,
                                     c_reset_dense_step,
                                     c_reset_inversion
-SEC-DED correction and detection    c_ce_axi to c_ce_gfinv,     ecc_*, flip1_*,
-in six units                        c_ue_axi to c_ue_gfinv      flip2_*
-uncorrectable state word found in   c_ue_bitmap_phase           flip2_peel_var_late,
-the bitmap phase                                                sched_bitmap_check
-scrubber correction and write-back  c_scrub_write_back          scrub_single
-scrubber skips unwritten words and  c_scrub_during_load         scrub_unwritten
+SEC-DED correction and detection    c_ce_axi to c_ce_gfinv,         ecc_*, flip1_*,
+in six units                        c_ue_axi to c_ue_gfinv          flip2_*
+uncorrectable state word found in   c_ue_bitmap_phase               flip2_peel_var_late,
+the bitmap phase                                                    sched_bitmap_check
+scrubber correction and write-back  c_scrub_write_back              scrub_single
+scrubber skips unwritten words and  c_scrub_during_load             scrub_unwritten
 slots being loaded
-slot lost to the scrubber during a  c_scrub_slot_lost           scrub_double
+slot lost to the scrubber during a  c_scrub_slot_lost               scrub_double
 data phase
-location with one match, no match   c_loc_one, c_loc_none,      check_one_*, check_ee1,
-and more than one match             c_loc_many                  check_ee2,
-                                                                check_two_same,
-                                                                check_two_mixed
-CHECK data phase ended early by a   c_check_early_end,          check_one_stripe,
-failing residual check, without     c_check_early_end_trailers  check_one_*,
-and with trailers                                               check_ee4
-residual check failing at the       c_check_retry_limit         check_located_limit0,
-retry limit                                                     check_two_limit0,
-                                                                check_ee1, check_stats
-ABORT of a CHECK job in its data    c_abort_check_pass,         check_abort_check_pass,
-phase and in location, reset in     c_abort_location,           check_abort_location,
-location                            c_reset_location            check_reset_location
-==================================  ==========================  ====================
+location with one match, no match   c_loc_one, c_loc_none,          check_one_*, check_ee1,
+and more than one match             c_loc_many                      check_ee2,
+                                                                    check_two_same,
+                                                                    check_two_mixed
+CHECK data phase ended early by a   c_check_early_end,              check_one_stripe,
+failing residual check, without     c_check_early_end_trailers      check_one_*,
+and with trailers                                                   check_ee4
+residual check failing at the       c_check_retry_limit             check_located_limit0,
+retry limit                                                         check_two_limit0,
+                                                                    check_ee1, check_stats
+ABORT of a CHECK job in its data    c_abort_check_pass,             check_abort_check_pass,
+phase and in location, reset in     c_abort_location,               check_abort_location,
+location                            c_reset_location                check_reset_location
+RS location with one proportional   c_rs_loc_one,                   rscheck_one,
+column, and with none or more than  c_rs_loc_none                   rscheck_two_same_byte,
+one                                                                 rscheck_two_bytes
+RS residual check failing with s    c_rs_small_residual             rscheck_detect,
+of 2 or less                                                        rscheck_stats
+RS CHECK data phase with nothing    c_rs_check_no_erasures          rscheck_no_erasures
+erased
+RS CHECK data phase ended early,    c_rs_check_early_end,           rscheck_later_stripe,
+without and with trailers           c_rs_check_early_end_trailers   rscheck_ee4
+ABORT of an RS location phase       c_rs_abort_location             rscheck_abort_location
+==================================  ==============================  ====================
 
 The CHECK points are sampled on the ports of ``pen_jobq`` (``o_peel_locate``,
 ``i_peel_done``, ``i_peel_loc`` and ``i_sched_res``). A location phase runs
 from ``o_peel_locate`` to ``i_peel_done``, and one stopped by an ABORT, which
-ends with no match, does not count as ``c_loc_none``. An early end is a data phase of a
+ends with no match, does not count as ``c_loc_none``. The RS points use
+``o_gfinv_locate``, ``i_gfinv_done``, ``i_gfinv_loc`` and
+``i_gfinv_res.residual`` in the same way. An early end is a data phase of a
 CHECK job of more than one stripe that ends with ``check_error`` and no CRC
 failure, and it reaches the retry limit when ``attempt`` equals the retry
 limit.
@@ -770,8 +892,9 @@ checks the same 99 % rate but is not the acceptance figure.
 
 The requirements set no target for DECODE with CHECK, so ``make
 top-check-cycles`` measures it and reports the figures as they are. Each
-case decodes the team code with T = 1,024 and trailers on the same memory
-model, first a DECODE without CHECK of the block and then a DECODE with
+binary case decodes the team code with T = 1,024 and trailers on the same
+memory model, and each RS case the (255, 223) code with T = 1,024 and no
+trailers, first a DECODE without CHECK of the block and then a DECODE with
 CHECK of a copy of it. The runs are listed below.
 
 ========================  ====================================================
@@ -782,6 +905,10 @@ check_cycles_located      ε = 0.40, one wrong source in stripe 0 with a valid
                           trailer, located and decoded again
 check_cycles_no_erasures  no erasures and no wrong segment, so every check is
                           residual and every segment is read
+rscheck_cycles_decode     RS (255, 223) systematic, ten erased segments,
+                          T = 1,024 without trailers, no wrong segment
+rscheck_cycles_located    the same with one wrong source in stripe 0, located
+                          and decoded again
 ========================  ====================================================
 
 Each run prints a ``MEASURE`` line with the record's cycles, attempts,
@@ -819,6 +946,29 @@ located run takes less than two clean CHECK decodes, because its first
 attempt ends its sums after stripe 0. With trailers that attempt still reads
 every later stripe of each received segment once, so that every trailer is
 compared.
+
+The RS runs below were measured by ``make top-check-cycles`` on the
+simulator build of the RTL with RS CHECK decoding. The DECODE without CHECK
+of the same block, with ten erased segments, took 54,063 cycles.
+
+========================  ============  ========  ========  ==================
+Run                       Cycles        Attempts  Residual  Phases at the ports
+========================  ============  ========  ========  ==================
+rscheck_cycles_decode     139,348       1         22        structure 9,545,
+                                                            data 130,113
+rscheck_cycles_located    182,241       2         21        structure 9,545,
+                                                            end of attempt 0 to
+                                                            next bitmap read
+                                                            2,117
+========================  ============  ========  ========  ==================
+
+A CHECK decode scales every received beat into all 32 slots, so it costs
+about what a decode with 32 erasures costs (127,476 cycles in the RS
+acceptance run of ``make top-cycles``), whatever the number of erasures. The
+located run adds one stripe of the first attempt, the residual tests and the
+location phase (the gap of 2,117 cycles, against 1,470 cycles for 245
+columns of six words at the rate of the unit specification), and a second
+structure phase.
 
 5.2 Pattern shards
 ------------------
@@ -1325,7 +1475,7 @@ Target                  Content
 ``make test-model``     the reference model: record fields, structure phases
                         against the rank rule with galois, RS root and
                         systematic tables, capacity rules, and CHECK
-                        decoding (section 12)
+                        decoding of binary and RS profiles (section 12)
 ``make test-top``       the top-level tests of sections 2 to 5
 ======================  ======================================================
 
@@ -1392,7 +1542,8 @@ Case                       Content
 =========================  ===================================================
 labels and formats         λ(0) and λ(1), every label of 16,384 checks
                            distinct and not zero, the CHECK bit, the record
-                           fields, ENCODE with CHECK and CHECK on an RS slot
+                           fields, ENCODE with CHECK, and CHECK on an RS slot
+                           running with n − k residual rows
 review case EE1            rank 1 short, c0 + c1 + c2 residual on segments 3
                            to 6, an error on segment 3 detected
 review case EE2            segments 6 and 7 share their column in the model's
@@ -1417,6 +1568,72 @@ capacity                   the 129th inactivation and more than 4,096 erasures:
                            the narrower residual count, unseen and located
                            errors
 =========================  ===================================================
+
+12.1 RS profiles
+----------------
+
+For an RS profile the model eliminates the erased columns from the whole
+table by Gauss-Jordan, with pivots on the erased columns in ascending order
+and the lowest unused row as each pivot (``rs_residual_info`` in
+``dv/model/pen_model_struct.cpp``). The s = n − k − e rows it does not use
+form its H', and s is 0 when e exceeds n − k or the erased columns are
+dependent. Location compares the syndrome of the first non-zero byte of the
+first failing stripe with every non-zero received column by the cross
+products of the specification and is tried only with s ≥ 3. Because
+proportionality holds in every basis, every RS prediction is exact, except
+where a read error lies after the failing stripe of an attempt without
+trailers. ``check.outcomes`` then holds BUS_ERROR beside the model's own
+outcome.
+
+The self-test runs the directed cases below on the (64, 56) systematic
+table with 1,024-byte segments, and the s = 1 and s = 2 cases on the
+(255, 223) root table.
+
+=========================  ===================================================
+Case                       Content
+=========================  ===================================================
+s = 2 and s = 1            one and two wrong segments end ERRORS_DETECTED with
+                           nothing located at retry limit 2 (review case
+                           EE3), and a clean block is COMPLETE
+s = 0                      e = n − k: the error is unseen and the decoded
+                           values are flagged wrong. e > n − k: PARTIAL with
+                           no data phase and residual 0
+no erasures                every segment read and residual n − k, a wrong
+                           source located and rewritten, ERRORS_DETECTED at
+                           retry limit 0, scratch for the located segment
+parity errors              parity-only loss keeps its data phase and needs e
+                           scratch slots, a wrong parity segment is located
+                           and written only with RESTORE_PARITY
+CRC first                  a CRC failure and an undetected error in stripe 0
+                           with trailers (review case EE4), retry limits 0, 1
+                           and 2, every segment read whole
+two stripes                errors in stripes 0 and 2 located one an attempt,
+                           and ERRORS_DETECTED at retry limit 1 with reads up
+                           to the end of stripe 2
+one stripe                 two errors in one byte column locate nothing, two
+                           at different bytes are located one an attempt
+retry limits               one error with limits 0 and 2
+read errors                before the failing stripe BUS_ERROR, after it
+                           both outcomes allowed
+random                     16 erased sets of s ≥ 3 per table, for the root
+                           and systematic forms of all four RS codes: one
+                           wrong segment is located at its byte and the
+                           block rewritten correctly, two wrong segments in
+                           one byte column locate nothing. Four sets each
+                           of s = 1 and s = 2 end ERRORS_DETECTED
+=========================  ===================================================
+
+The random cases also dump, for each first attempt, the model's H', the
+byte column at the failing byte, the syndrome and the located segment
+(256 cases). ``dv/check/check_galois.py`` takes a basis of the left null
+space of the erased columns from galois, applies it to the table, and
+checks that the model's H' and syndrome are that basis changed by one
+invertible matrix and that location in that basis picks the same segment.
+``dv/check/check_reedsolo.py`` decodes each column with reedsolo given the
+erasure positions. With one wrong segment reedsolo must find that segment
+alone and the model must have located it. With two, the model must locate
+nothing and reedsolo must fail or find more than one position, the two
+wrong segments themselves once s ≥ 4 puts them within its decoding radius.
 
 13 Mutants
 ==========
