@@ -306,7 +306,8 @@ the checker states as ``e_`` assertions, plus the limits below.
   it was given, its loader answers an abort with ABORTED, and its record
   writer completes only a presented record. In the exec tasks ``pen_peel``
   and ``pen_sched`` answer each start with one done, never in the cycle of
-  the start, and no CHECK job is dispatched on an RS profile.
+  the start. ``pen_gfinv``'s done is a free input, which covers every answer
+  of the RS inversion and of RS location.
 * Both harnesses of the data-phase program start a phase only after the
   previous one has ended and hold its job and inputs for the phase. Every
   job is a binary CHECK DECODE whose scratch area passed the job queue's
@@ -404,9 +405,7 @@ The following are not proved, or are proved only in part.
 * The fetch and record units of ``pen_jobq`` are proved only through their
   contracts, which the simulations check. The coding job unit is proved on
   the unit itself with 2 contexts only (``jobq.c2_exec`` and
-  ``jobq.c2_exec_halt``), and for CHECK jobs on binary profiles only. CHECK
-  jobs on RS profiles, whose location runs in ``pen_gfinv``, are checked by
-  ``pen_jobq_sva`` in simulation only. No property states that every job is
+  ``jobq.c2_exec_halt``), for CHECK jobs on binary and RS profiles. No property states that every job is
   eventually recorded, which is a liveness property.
 * The block slot rule of CHECK jobs is proved in full on ``pen_sched_gen``
   only, at the small sizes of section 3. On the whole of ``pen_sched`` it is

@@ -127,9 +127,6 @@ module pen_jobq_fv
       if (u_dut.fill_valid && !u_dut.fill_done && u_dut.fill_desc.flags.check) begin
         assume (u_dut.fill_desc.opcode == OPC_DECODE);
       end
-      if (EXEC_KEPT && u_dut.coding_go) begin
-        assume (!(u_dut.disp_desc.flags.check && (i_prof[u_dut.disp_slot].kind == KIND_RS)));
-      end
       if (!EXEC_KEPT && u_dut.exec_busy) begin
         assume (u_dut.u_jobq_sva.coding_r);
       end
@@ -200,7 +197,8 @@ module pen_jobq_fv
     logic        outcome_ok;
 
     assign state = u_dut.u_exec.state_r;
-    assign peel_wait = (state == EX_PEEL) || (state == EX_MARK) || (state == EX_LOCATE);
+    assign peel_wait = (state == EX_PEEL) || (state == EX_MARK)
+                       || ((state == EX_LOCATE) && (u_dut.u_exec.job_r.kind != KIND_RS));
     assign sched_wait = (state == EX_DATA) || (state == EX_COMMIT) || (state == EX_BITMAP_CHECK)
         || (state == EX_BITMAP);
     assign outcome_ok = (u_dut.u_exec.outcome_r != OUT_COMPLETE)
@@ -258,7 +256,7 @@ module pen_jobq_fv
         && ((state != EX_GFINV) || (u_dut.u_exec.job_r.kind == KIND_RS))
         && ((state != EX_LOCATE) || u_dut.u_exec.job_r.flags.check)
         && (!u_dut.u_exec.job_r.flags.check || (state == EX_IDLE)
-            || ((u_dut.u_exec.job_r.kind != KIND_RS) && (u_dut.u_exec.job_r.opcode == OPC_DECODE)))
+            || (u_dut.u_exec.job_r.opcode == OPC_DECODE))
         && (!(u_dut.u_jobq_sva.check_fail_r && u_dut.u_jobq_sva.coding_r)
             || u_dut.u_exec.job_r.flags.check)
         && (!u_dut.u_jobq_sva.check_fail_r || (state == EX_IDLE) || (state == EX_LOCATE)
