@@ -121,6 +121,8 @@ module pen_peel_elim
   logic       [     CNT_W-1:0] walk_end_r;
   logic       [     CNT_W-1:0] walk_end_nxt;
   logic       [   INACT_W-1:0] inact_r;
+  logic       [   INACT_W-1:0] dense_rank_r;
+  logic                        inact_idle_r;
   logic       [   INACT_W-1:0] rank_r;
   logic       [   INACT_W-1:0] rank_nxt;
   logic       [     CNT_W-1:0] resolved_r;
@@ -200,14 +202,18 @@ module pen_peel_elim
 
   assign record_step = (step_r == EL_VEC) || (step_r == EL_SWEEP) || (step_r == EL_CUT);
   assign row_step = (step_r == EL_VEC) || (step_r == EL_LEFT);
-  assign rank_full = (i_rank == inact_r);
+  assign rank_full = (dense_rank_r == inact_r);
   assign walk_done = (walk_r == walk_end_r) || ((step_r == EL_LEFT) && rank_full);
 
   assign pipe_idle = !src_s1_r && !src_s2_r && !dq_s1_r && !src_valid && !row_req_valid_r
                      && !tag_valid && !item_valid && !v1_valid_r && !v2_valid_r && cmd_empty
                      && !wr_valid_r && (tests_r == '0) && !word_valid;
 
-  assign step_end = (step_r != EL_IDLE) && walk_done && pipe_idle && i_inact_idle && !i_stop;
+  // The rank of pen_dense is registered before any use, to keep its input
+  // path short. A step therefore ends only once pen_inact and pen_dense have
+  // been idle for two cycles, when the registered rank holds the last row.
+  assign step_end = (step_r != EL_IDLE) && walk_done && pipe_idle && i_inact_idle
+                    && inact_idle_r && !i_stop;
 
   always_comb begin
     step_nxt     = step_r;
@@ -230,8 +236,8 @@ module pen_peel_elim
           walk_end_nxt = i_m;
         end
         EL_LEFT: begin
-          rank_nxt = i_rank;
-          if (i_rank < inact_r) begin
+          rank_nxt = dense_rank_r;
+          if (dense_rank_r < inact_r) begin
             step_nxt     = EL_SWEEP;
             walk_nxt     = CNT_W'(i_rec_first);
             walk_end_nxt = CNT_W'(i_rec_len);
@@ -256,19 +262,23 @@ module pen_peel_elim
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      step_r     <= EL_IDLE;
-      walk_r     <= '0;
-      walk_end_r <= '0;
-      rank_r     <= '0;
-      done_r     <= 1'b0;
-      cut_r      <= 1'b0;
-      inact_r    <= '0;
+      step_r       <= EL_IDLE;
+      walk_r       <= '0;
+      walk_end_r   <= '0;
+      rank_r       <= '0;
+      done_r       <= 1'b0;
+      cut_r        <= 1'b0;
+      inact_r      <= '0;
+      dense_rank_r <= '0;
+      inact_idle_r <= 1'b0;
     end else begin
-      step_r     <= step_nxt;
-      walk_r     <= walk_nxt;
-      walk_end_r <= walk_end_nxt;
-      rank_r     <= rank_nxt;
-      done_r     <= done_nxt;
+      dense_rank_r <= i_rank;
+      inact_idle_r <= i_inact_idle;
+      step_r       <= step_nxt;
+      walk_r       <= walk_nxt;
+      walk_end_r   <= walk_end_nxt;
+      rank_r       <= rank_nxt;
+      done_r       <= done_nxt;
       if (i_go) begin
         cut_r   <= i_cut;
         inact_r <= i_inact;
@@ -349,7 +359,9 @@ module pen_peel_elim
   // Row lookups of the vector and leftover passes
   // ==========================================================================
 
-  // Once the rank is full, the rows still queued are dropped unread.
+  // Once the rank is full, the rows still queued are dropped unread. The
+  // registered rank shows full rank a cycle late, so one more row can be
+  // loaded. It reduces to zero in pen_dense and stays residual.
   assign row_drop = src_valid && (step_r == EL_LEFT) && rank_full;
   assign row_load = src_valid && row_step && !row_drop && !i_stop
                     && (!row_req_valid_r || i_row_req_ready) && (tag_free != '0);
@@ -669,6 +681,15 @@ module pen_peel_elim
 
   a_write_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_var_wr_valid |-> !o_var_rd_valid);
+
+  a_rank_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    step_end && step_r == EL_LEFT |-> dense_rank_r == i_rank);
+
+  // rank never falls in the leftover pass
+  a_rank_rises :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    step_r == EL_LEFT |-> i_rank >= dense_rank_r);
 
   a_one_write_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
