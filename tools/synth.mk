@@ -134,11 +134,6 @@ synth-units:
 SYNTH_LAYOUT_DIR     := $(SYNTH_DIR)/layout
 SYNTH_TARGET_SDC     := $(ROOT)/syn/pen_top_target.sdc
 SYNTH_LAYOUT_FIGURES ?= wires 2
-
-# The 32-bit label multiply of pen_peel_label met the estimate with doubled
-# wires and then missed 12.5 ns as written by 0.35 ns, so pen_peel is built
-# with tripled wires
-SYNTH_LAYOUT_FIGURES_pen_peel ?= wires 3
 SYNTH_LAYOUT_SLACK   ?= 0.0
 SYNTH_LAYOUT_AIM     ?= 1.0
 
@@ -155,7 +150,7 @@ synth-layout-%:
 	@echo "synthesis for layout: $*"
 	@start=$$(date +%s); \
 	SYNTH_GOAL=balanced SYNTH_THREADS=$(SYNTH_THREADS) \
-	  SYNTH_SDC_TARGET=$(SYNTH_TARGET_SDC) SYNTH_FIGURES="$(or $(SYNTH_LAYOUT_FIGURES_$*),$(SYNTH_LAYOUT_FIGURES))" \
+	  SYNTH_SDC_TARGET=$(SYNTH_TARGET_SDC) SYNTH_FIGURES="$(SYNTH_LAYOUT_FIGURES)" \
 	  SYNTH_STAGES=$(SYNTH_LAYOUT_DIR)/$*/stages \
 	  $(SYNTH) $(SYNTH_TCL) $* $(SYNTH_LIST) $(SYNTH_SDC) $(SYNTH_LAYOUT_DIR)/$* \
 	  $(SYNTH_PARAMS_$*) > $(SYNTH_LAYOUT_DIR)/$*/synth.log 2>&1 || \
