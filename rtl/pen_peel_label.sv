@@ -8,7 +8,9 @@ module pen_peel_label
     input logic i_clk,
     input logic i_rst_n,
 
-    // the locate flag marks a label of the location phase
+    // The flush drops the labels on their way. The locate flag marks a
+    // label of the location phase.
+    input logic             i_flush,
     input logic             i_valid,
     input logic [IDX_W-1:0] i_check,
     input logic             i_locate,
@@ -96,7 +98,7 @@ module pen_peel_label
   // ==========================================================================
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       valid_r <= '0;
     end else begin
       valid_r <= {valid_r[STAGES-2:0], i_valid};
@@ -189,6 +191,11 @@ module pen_peel_label
   // ==========================================================================
   // Assertions
   // ==========================================================================
+
+  // Only failing checks of an earlier data phase are ever flushed
+  a_flush_data_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_flush |-> (valid_r & locate_r) == '0 && !(i_valid && i_locate));
 
   a_known_input :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(i_check));

@@ -386,7 +386,10 @@ module pen_peel_locate
   // ==========================================================================
 
   // The data phase and the location phase never run together, so one
-  // pipeline serves the failing checks and the residual rows.
+  // pipeline serves the failing checks and the residual rows. A failing
+  // check can be reported a few cycles before the next i_start, so i_start
+  // flushes the pipeline as it clears the target, to keep that label out of
+  // the new target.
   assign lab_req = rec_s2_r && (step_r == LS_RESID) && !stop && !i_rec_rsp_ecc;
   assign lab_in_valid = i_chk_fail_valid || lab_req;
   assign lab_in_check = i_chk_fail_valid ? i_chk_fail_check : i_rec_rsp.chk_index;
@@ -394,6 +397,7 @@ module pen_peel_locate
   pen_peel_label u_label (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
+      .i_flush (i_start),
       .i_valid (lab_in_valid),
       .i_check (lab_in_check),
       .i_locate(!i_chk_fail_valid),

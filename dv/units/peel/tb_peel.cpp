@@ -335,6 +335,7 @@ struct Job {
   int need_overtake = 0;  // edges that must pass an older edge of the other bank
   bool crc_erase = false;        // a retry: segments that failed their CRC are erased
   std::vector<int> crc_failed;   // failures reported by the data phase before the start
+  std::vector<int> stale_fails;  // failing checks of the previous data phase, the last in the cycle before the start
   Knobs knobs;
 
   // location phase after a CHECK structure phase
@@ -828,8 +829,17 @@ bool Bench::run(const Job &job) {
   first_peel_cycle_ = 0;
   rec_next_ = var_next_ = -1;
 
+  // failing checks of the previous data phase, whose labels must not reach
+  // the target of this phase
+  for (int c : job.stale_fails) {
+    top_->i_chk_fail_valid = 1;
+    top_->i_chk_fail_check = c;
+    tick(job);
+  }
+  top_->i_chk_fail_valid = 0;
+
   // start
-  int gap = std::uniform_int_distribution<int>(0, 3)(rng_);
+  int gap = job.stale_fails.empty() ? std::uniform_int_distribution<int>(0, 3)(rng_) : 0;
   for (int i = 0; i < gap; ++i) tick(job);
   top_->i_opcode = job.encode ? OPC_ENCODE : OPC_DECODE;
   top_->i_profile = job.profile;
@@ -1962,6 +1972,16 @@ int main(int argc, char **argv) {
       ok = false;
     }
     tally(ok);
+  }
+
+  // failing checks of an earlier data phase reported up to the cycle
+  // before the start
+  {
+    codes.push_back(make_ldpc(rng, 300, 150));
+    Job job = check_job("locate_after_stale_fails", codes.back(), 0.3);
+    job.loc.on = true;
+    job.stale_fails = {3, 17, 40, 41, 99, 120};
+    tally(bench.run(job));
   }
 
   // faults in the location phase, each followed by a checked job
