@@ -575,7 +575,11 @@ which the data phase uses at other times, and the command stream of
    leftover row, each erased variable with ``zero_vec`` clear gives
    ``INACT_TERM``, and the row ends with ``INACT_ROW (c)``. The pass issues
    no further row once ``pen_dense`` reports a rank equal to the number of
-   inactivations.
+   inactivations. The rank is registered before it is compared, so one row
+   can still be issued in the cycle after full rank is reached. That row
+   reduces to zero, changes nothing in ``pen_dense`` and stays residual
+   (section 8.8), as do the rows issued before it that were still on their
+   way.
 #. Sweep, only when the rank is below the number of inactivations, which is
    read once ``i_inact_idle`` shows that every row has been reduced. For record
    entries ``rec_first`` onwards, ``INACT_TEST (ordinal(v), v)`` is sent, and
@@ -696,11 +700,22 @@ result ``o_loc`` (type ``loc_res_t``), which holds until the next ``i_start``
 or ``i_locate``.
 
 The label λ(c) of the interface specification is computed by
-``pen_peel_label``, a three-stage pipeline of ``label_step_a``,
-``label_step_b`` and ``label_step_c`` of ``pen_pkg``, one check a cycle. The
-target Λ is cleared by ``i_start``. Every ``i_chk_fail_valid`` of the data
-phase XORs the label of ``i_chk_fail_check`` into it. ``pen_xeng`` sends only
-the failing checks of the first failing stripe (section 13.5).
+``pen_peel_label``, a five-stage pipeline that takes one check a cycle and
+gives its label five cycles later. It computes ``label_step_a``,
+``label_step_b`` and ``label_step_c`` of ``pen_pkg``. The first stage
+registers the check. Each 32-bit multiply then takes two stages: the first
+reduces the shifted copies of x to a sum and a carry word by 3:2
+compressors, and the second adds the two words and applies the shift mix
+that follows. The users of the pipeline count the labels still on their
+way and assume no fixed delay.
+
+The target Λ is cleared by ``i_start``. Every ``i_chk_fail_valid`` of the
+data phase XORs the label of ``i_chk_fail_check`` into it. ``pen_xeng``
+sends only the failing checks of the first failing stripe (section 13.5).
+A failing check can be reported a few cycles before the next ``i_start``
+(an attempt that ends with a CRC failure), so ``i_start`` also drops the
+labels still in the pipeline. Labels of the location phase are never in
+it then.
 
 The label sums are accumulated in the check label RAM, one 32-bit word a
 variable, by the steps below. Every update is a read-modify-write

@@ -1229,6 +1229,9 @@ review_ee1_*,              the design review's cases EE1 (an error on segment
 review_ee2_*               3) and EE2 (errors on segments 6 and 3), each
                            expected LOC_MANY from H'
 locate_then_retry          a located segment erased by the next attempt
+locate_after_stale_fails   six failing checks reported in the cycles just
+                           before ``i_start``, whose labels must not reach the
+                           target of the location that follows
 label_ram_flip*            one and two flipped bits in every label word as the
                            compare starts, then a checked location
 locate_row_ecc,            an uncorrectable row list entry, record word or
