@@ -9,22 +9,8 @@ Peniche-FEC known issues
 1 Failing tests
 ===============
 
-Two tests are listed as known failures in ``dv/top/known_failures.list``.
-
-* ``rscheck_scratch_small``: an RS DECODE with CHECK on the (255, 223) root
-  table with six erasures, six scratch slots and a wrong source (segment 141
-  at byte 166, T = 256, retry limit 2) locates the segment and ends
-  SCRATCH_TOO_SMALL in its second attempt, as specified. The next job, a
-  DECODE without CHECK on the systematic table that lost four parity
-  segments, without RESTORE_PARITY and with no scratch slot, must complete
-  without a data phase. Instead the assertion ``a_residual_check_data`` of
-  ``pen_sched_rs`` fails during it. Without the first job the same sequence
-  passes.
-* ``random_mix_rscheck`` (seeds 11 and 12): the same assertion fails in
-  both streams, after an RS CHECK job predicted to end CRC_ERROR (seed 11)
-  or BUS_ERROR (seed 12), which suggests the same fault.
-
-On the release RTL ``make test`` passed 2,037 tests with none failed,
+No test is listed as a known failure, and ``dv/top/known_failures.list`` is
+empty. On the release RTL ``make test`` passed 2,037 tests with none failed,
 and on the RTL with CHECK decoding 2,772 in the ``.ci/run`` of a clean clone.
 ``check_early_end_reads`` was added after that run and passed seeds 1 and 2
 on its own.

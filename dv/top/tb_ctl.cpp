@@ -142,6 +142,38 @@ void expect_stopped_unknown(Job& job, uint8_t outcome) {
   job.expect.unrecovered = static_cast<uint16_t>(k);
 }
 
+void expect_stopped_check(Env& env, Job& job, uint8_t outcome) {
+  expect_stopped(job, outcome);
+  job.check_bitmap = false;
+  job.ignore |= pen::F_UNRECOVERED;
+  job.any_value.push_back({job.pred.bitmap_addr, job.pred.bitmap.size()});
+  std::function<void(Job&)> before = job.on_done;
+  job.on_done = [&env, before](Job& done) {
+    if (before) before(done);
+    if (!done.block || !done.pred.has_bitmap) return;
+    const Block& block = *done.block;
+    std::vector<uint32_t> free = done.pred.check.located;
+    free.insert(free.end(), done.pred.crc_failed.begin(), done.pred.crc_failed.end());
+    std::vector<uint8_t> bitmap(done.pred.bitmap.size());
+    env.axi.memory.read_block(done.pred.bitmap_addr, bitmap.data(), bitmap.size());
+    uint32_t set = 0;
+    bool exact = true;
+    for (uint32_t v = 0; v < bitmap.size() * 8; v++) {
+      bool listed = bitmap[v / 8] >> (v % 8) & 1;
+      set += listed;
+      bool want = v < block.code->k && block.erased[v];
+      bool either = v < block.code->k && std::find(free.begin(), free.end(), v) != free.end();
+      exact &= listed == want || either;
+    }
+    std::string who = "job " + std::to_string(done.seq);
+    checker().check(exact, who + ": the stopped CHECK job's bitmap lists other than its erased sources and the "
+                                 "sources the model locates or sees fail");
+    checker().check(done.record.unrecovered == set, who + ": unrecovered " + std::to_string(done.record.unrecovered) +
+                                                        " differs from the " + std::to_string(set) +
+                                                        " bits of the bitmap");
+  };
+}
+
 std::vector<uint32_t> column_pointers(const pen::Code& code) {
   std::vector<uint32_t> pointers(1, 0);
   for (const auto& list : code.cols) pointers.push_back(pointers.back() + static_cast<uint32_t>(list.size()));

@@ -84,6 +84,10 @@ int find_ram(const std::vector<std::string>& fragments);
 void expect_stopped(Job& job, uint8_t outcome);
 // All k bits are listed because the erasure set is not known
 void expect_stopped_unknown(Job& job, uint8_t outcome);
+// A CHECK job: the bits of sources that the model locates or sees fail
+// their CRC are free, because the stop may come before that attempt. The
+// erased sources must be listed and unrecovered must count the bits.
+void expect_stopped_check(Env& env, Job& job, uint8_t outcome);
 
 // Column and row pointers of a code as the image holds them
 std::vector<uint32_t> column_pointers(const pen::Code& code);

@@ -274,7 +274,10 @@ void Mix::coding_job(uint8_t opcode) {
     flip.sticky = true;
     flip.start = [cursor, segments] { return cursor->seen(segments); };
     flip.stop = [&job] { return job.done; };
-    expect_stopped(job, pen::OUT_ECC_ERROR);
+    if (desc.check)
+      expect_stopped_check(env_, job, pen::OUT_ECC_ERROR);
+    else
+      expect_stopped(job, pen::OUT_ECC_ERROR);
     counts_[3]++;
   } else if (rng_.chance(0.15) || (late() && !counts_[4])) {
     WordFlip& flip = flipper_.add(find_ram({"axi", "rob"}), static_cast<int>(rng_.below(256)), 1, rng_);

@@ -752,34 +752,6 @@ TB_TEST(rscheck_stats) {
 
 namespace {
 
-// A job stopped in location: the erased sources are listed, and the
-// source being located only if its mark was made before the stop
-void expect_stopped_location(Job& job, uint8_t outcome) {
-  stop_expected(job, outcome);
-  job.check_bitmap = false;
-  job.ignore |= pen::F_UNRECOVERED;
-  job.any_value.push_back({job.pred.bitmap_addr, job.pred.bitmap.size()});
-}
-
-void check_stopped_bitmap(Env& env, const Job& job, const Block& block, uint32_t located) {
-  const pen::Code& code = *block.code;
-  std::vector<uint8_t> bitmap(pen::bitmap_bytes(code.k));
-  env.axi.memory.read_block(job.desc.unrec_addr, bitmap.data(), bitmap.size());
-  uint32_t set = 0;
-  bool exact = true;
-  for (uint32_t v = 0; v < bitmap.size() * 8; v++) {
-    bool listed = bitmap[v / 8] >> (v % 8) & 1;
-    set += listed;
-    bool want = v < code.k && block.erased[v];
-    exact &= listed == want || v == located;
-  }
-  Checker& c = checker();
-  c.check(exact, "job " + std::to_string(job.seq) + ": the stopped job's bitmap lists other than its erased sources");
-  c.check(job.record.unrecovered == set, "job " + std::to_string(job.seq) + ": unrecovered " +
-                                             std::to_string(job.record.unrecovered) + " differs from the " +
-                                             std::to_string(set) + " bits of the bitmap");
-}
-
 // Erasure bitmap reads and the block reads between them, as the ports show
 // the attempts of one job
 struct Attempts {
@@ -897,7 +869,7 @@ TB_TEST(rscheck_abort_location) {
   abort.target_seq = target.seq;
   uint64_t desc_at = host.sq_base + static_cast<uint64_t>(host.sq_tail) * pen::DESC_BYTES;
   expect_outcome(host.post(abort, true), pen::OUT_COMPLETE);
-  expect_stopped_location(target, pen::OUT_ABORTED);
+  expect_stopped_check(env, target, pen::OUT_ABORTED);
   host.wait_all();
 
   uint64_t fetched = 0;
@@ -908,7 +880,6 @@ TB_TEST(rscheck_abort_location) {
   c.check(target.record.outcome == pen::OUT_ABORTED, "target did not end ABORTED");
   c.check(fetched != 0, "the ABORT descriptor read was not seen");
   check_stopped_in_location(env, target, setup, start, fetched);
-  check_stopped_bitmap(env, target, *setup.block, setup.segment);
   c.check(block_image(env, *setup.block) == before, "the aborted CHECK job changed its block");
 
   // the next CHECK job locates as usual
@@ -974,7 +945,7 @@ void matrix_flip(Env& env, Host& host, int bits) {
   uint64_t start = run_to_location(env, host, setup, job, 0);
   next_attempt = std::make_unique<ReadCursor>(env);
   started = true;
-  if (bits == 2) expect_stopped_location(job, pen::OUT_ECC_ERROR);
+  if (bits == 2) expect_stopped_check(env, job, pen::OUT_ECC_ERROR);
   host.wait_all();
   env.run(16);
 
@@ -992,7 +963,6 @@ void matrix_flip(Env& env, Host& host, int bits) {
     c.check(ue > 0, "matrix flip: STAT_UE_GFINV did not rise after an uncorrectable matrix word");
     c.check(irq & IRQ_ECC_UE, "IRQ_STATUS.ECC_UNCORRECTED not set by an uncorrectable matrix word");
     check_stopped_in_location(env, job, setup, start, job.done_cycle);
-    check_stopped_bitmap(env, job, *setup.block, setup.segment);
     c.check(block_image(env, *setup.block) == before, "the job with an uncorrectable matrix word changed its block");
   }
 }
