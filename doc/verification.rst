@@ -1110,8 +1110,8 @@ Where the specification leaves a choice, the testbench decides as follows.
 
 Each ``flip*`` test flips one word that the job is bound to read. The word
 is chosen from the word layouts of the unit specification (section 8.1 for
-``pen_peel``, section 11 for ``pen_gfinv``, section 13.2 for ``pen_xeng``), so the flip tests rest on those
-tables. The words and the moment of the flip are listed in the table below. A sticky flip is applied again after every
+``pen_peel``, section 11 for ``pen_gfinv``, section 13.2 for ``pen_xeng``),
+so the flip tests rest on those tables. The words and the moment of the flip are listed in the table below. A sticky flip is applied again after every
 write of the word until the given end, so that every read in that window
 sees it. The single-bit variant shows that the word was read, through
 ``STAT_ECC_CE``.
