@@ -431,10 +431,10 @@ row says otherwise, the tests named are CHECK tests of ``test-top``
        segments give a syndrome proportional to one third column in about
        87 % of cases, which is erased, and 31 segments are committed wrong.
      - high
-     - CHECK decoding is defined for binary profiles only. A DECODE with
-       CHECK on an RS slot ends with BAD_DESCRIPTOR at dispatch and writes
-       no bitmap (interface specification section 5).
-     - rscheck_detect, rscheck_two_same_byte, rscheck_two_bytes,
+     - RS location runs only with at least three residual checks. With two
+       or fewer a failing check ends ERRORS_DETECTED without location
+       (interface specification sections 10.3 and 10.4).
+     - ``test-gfinv`` (location at s = 3, 22 and 32), rscheck_detect, rscheck_two_same_byte, rscheck_two_bytes,
        rscheck_parity_only, rscheck_one, rscheck_stats.
    * - EE4
      - With trailers, segment 9 has a CRC-detectable error and segment 7 an

@@ -15,16 +15,6 @@ and on the RTL with CHECK decoding 2,772 in the ``.ci/run`` of a clean clone.
 ``check_early_end_reads`` was added after that run and passed seeds 1 and 2
 on its own.
 
-The items below are not built yet.
-
-* CHECK decoding of RS profiles (residual coefficients and location by
-  proportional columns in ``pen_gfinv``, residual slots in the RS program of
-  ``pen_sched`` and the capture of the syndrome in ``pen_xeng``). A DECODE
-  with CHECK on an RS slot ends with BAD_DESCRIPTOR at dispatch.
-* The closure of CHECK decoding beyond the CI stages: mutant rows for the
-  CHECK logic of ``pen_gfinv``, ``pen_xeng``, ``pen_sched``, ``pen_jobq`` and
-  ``pen_top``, and the layouts, netlist equivalence and gate-level checks of
-  the changed units.
 
 2 Targets
 =========
@@ -239,8 +229,40 @@ this release.
   (section 12 of ``doc/verification.rst``).
 * The rule that a CHECK job writes block slots only by the COPY of its
   commit is proved in full on the operation generator of ``pen_sched`` at
-  small sizes only, and on the whole unit for 15 cycles from reset. The job
-  queue proofs leave out CHECK jobs on RS profiles. Both rules are checked
-  for RS jobs in simulation only (``doc/formal.rst`` section 5).
-* CHECK decoding of RS profiles ends with BAD_DESCRIPTOR, so RS location
-  (two and three residual checks of the review finding EE3) is not tested.
+  small sizes only, and on the whole unit for 15 cycles from reset. Both
+  leave out RS jobs, so for the RS program the rule is checked in simulation
+  only (``doc/formal.rst`` section 5). The job queue proofs hold for CHECK
+  jobs on binary and RS profiles.
+* RS location is not visible at the ports either. ``rscheck_abort_location``,
+  ``rscheck_reset_location`` and the recovery-matrix flips time themselves by
+  a run of the same job on memory without jitter, and check afterwards that
+  the stopped job made every first read and started no second attempt.
+
+6 Limits of errors-and-erasures decoding
+========================================
+
+These limits follow from the method (interface specification, section 10)
+and are not faults of the design.
+
+* One segment is located an attempt, and each located segment costs an
+  attempt of the retry limit, shared with CRC failures. Errors in several
+  segments are located one at a time only where the first failing stripe
+  (binary) or its first non-zero byte (RS) holds one of them alone.
+* An error in a segment that no residual check sees cannot be detected, and
+  the segments decoded from it are written wrong with COMPLETE or PARTIAL.
+  This is the case for every segment when the erasures leave no residual
+  check (``residual`` 0 in the record, for example an RS job with e = n − k),
+  and for a binary segment whose column of H' is zero, for example one
+  reached only by pivot checks.
+* Binary errors whose failing checks match the column of H' of a third
+  segment, two binary segments with equal columns of H' (neither is
+  located), and label sums that collide (probability near n / 2^32) can
+  locate a wrong segment or none. A wrongly located segment is erased and
+  the next attempt's residual checks decide. If they all pass, the block is
+  written with wrong values.
+* RS location needs s ≥ 3 residual checks. With s ≤ 2 a failing check ends
+  ERRORS_DETECTED. With s ≥ 3 one wrong segment is located and two are never
+  located wrongly on an MDS table, but three or more can be.
+* Location reads the whole label RAM (binary, about 16,300 cycles for the
+  team code at ε = 0.40) or every residual column of the recovery matrix (RS,
+  1,490 cycles for RS (255, 223) with 10 erasures, ``make test-gfinv``).
