@@ -91,18 +91,19 @@ Built and tested at the top level:
   address fence of the symbol engine.
 * ABORT of a queued job, of a running job or load in any phase, and of a
   completed one.
-* Errors-and-erasures decoding of binary codes (DECODE with the CHECK flag):
-  every check that the erasures leave over is summed over the decoded block
-  and tested, stripe by stripe, before anything is committed. A single wrong
-  received segment is located by check labels and a transposed replay of the
-  decoding program, erased, and the block decoded again on the retry limit.
+* Errors-and-erasures decoding (DECODE with the CHECK flag) of binary and
+  RS codes: every check that the erasures leave over is summed over the
+  decoded block and tested, stripe by stripe, before anything is committed.
+  A single wrong received segment is located, erased, and the block decoded
+  again on the retry limit. Binary codes locate by check labels and a
+  transposed replay of the decoding program, RS codes by the residual
+  column proportional to the syndrome, with at least three residual checks.
   Errors that cannot be located end ERRORS_DETECTED with nothing written.
   The record reports the residual checks, the located segments and the last
-  one, and STAT_LOCATED counts them.
+  one, and STAT_LOCATED counts them. The limits of the method are listed in
+  [doc/known_issues.rst](doc/known_issues.rst) section 6.
 
-Release 1.0 and errors-and-erasures decoding of binary codes are on this
-branch. CHECK decoding of RS profiles is not built yet, and such a job ends
-with BAD_DESCRIPTOR. Every feature of the first release is built and tested,
+Release 1.0 and errors-and-erasures decoding are on this branch. Every feature of the first release is built and tested,
 and every acceptance target of the requirements is met. On the release 1.0
 RTL every sign-off step passed: lint, the tests, elaboration, coverage,
 formal proofs and mutants, synthesis, the netlist checks and the layout of
