@@ -128,28 +128,32 @@ module pen_jobq_exec
   // Stop from outside (ABORT or a profile word lost to the scrubber)
   logic     stopping;
   outcome_e stopping_outcome;
+  outcome_e halt_outcome;
 
   assign stopping = stop_r || i_stop;
   assign stopping_outcome = stop_r ? stop_cause_r : i_stop_outcome;
 
+  // A job ended by the ring-error halt keeps the outcome of a stop it was given
+  assign halt_outcome = stopping ? stopping_outcome : outcome_r;
+
   always_comb begin
-    state_nxt       = state_r;
-    job_nxt         = job_r;
-    outcome_nxt     = outcome_r;
-    res_nxt         = res_r;
-    failed_nxt      = failed_r;
-    unknown_nxt     = unknown_r;
-    erased_nxt      = erased_r;
-    peel_start_nxt  = 1'b0;
-    peel_locate_nxt = 1'b0;
-    gfinv_start_nxt = 1'b0;
+    state_nxt        = state_r;
+    job_nxt          = job_r;
+    outcome_nxt      = outcome_r;
+    res_nxt          = res_r;
+    failed_nxt       = failed_r;
+    unknown_nxt      = unknown_r;
+    erased_nxt       = erased_r;
+    peel_start_nxt   = 1'b0;
+    peel_locate_nxt  = 1'b0;
+    gfinv_start_nxt  = 1'b0;
     gfinv_locate_nxt = 1'b0;
-    sched_start_nxt = 1'b0;
-    sched_phase_nxt = sched_phase_r;
-    done_nxt        = 1'b0;
-    stop_nxt        = stopping;
-    stop_cause_nxt  = stopping_outcome;
-    bitmap_go       = 1'b0;
+    sched_start_nxt  = 1'b0;
+    sched_phase_nxt  = sched_phase_r;
+    done_nxt         = 1'b0;
+    stop_nxt         = stopping;
+    stop_cause_nxt   = stopping_outcome;
+    bitmap_go        = 1'b0;
 
     unique case (state_r)
       EX_IDLE: begin
@@ -193,7 +197,7 @@ module pen_jobq_exec
           res_nxt.rank          = binary ? i_peel_sum.rank : '0;
           res_nxt.residual      = check_data ? i_peel_sum.residual : '0;
           if (i_halt) begin
-            outcome_nxt = stopping ? stopping_outcome : outcome_r;
+            outcome_nxt = halt_outcome;
             done_nxt    = 1'b1;
             state_nxt   = EX_IDLE;
           end else if (stopping || i_peel_sum.bus_error || i_peel_sum.ecc_error) begin
@@ -234,7 +238,7 @@ module pen_jobq_exec
         if (i_gfinv_done) begin
           res_nxt.residual = job_r.flags.check ? CNT_W'(i_gfinv_res.residual) : '0;
           if (i_halt) begin
-            outcome_nxt = stopping ? stopping_outcome : outcome_r;
+            outcome_nxt = halt_outcome;
             done_nxt    = 1'b1;
             state_nxt   = EX_IDLE;
           end else if (stopping || i_gfinv_res.ecc_error) begin
@@ -257,7 +261,7 @@ module pen_jobq_exec
       // scratch check
       EX_CHECK: begin
         if (i_halt) begin
-          outcome_nxt = stopping ? stopping_outcome : outcome_r;
+          outcome_nxt = halt_outcome;
           done_nxt    = 1'b1;
           state_nxt   = EX_IDLE;
         end else if (stopping) begin
@@ -279,7 +283,7 @@ module pen_jobq_exec
         if (i_sched_done) begin
           res_nxt.crc_failures = crc_sum[COUNT_W] ? COUNT_MAX : crc_sum[COUNT_W-1:0];
           if (i_halt) begin
-            outcome_nxt = stopping ? stopping_outcome : outcome_r;
+            outcome_nxt = halt_outcome;
             done_nxt    = 1'b1;
             state_nxt   = EX_IDLE;
           end else if (stopping) begin
@@ -328,7 +332,7 @@ module pen_jobq_exec
       EX_MARK: begin
         if (i_peel_done) begin
           if (i_halt) begin
-            outcome_nxt = stopping ? stopping_outcome : outcome_r;
+            outcome_nxt = halt_outcome;
             done_nxt    = 1'b1;
             state_nxt   = EX_IDLE;
           end else begin
@@ -348,7 +352,7 @@ module pen_jobq_exec
       EX_LOCATE: begin
         if (loc_done) begin
           if (i_halt) begin
-            outcome_nxt = stopping ? stopping_outcome : outcome_r;
+            outcome_nxt = halt_outcome;
             done_nxt    = 1'b1;
             state_nxt   = EX_IDLE;
           end else if (stopping || loc.ecc_error || (loc.match != LOC_ONE)) begin
@@ -375,7 +379,7 @@ module pen_jobq_exec
       EX_COMMIT: begin
         if (i_sched_done) begin
           if (i_halt) begin
-            outcome_nxt = stopping ? stopping_outcome : outcome_r;
+            outcome_nxt = halt_outcome;
             done_nxt    = 1'b1;
             state_nxt   = EX_IDLE;
           end else begin
@@ -453,37 +457,37 @@ module pen_jobq_exec
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r       <= EX_IDLE;
-      job_r         <= '0;
-      outcome_r     <= OUT_COMPLETE;
-      res_r         <= '0;
-      failed_r      <= 1'b0;
-      unknown_r     <= 1'b0;
-      erased_r      <= '0;
-      peel_start_r  <= 1'b0;
-      peel_locate_r <= 1'b0;
-      gfinv_start_r <= 1'b0;
+      state_r        <= EX_IDLE;
+      job_r          <= '0;
+      outcome_r      <= OUT_COMPLETE;
+      res_r          <= '0;
+      failed_r       <= 1'b0;
+      unknown_r      <= 1'b0;
+      erased_r       <= '0;
+      peel_start_r   <= 1'b0;
+      peel_locate_r  <= 1'b0;
+      gfinv_start_r  <= 1'b0;
       gfinv_locate_r <= 1'b0;
-      sched_start_r <= 1'b0;
-      sched_phase_r <= PH_DATA;
-      done_r        <= 1'b0;
-      stop_r        <= 1'b0;
+      sched_start_r  <= 1'b0;
+      sched_phase_r  <= PH_DATA;
+      done_r         <= 1'b0;
+      stop_r         <= 1'b0;
     end else begin
-      state_r       <= state_nxt;
-      job_r         <= job_nxt;
-      outcome_r     <= outcome_nxt;
-      res_r         <= res_nxt;
-      failed_r      <= failed_nxt;
-      unknown_r     <= unknown_nxt;
-      erased_r      <= erased_nxt;
-      peel_start_r  <= peel_start_nxt;
-      peel_locate_r <= peel_locate_nxt;
-      gfinv_start_r <= gfinv_start_nxt;
+      state_r        <= state_nxt;
+      job_r          <= job_nxt;
+      outcome_r      <= outcome_nxt;
+      res_r          <= res_nxt;
+      failed_r       <= failed_nxt;
+      unknown_r      <= unknown_nxt;
+      erased_r       <= erased_nxt;
+      peel_start_r   <= peel_start_nxt;
+      peel_locate_r  <= peel_locate_nxt;
+      gfinv_start_r  <= gfinv_start_nxt;
       gfinv_locate_r <= gfinv_locate_nxt;
-      sched_start_r <= sched_start_nxt;
-      sched_phase_r <= sched_phase_nxt;
-      done_r        <= done_nxt;
-      stop_r        <= stop_nxt;
+      sched_start_r  <= sched_start_nxt;
+      sched_phase_r  <= sched_phase_nxt;
+      done_r         <= done_nxt;
+      stop_r         <= stop_nxt;
     end
   end
 
