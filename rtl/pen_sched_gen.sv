@@ -102,11 +102,14 @@ module pen_sched_gen
   op_req_t                  req_r;
   op_req_t                  req_nxt;
   logic                     mul_valid_r;
-  op_mul_t                  mul_r;
+  op_part_t                 mul_r;
   logic                     out_valid_r;
   xop_t                     out_r;
   logic      [  ADDR_W-1:0] base_addr;
-  logic      [  ADDR_W-1:0] dest_addr;
+  terms_t                   addr_terms;
+  terms_t                   dest_terms;
+  logic      [  ADDR_W-1:0] addr_sum;
+  logic      [  ADDR_W-1:0] dest_sum;
   logic                     out_advance;
   logic                     mul_advance;
   logic                     req_free;
@@ -588,37 +591,98 @@ module pen_sched_gen
     end
   end
 
-  // Products of the segment index and the stride
+  // Base of the operation, taken from the job
+  always_comb begin
+    unique case (req_r.base)
+      BASE_BLOCK:   base_addr = i_job.block_base;
+      BASE_SCRATCH: base_addr = i_job.scratch_base;
+      BASE_UNREC:   base_addr = i_job.unrec_addr;
+      default:      base_addr = '0;
+    endcase
+  end
+
+  // Partial products of index and stride halves
+  function automatic logic [PARTS-1:0][PART_W-1:0] partial_products(
+      input logic [IDX_W-1:0] index, input logic [STRIDE_W-1:0] stride);
+    logic [PARTS-1:0][PART_W-1:0] prod;
+    prod[0] = PART_W'(index[HALF_W-1:0]) * PART_W'(stride[STRIDE_HALF_W-1:0]);
+    prod[1] = PART_W'(index[HALF_W-1:0]) * PART_W'(stride[STRIDE_W-1:STRIDE_HALF_W]);
+    prod[2] = PART_W'(index[IDX_W-1:HALF_W]) * PART_W'(stride[STRIDE_HALF_W-1:0]);
+    prod[3] = PART_W'(index[IDX_W-1:HALF_W]) * PART_W'(stride[STRIDE_W-1:STRIDE_HALF_W]);
+    return prod;
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (req_free) begin
       req_r <= req_nxt;
     end
     if (mul_advance) begin
       mul_r.op        <= req_r;
-      mul_r.prod      <= PROD_W'(req_r.index) * PROD_W'(i_job.stride);
-      mul_r.dest_prod <= PROD_W'(req_r.dest_index) * PROD_W'(i_job.stride);
+      mul_r.base      <= base_addr;
+      mul_r.prod      <= partial_products(req_r.index, i_job.stride);
+      mul_r.dest_base <= (req_r.kind == XOP_COPY) ? i_job.block_base : '0;
+      mul_r.dest_prod <= partial_products(req_r.dest_index, i_job.stride);
     end
   end
 
-  // Base, product and offset summed
-  always_comb begin
-    unique case (mul_r.op.base)
-      BASE_BLOCK:   base_addr = i_job.block_base;
-      BASE_SCRATCH: base_addr = i_job.scratch_base;
-      BASE_UNREC:   base_addr = i_job.unrec_addr;
-      default:      base_addr = '0;
-    endcase
-    dest_addr = '0;
-    if (mul_r.op.kind == XOP_COPY) begin
-      dest_addr = i_job.block_base + ADDR_W'(mul_r.dest_prod);
-    end
-  end
+  // Carry-save row, three terms to a sum and a carry
+  function automatic save_row_t carry_save(input logic [ADDR_W-1:0] a, input logic [ADDR_W-1:0] b,
+                                           input logic [ADDR_W-1:0] c);
+    save_row_t row;
+    row[1] = a ^ b ^ c;
+    row[0] = ((a & b) | (a & c) | (b & c)) << 1;
+    return row;
+  endfunction
+
+  // Six terms summed by carry-save rows and then by two halves, the upper
+  // one with and without the carry of the lower. The halves are separate
+  // adders so that no carry chain spans the address. Synthesis built such a
+  // chain just inside its own estimate, and the netlist missed 12.5 ns.
+  function automatic logic [ADDR_W-1:0] sum_terms(input terms_t term);
+    save_row_t                        row_a;
+    save_row_t                        row_b;
+    save_row_t                        row_c;
+    save_row_t                        row_d;
+    logic      [       ADDR_HALF_W:0] low;
+    // bit 0 only carries the 1 in
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic      [ADDR_W-ADDR_HALF_W:0] high;
+    logic      [ADDR_W-ADDR_HALF_W:0] high_carry;
+    /* verilator lint_on UNUSEDSIGNAL */
+    row_a      = carry_save(term[0], term[1], term[2]);
+    row_b      = carry_save(term[3], term[4], term[5]);
+    row_c      = carry_save(row_a[1], row_a[0], row_b[1]);
+    row_d      = carry_save(row_c[1], row_c[0], row_b[0]);
+    low        = {1'b0, row_d[1][ADDR_HALF_W-1:0]} + {1'b0, row_d[0][ADDR_HALF_W-1:0]};
+    high       = {row_d[1][ADDR_W-1:ADDR_HALF_W], 1'b0} + {row_d[0][ADDR_W-1:ADDR_HALF_W], 1'b0};
+    high_carry = {row_d[1][ADDR_W-1:ADDR_HALF_W], 1'b1} + {row_d[0][ADDR_W-1:ADDR_HALF_W], 1'b1};
+    return {
+      low[ADDR_HALF_W] ? high_carry[ADDR_W-ADDR_HALF_W:1] : high[ADDR_W-ADDR_HALF_W:1],
+      low[ADDR_HALF_W-1:0]
+    };
+  endfunction
+
+  // Partial products placed at their weights
+  function automatic logic [PARTS-1:0][ADDR_W-1:0] place_parts(
+      input logic [PARTS-1:0][PART_W-1:0] prod);
+    logic [PARTS-1:0][ADDR_W-1:0] placed;
+    placed[0] = ADDR_W'(prod[0]);
+    placed[1] = ADDR_W'(prod[1]) << STRIDE_HALF_W;
+    placed[2] = ADDR_W'(prod[2]) << HALF_W;
+    placed[3] = ADDR_W'(prod[3]) << (HALF_W + STRIDE_HALF_W);
+    return placed;
+  endfunction
+
+  assign addr_terms = {mul_r.base, ADDR_W'(mul_r.op.offset), place_parts(mul_r.prod)};
+  assign dest_terms = {mul_r.dest_base, ADDR_W'(0), place_parts(mul_r.dest_prod)};
+  assign addr_sum   = sum_terms(addr_terms);
+  assign dest_sum   = sum_terms(dest_terms);
 
   always_ff @(posedge i_clk) begin
     if (out_advance) begin
       out_r.kind        <= mul_r.op.kind;
-      out_r.addr        <= base_addr + ADDR_W'(mul_r.prod) + ADDR_W'(mul_r.op.offset);
-      out_r.dest        <= dest_addr;
+      out_r.addr        <= addr_sum;
+      out_r.dest        <= dest_sum;
       out_r.beats       <= mul_r.op.beats;
       out_r.seg         <= mul_r.op.seg;
       out_r.stripe      <= mul_r.op.stripe;
@@ -830,5 +894,24 @@ module pen_sched_gen
 
   a_close_pend_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) close_pend_r |-> i_phase == PH_DATA);
+
+  // The split sums against whole products
+  logic [ADDR_W-1:0] addr_whole;
+  logic [ADDR_W-1:0] dest_whole;
+
+  assign addr_whole = mul_r.base + ADDR_W'(mul_r.op.offset)
+                      + ADDR_W'(PROD_W'(mul_r.op.index) * PROD_W'(i_job.stride));
+  assign dest_whole = mul_r.dest_base + ADDR_W'(PROD_W'(mul_r.op.dest_index) * PROD_W'(i_job.stride));
+
+  a_addr_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_valid_r |-> addr_sum == addr_whole);
+
+  a_dest_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_valid_r |-> dest_sum == dest_whole);
+
+  // Only a COPY has a destination, so the others sum to zero there
+  a_dest_copy_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    req_valid_r && req_r.kind != XOP_COPY |-> req_r.dest_index == '0);
 
 endmodule

@@ -19,6 +19,11 @@ package pen_sched_pkg;
   localparam int unsigned TOKEN_DEPTH = 8;
   localparam int unsigned OFFSET_W = 16;  // stripe or bitmap word offset
   localparam int unsigned PROD_W = IDX_W + STRIDE_W;
+  localparam int unsigned HALF_W = IDX_W / 2;  // index bits of the low partial products
+  localparam int unsigned STRIDE_HALF_W = STRIDE_W / 2;  // stride bits of the same
+  localparam int unsigned PART_W = (IDX_W - HALF_W) + (STRIDE_W - STRIDE_HALF_W);
+  localparam int unsigned PARTS = 4;
+  localparam int unsigned ADDR_HALF_W = ADDR_W / 2;
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned WORD_BITS = DATA_W;
   localparam int unsigned WORD_BIT_W = $clog2(WORD_BITS);
@@ -148,6 +153,22 @@ package pen_sched_pkg;
     logic [PROD_W-1:0] prod;
     logic [PROD_W-1:0] dest_prod;
   } op_mul_t;
+
+  // The same stage with each product as four partial products of index and
+  // stride halves, ahead of the carry-save sum of the last stage. Part
+  // 2 * i + s multiplies index half i by stride half s.
+  typedef struct packed {
+    op_req_t                      op;
+    logic [ADDR_W-1:0]            base;
+    logic [PARTS-1:0][PART_W-1:0] prod;
+    logic [ADDR_W-1:0]            dest_base;
+    logic [PARTS-1:0][PART_W-1:0] dest_prod;
+  } op_part_t;
+
+  // Base, offset and partial products at their weights, and a carry-save
+  // row of their sum (sum word 1, carry word 0)
+  typedef logic [5:0][ADDR_W-1:0] terms_t;
+  typedef logic [1:0][ADDR_W-1:0] save_row_t;
 
   // ==========================================================================
   // RS program
