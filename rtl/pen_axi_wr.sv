@@ -67,7 +67,9 @@ module pen_axi_wr
   logic [WR_PORTS-1:0][      LEN_W-1:0] burst_beats;
   logic [WR_PORTS-1:0]                  burst_last;
 
-  // A command of at most 64 beats crosses at most one 4 KiB boundary
+  // A command of at most 64 beats crosses at most one 4 KiB boundary. Every
+  // burst but the last ends at a page boundary, so the next burst address is
+  // the next page, and after the last burst the address is not used again.
   always_comb begin
     for (int p = 0; p < WR_PORTS; p++) begin
       page_left[p]  = (PAGE_W + 1)'(PAGE_BEATS) - {1'b0, cmd_addr_r[p][PAGE_W-1:0]};
@@ -315,7 +317,7 @@ module pen_axi_wr
       awaddr_nxt = {cmd_addr_r[aw_port], BEAT_SHIFT'(0)};
       awlen_nxt = 8'(burst_beats[aw_port] - 1'b1);
       id_free_nxt[id_pick] = 1'b0;
-      cmd_addr_nxt[aw_port] = cmd_addr_r[aw_port] + BEAT_ADDR_W'(burst_beats[aw_port]);
+      cmd_addr_nxt[aw_port] = {cmd_addr_r[aw_port][BEAT_ADDR_W-1:PAGE_W] + 1'b1, PAGE_W'(0)};
       cmd_left_nxt[aw_port] = cmd_left_r[aw_port] - burst_beats[aw_port];
       rq_done_nxt[aw_port][rq_wr_r[aw_port]] = 1'b0;
       rq_err_nxt[aw_port][rq_wr_r[aw_port]] = 1'b0;
@@ -492,6 +494,12 @@ module pen_axi_wr
 
   a_w_after_aw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !beat_take || wq_count_r != '0);
+
+  a_next_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aw_take && !burst_last[aw_port]
+    |-> cmd_addr_r[aw_port] + BEAT_ADDR_W'(burst_beats[aw_port])
+        == {cmd_addr_r[aw_port][BEAT_ADDR_W-1:PAGE_W] + 1'b1, PAGE_W'(0)});
 
   a_rsp_has_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !rsp_take || rq_count_r[rsp_port] != '0);
