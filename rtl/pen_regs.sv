@@ -73,6 +73,7 @@ module pen_regs
   localparam int unsigned OUTCOMES     = 12;
   localparam int unsigned STAT_W       = 32;
   localparam int unsigned STAT_INC_W   = 17;
+  localparam int unsigned STAT_HIGH_W  = STAT_W - STAT_INC_W;
   localparam int unsigned SCRUB_W      = 24;
   localparam int unsigned ST_JOBS      = 0;
   localparam int unsigned ST_FAILED    = 1;
@@ -465,15 +466,26 @@ module pen_regs
   end
 
   // The clear selects after the adder so that the APB strobes do not enter
-  // its carry chain.
+  // its carry chain. The increment is added to the low bits alone, and its
+  // carry selects the upper bits or their increment, so that the chain is as
+  // long as the increment. The count saturates when that carry meets upper
+  // bits that are all ones.
   always_comb begin
     for (int stat = 0; stat < STATS; stat++) begin
-      logic [STAT_W:0] sum;
-      sum = {1'b0, stat_r[stat]} + (STAT_W + 1)'(stat_inc_r[stat]);
+      logic [   STAT_INC_W:0] low_sum;
+      logic [STAT_HIGH_W-1:0] high;
+      logic [STAT_HIGH_W-1:0] high_next;
+      logic                   carry;
+      low_sum   = {1'b0, stat_r[stat][STAT_INC_W-1:0]} + {1'b0, stat_inc_r[stat]};
+      high      = stat_r[stat][STAT_W-1:STAT_INC_W];
+      high_next = high + 1'b1;
+      carry     = low_sum[STAT_INC_W];
       if (stat_clear_r[stat]) begin
         stat_nxt[stat] = STAT_W'(stat_inc_r[stat]);
+      end else if (carry && (&high)) begin
+        stat_nxt[stat] = '1;
       end else begin
-        stat_nxt[stat] = sum[STAT_W] ? '1 : sum[STAT_W-1:0];
+        stat_nxt[stat] = {carry ? high_next : high, low_sum[STAT_INC_W-1:0]};
       end
     end
   end
@@ -589,10 +601,24 @@ module pen_regs
       irq_set
   ));
 
+  function automatic logic [STAT_W-1:0] sat_sum(input logic [STAT_W-1:0] count,
+                                                input logic [STAT_INC_W-1:0] increment);
+    logic [STAT_W:0] sum;
+    sum = {1'b0, count} + (STAT_W + 1)'(increment);
+    return sum[STAT_W] ? '1 : sum[STAT_W-1:0];
+  endfunction
+
   for (genvar stat = 0; stat < STATS; stat++) begin : g_stat_assert
     a_stat_saturates :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (&stat_r[stat]) && !stat_clear_r[stat] |=> &stat_r[stat]);
+
+    // the split adder against one wide saturating sum
+    a_stat_sum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !stat_clear_r[stat] |-> stat_nxt[stat] == sat_sum(
+        stat_r[stat], stat_inc_r[stat]
+    ));
   end
 
   // setup phase seen since reset
