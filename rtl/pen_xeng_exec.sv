@@ -497,6 +497,16 @@ module pen_xeng_exec
     end
   end
 
+  // Bank words come from the queue head alone, and only the enables wait
+  // for the step to fire. This keeps the read response, and the reset that
+  // gates its valid, off the RAM address and the bypass compare behind it.
+  // A word matters only in a bank that the step reads or updates.
+  logic source_word;
+
+  assign source_word = (head_op.kind == XOP_STORE) || (head_op.kind == XOP_TEST)
+                       || ((head_op.kind == XOP_SLOT) && head_source && (group_r == 0)
+                           && !src_done_r);
+
   // bank ports of the step
   always_comb begin
     bank_read   = '0;
@@ -507,16 +517,20 @@ module pen_xeng_exec
     for (int lane = 0; lane < LANES; lane++) begin
       if (step.target[lane]) begin
         bank_update[step.target_slot[lane][BANK_W-1:0]] = 1'b1;
-        bank_load[step.target_slot[lane][BANK_W-1:0]] = step.target_load[lane];
-        bank_read[step.target_slot[lane][BANK_W-1:0]] = !step.target_load[lane];
-        bank_coef[step.target_slot[lane][BANK_W-1:0]] = group_op.grp.coef[lane];
-        bank_word[step.target_slot[lane][BANK_W-1:0]] = {
-          step.target_slot[lane][SLOT_W-1:BANK_W], beat_r[BEAT_W-1:0]
+        bank_load[step.target_slot[lane][BANK_W-1:0]]   = step.target_load[lane];
+        bank_read[step.target_slot[lane][BANK_W-1:0]]   = !step.target_load[lane];
+        bank_coef[step.target_slot[lane][BANK_W-1:0]]   = group_op.grp.coef[lane];
+      end
+      if (group_op.grp.valid[lane]) begin
+        bank_word[group_op.grp.slot[lane][BANK_W-1:0]] = {
+          group_op.grp.slot[lane][SLOT_W-1:BANK_W], beat_r[BEAT_W-1:0]
         };
       end
     end
     if (step.valid && step.src == SRC_BANK) begin
       bank_read[head_src_bank] = 1'b1;
+    end
+    if (source_word) begin
       bank_word[head_src_bank] = {head_op.src_slot[SLOT_W-1:BANK_W], beat_r[BEAT_W-1:0]};
     end
   end
@@ -817,6 +831,29 @@ module pen_xeng_exec
   // ==========================================================================
   // Assertions
   // ==========================================================================
+
+  // Words of the banks in use, as the step itself names them
+  logic [LANES-1:0][WORD_W-1:0] step_word;
+
+  always_comb begin
+    step_word = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (step.target[lane]) begin
+        step_word[step.target_slot[lane][BANK_W-1:0]] = {
+          step.target_slot[lane][SLOT_W-1:BANK_W], beat_r[BEAT_W-1:0]
+        };
+      end
+    end
+    if (step.valid && step.src == SRC_BANK) begin
+      step_word[head_src_bank] = {head_op.src_slot[SLOT_W-1:BANK_W], beat_r[BEAT_W-1:0]};
+    end
+  end
+
+  for (genvar bank = 0; bank < LANES; bank++) begin : g_word_checks
+    a_bank_word :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (bank_read[bank] || bank_update[bank]) |-> bank_word[bank] == step_word[bank]);
+  end
 
   a_push_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_push |-> o_room);
