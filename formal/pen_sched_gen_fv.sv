@@ -241,6 +241,19 @@ module pen_sched_gen_fv
   assign mul_end   = u_dut.mul_valid_r && (u_dut.mul_r.op.kind == XOP_END);
   assign out_end   = u_dut.out_valid_r && (u_dut.out_r.kind == XOP_END);
 
+  // partial products of the index in the multiply stage
+  logic [PARTS-1:0][PART_W-1:0] mul_parts;
+  logic [IDX_W-1:0]             mul_index;
+
+  assign mul_index = u_dut.mul_r.op.index;
+  assign mul_parts[0] = PART_W'(mul_index[HALF_W-1:0]) * PART_W'(i_job.stride[STRIDE_HALF_W-1:0]);
+  assign mul_parts[1] = PART_W'(mul_index[HALF_W-1:0])
+                        * PART_W'(i_job.stride[STRIDE_W-1:STRIDE_HALF_W]);
+  assign mul_parts[2] = PART_W'(mul_index[IDX_W-1:HALF_W])
+                        * PART_W'(i_job.stride[STRIDE_HALF_W-1:0]);
+  assign mul_parts[3] = PART_W'(mul_index[IDX_W-1:HALF_W])
+                        * PART_W'(i_job.stride[STRIDE_W-1:STRIDE_HALF_W]);
+
   h_gen_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       open || !(u_dut.req_valid_r || u_dut.mul_valid_r || u_dut.out_valid_r || u_dut.close_pend_r));
@@ -284,7 +297,7 @@ module pen_sched_gen_fv
           && (u_dut.mul_r.op.beats != '0)
           && ((SUM_W'(u_dut.mul_r.op.offset) + SUM_W'(u_dut.mul_r.op.beats) * 16)
               <= SUM_W'(i_job.seg_size))
-          && (u_dut.mul_r.prod == PROD_W'(u_dut.mul_r.op.index) * PROD_W'(i_job.stride))));
+          && (u_dut.mul_r.base == i_job.scratch_base) && (u_dut.mul_r.prod == mul_parts)));
 
   h_gen_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
