@@ -41,19 +41,24 @@ reference model gives the same table with more patterns (``make model-cer``).
 ==========
 
 Every sign-off step of the requirements passes on the release RTL
-(``syn/README.rst`` sections 3 and 4). The points below fall short of an aim
-of the project, not of a requirement, or were not run.
+(``syn/README.rst`` sections 3 and 4). On the RTL with errors-and-erasures
+decoding, every unit that the feature or its timing changes touched was
+synthesized, laid out and proved again, and the netlist of ``pen_top`` was
+built, proved and simulated at gate level (``syn/README.rst`` section 5).
+The points below fall short of an aim of the project, not of a requirement,
+or were not run.
 
 * The netlists for layout keep less than the 1 ns of slack that section 1.1
-  of ``syn/README.rst`` aims at in ``pen_top`` (0.284 ns, a statistics
-  counter of ``pen_regs``), ``pen_xeng`` (0.585 ns) and ``pen_codemem``
-  (0.539 ns), measured on the RTL with CHECK decoding by ``make
-  synth-layout`` and ``make synth-layout-UNIT``. None has negative slack.
-  ``pen_jobq`` keeps 1.004 ns. The release netlist of ``pen_top`` kept
-  0.038 ns on the 32-bit cycle counter of ``pen_jobq``, which now counts in
-  two halves with a registered carry. The other units were not synthesized
-  again, and the netlists of this RTL were neither proved equal to it nor
-  simulated at gate level.
+  of ``syn/README.rst`` aims at in ``pen_top`` (0.282 ns, from the completion
+  record register of ``pen_jobq``) and ``pen_jobq`` (0.861 ns), measured on
+  the RTL with errors-and-erasures decoding by ``make synth-layout`` and
+  ``make synth-layout-pen_jobq``, and in ``pen_codemem`` (0.539 ns, measured
+  on the RTL with binary CHECK decoding). None has negative slack. Wide
+  adders and multiplies are built by synthesis just inside its own estimate,
+  which left the netlist of ``pen_top`` at −0.584 ns before the timing
+  changes of ``syn/README.rst`` section 5.6.
+* ``pen_codemem`` and ``pen_scrub``, which errors-and-erasures decoding does
+  not change, were not synthesized or laid out again on its RTL.
 * The block is laid out unit by unit, because a layout of the whole block
   (about 650,000 cells and 85 macros) stopped after 46 minutes at the clock
   tree, with a die of 9.7 mm a side and hold repair at the flow's buffer

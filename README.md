@@ -103,15 +103,17 @@ Built and tested at the top level:
   one, and STAT_LOCATED counts them. The limits of the method are listed in
   [doc/known_issues.rst](doc/known_issues.rst) section 6.
 
-Release 1.0 and errors-and-erasures decoding are on this branch. Every feature of the first release is built and tested,
-and every acceptance target of the requirements is met. On the release 1.0
-RTL every sign-off step passed: lint, the tests, elaboration, coverage,
-formal proofs and mutants, synthesis, the netlist checks and the layout of
-each unit. The RTL with CHECK decoding passes the six stages of `.ci/run`,
-and its netlist of `pen_top` for layout was timed again by `make
-synth-layout`. Its layouts, the equivalence of its netlists and the
-gate-level checks were not run again, so the synthesis and layout tables
-below are those of the release RTL, as each row says.
+Release 1.0 and errors-and-erasures decoding are on this branch. Every
+feature of the first release is built and tested, and every acceptance
+target of the requirements is met. On the release 1.0 RTL every sign-off
+step passed: lint, the tests, elaboration, coverage, formal proofs and
+mutants, synthesis, the netlist checks and the layout of each unit. The RTL
+with errors-and-erasures decoding passes the six stages of `.ci/run`. Every
+unit that the feature or its timing changes touched was synthesized, laid
+out and proved again on it, and its netlist of `pen_top` meets 12.5 ns, is
+proved equal to its RTL and passes the gate-level checks
+([syn/README.rst](syn/README.rst) section 5). The layout table below keeps
+the release figures.
 [doc/known_issues.rst](doc/known_issues.rst) lists what was not run, the aims
 of the project that are not met, the limits of the design and the limits of
 verification.
@@ -185,9 +187,9 @@ row says otherwise. `make top-cycles` was built with `TOP_TOOL=verilator`.
 | line and branch coverage, RTL with CHECK decoding | 99.0% of lines and 98.6% of branches, every unit at least 92.7%, 80 of 80 cover points hit | at least 90% | `make coverage` |
 | formal proofs, RTL with CHECK decoding | 43 of 43 tasks proved | every task | `make formal` |
 | mutants, RTL with CHECK decoding | 38 live rows of 45 killed or proved equivalent (15 at full size, 34 at 8 inactive columns), none survived, none waived, 7 with their lines gone | every row killed or proved, at most two waived | `make mutants` |
-| netlist of `pen_top` for layout, slack at 12.5 ns as written | 0.038 ns on the release RTL, 0.284 ns on the RTL with CHECK decoding | no negative slack | `make synth-layout` |
-| netlist of `pen_top` equal to its RTL | equivalent | proved | `make eq-synth` |
-| netlist of `pen_top` from unknown values, and one top-level test on it | control outputs known after reset, `inactivation` passed | pass | `make gls` |
+| netlist of `pen_top` for layout, slack at 12.5 ns as written | 0.038 ns on the release RTL, 0.282 ns on the RTL with errors-and-erasures decoding | no negative slack | `make synth-layout` |
+| netlist of `pen_top` equal to its RTL | equivalent, on both RTLs | proved | `make eq-synth` |
+| netlist of `pen_top` from unknown values, and one top-level test on it | control outputs known after reset, `inactivation` passed, on both RTLs | pass | `make gls` |
 
 The figures of CHECK decoding below were measured on the RTL with CHECK
 decoding, on the team code at ε = 0.40 with 1,024-byte segments and the
