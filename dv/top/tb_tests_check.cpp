@@ -321,6 +321,51 @@ TB_TEST(check_one_deficient) {
   one_error_cases(env, host, code, erased, pen::OUT_PARTIAL, leftover_only);
 }
 
+// Every residual check that sees the wrong segment also holds an erased
+// segment that the block does not determine. A rule that tests only checks
+// whose variables are all determined would see nothing of the error.
+TB_TEST(check_deficient_open) {
+  (void)args;
+  noisy_memory(env);
+  bring_up(host);
+  const pen::Code& code = dense_code();
+  host.load_profile(0, code, 0, 0);
+  std::vector<uint8_t> erased;
+  pen::ResidualInfo info;
+  pen::BinaryStructure s;
+  std::vector<uint32_t> candidates;
+  for (int tries = 0; tries < 1000 && candidates.empty(); tries++) {
+    erased = deficient_erasures(code, env.rng);
+    s = pen::binary_structure(code, erased);
+    info = pen::residual_info(code, erased);
+    for (uint32_t v = 0; v < code.n; v++) {
+      if (!info.read[v] || !info.locatable[v]) continue;
+      bool open_only = true;
+      for (uint32_t row : info.columns[v]) {
+        bool open = false;
+        for (uint16_t u : code.rows[info.rows[row].check]) open |= erased[u] && s.state[u] != pen::VS_DETERMINED;
+        open_only &= open;
+      }
+      if (open_only) candidates.push_back(v);
+    }
+  }
+  if (candidates.empty()) throw TestAbort("test setup: no segment seen only by checks with undetermined variables");
+
+  Blocks blocks;
+  std::vector<Tracked> tracked;
+  for (int trailers = 0; trailers < 2; trailers++) {
+    uint32_t segment = candidates[env.rng.below(static_cast<uint32_t>(candidates.size()))];
+    Block& block = blocks.add(host, code, 512, trailers ? 528 : 512, trailers, erased);
+    Job& job = check_decode(host, 0, block, {stripe_error(segment, 512, env.rng.below(2), env.rng)}, 2);
+    checker().note("job " + std::to_string(job.seq) + ": segment " + std::to_string(segment) + " wrong, seen by " +
+                   std::to_string(info.columns[segment].size()) + " residual checks, rank " + std::to_string(s.rank) +
+                   " of " + std::to_string(s.inactivations) + " inactivations");
+    expect_check(job, pen::OUT_PARTIAL, 1, static_cast<int>(segment));
+    tracked.push_back(track(env, job, block));
+  }
+  run_tracked(env, host, tracked);
+}
+
 // ============================================================================
 // Review cases
 // ============================================================================

@@ -383,6 +383,69 @@ TB_TEST(rscheck_two_same_byte) {
   run_tracked(env, host, tracked);
 }
 
+// e = 30 leaves s = 2. Two wrong segments at one byte are chosen so that
+// their syndrome is a multiple of the column of exactly one third received
+// segment. Erasing that segment would leave one residual check, which the
+// two errors cancel, so a location at s = 2 would commit 31 wrong segments.
+// The job must end ERRORS_DETECTED with nothing located or written.
+TB_TEST(rscheck_ee3) {
+  (void)args;
+  noisy_memory(env);
+  const pen::Code& root = rs_table("255_223", false);
+  const pen::Code& sys = rs_table("255_223", true);
+  bring_up_rs(host, root, sys);
+  Blocks blocks;
+  std::vector<Tracked> tracked;
+  Checker& c = checker();
+  for (int round = 0; round < 4; round++) {
+    bool systematic = round % 2 == 1;
+    const pen::Code& code = systematic ? sys : root;
+    std::vector<uint8_t> erased = rs_erasures(code, code.m - 2, env.rng, round < 2 ? ANY : SOURCE);
+    pen::ResidualInfo info = pen::rs_residual_info(code, erased);
+    if (info.count != 2) throw TestAbort("test setup: model gives " + std::to_string(info.count) + " residual checks");
+
+    // wrong pair whose syndrome matches one other column alone
+    uint32_t first = 0, second = 0, third = code.n;
+    uint8_t first_byte = 0, second_byte = 0;
+    for (int tries = 0; tries < 200 && third == code.n; tries++) {
+      first = pick_received(code, erased, env.rng, round < 2 ? ANY : SOURCE);
+      second = pick_received(code, erased, env.rng, ANY, {first});
+      first_byte = static_cast<uint8_t>(1 + env.rng.below(255));
+      second_byte = static_cast<uint8_t>(1 + env.rng.below(255));
+      std::vector<uint8_t> syndrome(info.count);
+      for (uint32_t q = 0; q < info.count; q++)
+        syndrome[q] = pen::gf_mul(first_byte, info.gf_rows[q][first]) ^ pen::gf_mul(second_byte, info.gf_rows[q][second]);
+      uint32_t matches = 0;
+      for (uint32_t v = 0; v < code.n; v++) {
+        if (!info.detectable[v] || v == first || v == second) continue;
+        if (pen::gf_proportional(syndrome, pen::rs_column(info, v))) matches++, third = v;
+      }
+      if (matches != 1) third = code.n;
+    }
+    if (third == code.n) throw TestAbort("test setup: no wrong pair whose syndrome matches one third column");
+
+    uint32_t offset = env.rng.below(256);
+    std::vector<uint8_t> tail = random_pattern(env.rng.below(8), env.rng);
+    std::vector<uint8_t> first_pattern = {first_byte};
+    std::vector<uint8_t> second_pattern = {second_byte};
+    first_pattern.insert(first_pattern.end(), tail.begin(), tail.end());
+    second_pattern.insert(second_pattern.end(), tail.begin(), tail.end());
+    Block& block = rs_block(host, blocks, code, 512, systematic ? 528 : 512, systematic, erased);
+    std::vector<pen::SegmentError> errors = {error_at(first, offset, first_pattern),
+                                             error_at(second, offset, second_pattern)};
+    uint8_t limit = static_cast<uint8_t>(1 + round % 3);
+    Job& job = rs_check(host, static_cast<uint32_t>(systematic), block, errors, limit, round == 2);
+    c.note("job " + std::to_string(job.seq) + ": segments " + std::to_string(first) + " and " +
+           std::to_string(second) + " wrong at byte " + std::to_string(offset) + ", syndrome matches segment " +
+           std::to_string(third));
+    expect_rs(job, {pen::OUT_ERRORS_DETECTED, 0, -1, 1, 2});
+    c.check(!job.pred.check.attempts.empty() && job.pred.check.attempts[0].failing_byte == static_cast<int32_t>(offset),
+            "test setup: the model's first failing byte is not the byte of both errors");
+    tracked.push_back(track(env, job, block));
+  }
+  run_tracked(env, host, tracked);
+}
+
 // The first failing byte holds one error, so that segment is located, and
 // the next attempt locates the other while s stays at 3 or more
 TB_TEST(rscheck_two_bytes) {
