@@ -408,7 +408,9 @@ row says otherwise, the tests named are CHECK tests of ``test-top``
      - check_ee1 (the case in a (32, 16) code, ERRORS_DETECTED at retry
        limits 0 and 2), check_one_deficient (rank-deficient patterns with the
        error in a segment that only residual checks holding erased variables
-       see).
+       see), check_deficient_open (a rank-deficient pattern with the error in
+       a segment that only residual checks holding an undetermined variable
+       see, located).
    * - EE2
      - Checks {0, 1, 3}, {1, 2, 4}, {0, 2, 5}, {0, 1, 2, 6} and
        {0, 1, 2, 7}, segments 0, 1 and 2 erased, segment 0 inactive. The
@@ -434,8 +436,10 @@ row says otherwise, the tests named are CHECK tests of ``test-top``
      - RS location runs only with at least three residual checks. With two
        or fewer a failing check ends ERRORS_DETECTED without location
        (interface specification sections 10.3 and 10.4).
-     - ``test-gfinv`` (location at s = 3, 22 and 32), rscheck_detect, rscheck_two_same_byte, rscheck_two_bytes,
-       rscheck_parity_only, rscheck_one, rscheck_stats.
+     - ``test-gfinv`` (location at s = 3, 22 and 32), rscheck_ee3 (the case
+       with e = 30: two wrong segments whose syndrome matches one third
+       column, ERRORS_DETECTED), rscheck_detect, rscheck_two_same_byte,
+       rscheck_two_bytes, rscheck_parity_only, rscheck_one, rscheck_stats.
    * - EE4
      - With trailers, segment 9 has a CRC-detectable error and segment 7 an
        undetected one, both in stripe 0 of four. An attempt that ends at

@@ -526,6 +526,12 @@ check_one_deficient         RESTORE_PARITY, located and decoded again, on peeled
                             inactivation patterns of a (200, 100) code, and
                             rank-deficient patterns in which only residual
                             checks holding erased variables see the segment
+check_deficient_open        a rank-deficient pattern of the (200, 100) code in
+                            which every residual check that sees the wrong
+                            segment also holds an erased segment that is not
+                            determined, so a rule testing only fully
+                            determined checks would see nothing. With and
+                            without trailers: located and PARTIAL
 check_ee1                   ``ee1_32_16`` with sources 0 to 2 erased: rank 0,
                             a wrong source 3 seen only by the leftover row that
                             reduces to zero, ERRORS_DETECTED at retry limits 0
@@ -642,6 +648,10 @@ rscheck_detect              one wrong source with s = 2 (retry limit 3) and
                             s = 0 with RESTORE_PARITY: COMPLETE with the
                             segments decoded from the wrong one written as the
                             model decodes them
+rscheck_ee3                 s = 2 with two wrong segments at one byte whose
+                            syndrome is a multiple of the column of exactly one
+                            third segment, both table forms, retry limits 1 to
+                            3: ERRORS_DETECTED, nothing located or written
 rscheck_two_same_byte       two wrong segments whose errors start at the same
                             byte, s = 3, 8 and 32, retry limit 3:
                             ERRORS_DETECTED, nothing located
