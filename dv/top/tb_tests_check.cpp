@@ -412,6 +412,9 @@ TB_TEST(check_ee2) {
   Blocks blocks;
   std::vector<uint8_t> erased(code.n, 0);
   erased[0] = erased[1] = erased[2] = 1;
+  pen::BinaryStructure s = pen::binary_structure(code, erased);
+  checker().check(s.inactivations == 1 && s.rank == 1, "test setup: model gives " + std::to_string(s.inactivations) +
+                                                           " inactivations and rank " + std::to_string(s.rank));
   pen::ResidualInfo info = pen::residual_info(code, erased);
   checker().check(info.twin[19] == 20 && info.twin[16] == 17,
                   "test setup: parity 19 and 20, and parity 16 and 17, do not share their columns of H'");
