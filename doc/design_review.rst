@@ -461,7 +461,9 @@ row says otherwise, the tests named are CHECK tests of ``test-top``
        with no erasures, after a parity-only loss and when nothing is
        determined (interface specification section 10.2).
      - check_no_erasures, check_parity_only and check_nothing_determined,
-       rscheck_no_erasures, rscheck_parity_only.
+       rscheck_no_erasures, rscheck_parity_only. An RS job on an MDS table
+       that has a residual check determines every erased segment, so the
+       third case has no RS test.
    * - EE6
      - The check sums of the team code at erasure probability 0.40 cost about
        80,000 cycles, 30 % of the decode, and a block with no erasures about

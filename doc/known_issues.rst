@@ -238,6 +238,12 @@ this release.
   leave out RS jobs, so for the RS program the rule is checked in simulation
   only (``doc/formal.rst`` section 5). The job queue proofs hold for CHECK
   jobs on binary and RS profiles.
+* ``random_mix_rscheck`` puts CHECK on about half of the DECODEs of its RS
+  slot, which holds the systematic (40, 8) table only, and requires only
+  that one of them carries a wrong segment. With seed 13 the stream drew
+  six RS CHECK decodes, two of which ended SCRATCH_TOO_SMALL and two
+  BUS_ERROR, so the streams add little RS location beyond the directed
+  tests of ``doc/verification.rst`` section 3.4.
 * RS location is not visible at the ports either. ``rscheck_abort_location``,
   ``rscheck_reset_location`` and the recovery-matrix flips time themselves by
   a run of the same job on memory without jitter, and check afterwards that

@@ -291,7 +291,7 @@ TB_TEST(check_one_inact) {
 }
 
 // The error sits in a segment that only residual checks with erased
-// variables see, a leftover row reduced to zero among them
+// variables see
 TB_TEST(check_one_deficient) {
   (void)args;
   noisy_memory(env);
