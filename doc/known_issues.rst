@@ -13,7 +13,10 @@ No test is listed as a known failure, and ``dv/top/known_failures.list`` is
 empty. On the release RTL ``make test`` passed 2,037 tests with none failed,
 and on the RTL with CHECK decoding 2,772 in the ``.ci/run`` of a clean clone.
 ``check_early_end_reads`` was added after that run and passed seeds 1 and 2
-on its own.
+on its own. ``check_deficient_open`` and ``rscheck_ee3`` were added later
+and passed seeds 1 and 3 and seeds 1 to 3 on their own, and ``check_ee2``
+with its added setup check passed seed 1. No full ``make test`` has run
+with them.
 
 
 2 Targets
