@@ -187,9 +187,13 @@ pen_jobq_sva          window: contexts, pointers and free contexts match the
                       window of posted jobs. Once: a job is dispatched only
                       after its descriptor arrived, starts at most once, never
                       after its outcome is fixed, and ends exactly once, one
-                      coding job and one load at a time. Records: written in
-                      posting order, each for a job whose outcome is fixed, with
-                      that job's sequence number, tag, opcode and outcome, and
+                      coding job and one load at a time. While a load runs,
+                      every queued or running job posted before it is a
+                      DECODE or ENCODE (``p_load_earlier_coding``), so only
+                      coding jobs reserve another slot's ranges for the load.
+                      Records: written in posting order, each for a job whose
+                      outcome is fixed, with that job's sequence number, tag,
+                      opcode and outcome, and
                       with a cycle count equal to that of a plain 32-bit counter
                       since dispatch. The proof starts from any counter value,
                       so it covers the carry between the counter's halves. A

@@ -409,6 +409,11 @@ module pen_jobq_sva
         !fetched || ((i_ctx_coded[ctx] == coded_r[ctx])
                      && (!coded_r[ctx] || (i_coding_hold && (i_coding_ctx == CTX_W'(ctx))))));
 
+    h_ctx_opcode :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !fetched || ((!coded_r[ctx] || (opcode_r[ctx] == OPC_DECODE) || (opcode_r[ctx] == OPC_ENCODE))
+                     && (!loaded_r[ctx] || (opcode_r[ctx] == OPC_LOAD))));
+
     h_ctx_dispatched :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !fetched || (SEQ_W'(offset) >= (disp_r - cpl_r)) || started_r[ctx] || decided_r[ctx]);
@@ -448,6 +453,25 @@ module pen_jobq_sva
 
   h_load_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_load_abort || loading_r);
+
+  // Jobs posted before the running load
+  logic [CTX_W-1:0] load_pos;
+
+  assign load_pos = i_load_ctx - i_cpl[CTX_W-1:0];
+
+  // Every earlier job is complete or is the running coding job, so only
+  // DECODE and ENCODE jobs can mark a slot busy while the load is checked
+  for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_load_earlier
+    logic [CTX_W-1:0] pos;
+
+    assign pos = CTX_W'(ctx) - i_cpl[CTX_W-1:0];
+
+    p_load_earlier_coding :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !((i_ld_state != LD_IDLE) && (pos < load_pos)
+          && ((i_ctx_state[ctx] == CTX_QUEUED) || (i_ctx_state[ctx] == CTX_RUN)))
+        || (i_ctx_desc[ctx].opcode == OPC_DECODE) || (i_ctx_desc[ctx].opcode == OPC_ENCODE));
+  end
 
   // ==========================================================================
   // Every job starts at most once and ends exactly once
