@@ -1483,6 +1483,16 @@ Target                  Content
                         (``clear_with_event``, ``clear_largest``), a random
                         event stream against a counter model, and reset with
                         counters full
+``make test-sched``     ``pen_sched`` in the data phase of RS DECODE jobs
+                        without TRAILERS or CHECK: the operation stream
+                        against the program of section 12.4 of the unit
+                        specification computed by the harness (FETCH chains
+                        with their lanes, loads and coefficients, SLOT
+                        clears, STOREs, END), variable state reads of all n
+                        segments in index order, and the stream rule on the
+                        variable state and operation ports, with random
+                        stalls of both, zero columns and a stripe that no
+                        column feeds
 ``make test-scrub``     ``pen_scrub``: every word of every valid slot read and
                         none outside, single errors written back once,
                         a double error losing its slot, a load between a
