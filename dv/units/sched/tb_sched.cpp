@@ -180,7 +180,7 @@ std::vector<Op> expected_program(const Job &job) {
 
 class Bench {
  public:
-  Bench(int argc, char **argv) : context_(new VerilatedContext) {
+  Bench(int argc, char **argv, uint32_t seed) : context_(new VerilatedContext), rng_(seed * 2654435761u) {
     context_->commandArgs(argc, argv);
     top_ = std::make_unique<Vtb_sched>(context_.get());
   }
@@ -239,7 +239,7 @@ class Bench {
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtb_sched> top_;
-  std::mt19937 rng_{67};
+  std::mt19937 rng_;
   uint64_t cycle_ = 0;
   int failures_ = 0;
 };
@@ -387,7 +387,7 @@ int main(int argc, char **argv) {
     return job;
   };
 
-  Bench bench(argc, argv);
+  Bench bench(argc, argv, seed);
   bench.reset();
   int passed = 0;
   int failed = 0;
