@@ -9,8 +9,8 @@
 # an entry can hold a differing flag for any number of cycles, so the
 # partitions are proved by PDR, which finds it.
 
-# The array has no reset. Both sides give every flop a zero start value, so
-# that the two copies start equal, and only the array is left unmatched.
+# The array has no reset, so an entry read before its first write holds an
+# unknown value on the gold side, which constrains nothing.
 
 [options]
 splitnets off
@@ -21,7 +21,6 @@ prep -top pen_sched
 flatten
 memory_map
 opt_clean
-setundef -init -zero
 
 [gate]
 read_slang --ignore-assertions -F gate/pen_top.f -F gate/models.f --top pen_sched
@@ -29,7 +28,6 @@ prep -top pen_sched
 flatten
 memory_map
 opt_clean
-setundef -init -zero
 
 [match *]
 nodefault
