@@ -8,6 +8,7 @@
 #include <array>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 #include <deque>
 #include <functional>
@@ -3574,65 +3575,76 @@ Result test_syn_random(Harness& h, uint64_t seed) {
 int main(int argc, char** argv) {
   Harness h(argc, argv);
   std::vector<Result> results;
+
+  // Stop at the first failing test, for runs that only need a verdict
+  const bool first_failure = std::string(h.ctx->commandArgsPlusMatch("first_failure")).size() > 0;
+  auto add = [&](const Result& r) {
+    results.push_back(r);
+    if (!r.pass && first_failure) {
+      std::printf("FAIL %s%s%s\n", r.name.c_str(), r.detail.empty() ? "" : ": ", r.detail.c_str());
+      std::printf("stopped at the first failure\n");
+      std::exit(1);
+    }
+  };
   const uint8_t check[] = {'1', '2', '3', '4', '5', '6', '7', '8', '9'};
-  results.push_back({"model CRC-32 of \"123456789\" is 0x92393BE9",
-                     crc32_bytes(0xFFFFFFFFu, check, sizeof check) == 0x92393BE9u, ""});
-  for (uint64_t seed : {1, 2, 3, 4}) results.push_back(test_random(h, seed));
+  add({"model CRC-32 of \"123456789\" is 0x92393BE9",
+       crc32_bytes(0xFFFFFFFFu, check, sizeof check) == 0x92393BE9u, ""});
+  for (uint64_t seed : {1, 2, 3, 4}) add(test_random(h, seed));
   double lane_util = 0.0;
   double fetch_rate = 0.0;
   double fetch_crc_rate = 0.0;
-  results.push_back(test_rs(h, lane_util));
-  results.push_back(test_record_walk(h));
-  results.push_back(test_fetch_rate(h, false, fetch_rate));
-  results.push_back(test_fetch_rate(h, true, fetch_crc_rate));
-  results.push_back(test_crc_check(h));
-  results.push_back(test_crc_same_segment(h));
-  results.push_back(test_copy(h));
-  results.push_back(test_slverr_store(h));
-  results.push_back(test_slverr_crc(h));
-  results.push_back(test_abort(h));
-  results.push_back(test_wr_slverr(h));
-  results.push_back(test_fence(h));
-  results.push_back(test_epoch_wrap(h));
-  results.push_back(test_reset_mid(h));
-  results.push_back(test_flip_copy(h));
-  results.push_back(test_flip_slot(h, 1));
-  results.push_back(test_flip_slot(h, 2));
-  results.push_back(test_flip_crc_state(h));
-  results.push_back(test_clear_unwritten(h));
+  add(test_rs(h, lane_util));
+  add(test_record_walk(h));
+  add(test_fetch_rate(h, false, fetch_rate));
+  add(test_fetch_rate(h, true, fetch_crc_rate));
+  add(test_crc_check(h));
+  add(test_crc_same_segment(h));
+  add(test_copy(h));
+  add(test_slverr_store(h));
+  add(test_slverr_crc(h));
+  add(test_abort(h));
+  add(test_wr_slverr(h));
+  add(test_fence(h));
+  add(test_epoch_wrap(h));
+  add(test_reset_mid(h));
+  add(test_flip_copy(h));
+  add(test_flip_slot(h, 1));
+  add(test_flip_slot(h, 2));
+  add(test_flip_crc_state(h));
+  add(test_clear_unwritten(h));
   double last_stripe_rate = 0.0;
-  results.push_back(test_trailer_once(h, 3));
-  results.push_back(test_trailer_once(h, 1));
-  results.push_back(test_last_stripe_rate(h, last_stripe_rate));
-  results.push_back(test_epoch_no_wait(h));
-  results.push_back(test_reset_claims(h));
-  results.push_back(test_flip_stripe_state(h, 1));
-  results.push_back(test_flip_stripe_state(h, 2));
-  results.push_back(test_flip_crc_value_double(h));
-  results.push_back(test_short_last_stripes(h));
+  add(test_trailer_once(h, 3));
+  add(test_trailer_once(h, 1));
+  add(test_last_stripe_rate(h, last_stripe_rate));
+  add(test_epoch_no_wait(h));
+  add(test_reset_claims(h));
+  add(test_flip_stripe_state(h, 1));
+  add(test_flip_stripe_state(h, 2));
+  add(test_flip_crc_value_double(h));
+  add(test_short_last_stripes(h));
   uint64_t last_compare_lag = 0;
-  results.push_back(test_crc_fail_last_read(h, last_compare_lag));
-  results.push_back(test_flip_stale_claim(h));
-  results.push_back(test_reset_op_port(h));
-  results.push_back(test_abort_crc_head(h));
-  results.push_back(test_check_zero_nonzero(h));
-  results.push_back(test_check_single_word(h));
-  results.push_back(test_check_short_stripe(h));
-  results.push_back(test_check_stripes(h));
-  results.push_back(test_check_after_updates(h));
-  results.push_back(test_check_poisoned(h));
+  add(test_crc_fail_last_read(h, last_compare_lag));
+  add(test_flip_stale_claim(h));
+  add(test_reset_op_port(h));
+  add(test_abort_crc_head(h));
+  add(test_check_zero_nonzero(h));
+  add(test_check_single_word(h));
+  add(test_check_short_stripe(h));
+  add(test_check_stripes(h));
+  add(test_check_after_updates(h));
+  add(test_check_poisoned(h));
   double test_rate = 0.0;
-  results.push_back(test_check_rate(h, test_rate));
-  results.push_back(test_check_abort(h));
-  for (uint64_t seed : {5, 6, 7}) results.push_back(test_random_checks(h, seed));
-  results.push_back(test_check_flag_cleared(h));
-  results.push_back(test_laneless_fetch(h));
-  results.push_back(test_syn_order(h));
-  results.push_back(test_syn_positions(h));
-  results.push_back(test_syn_held(h));
-  results.push_back(test_syn_error_abort(h));
-  results.push_back(test_syn_reset(h));
-  for (uint64_t seed : {98, 99, 100}) results.push_back(test_syn_random(h, seed));
+  add(test_check_rate(h, test_rate));
+  add(test_check_abort(h));
+  for (uint64_t seed : {5, 6, 7}) add(test_random_checks(h, seed));
+  add(test_check_flag_cleared(h));
+  add(test_laneless_fetch(h));
+  add(test_syn_order(h));
+  add(test_syn_positions(h));
+  add(test_syn_held(h));
+  add(test_syn_error_abort(h));
+  add(test_syn_reset(h));
+  for (uint64_t seed : {98, 99, 100}) add(test_syn_random(h, seed));
 
   int passed = 0;
   int failed = 0;

@@ -42,6 +42,7 @@ XENG_FLAGS := --cc --exe --build -j 4 --assert -Wall -Wno-UNUSEDPARAM \
   -CFLAGS "-O2 -std=c++17 -I$(abspath dv/models)"
 
 XENG_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+7
+XENG_ARGS     ?=
 
 TEST_TARGETS += test-xeng
 
@@ -52,7 +53,7 @@ $(XENG_BUILD)/simv: $(XENG_DEPS)
 	  $(XENG_DIR)/tb_xeng.sv $(XENG_CPP) -o ../simv
 
 test-xeng: $(XENG_BUILD)/simv
-	$(XENG_BUILD)/simv $(XENG_RUN_ARGS)
+	$(XENG_BUILD)/simv $(XENG_RUN_ARGS) $(XENG_ARGS)
 
 # Same testbench under Verilator, with line and branch coverage
 $(XENG_BUILD)/vl/simv: $(XENG_DEPS)
