@@ -55,7 +55,8 @@ An error rule gives SLVERR or DECERR to reads or writes that overlap an
 address range, optionally after a number of matching bursts and for a limited
 count. A write with an error response is not applied. A slow rule adds latency
 to reads that overlap a range, which holds a job in its profile or erasure
-bitmap read. During reset the testbench can drive an APB write and every AXI
+bitmap read. A hold range keeps back the responses to writes that overlap it,
+while other writes complete, until the test clears it. During reset the testbench can drive an APB write and every AXI
 valid and ready input high, to show that no transfer is taken.
 
 1.2 Segment errors
@@ -344,6 +345,12 @@ rs_slverr_stream                SLVERR on stripe 2 of the middle received segmen
                                 RS (255, 223), T = 1,024
 rs_reset_inversion              reset 2,000 cycles after the erasure bitmap read of
                                 32 erasures, then a fresh RS job
+rs_abort_inversion              ABORT 1,200, 1,800 and 6,000 cycles after the
+                                erasure bitmap read of 32 erasures, in the column
+                                load, the elimination and the matrix build of the
+                                inversion: ABORTED with no segment read, the block
+                                unchanged and every source bit of the bitmap set,
+                                then a fresh RS job
 review_undetermined_member      directed (32, 16) codes in which a peeled variable
                                 that is not determined feeds a later determined
                                 entry, or the syndrome of a leftover row, with and
@@ -584,6 +591,14 @@ check_reset_location        located error on the team code has ended, with
                             nothing outstanding for 1,000 cycles or more: the
                             target ends ABORTED without reading its block
                             again, or after the reset a fresh CHECK job locates
+check_halt_location,        ring error (a record write error of a reload posted
+check_halt_commit           ahead, whose write response is held) once the first
+                            data phase of a located error on the team code has
+                            ended as above, or once the commit of a CHECK job
+                            without errors has begun: the job is discarded
+                            without a record and starts no second attempt, a
+                            job halted in location leaves its block unchanged,
+                            and a fresh CHECK job locates after recovery
 check_flip1_label,          single and double flip of the located segment's
 check_flip2_label           word of the check label RAM from the start of
                             location: result unchanged with STAT_CE_PEEL, or

@@ -182,7 +182,8 @@ void AxiMem::drive(Vpen_top& dut, uint64_t cycle, bool in_reset) {
   if (!b_hold_) {
     std::vector<int> eligible;
     for (size_t i = 0; i < bqueue_.size(); i++)
-      if (bqueue_[i].ready <= cycle) eligible.push_back(static_cast<int>(i));
+      if (bqueue_[i].ready <= cycle && !b_hold.overlaps({bqueue_[i].addr, bqueue_[i].beats * 16ull}))
+        eligible.push_back(static_cast<int>(i));
     if (!eligible.empty() && rng_.chance(config.b_valid)) {
       b_current_ = eligible[rng_.below(static_cast<uint32_t>(eligible.size()))];
       b_hold_ = true;

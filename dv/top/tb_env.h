@@ -140,6 +140,7 @@ class AxiMem {
   AxiConfig              config;
   std::vector<ErrorRule> errors;
   std::vector<SlowRule>  slow_reads;
+  pen::Range             b_hold;   // responses to writes overlapping it held, size 0 holds none
   std::vector<ReadLog>   reads;
   WriteJudge*            judge = nullptr;
   std::function<void(uint64_t cycle)> on_cycle;

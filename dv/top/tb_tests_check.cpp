@@ -962,6 +962,106 @@ TB_TEST(check_reset_location) {
 }
 
 // ============================================================================
+// Ring error in location and in the commit
+// ============================================================================
+
+namespace {
+
+enum HaltPoint { HALT_LOCATION, HALT_COMMIT };
+
+uint32_t bitmap_reads(const Env& env, const Job& job) {
+  uint32_t count = 0;
+  for (const ReadLog& read : env.axi.reads)
+    count += read.cycle >= job.post_cycle && read.addr == job.desc.erasure_addr;
+  return count;
+}
+
+// A reload of slot 1 is posted ahead of the CHECK job, and the response to
+// its record write is held while the CHECK job runs. The response is let go
+// with SLVERR once the job is in its location phase, or once its commit has
+// started, so that the engine halts with the job in that phase. The job ends
+// without a record, writes nothing after the halt, and a fresh CHECK job
+// locates after recovery.
+void halt_check(Env& env, Host& host, HaltPoint point) {
+  Checker& c = checker();
+  bring_up_team(host);
+  host.load_profile(1, small_ldpc(), 40000, 20000);
+  host.wait_all();
+
+  const uint32_t entry = host.records_seen % host.cq_entries();
+  const pen::Range record{host.cq_base + entry * pen::RECORD_BYTES, 16};
+  ErrorRule rule;
+  rule.write = true;
+  rule.range = record;
+  rule.count = 1;
+  env.axi.errors.push_back(rule);
+  env.axi.b_hold = record;
+
+  LocationCase setup;
+  Job& reload = host.load_profile(1, small_ldpc(), 40000, 20000, false);
+  Job* job = nullptr;
+  if (point == HALT_LOCATION) {
+    job = &location_job(env, host, setup);
+  } else {
+    const pen::Code& code = case_code("ira_2048_1024");
+    setup.block = &setup.blocks.add(host, code, 1024, 1024, false, peelable_erasures(code, 200, env.rng));
+    job = &check_decode(host, 0, *setup.block, {}, 2);
+    expect_check(*job, pen::OUT_COMPLETE, 0);
+  }
+  const Block& block = *setup.block;
+  std::vector<uint8_t> before = block_image(env, block);
+  wait_until(env, host, [&] { return write_outstanding(env, record) || job->done; }, 400000, "the reload's record write");
+
+  // Nothing but the held record is outstanding once the data phase is over
+  if (point == HALT_LOCATION) {
+    ReadCursor data(env);
+    wait_until(env, host, [&] { return data.seen(block_range(block)) || job->done; }, 4000000, "the data phase");
+    uint32_t idle = 0;
+    wait_until(env, host, [&] {
+      idle = env.axi.reads_outstanding() == 0 && env.axi.writes_outstanding() == 1 ? idle + 1 : 0;
+      return idle >= 1000 || job->done;
+    }, 4000000, "the end of the first data phase");
+  } else {
+    wait_until(env, host, [&] { return write_outstanding(env, block_range(block)) || job->done; }, 4000000,
+               "the commit");
+  }
+  c.check(!job->done, "test setup: the CHECK job completed while the record response was held");
+  c.check((env.apb_read(R_STATUS) & STATUS_RING_ERROR) == 0, "STATUS.RING_ERROR set while the response was held");
+
+  reload.discarded = true;
+  job->discarded = true;
+  env.axi.b_hold = {};
+  env.run(500);
+  c.check(env.axi.errors.back().injected == 1, "the record write error was not injected");
+  c.check((env.apb_read(R_STATUS) & STATUS_RING_ERROR) != 0, "STATUS.RING_ERROR not set after a record write error");
+  c.check((env.apb_read(R_IRQ_STATUS) & IRQ_RING_ERROR) != 0, "IRQ_STATUS.RING_ERROR not set");
+  c.check((env.apb_read(R_CQ_HEAD) & 0xFFF) == entry, "CQ_HEAD moved past the failed record");
+
+  // Recovery of the rules of the interface specification, section 7
+  host.enable(false);
+  wait_until(env, host, [&] { return (env.apb_read(R_STATUS) & STATUS_IDLE) != 0; }, 400000, "idle");
+  host.enable(true);
+  env.apb_write(R_IRQ_STATUS, IRQ_RING_ERROR);
+  c.check((env.apb_read(R_STATUS) & STATUS_RING_ERROR) == 0, "RING_ERROR not cleared by disable and enable");
+  host.forget_entry(entry);
+  env.axi.errors.clear();
+
+  c.check(!job->done, "the CHECK job in progress at the ring error wrote a record");
+  c.check(bitmap_reads(env, *job) == 1, "the CHECK job started a second attempt after the ring error");
+  if (point == HALT_LOCATION)
+    c.check(block_image(env, block) == before, "the CHECK job halted in location changed its block");
+
+  Job& after = location_job(env, host, setup);
+  run_tracked(env, host, {track(env, after, *setup.block)});
+  c.check(after.seq == job->seq + 1, "sequence numbers not consecutive across the ring error");
+}
+
+}  // namespace
+
+TB_TEST(check_halt_location) { (void)args; halt_check(env, host, HALT_LOCATION); }
+TB_TEST(check_halt_commit) { (void)args; halt_check(env, host, HALT_COMMIT); }
+
+// ============================================================================
 // Check label RAM
 // ============================================================================
 

@@ -7,7 +7,7 @@
 #include <filesystem>
 #include <fstream>
 
-#include "tb_tests.h"
+#include "tb_ctl.h"
 
 namespace tb {
 
@@ -477,6 +477,59 @@ TB_TEST(rs_reset_inversion) {
   dump.add("rs_reset_fresh", after, fresh);
   host.wait_all();
   check_tracked(env, {{"rs_reset_fresh", &after, &fresh, before}});
+}
+
+// ABORT of an RS DECODE in its inversion, which runs between the erasure
+// bitmap read and the first segment read, while the inversion loads its
+// columns, eliminates and builds the recovery matrix. The target ends
+// ABORTED with no segment read, its block unchanged and every source bit of
+// its bitmap set, because a stopped structure phase leaves the erasure set
+// unknown. A fresh DECODE completes.
+TB_TEST(rs_abort_inversion) {
+  (void)args;
+  bring_up(host);
+  Blocks blocks;
+  const pen::Code& code = rs_code("255_223", "sys");
+  host.load_profile(0, code, 0, 0);
+  host.wait_all();
+  Checker& c = checker();
+  Placement placement = MIXED;
+  for (uint32_t delay : {1200u, 1800u, 6000u}) {
+    Block& block = add_rs(blocks, host, code, 256, 256, false, rs_erasures(code, 32, placement, env.rng));
+    std::vector<uint8_t> before = block_image(env, block);
+    Job& target = decode(host, 0, block);
+    expect_outcome(target, pen::OUT_COMPLETE);
+    auto bitmap_read = [&]() -> uint64_t {
+      for (const ReadLog& read : env.axi.reads)
+        if (read.cycle >= target.post_cycle && read.addr == target.desc.erasure_addr) return read.cycle;
+      return 0;
+    };
+    wait_until(env, host, [&] { return bitmap_read() != 0 || target.done; }, 400000, "the erasure bitmap read");
+    uint64_t start = bitmap_read();
+    wait_until(env, host, [&] {
+      return env.cycle >= start + delay || target.done || host.segment_reads(block) > 0;
+    }, 400000, "the inversion");
+    if (target.done || host.segment_reads(block) > 0)
+      throw TestAbort("test setup: the structure phase ended within " + std::to_string(delay) +
+                      " cycles of the erasure bitmap read");
+
+    pen::Descriptor abort;
+    abort.opcode = pen::OP_ABORT;
+    abort.target_seq = target.seq;
+    expect_outcome(host.post(abort, true), pen::OUT_COMPLETE);
+    expect_stopped_unknown(target, pen::OUT_ABORTED);
+    host.wait_all();
+    c.check(target.record.outcome == pen::OUT_ABORTED, "target did not end ABORTED");
+    c.check(host.segment_reads(block) == 0, "the aborted DECODE read a segment, so the ABORT missed its structure phase");
+    c.check(block_image(env, block) == before, "the aborted DECODE changed its block");
+  }
+
+  Block& fresh = add_rs(blocks, host, code, 256, 256, false, rs_erasures(code, 32, placement, env.rng));
+  std::vector<uint8_t> before = block_image(env, fresh);
+  Job& after = decode(host, 0, fresh);
+  expect_outcome(after, pen::OUT_COMPLETE);
+  host.wait_all();
+  check_tracked(env, {{"rs_abort_fresh", &after, &fresh, before}});
 }
 
 }  // namespace tb
