@@ -158,62 +158,119 @@ because these arms can be reached from an illegal encoding.
 4 Results
 =========
 
-The figures below were measured by ``make coverage`` with ``COV_JOBS=4``, as
-``.ci/run`` runs it, on the RTL with CHECK decoding. Every unit source and
-every top-level run passed and handed over its data, and
-``dv/top/known_failures.list`` was empty.
+The figures below were measured by ``make coverage COV_JOBS=3`` on commit
+``c35f27f``, the RTL with errors-and-erasures decoding for binary and RS
+profiles. Every unit source and all 211 top-level runs of ``tests.list``
+passed and handed over their data, and ``dv/top/known_failures.list`` was
+empty. The target passed.
 
 =============  =======  =====  ========  ======  =========  ============
 Unit           Lines    Num    Branches  Num     Top lines  Top branches
 =============  =======  =====  ========  ======  =========  ============
-pen_regs       100.0 %    199   99.8 %      450   100.0 %     98.0 %
-pen_jobq        95.4 %    655   92.7 %      206    95.4 %     92.7 %
+pen_regs       100.0 %    207   99.6 %      462    99.5 %     97.9 %
+pen_jobq        94.8 %    673   93.0 %      213    94.8 %     93.0 %
 pen_axi        100.0 %    376  100.0 %      922   100.0 %    100.0 %
 pen_codemem     99.4 %    532   99.3 %      589    99.2 %     99.3 %
-pen_peel       100.0 %   1185   99.5 %     2748    99.3 %     99.4 %
+pen_peel        98.5 %   1228   97.9 %     2848    97.8 %     97.3 %
 pen_inact       99.1 %    106   99.2 %      372    99.1 %    100.0 %
 pen_dense      100.0 %     91   99.5 %      369   100.0 %     98.3 %
-pen_gfinv       96.4 %    275   94.4 %      664    93.5 %     94.6 %
-pen_sched       98.8 %   1030   98.4 %      312    98.8 %     98.4 %
-pen_xeng       100.0 %    797   98.8 %     1914    99.0 %     97.1 %
+pen_gfinv       98.9 %    472   96.3 %     1136    95.8 %     95.2 %
+pen_sched       97.1 %   1148   97.0 %      331    97.1 %     97.0 %
+pen_xeng       100.0 %    848   98.9 %     2054    99.1 %     97.4 %
 pen_edac       100.0 %     55   99.9 %      801   100.0 %    100.0 %
-common         100.0 %     36   97.6 %     1980   100.0 %     96.7 %
-total           99.0 %   5337   98.6 %    11327
+common         100.0 %     37   97.6 %     1982   100.0 %     96.7 %
+total           98.3 %   5773   98.3 %    12079
 =============  =======  =====  ========  ======  =========  ============
 
-``pen_top.sv`` and the packages hold only instances, declarations and
-continuous assignments, so they have no counted lines. The top-level tests
-alone reach ``pen_inact``, ``pen_dense`` and ``pen_gfinv`` on more than 92 %
-of their lines, and ``pen_scrub`` through the profile memory. All 80 cover
-points of ``cover_points.tsv`` were hit by name, the nine of CHECK decoding
-among them.
+``pen_top.sv`` has four counted lines, all reached, and the packages have
+none. The top-level tests alone reach ``pen_inact``, ``pen_dense`` and
+``pen_gfinv`` on more than 95 % of their lines, and ``pen_scrub`` through the
+profile memory. All 87 cover points of ``cover_points.tsv`` were hit by name,
+among them the nine of CHECK decoding and the seven of RS CHECK decoding
+(``c_rs_loc_one`` to ``c_rs_abort_location``).
 
-The code that no test reached on the release RTL is listed in the table
-below, by region, so that the list does not move with the lines above it.
-The list was not made again for the RTL with CHECK decoding.
+Every unit is above 90 %, but three files are low within their units, as the
+table below shows.
+
+=====================  =======  =====  ========  ====  ========================
+File                   Lines    Num    Branches  Num   Code not reached
+=====================  =======  =====  ========  ====  ========================
+``pen_jobq_exec.sv``    89.0 %    292   85.6 %     97  outcomes of the halt and
+                                                       of errors at the end of
+                                                       single phases (below)
+``pen_peel_label.sv``   62.0 %     50   60.3 %    116  constant functions of
+                                                       the multiplier trees
+``pen_sched_rs.sv``     92.2 %    384   92.7 %    124  stops and late check
+                                                       failures of the RS
+                                                       program (below)
+=====================  =======  =====  ========  ====  ========================
+
+The functions of ``pen_peel_label.sv`` form localparams and shift amounts
+from constants, so they are evaluated at elaboration only, like the macro
+choice functions of section 3. They carry no exclusion in the RTL measured.
+
+The code that no test reached on this RTL is listed in the table below, by
+region, so that the list does not move with the lines above it. Files not
+listed missed some branch arms only.
 
 =========================  ====================================================
 File                       Code not reached
 =========================  ====================================================
 ``pen_jobq_exec.sv``       halt of the engine after a record write error while
-                           a job ends its structure phase, RS inversion or
+                           a job ends its structure phase, its scratch check,
+                           failed-segment marking, location or commit phase,
+                           a stop or ECC error at the end of the RS inversion,
+                           a stop, bus or ECC error at the end of
                            failed-segment marking, a bus or ECC error at the
                            end of a commit phase, and an ECC error in the
                            writing pass of a job that had not failed
 ``pen_jobq.sv``            state default of the load sequencer
 ``pen_jobq_cpl.sv``        error response to one beat of a record in a state
                            that no test reaches
-``pen_gfinv.sv``           an inversion started with no erasure (the job queue
-                           never starts one), a stop while a pivot column is
-                           prepared, and the state default
-``pen_sched_rs.sv``        a stop of the RS program in its walk and clear
-                           states, and the state default
+``pen_gfinv.sv``           a stop of the inversion in any of its states, a
+                           column without a pivot (the RS profiles are MDS),
+                           and the state default
+``pen_sched_rs.sv``        a stop of the RS program in its walk and read
+                           states, a failing residual check met while the
+                           program passes over the last erased segment of a
+                           stripe or waits for a column, the clear state,
+                           and the state default
+``pen_sched_gen.sv``       state default
+``pen_sched_walk.sv``      the second pass as the first or the starting walk
 ``pen_codemem_load.sv``    an uncorrectable pointer word or image beat during
                            a load, and its ECC_ERROR outcome
 ``pen_inact.sv``           command-ready default arm
-``pen_xeng_exec.sv``       a slot source poisoned by an earlier beat of the
-                           same operation chain
+``pen_peel_label.sv``      constant functions, as above
 =========================  ====================================================
+
+``halt_in_phase`` means to halt a binary job in its structure phase, but in
+this run its job ended the structure phase before the record write error
+arrived, so both of its halts were taken at the end of the data phase.
+
+4.1 Tests added after the run
+-----------------------------
+
+Three top-level tests were added for the halts and stops of the first rows
+of the table above: ``check_halt_location``, ``check_halt_commit`` and
+``rs_abort_inversion``. Each passed seed 1 on the coverage build of the same
+commit's RTL, and reached the halt in location, the halt at the end of the
+commit, and stops of the RS inversion in its column load, sweep and build
+states. They were not part of the ``make coverage`` run above. Merged with its
+data by ``verilator_coverage --write`` and reported by the same steps, they
+raise the figures below, and the other units do not change.
+
+=====================  ==========================  ==========================
+Unit or file           make coverage               with the added tests
+=====================  ==========================  ==========================
+pen_jobq               94.8 % lines, 93.0 %        96.6 % lines, 94.4 %
+                       branches                    branches
+``pen_jobq_exec.sv``   89.0 % lines, 85.6 %        93.2 % lines, 88.7 %
+                       branches                    branches
+pen_gfinv              98.9 % lines, 96.3 %        99.4 % lines, 97.4 %
+                       branches                    branches
+total                  98.3 % lines, 98.3 %        98.6 % lines, 98.4 %
+                       branches                    branches
+=====================  ==========================  ==========================
 
 5 Running
 =========
@@ -238,6 +295,6 @@ File               Content
 =================  ==========================================================
 
 ``COV_JOBS`` sets the number of top-level tests run at once (8) and
-``COV_TIMEOUT`` the wall-clock limit of one test in seconds (480). ``lcov``
+``COV_TIMEOUT`` the wall-clock limit of one test in seconds (1,800). ``lcov``
 and ``genhtml`` come from the Debian package ``lcov``, which ``.ci/run``
 installs.

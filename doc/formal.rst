@@ -64,10 +64,10 @@ number of cycles.
 
 The proofs run by ``make formal`` are listed in the table below. Sizes are
 the parameters of the unit in the proof. Times are the wall-clock seconds of
-one run of ``make formal NPROC=2`` on the RTL with CHECK decoding and the
-halt fix of ``pen_jobq_exec``, on the shared 8-core build machine while two
-top-level tests and other builds ran beside it (load average 10 to 13). On
-the release RTL, the formal stage of ``.ci/run`` ran while layouts,
+one run of ``make formal NPROC=2`` on commit ``c35f27f``, the RTL with
+errors-and-erasures decoding for binary and RS profiles, on the shared 8-core
+build machine while ``make coverage`` and the builds and tests of other
+worktrees ran beside it (load average 13 to 30). On the release RTL, the formal stage of ``.ci/run`` ran while layouts,
 synthesis and the mutant stage loaded the machine, and
 ``axi_rd_issue.prove_split`` reached its limit of 480 seconds there, after
 483 seconds, when it was still proved by ``abc pdr``.
@@ -75,44 +75,88 @@ synthesis and the mutant stage loaded the machine, and
 ========================  ==================  ==================  ==========  ============
 Task                      Unit and size       Kind                Engine      Time
 ========================  ==================  ==================  ==========  ============
-secded.w16 to w40         pen_secded_dec      full                pdr         5 to 15 s
+secded.w16 to w40         pen_secded_dec      full                pdr         20 to 68 s
                           WIDTH 16, 17, 22,
                           28, 29, 32, 40
-secded.w128, w129         pen_secded_dec      full                pdr         108 and 80 s
-                          WIDTH 128, 129
-fifo.d1 to d32            pen_fifo DEPTH 1,   full, induction     smtbmc      1 to 5 s
+secded.w128, w129         pen_secded_dec      full                pdr         TIMEOUT and
+                          WIDTH 128, 129                                      432 s
+fifo.d1 to d32            pen_fifo DEPTH 1,   full, induction     smtbmc      8 to 38 s
                           2, 3, 4, 5, 6, 8,
                           16, 32, WIDTH 2
-axi_rd_issue.prove_id     pen_axi_rd_issue    full                pdr         6 s
-axi_rd_issue.prove_ar     pen_axi_rd_issue    full                pdr         4 s
-axi_rd_issue.prove_split  pen_axi_rd_issue    full, induction     smtbmc      4 s
-axi_rd_issue.prove_cap    pen_axi_rd_issue    full, induction     smtbmc      41 s
+axi_rd_issue.prove_id     pen_axi_rd_issue    full                pdr         50 s
+axi_rd_issue.prove_ar     pen_axi_rd_issue    full                pdr         19 s
+axi_rd_issue.prove_split  pen_axi_rd_issue    full, induction     smtbmc      18 s
+axi_rd_issue.prove_cap    pen_axi_rd_issue    full, induction     smtbmc      183 s
                           (16 IDs, 4 a side
                           requester)
-axi_wr.prove              pen_axi_wr          full                pdr         18 s
-axi_wr.bmc                pen_axi_wr          bounded, 10 cycles  bmc3        22 s
-axi_rd.bmc                pen_axi             bounded, 11 cycles  bmc3        65 s
-xeng_fence.d2             pen_xeng_fence      full                pdr         15 s
+axi_wr.prove              pen_axi_wr          full                pdr         79 s
+axi_wr.bmc                pen_axi_wr          bounded, 10 cycles  bmc3        99 s
+axi_rd.bmc                pen_axi             bounded, 11 cycles  bmc3        161 s
+xeng_fence.d2             pen_xeng_fence      full                pdr         74 s
                           DEPTH 2
-xeng_fence.d4_bmc         pen_xeng_fence      bounded, 12 cycles  bmc3        29 s
+xeng_fence.d4_bmc         pen_xeng_fence      bounded, 12 cycles  bmc3        102 s
                           DEPTH 4
-jobq.c2, jobq.c4          pen_jobq with 2     full, induction     smtbmc      3 and 5 s
+jobq.c2, jobq.c4          pen_jobq with 2     full, induction     smtbmc      9 and 18 s
                           or 4 contexts,
                           narrow widths
-jobq.c8                   pen_jobq as built   full, induction     smtbmc      17 s
+jobq.c8                   pen_jobq as built   full, induction     smtbmc      65 s
                           (8 contexts)
-jobq.c2_exec              pen_jobq with       full, induction     smtbmc      4 s
+jobq.c2_exec              pen_jobq with       full, induction     smtbmc      17 s
                           ``pen_jobq_exec``,
                           2 contexts, no
                           record write error
-jobq.c2_exec_halt         as ``c2_exec``,     full, induction     smtbmc      5 s
+jobq.c2_exec_halt         as ``c2_exec``,     full, induction     smtbmc      17 s
                           with record write
                           errors
-sched.gen                 pen_sched_gen,      full, induction     smtbmc      22 s
+sched.gen                 pen_sched_gen,      full, induction     smtbmc      70 s
                           sizes of section 3  at depth 9
-sched.bmc                 pen_sched, sizes    bounded, 15 cycles  smtbmc      154 s
+sched.bmc                 pen_sched, sizes    bounded, 15 cycles  smtbmc      TIMEOUT
                           of section 3
 ========================  ==================  ==================  ==========  ============
+
+Two tasks ended without a verdict in this run, so the target failed with
+41 of 43 tasks passed. ``secded.w128`` reached its limit of 480 seconds
+(``DONE (TIMEOUT, rc=8)``, engine ``abc pdr`` with no status), and run again
+alone by its result target, with the load average near 33, it passed in 273
+seconds. ``sched.bmc`` reached its limit while it checked the last of its 15
+steps (``Checking assertions in step 14..``, then ``DONE (TIMEOUT,
+rc=8)``). Run again alone it reached step 14 after 346 seconds and timed out
+once more. Neither task has a verdict on this commit within the limit, and
+both count as failures. The same tasks passed in 108 and 154 seconds in the
+earlier run on a less loaded machine.
+
+The rule of CHECK decoding that an attempt whose residual check failed is
+followed by no commit, no write to a block slot and no COMPLETE or PARTIAL
+record is proved by the tasks below. Each property is a concurrent assertion
+of ``formal/sva``, bound into the top-level testbench as well (section 4).
+
+==========================  ======================  ======================  =====================
+Property                    Rule                    Task and kind           Jobs
+==========================  ======================  ======================  =====================
+``e_check_no_commit``       no commit phase after   ``jobq.c2_exec``,       binary and RS
+(``pen_jobq_sva``)          a data phase with a     ``jobq.c2_exec_halt``,
+                            failing residual check  induction at depth 2
+``e_check_outcome``         the coding job ends     as above                binary and RS
+(``pen_jobq_sva``)          neither COMPLETE nor
+                            PARTIAL after it
+``p_check_record``          no COMPLETE or PARTIAL  the exec tasks, and     binary and RS
+(``pen_jobq_sva``)          record for the job      ``jobq.c2``, ``c4``,
+                                                    ``c8`` with the coding
+                                                    job's contract,
+                                                    induction at depth 2
+``p_check_copy_commit``,    a CHECK job writes      ``sched.gen``,          binary. RS jobs are
+``p_check_store_scratch``   block slots only by     induction at depth 9,   checked in simulation
+(``pen_sched_sva``)         the COPY of its         and ``sched.bmc``,      only
+                            commit, and every       bounded at 15 cycles
+                            STORE lies in scratch   (no verdict in this
+                                                    run)
+==========================  ======================  ======================  =====================
+
+In ``jobq.c2``, ``c4`` and ``c8`` the coding job unit is cut free, and
+``e_check_no_commit`` and ``e_check_outcome`` are assumed as its contract.
+In the exec tasks the unit is kept and both are proved on it. The RTL of
+``pen_jobq_exec`` also holds ``a_no_commit_after_check_error`` in its
+assertion section, which runs in simulation only.
 
 The exec tasks and ``sched.gen`` are proved with invariants of the units'
 registers that their harnesses state (the harness table below).
@@ -254,7 +298,7 @@ pen_sched_gen_fv   invariants of the generator's registers: no operation or
 =================  ==========================================================
 
 The cover tasks below are run by the same target and reach every statement.
-In the run of the table above they took 1 to 123 seconds each.
+In the run of the table above they passed in 2 to 359 seconds each.
 
 ===================  ======================================================
 Task                 States reached
@@ -434,8 +478,9 @@ The following are not proved, or are proved only in part.
 off each RTL file's assertion section, then runs every task in parallel into
 ``build/formal``. It prints one line a task with its status and wall-clock
 seconds, and ends with ``N passed, M failed``. It fails when any task ends
-with a status other than PASS. The run of the table of section 2 passed 43
-of 43 tasks in 8 min 50 s (10 min 38 s of processor time). A single task
-runs as
-``sby -f pen_<unit>.sby <task>`` in ``build/formal`` after
-``make -f formal/formal.mk formal-src``, with ``TMPDIR`` set to a short path.
+with a status other than PASS. The run of the table of section 2 passed 41
+of 43 tasks in 34 min 8 s, with 14 min 43 s of user time, and failed. A
+single task runs as ``sby -f pen_<unit>.sby <task>`` in ``build/formal``
+after ``make -f formal/formal.mk formal-src``, with ``TMPDIR`` set to a short
+path. Its result target, ``build/formal/<file>.<task>.result``, runs it the
+same way as the whole target once the old result file is removed.
