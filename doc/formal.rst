@@ -121,9 +121,11 @@ alone by its result target, with the load average near 33, it passed in 273
 seconds. ``sched.bmc`` reached its limit while it checked the last of its 15
 steps (``Checking assertions in step 14..``, then ``DONE (TIMEOUT,
 rc=8)``). Run again alone it reached step 14 after 346 seconds and timed out
-once more. Neither task has a verdict on this commit within the limit, and
-both count as failures. The same tasks passed in 108 and 154 seconds in the
-earlier run on a less loaded machine.
+once more. With the limit raised to 3,000 seconds in a copy of
+``pen_sched.sby`` and nothing else changed, it passed in 936 seconds (305
+seconds of processor time). Both tasks count as failures of the target run,
+because the limit is part of the task. The same tasks passed in 108 and 154
+seconds in the earlier run on a less loaded machine.
 
 The rule of CHECK decoding that an attempt whose residual check failed is
 followed by no commit, no write to a block slot and no COMPLETE or PARTIAL
@@ -148,8 +150,8 @@ Property                    Rule                    Task and kind           Jobs
 ``p_check_store_scratch``   block slots only by     induction at depth 9,   checked in simulation
 (``pen_sched_sva``)         the COPY of its         and ``sched.bmc``,      only
                             commit, and every       bounded at 15 cycles
-                            STORE lies in scratch   (no verdict in this
-                                                    run)
+                            STORE lies in scratch   (passed only with a
+                                                    longer limit)
 ==========================  ======================  ======================  =====================
 
 In ``jobq.c2``, ``c4`` and ``c8`` the coding job unit is cut free, and

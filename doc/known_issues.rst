@@ -241,10 +241,11 @@ this release.
 * In the ``make formal NPROC=2`` run on commit ``c35f27f``, on a machine
   with a load average of 13 to 30, ``secded.w128`` and ``sched.bmc`` reached
   the limit of 480 seconds without a verdict, so the target failed with 41
-  of 43 tasks passed. ``secded.w128`` passed when run again alone, and
-  ``sched.bmc`` timed out again, so the bounded check of the block slot rule
-  on the whole of ``pen_sched`` has no verdict on that commit
-  (``doc/formal.rst`` section 2).
+  of 43 tasks passed. ``secded.w128`` passed when run again alone.
+  ``sched.bmc`` timed out again and passed only with its limit raised to
+  3,000 seconds, in 936 seconds, so the bounded check of the block slot rule
+  on the whole of ``pen_sched`` does not fit the task's limit on a loaded
+  machine (``doc/formal.rst`` section 2).
 * ``halt_in_phase`` means to halt a binary job in its structure phase, but
   its job ends that phase before the record write error arrives, so the halt
   at the end of a structure phase is reached by no test (``doc/coverage.rst``
