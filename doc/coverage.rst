@@ -254,9 +254,9 @@ Three top-level tests were added for the halts and stops of the first rows
 of the table above: ``check_halt_location``, ``check_halt_commit`` and
 ``rs_abort_inversion``. Each passed seed 1 on the coverage build of the same
 commit's RTL and with ``make top-run``, whose build binds the checkers of
-``formal/sva``. On the coverage build they reached the halt in location, the halt at the end of the
-commit, and stops of the RS inversion in its column load, sweep and build
-states. They were not part of the ``make coverage`` run above. Merged with its
+``formal/sva``. On the coverage build they reached the halt in location,
+the halt at the end of the commit, and stops of the RS inversion in its
+column load, sweep and build states. They were not part of the ``make coverage`` run above. Merged with its
 data by ``verilator_coverage --write`` and reported by the same steps, they
 raise the figures below, and the other units do not change.
 
