@@ -13,7 +13,10 @@ No test is listed as a known failure, and ``dv/top/known_failures.list`` is
 empty. On the release RTL ``make test`` passed 2,037 tests with none failed,
 and on the RTL with CHECK decoding 2,772 in the ``.ci/run`` of a clean clone.
 ``check_early_end_reads`` was added after that run and passed seeds 1 and 2
-on its own.
+on its own. ``check_deficient_open`` and ``rscheck_ee3`` were added later
+and passed seeds 1 and 3 and seeds 1 to 3 on their own, and ``check_ee2``
+with its added setup check passed seed 1. No full ``make test`` has run
+with them.
 
 
 2 Targets
@@ -250,6 +253,12 @@ this release.
   its job ends that phase before the record write error arrives, so the halt
   at the end of a structure phase is reached by no test (``doc/coverage.rst``
   section 4).
+* ``random_mix_rscheck`` puts CHECK on about half of the DECODEs of its RS
+  slot, which holds the systematic (40, 8) table only, and requires only
+  that one of them carries a wrong segment. With seed 13 the stream drew
+  six RS CHECK decodes, two of which ended SCRATCH_TOO_SMALL and two
+  BUS_ERROR, so the streams add little RS location beyond the directed
+  tests of ``doc/verification.rst`` section 3.4.
 * RS location is not visible at the ports either. ``rscheck_abort_location``,
   ``rscheck_reset_location`` and the recovery-matrix flips time themselves by
   a run of the same job on memory without jitter, and check afterwards that

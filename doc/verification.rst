@@ -533,6 +533,12 @@ check_one_deficient         RESTORE_PARITY, located and decoded again, on peeled
                             inactivation patterns of a (200, 100) code, and
                             rank-deficient patterns in which only residual
                             checks holding erased variables see the segment
+check_deficient_open        a rank-deficient pattern of the (200, 100) code in
+                            which every residual check that sees the wrong
+                            segment also holds an erased segment that is not
+                            determined, so a rule testing only fully
+                            determined checks would see nothing. With and
+                            without trailers: located and PARTIAL
 check_ee1                   ``ee1_32_16`` with sources 0 to 2 erased: rank 0,
                             a wrong source 3 seen only by the leftover row that
                             reduces to zero, ERRORS_DETECTED at retry limits 0
@@ -657,6 +663,10 @@ rscheck_detect              one wrong source with s = 2 (retry limit 3) and
                             s = 0 with RESTORE_PARITY: COMPLETE with the
                             segments decoded from the wrong one written as the
                             model decodes them
+rscheck_ee3                 s = 2 with two wrong segments at one byte whose
+                            syndrome is a multiple of the column of exactly one
+                            third segment, both table forms, retry limits 1 to
+                            3: ERRORS_DETECTED, nothing located or written
 rscheck_two_same_byte       two wrong segments whose errors start at the same
                             byte, s = 3, 8 and 32, retry limit 3:
                             ERRORS_DETECTED, nothing located
@@ -1488,6 +1498,16 @@ Target                  Content
                         (``clear_with_event``, ``clear_largest``), a random
                         event stream against a counter model, and reset with
                         counters full
+``make test-sched``     ``pen_sched`` in the data phase of RS DECODE jobs
+                        without TRAILERS or CHECK: the operation stream
+                        against the program of section 12.4 of the unit
+                        specification computed by the harness (FETCH chains
+                        with their lanes, loads and coefficients, SLOT
+                        clears, STOREs, END), variable state reads of all n
+                        segments in index order, and the stream rule on the
+                        variable state and operation ports, with random
+                        stalls of both, zero columns and a stripe that no
+                        column feeds
 ``make test-scrub``     ``pen_scrub``: every word of every valid slot read and
                         none outside, single errors written back once,
                         a double error losing its slot, a load between a
