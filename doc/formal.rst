@@ -127,6 +127,11 @@ seconds of processor time). Both tasks count as failures of the target run,
 because the limit is part of the task. The same tasks passed in 108 and 154
 seconds in the earlier run on a less loaded machine.
 
+After ``h_ctx_opcode`` and ``p_load_earlier_coding`` were added to the job
+queue checker (commit ``ed647b3``, with the RTL unchanged), the seven job
+queue tasks were run again by their result targets and passed in 8 to 57
+seconds. The other tasks were not run again on that commit.
+
 The rule of CHECK decoding that an attempt whose residual check failed is
 followed by no commit, no write to a block slot and no COMPLETE or PARTIAL
 record is proved by the tasks below. Each property is a concurrent assertion
