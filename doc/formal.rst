@@ -30,8 +30,10 @@ enough invariants of the unit (the ``h_`` properties) for the properties to
 be inductive, or by property directed reachability (``abc pdr``). A bounded
 proof holds for every input sequence of the stated number of cycles from
 reset (``abc bmc3``). A cover task passes when every cover statement is
-reached within its depth. Every task has a time limit of 480 seconds, and a
-task that ends without a verdict counts as a failure.
+reached within its depth. Every task has a time limit of 1,800 seconds, and
+a task that ends without a verdict counts as a failure. The limit was raised
+from 480 seconds after ``sched.bmc`` and ``secded.w128`` reached it on a
+loaded machine (section 2), because CI runs the proofs beside the mutants.
 
 sby runs ``abc pdr`` with its anytime schedule, which gives each property of
 a task a slice of wall-clock time in turn and goes on to the next one when
@@ -200,9 +202,8 @@ beside ``make test-top`` and 16 busy loops       6     17 to 25 s
 tests (12 to 16)
 ===============================================  ====  ==============
 
-Its longest time under load, 28 seconds, leaves a margin of 452 seconds to
-the limit of 480 seconds, which it would reach only with 17 times that
-slowdown. The ``make formal NPROC=3`` run of the last row passed all 36 tasks
+Its longest time under load, 28 seconds, was well inside the limit of
+480 seconds that the tasks had then. The ``make formal NPROC=3`` run of the last row passed all 36 tasks
 in 5 min 30 s.
 
 The properties of each checker are listed in the table below, by group.

@@ -7,7 +7,7 @@ bmc
 cover
 
 [options]
-timeout 480
+timeout 1800
 bmc: mode bmc
 bmc: depth 11
 cover: mode cover

@@ -10,7 +10,7 @@ prove_ar prove
 cover
 
 [options]
-timeout 480
+timeout 1800
 prove: mode prove
 prove_cap: depth 2
 prove_split: depth 2

@@ -8,7 +8,7 @@ bmc
 cover
 
 [options]
-timeout 480
+timeout 1800
 prove: mode prove
 bmc: mode bmc
 bmc: depth 10

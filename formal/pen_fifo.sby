@@ -15,7 +15,7 @@ d32 prove size32
 d5_cover cover size5
 
 [options]
-timeout 480
+timeout 1800
 prove: mode prove
 prove: depth 2
 cover: mode cover

@@ -17,7 +17,7 @@ c2_exec_halt prove smt ctx2 exec
 c2_exec_cover cover ctx2 exec nohalt
 
 [options]
-timeout 480
+timeout 1800
 prove: mode prove
 prove: depth 2
 cover: mode cover

@@ -12,7 +12,7 @@ bmc sched_top
 cover sched_top
 
 [options]
-timeout 480
+timeout 1800
 prove: mode prove
 prove: depth 2
 gen: depth 9

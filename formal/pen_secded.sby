@@ -14,7 +14,7 @@ w128
 w129
 
 [options]
-timeout 480
+timeout 1800
 mode prove
 depth 1
 

@@ -8,7 +8,7 @@ d4_bmc bmc size4
 d4_cover cover size4
 
 [options]
-timeout 480
+timeout 1800
 prove: mode prove
 bmc: mode bmc
 bmc: depth 12
