@@ -1702,9 +1702,8 @@ Rows 46 to 55 were drawn with seed 59 over the units whose CHECK logic is
 final: the four files that CHECK decoding added to ``pen_peel``
 (``pen_peel_resid``, ``pen_peel_locate``, ``pen_peel_label`` and
 ``pen_peel_lram``), ``pen_inact``, ``pen_dense`` and ``pen_regs``. The draw
-took no line of ``pen_peel_resid`` or ``pen_peel_label``. Rows for the CHECK
-logic of ``pen_gfinv``, ``pen_xeng``, ``pen_sched``, ``pen_jobq`` and
-``pen_top`` are not drawn yet. The results below are those of
+took no line of ``pen_peel_resid`` or ``pen_peel_label``. The rows of the
+other units that CHECK decoding changed are those of section 13.2. The results below are those of
 ``dv/mutants/run.sh 46 47 48 49 50 51 52 53 54 55`` with ``MUTANT_JOBS=2``.
 Eight rows are killed, two are proved equivalent, and none is waived.
 
@@ -1760,3 +1759,65 @@ the mutant without the wrapper. An APB transfer held across a reset is
 therefore not covered by the proof. Such a transfer is refused with PSLVERR
 whatever the flag, because the other address checks reset to refuse an
 access phase that follows no setup phase (``reg_reset_held_access``).
+
+13.2 Rows of RS CHECK decoding
+------------------------------
+
+Rows 56 to 66 were drawn with seed 67 over the units that CHECK decoding of
+RS codes changed: ``pen_gfinv`` (with ``pen_gfinv_locate``), ``pen_xeng``,
+``pen_sched``, ``pen_jobq`` and ``pen_top``. The results below are those of
+``dv/mutants/run.sh`` on these rows. Seven rows are killed, four are proved
+equivalent, and none is waived.
+
+====  =====  =======  ========================  ===========================  ==============================
+Row   Unit   Class    Line                      Fault                        Result
+====  =====  =======  ========================  ===========================  ==============================
+56    gfinv  control  pen_gfinv_locate.sv:353   located segment taken from   killed by ``test-gfinv``,
+                                                the second match             located segment differs
+57    gfinv  control  pen_gfinv.sv:470          table request raised by      killed by ``test-gfinv``, table
+                                                ready alone                  read on the wrong slot
+58    gfinv  data     pen_gfinv_locate.sv:301   lane compare loop one lane   proved equivalent
+                                                past its end                 (``mutant_58.eqy``)
+59    gfinv  data     pen_gfinv.sv:484          segment walk counts down     killed by ``test-gfinv``, cycle
+                                                                             watchdog
+60    xeng   control  pen_xeng_exec.sv:806      end flag raised on an idle   killed by ``test-xeng``,
+                                                pipeline                     ``a_intake_empty_at_flush``
+61    xeng   data     pen_xeng_exec.sv:486      beat counter steps           killed by ``test-xeng``, cycle
+                                                backwards                    watchdog
+62    sched  control  pen_sched.sv:630          RS walk ignores stalls of    killed by ``test-sched``,
+                                                the variable port            request dropped before ready
+63    sched  data     pen_sched.sv:459          bitmap head token loses its  proved equivalent
+                                                last flag                    (``mutant_63.eqy``)
+64    jobq   control  pen_jobq.sv:584           slot busy bit never set      killed by ``top-run
+                                                                             TEST=scrub_double``, LOAD ends
+                                                                             COMPLETE, not POOL_CONFLICT
+65    jobq   data     pen_jobq.sv:582           earlier loads no longer      proved equivalent while a load
+                                                reserve the slot, aborts do  is checked (``mutant_65.eqy``)
+66    top    control  pen_top.sv:443            row responses never          killed by ``top-run
+                                                accepted                     TEST=check_one_peel``, cycle
+                                                                             watchdog
+====  =====  =======  ========================  ===========================  ==============================
+
+Lines are those of the drawing commit, and ``dv/mutants/apply.py`` follows
+each of them to the current source. Rows 60 and 61 run ``test-xeng`` with
+``XENG_ARGS=+first_failure``, which stops the testbench at its first failing
+test. Row 61 otherwise runs every test of the unit to its watchdog. Row 66
+hangs every binary job in its structure phase, and its test runs under a
+cycle watchdog of 300,000 cycles, against 84,582 cycles on the design.
+
+Row 62 passed ``rscheck_one`` and every other   top-level test that was run,
+because ``pen_peel`` holds the variable port only while it is busy, and the
+job queue never runs a structure phase beside an RS data phase. The unit
+testbench ``make test-sched`` stalls that port and sees the request change
+before it is taken. Row 63 clears the flag only of head tokens, which
+``pen_sched_gen`` never reads. The token FIFO array is left unmatched, and
+each partition is proved with ``abc pdr``, because k-induction cannot bound
+how long a differing entry is held.
+
+Row 65 holds only while a load is checked, so   the proof wraps ``pen_jobq``
+in ``pen_jobq_load_env`` (``dv/mutants/equiv``), which passes the slot busy
+vector only then. That the loader reads the vector only in its check state
+is argued from ``pen_codemem_load`` and not proved. The invariant the proof
+relies on, that every job posted before a running load is a DECODE or
+ENCODE, is ``p_load_earlier_coding`` of the job queue checker, proved in
+the job queue tasks of ``make formal``.
