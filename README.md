@@ -191,16 +191,20 @@ row says otherwise. `make top-cycles` was built with `TOP_TOOL=verilator`.
 | netlist of `pen_top` equal to its RTL | equivalent, on both RTLs | proved | `make eq-synth` |
 | netlist of `pen_top` from unknown values, and one top-level test on it | control outputs known after reset, `inactivation` passed, on both RTLs | pass | `make gls` |
 
-The figures of CHECK decoding below were measured on the RTL with CHECK
-decoding, on the team code at ε = 0.40 with 1,024-byte segments and the
-150-cycle memory model. The requirements give no target for this mode. The
-same job without CHECK takes 329,920 cycles on this RTL.
+The figures of CHECK decoding below were measured by
+`make top-check-cycles` on the RTL with errors-and-erasures decoding, built
+with `TOP_TOOL=verilator`, with the 150-cycle memory model and 1,024-byte
+segments. The IRA runs decode the team code at ε = 0.40 with
+trailers, and the RS runs decode RS (255, 223) with ten erased segments and
+no trailers. Each DECODE with CHECK takes a copy of the block that was first
+decoded without it. The requirements give no target for this mode.
 
-| Measurement | Result | Measured by |
-|---|---|---|
-| DECODE with CHECK, no wrong segment | 419,503 cycles, 216 residual checks (structure phase 8,607) | `make top-check-cycles` |
-| DECODE with CHECK, one wrong received segment | 713,272 cycles, two attempts, one segment located | `make top-check-cycles` |
-| DECODE with CHECK of a block with no erasures | 438,830 cycles, 1,024 residual checks | `make top-check-cycles` |
+| Measurement | IRA (2,048, 1,024), ε = 0.40 | RS (255, 223), 10 erased | Measured by |
+|---|---|---|---|
+| DECODE without CHECK | 329,920 cycles | 54,063 cycles | `make top-check-cycles` |
+| DECODE with CHECK, no wrong segment | 419,503 cycles, 216 residual checks (structure phase 8,607) | 139,348 cycles, 22 residual checks (structure phase 9,545) | `make top-check-cycles` |
+| DECODE with CHECK, one wrong received segment | 713,272 cycles, two attempts, one segment located | 182,241 cycles, two attempts, one segment located | `make top-check-cycles` |
+| DECODE with CHECK of a block with no erasures | 438,830 cycles, 1,024 residual checks | not measured | `make top-check-cycles` |
 
 The 1,000 patterns of the recovery measurement run as eight shards of 125,
 which `make top-cycles` sums. 404 of them needed inactivation, with 3,191
@@ -215,22 +219,24 @@ issues. The synthesis figures of every unit are in
 [syn/README.rst](syn/README.rst).
 
 The codeword error rate of the IRA code against erasure probability, for
-iterative and ML decoding beside the Singleton bound, is measured on the RTL
-by `make top-cer` from the records of DECODE jobs, 100 patterns a point in
-eight shards. The reference model prints the same table with more patterns
+iterative and ML decoding beside the Singleton bound, was measured by
+`make top-cer` on the RTL with errors-and-erasures decoding, built with
+`TOP_TOOL=verilator`, from the records of DECODE jobs with 16-byte segments,
+100 patterns a point in eight shards. The last column gives
+ML decoding in the reference model over 300 patterns a point
 (`make model-cer`).
 
-| ε | iterative | ML | Singleton bound | inactivations (mean) |
-|---|---|---|---|---|
-| 0.30 | 0.0000 | 0.0000 | 3.81e-80 | 0.0 |
-| 0.35 | 0.0000 | 0.0000 | 2.34e-44 | 0.0 |
-| 0.38 | 0.0000 | 0.0000 | 1.14e-28 | 0.0 |
-| 0.40 | 0.0000 | 0.0000 | 2.44e-20 | 0.0 |
-| 0.42 | 0.0300 | 0.0000 | 1.33e-13 | 0.2 |
-| 0.44 | 0.4400 | 0.0000 | 2.21e-08 | 3.5 |
-| 0.46 | 0.9100 | 0.1400 | 1.32e-04 | 16.8 |
-| 0.48 | 1.0000 | 0.6900 | 3.34e-02 | 39.7 |
-| 0.50 | 1.0000 | 0.9800 | 4.91e-01 | 64.8 |
+| ε | iterative | ML | Singleton bound | inactivations (mean) | ML, model |
+|---|---|---|---|---|---|
+| 0.30 | 0.0000 | 0.0000 | 3.81e-80 | 0.0 | 0.0000 |
+| 0.35 | 0.0000 | 0.0000 | 2.34e-44 | 0.0 | 0.0000 |
+| 0.38 | 0.0000 | 0.0000 | 1.14e-28 | 0.0 | 0.0000 |
+| 0.40 | 0.0000 | 0.0000 | 2.44e-20 | 0.0 | 0.0000 |
+| 0.42 | 0.0300 | 0.0000 | 1.33e-13 | 0.2 | 0.0000 |
+| 0.44 | 0.4400 | 0.0000 | 2.21e-08 | 3.5 | 0.0033 |
+| 0.46 | 0.9100 | 0.1400 | 1.32e-04 | 16.8 | 0.1567 |
+| 0.48 | 1.0000 | 0.6900 | 3.34e-02 | 39.7 | 0.6700 |
+| 0.50 | 1.0000 | 0.9800 | 4.91e-01 | 64.8 | 0.9933 |
 
 ## Layout
 
