@@ -170,9 +170,10 @@ failed there once, because `axi_rd_issue.prove_split` reached its limit of
 
 ## Measured results
 
-The figures below were measured on the release RTL with the 150-cycle memory
-model, on the team's (2,048, 1,024) IRA code and on RS (255, 223), unless the
-row says otherwise. `make top-cycles` was built with `TOP_TOOL=verilator`.
+The acceptance figures below were measured by `make top-cycles` on the RTL
+with errors-and-erasures decoding, built with `TOP_TOOL=verilator`, with the
+150-cycle memory model, on the team's (2,048, 1,024) IRA code and on RS (255,
+223). The other rows are of the release RTL unless the row says otherwise.
 
 | Measurement | Result | Target | Measured by |
 |---|---|---|---|
@@ -192,9 +193,8 @@ row says otherwise. `make top-cycles` was built with `TOP_TOOL=verilator`.
 | netlist of `pen_top` from unknown values, and one top-level test on it | control outputs known after reset, `inactivation` passed, on both RTLs | pass | `make gls` |
 
 The figures of CHECK decoding below were measured by
-`make top-check-cycles` on the RTL with errors-and-erasures decoding, built
-with `TOP_TOOL=verilator`, with the 150-cycle memory model and 1,024-byte
-segments. The IRA runs decode the team code at ε = 0.40 with
+`make top-check-cycles` on the same build, with the 150-cycle memory model
+and 1,024-byte segments. The IRA runs decode the team code at ε = 0.40 with
 trailers, and the RS runs decode RS (255, 223) with ten erased segments and
 no trailers. Each DECODE with CHECK takes a copy of the block that was first
 decoded without it. The requirements give no target for this mode.
@@ -220,9 +220,8 @@ issues. The synthesis figures of every unit are in
 
 The codeword error rate of the IRA code against erasure probability, for
 iterative and ML decoding beside the Singleton bound, was measured by
-`make top-cer` on the RTL with errors-and-erasures decoding, built with
-`TOP_TOOL=verilator`, from the records of DECODE jobs with 16-byte segments,
-100 patterns a point in eight shards. The last column gives
+`make top-cer` on the same build, from the records of DECODE jobs with
+16-byte segments, 100 patterns a point in eight shards. The last column gives
 ML decoding in the reference model over 300 patterns a point
 (`make model-cer`).
 
