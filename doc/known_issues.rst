@@ -22,8 +22,9 @@ with them.
 2 Targets
 =========
 
-The acceptance figures below were measured on the release RTL with ``make
-top-cycles``, built with ``TOP_TOOL=verilator``. The recovery measurement
+The acceptance figures below were measured on the RTL with
+errors-and-erasures decoding with ``make top-cycles``, built with
+``TOP_TOOL=verilator``, and are the same as on the release RTL. The recovery measurement
 runs its 1,000 patterns as eight shards, which the target sums. Every target
 of the requirements is met.
 
