@@ -207,6 +207,7 @@ module pen_top
   logic                                   label_valid;
   logic       [COL_W-1:0]                 label_col;
   logic       [LABEL_W-1:0]               label_value;
+  logic                                   sched_owns_r;
   logic                                   dq_valid;
   logic       [COL_W-1:0]                 dq_index;
   logic                                   dq_rsp_valid;
@@ -437,14 +438,27 @@ module pen_top
   // ==========================================================================
 
   // Row lookups: only one of the structure and data phases runs at a time, and
-  // each keeps its valid and ready low while it is not running.
+  // each keeps its valid and ready low while it is not running. The request
+  // fields are selected by the phase last started rather than by the valids,
+  // because each valid is gated with i_rst_n and the reset input would
+  // otherwise reach the pointer adder of the row lookup.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sched_owns_r <= 1'b0;
+    end else if (peel_start || peel_locate) begin
+      sched_owns_r <= 1'b0;
+    end else if (sched_start) begin
+      sched_owns_r <= 1'b1;
+    end
+  end
+
   assign row_req_valid = peel_row_req_valid || sched_row_req_valid;
-  assign row_req       = peel_row_req_valid ? peel_row_req : sched_row_req;
+  assign row_req       = sched_owns_r ? sched_row_req : peel_row_req;
   assign row_rsp_ready = peel_row_rsp_ready || sched_row_rsp_ready;
 
   // Elimination queries are joined the same way, and both see the responses
   assign dq_valid = peel_dq_valid || sched_dq_valid;
-  assign dq_index = peel_dq_valid ? peel_dq_index : sched_dq_index;
+  assign dq_index = sched_owns_r ? sched_dq_index : peel_dq_index;
 
   pen_peel #(
     .SEGS    (SEGS),
@@ -730,6 +744,14 @@ module pen_top
   a_locate_check_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     peel_locate |-> job.flags.check && (job.kind == KIND_BINARY));
+
+  a_row_req_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (sched_row_req_valid |-> sched_owns_r) && (peel_row_req_valid |-> !sched_owns_r));
+
+  a_dq_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (sched_dq_valid |-> sched_owns_r) && (peel_dq_valid |-> !sched_owns_r));
 
   a_check_fail_check_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
