@@ -148,13 +148,7 @@ package pen_sched_pkg;
     logic [DATA_W-1:0]   imm;
   } op_req_t;
 
-  typedef struct packed {
-    op_req_t           op;
-    logic [PROD_W-1:0] prod;
-    logic [PROD_W-1:0] dest_prod;
-  } op_mul_t;
-
-  // The same stage with each product as four partial products of index and
+  // Multiply stage, each product as four partial products of index and
   // stride halves, ahead of the carry-save sum of the last stage. Part
   // 2 * i + s multiplies index half i by stride half s.
   typedef struct packed {
@@ -169,6 +163,69 @@ package pen_sched_pkg;
   // row of their sum (sum word 1, carry word 0)
   typedef logic [5:0][ADDR_W-1:0] terms_t;
   typedef logic [1:0][ADDR_W-1:0] save_row_t;
+
+  // ==========================================================================
+  // Address sums
+  // ==========================================================================
+
+  // Partial products of index and stride halves
+  function automatic logic [PARTS-1:0][PART_W-1:0] partial_products(
+      input logic [IDX_W-1:0] index, input logic [STRIDE_W-1:0] stride);
+    logic [PARTS-1:0][PART_W-1:0] prod;
+    prod[0] = PART_W'(index[HALF_W-1:0]) * PART_W'(stride[STRIDE_HALF_W-1:0]);
+    prod[1] = PART_W'(index[HALF_W-1:0]) * PART_W'(stride[STRIDE_W-1:STRIDE_HALF_W]);
+    prod[2] = PART_W'(index[IDX_W-1:HALF_W]) * PART_W'(stride[STRIDE_HALF_W-1:0]);
+    prod[3] = PART_W'(index[IDX_W-1:HALF_W]) * PART_W'(stride[STRIDE_W-1:STRIDE_HALF_W]);
+    return prod;
+  endfunction
+
+  // Carry-save row, three terms to a sum and a carry
+  function automatic save_row_t carry_save(input logic [ADDR_W-1:0] a, input logic [ADDR_W-1:0] b,
+                                           input logic [ADDR_W-1:0] c);
+    save_row_t row;
+    row[1] = a ^ b ^ c;
+    row[0] = ((a & b) | (a & c) | (b & c)) << 1;
+    return row;
+  endfunction
+
+  // Six terms summed by carry-save rows and then by two halves, the upper
+  // one with and without the carry of the lower. The halves are separate
+  // adders so that no carry chain spans the address. Synthesis built such a
+  // chain just inside its own estimate, and the netlist missed 12.5 ns.
+  function automatic logic [ADDR_W-1:0] sum_terms(input terms_t term);
+    save_row_t                        row_a;
+    save_row_t                        row_b;
+    save_row_t                        row_c;
+    save_row_t                        row_d;
+    logic      [       ADDR_HALF_W:0] low;
+    // bit 0 only carries the 1 in
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic      [ADDR_W-ADDR_HALF_W:0] high;
+    logic      [ADDR_W-ADDR_HALF_W:0] high_carry;
+    /* verilator lint_on UNUSEDSIGNAL */
+    row_a      = carry_save(term[0], term[1], term[2]);
+    row_b      = carry_save(term[3], term[4], term[5]);
+    row_c      = carry_save(row_a[1], row_a[0], row_b[1]);
+    row_d      = carry_save(row_c[1], row_c[0], row_b[0]);
+    low        = {1'b0, row_d[1][ADDR_HALF_W-1:0]} + {1'b0, row_d[0][ADDR_HALF_W-1:0]};
+    high       = {row_d[1][ADDR_W-1:ADDR_HALF_W], 1'b0} + {row_d[0][ADDR_W-1:ADDR_HALF_W], 1'b0};
+    high_carry = {row_d[1][ADDR_W-1:ADDR_HALF_W], 1'b1} + {row_d[0][ADDR_W-1:ADDR_HALF_W], 1'b1};
+    return {
+      low[ADDR_HALF_W] ? high_carry[ADDR_W-ADDR_HALF_W:1] : high[ADDR_W-ADDR_HALF_W:1],
+      low[ADDR_HALF_W-1:0]
+    };
+  endfunction
+
+  // Partial products placed at their weights
+  function automatic logic [PARTS-1:0][ADDR_W-1:0] place_parts(
+      input logic [PARTS-1:0][PART_W-1:0] prod);
+    logic [PARTS-1:0][ADDR_W-1:0] placed;
+    placed[0] = ADDR_W'(prod[0]);
+    placed[1] = ADDR_W'(prod[1]) << STRIDE_HALF_W;
+    placed[2] = ADDR_W'(prod[2]) << HALF_W;
+    placed[3] = ADDR_W'(prod[3]) << (HALF_W + STRIDE_HALF_W);
+    return placed;
+  endfunction
 
   // ==========================================================================
   // RS program

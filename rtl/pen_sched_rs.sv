@@ -147,11 +147,14 @@ module pen_sched_rs
   logic                                        req_valid_r;
   op_req_t                                     req_r;
   logic                                        mul_valid_r;
-  op_mul_t                                     mul_r;
+  op_part_t                                    mul_r;
   logic                                        out_valid_r;
   xop_t                                        out_r;
   logic      [     ADDR_W-1:0]                 base_addr;
-  logic      [     ADDR_W-1:0]                 dest_addr;
+  terms_t                                      addr_terms;
+  terms_t                                      dest_terms;
+  logic      [     ADDR_W-1:0]                 addr_sum;
+  logic      [     ADDR_W-1:0]                 dest_sum;
   logic                                        out_advance;
   logic                                        mul_advance;
   logic                                        req_free;
@@ -709,35 +712,39 @@ module pen_sched_rs
     end
   end
 
-  // Products of the segment index and the stride
+  // Base of the operation, taken from the job
+  always_comb begin
+    unique case (req_r.base)
+      BASE_BLOCK:   base_addr = i_job.block_base;
+      BASE_SCRATCH: base_addr = i_job.scratch_base;
+      default:      base_addr = '0;
+    endcase
+  end
+
+  // Partial products of the segment index and the stride, with the bases
   always_ff @(posedge i_clk) begin
     if (req_free) begin
       req_r <= emit_op;
     end
     if (mul_advance) begin
       mul_r.op        <= req_r;
-      mul_r.prod      <= PROD_W'(req_r.index) * PROD_W'(i_job.stride);
-      mul_r.dest_prod <= PROD_W'(req_r.dest_index) * PROD_W'(i_job.stride);
+      mul_r.base      <= base_addr;
+      mul_r.prod      <= partial_products(req_r.index, i_job.stride);
+      mul_r.dest_base <= (req_r.kind == XOP_COPY) ? i_job.block_base : '0;
+      mul_r.dest_prod <= partial_products(req_r.dest_index, i_job.stride);
     end
   end
 
-  always_comb begin
-    unique case (mul_r.op.base)
-      BASE_BLOCK:   base_addr = i_job.block_base;
-      BASE_SCRATCH: base_addr = i_job.scratch_base;
-      default:      base_addr = '0;
-    endcase
-    dest_addr = '0;
-    if (mul_r.op.kind == XOP_COPY) begin
-      dest_addr = i_job.block_base + ADDR_W'(mul_r.dest_prod);
-    end
-  end
+  assign addr_terms = {mul_r.base, ADDR_W'(mul_r.op.offset), place_parts(mul_r.prod)};
+  assign dest_terms = {mul_r.dest_base, ADDR_W'(0), place_parts(mul_r.dest_prod)};
+  assign addr_sum   = sum_terms(addr_terms);
+  assign dest_sum   = sum_terms(dest_terms);
 
   always_ff @(posedge i_clk) begin
     if (out_advance) begin
       out_r.kind        <= mul_r.op.kind;
-      out_r.addr        <= base_addr + ADDR_W'(mul_r.prod) + ADDR_W'(mul_r.op.offset);
-      out_r.dest        <= dest_addr;
+      out_r.addr        <= addr_sum;
+      out_r.dest        <= dest_sum;
       out_r.beats       <= mul_r.op.beats;
       out_r.seg         <= mul_r.op.seg;
       out_r.stripe      <= mul_r.op.stripe;
@@ -843,6 +850,25 @@ module pen_sched_rs
   a_bare_read_after_halt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     accept && (o_op.kind == XOP_FETCH) && (o_op.grp.valid == '0) |-> o_op.crc && !o_op.chain);
+
+  // The split sums against whole products
+  logic [ADDR_W-1:0] addr_whole;
+  logic [ADDR_W-1:0] dest_whole;
+
+  assign addr_whole = mul_r.base + ADDR_W'(mul_r.op.offset)
+                      + ADDR_W'(PROD_W'(mul_r.op.index) * PROD_W'(i_job.stride));
+  assign dest_whole = mul_r.dest_base + ADDR_W'(PROD_W'(mul_r.op.dest_index) * PROD_W'(i_job.stride));
+
+  a_addr_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_valid_r |-> addr_sum == addr_whole);
+
+  a_dest_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_valid_r |-> dest_sum == dest_whole);
+
+  // Only a COPY has a destination, so the others sum to zero there
+  a_dest_copy_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    req_valid_r && (req_r.kind != XOP_COPY) |-> req_r.dest_index == '0);
 
   a_end_closes_chains :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
