@@ -747,11 +747,11 @@ module pen_top
 
   a_row_req_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (sched_row_req_valid |-> sched_owns_r) && (peel_row_req_valid |-> !sched_owns_r));
+    (sched_owns_r || !sched_row_req_valid) && (!sched_owns_r || !peel_row_req_valid));
 
   a_dq_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (sched_dq_valid |-> sched_owns_r) && (peel_dq_valid |-> !sched_owns_r));
+    (sched_owns_r || !sched_dq_valid) && (!sched_owns_r || !peel_dq_valid));
 
   a_check_fail_check_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
