@@ -53,14 +53,17 @@ The points below fall short of an aim of the project, not of a requirement,
 or were not run.
 
 * The netlists for layout keep less than the 1 ns of slack that section 1.1
-  of ``syn/README.rst`` aims at in ``pen_top`` (0.282 ns, from the completion
-  record register of ``pen_jobq``) and ``pen_jobq`` (0.861 ns), measured on
-  the RTL with errors-and-erasures decoding by ``make synth-layout`` and
-  ``make synth-layout-pen_jobq``, and in ``pen_codemem`` (0.539 ns, measured
-  on the RTL with binary CHECK decoding). None has negative slack. Wide
-  adders and multiplies are built by synthesis just inside its own estimate,
-  which left the netlist of ``pen_top`` at −0.584 ns before the timing
-  changes of ``syn/README.rst`` section 5.6.
+  of ``syn/README.rst`` aims at in ``pen_top`` (0.080 ns, the 40-bit
+  completion queue address of ``pen_jobq_cpl``, with 13 endpoints below
+  1 ns) and ``pen_jobq`` (0.861 ns), measured on the RTL with
+  errors-and-erasures decoding by ``make synth-layout`` and ``make
+  synth-layout-pen_jobq``, and in ``pen_codemem`` (0.539 ns, measured on the
+  RTL with binary CHECK decoding). None has negative slack. Wide adders and
+  multiplies are built by synthesis just inside its own estimate. Builds of
+  ``pen_top`` on earlier commits of this RTL missed 12.5 ns by 0.584, 0.305
+  and 0.003 ns before the changes of ``syn/README.rst`` section 5.6, and a
+  margin of 0.080 ns can be lost again to the next change anywhere in the
+  block.
 * ``pen_codemem`` and ``pen_scrub``, which errors-and-erasures decoding does
   not change, were not synthesized or laid out again on its RTL.
 * The block is laid out unit by unit, because a layout of the whole block

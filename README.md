@@ -188,9 +188,9 @@ with errors-and-erasures decoding, built with `TOP_TOOL=verilator`, with the
 | line and branch coverage, RTL with CHECK decoding | 99.0% of lines and 98.6% of branches, every unit at least 92.7%, 80 of 80 cover points hit | at least 90% | `make coverage` |
 | formal proofs, RTL with CHECK decoding | 43 of 43 tasks proved | every task | `make formal` |
 | mutants, RTL with CHECK decoding | 38 live rows of 45 killed or proved equivalent (15 at full size, 34 at 8 inactive columns), none survived, none waived, 7 with their lines gone | every row killed or proved, at most two waived | `make mutants` |
-| netlist of `pen_top` for layout, slack at 12.5 ns as written | 0.038 ns on the release RTL, 0.282 ns on the RTL with errors-and-erasures decoding | no negative slack | `make synth-layout` |
+| netlist of `pen_top` for layout, slack at 12.5 ns as written | 0.038 ns on the release RTL, 0.080 ns on the RTL with errors-and-erasures decoding | no negative slack | `make synth-layout` |
 | netlist of `pen_top` equal to its RTL | equivalent, on both RTLs | proved | `make eq-synth` |
-| netlist of `pen_top` from unknown values, and one top-level test on it | control outputs known after reset, `inactivation` passed, on both RTLs | pass | `make gls` |
+| netlist of `pen_top` from unknown values, and one top-level test on it | control outputs known after reset, `inactivation` passed, on both RTLs, and `rs_15_11` and `rscheck_one` on the second by `make gls-test GLS_TEST=NAME` | pass | `make gls` |
 
 The figures of CHECK decoding below were measured by
 `make top-check-cycles` on the same build, with the 150-cycle memory model
