@@ -660,7 +660,11 @@ i_dq_rsp               in    dense_info_t
 
 ``pen_top`` joins the row port and the query port of ``pen_peel`` and
 ``pen_sched`` by OR, because only one of them is active at a time. Each drives
-its valid and ready outputs low while it is not running.
+its valid and ready outputs low while it is not running. The request fields
+are taken from ``pen_sched`` from its start until the next start or location
+of ``pen_peel``, and from ``pen_peel`` otherwise. They are not selected by
+the valids, because each valid is gated with ``i_rst_n``, and the reset input
+would then reach the pointer adder of the row lookup.
 
 8.8 Residual checks
 -------------------
