@@ -129,6 +129,14 @@ seconds of processor time). Both tasks count as failures of the target run,
 because the limit is part of the task. The same tasks passed in 108 and 154
 seconds in the earlier run on a less loaded machine.
 
+The limit of every task was then raised to 1,800 seconds. On the final RTL
+of errors-and-erasures decoding (commit ``c559d92``, with the address sums of
+the RS program changed for timing), one run of ``make formal NPROC=3`` in a
+clean clone, beside the top-level tests and mutants of ``.ci/run``, passed
+all 43 tasks. The longest were ``sched.bmc`` (279 s), ``axi_rd.cover``
+(243 s), ``axi_rd_issue.cover`` (127 s), ``secded.w128`` (123 s) and
+``secded.w129`` (112 s).
+
 After ``h_ctx_opcode`` and ``p_load_earlier_coding`` were added to the job
 queue checker (commit ``ed647b3``, with the RTL unchanged), the seven job
 queue tasks were run again by their result targets and passed in 8 to 57

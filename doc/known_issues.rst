@@ -11,12 +11,8 @@ Peniche-FEC known issues
 
 No test is listed as a known failure, and ``dv/top/known_failures.list`` is
 empty. On the release RTL ``make test`` passed 2,037 tests with none failed,
-and on the RTL with CHECK decoding 2,772 in the ``.ci/run`` of a clean clone.
-``check_early_end_reads`` was added after that run and passed seeds 1 and 2
-on its own. ``check_deficient_open`` and ``rscheck_ee3`` were added later
-and passed seeds 1 and 3 and seeds 1 to 3 on their own, and ``check_ee2``
-with its added setup check passed seed 1. No full ``make test`` has run
-with them.
+and on the RTL with errors-and-erasures decoding 3,547 with none failed, in
+the ``.ci/run`` of a clean clone of commit ``df9fc92``.
 
 
 2 Targets
@@ -247,12 +243,10 @@ this release.
   jobs on binary and RS profiles.
 * In the ``make formal NPROC=2`` run on commit ``c35f27f``, on a machine
   with a load average of 13 to 30, ``secded.w128`` and ``sched.bmc`` reached
-  the limit of 480 seconds without a verdict, so the target failed with 41
-  of 43 tasks passed. ``secded.w128`` passed when run again alone.
-  ``sched.bmc`` timed out again and passed only with its limit raised to
-  3,000 seconds, in 936 seconds, so the bounded check of the block slot rule
-  on the whole of ``pen_sched`` does not fit the task's limit on a loaded
-  machine (``doc/formal.rst`` section 2).
+  the limit of 480 seconds then set for every task. The limit is now
+  1,800 seconds, and on the final RTL all 43 tasks passed, ``sched.bmc`` in
+  279 seconds (``doc/formal.rst`` section 2). A machine loaded far more than
+  that run could still reach the limit.
 * ``halt_in_phase`` means to halt a binary job in its structure phase, but
   its job ends that phase before the record write error arrives, so the halt
   at the end of a structure phase is reached by no test (``doc/coverage.rst``

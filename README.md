@@ -184,8 +184,8 @@ with errors-and-erasures decoding, built with `TOP_TOOL=verilator`, with the
 | peeling rate, team code at ε = 0.40 | 1.81 cycles a peeled edge | one edge every two cycles | `make test-peel` |
 | location phase of CHECK decoding, team code at ε = 0.40, ideal lookup ports | 16,311 and 16,240 cycles (two patterns) | none set | `make test-peel` |
 | sustained read rate, 16 reads, 150-cycle latency | 1.000 beat a cycle | at least 0.95 | `make test-axi` |
-| tests, RTL with CHECK decoding | 2,772 passed, 0 failed, no known failure (2,037 on the release RTL) | every test | `make test` |
-| line and branch coverage, RTL with CHECK decoding | 99.0% of lines and 98.6% of branches, every unit at least 92.7%, 80 of 80 cover points hit | at least 90% | `make coverage` |
+| tests, RTL with errors-and-erasures decoding | 3,547 passed, 0 failed, no known failure (2,037 on the release RTL) | every test | `make test` |
+| line and branch coverage, RTL with errors-and-erasures decoding | 98.6% of lines and 98.4% of branches, every unit at least 94.4%, 87 of 87 cover points hit | at least 90% | `make coverage` |
 | formal proofs, RTL with CHECK decoding | 43 of 43 tasks proved | every task | `make formal` |
 | mutants, RTL with CHECK decoding | 38 live rows of 45 killed or proved equivalent (15 at full size, 34 at 8 inactive columns), none survived, none waived, 7 with their lines gone | every row killed or proved, at most two waived | `make mutants` |
 | netlist of `pen_top` for layout, slack at 12.5 ns as written | 0.038 ns on the release RTL, 0.080 ns on the RTL with errors-and-erasures decoding | no negative slack | `make synth-layout` |
