@@ -1766,7 +1766,7 @@ access phase that follows no setup phase (``reg_reset_held_access``).
 Rows 56 to 66 were drawn with seed 67 over the units that CHECK decoding of
 RS codes changed: ``pen_gfinv`` (with ``pen_gfinv_locate``), ``pen_xeng``,
 ``pen_sched``, ``pen_jobq`` and ``pen_top``. The results below are those of
-``dv/mutants/run.sh`` on these rows. Seven rows are killed, four are proved
+``dv/mutants/run.sh`` on these rows. Eight rows are killed, three are proved
 equivalent, and none is waived.
 
 ====  =====  =======  ========================  ===========================  ==============================

@@ -151,22 +151,22 @@ galois and reedsolo from PyPI in a virtual environment under `build/`),
 checks that the open tools are present, and runs lint, elab, test and
 coverage side by side, then formal and mutants. It gives itself a fresh home
 folder when `HOME` is unset or empty. The table below gives the wall time of
-each stage in a clean clone of the RTL with CHECK decoding with an empty
-`HOME`, on the 8-core machine while other builds used some of the same
-cores. The whole run took 46 minutes, above the aim of half an hour. On the
-release RTL under a heavier load it took 62 minutes, and its formal stage
-failed there once, because `axi_rd_issue.prove_split` reached its limit of
-480 seconds. That proof now runs by induction in 2 to 28 seconds under load
-([doc/formal.rst](doc/formal.rst)).
+each stage in a clean clone of the RTL with errors-and-erasures decoding
+(commit `df9fc92`) with an empty `HOME`, on the 8-core machine, with formal
+and mutants run after the tests as `.ci/run` then did. The test stage took
+83 minutes, far above the aim of ten, because the top-level tests of CHECK
+decoding are long and run four at a time. `.ci/run` now starts formal and
+mutants as soon as lint, elab and coverage end, beside the tests, which
+leaves eight cores busy for longer. That order has not yet been run whole.
 
 | Stage | Result | Minutes |
 |---|---|---|
-| lint | pass | 2.2 |
+| lint | pass | 1.5 |
 | elab | pass | 0.1 |
-| test | pass | 36.4 |
-| coverage | pass | 21.0 |
-| formal | pass | 3.4 |
-| mutants | pass | 9.9 |
+| test | pass | 83.4 |
+| coverage | pass | 23.3 |
+| formal | pass | 15.3 |
+| mutants | not finished when this was written | |
 
 ## Measured results
 
@@ -186,8 +186,8 @@ with errors-and-erasures decoding, built with `TOP_TOOL=verilator`, with the
 | sustained read rate, 16 reads, 150-cycle latency | 1.000 beat a cycle | at least 0.95 | `make test-axi` |
 | tests, RTL with errors-and-erasures decoding | 3,547 passed, 0 failed, no known failure (2,037 on the release RTL) | every test | `make test` |
 | line and branch coverage, RTL with errors-and-erasures decoding | 98.6% of lines and 98.4% of branches, every unit at least 94.4%, 87 of 87 cover points hit | at least 90% | `make coverage` |
-| formal proofs, RTL with CHECK decoding | 43 of 43 tasks proved | every task | `make formal` |
-| mutants, RTL with CHECK decoding | 38 live rows of 45 killed or proved equivalent (15 at full size, 34 at 8 inactive columns), none survived, none waived, 7 with their lines gone | every row killed or proved, at most two waived | `make mutants` |
+| formal proofs, RTL with errors-and-erasures decoding | 43 of 43 tasks proved | every task | `make formal` |
+| mutants, RTL with errors-and-erasures decoding | 49 live rows of 56 killed or proved equivalent, none survived, none waived, 7 with their lines gone (rows 56 to 66 by `dv/mutants/run.sh`, [doc/verification.rst](doc/verification.rst) section 13.2) | every row killed or proved, at most two waived | `make mutants` |
 | netlist of `pen_top` for layout, slack at 12.5 ns as written | 0.038 ns on the release RTL, 0.080 ns on the RTL with errors-and-erasures decoding | no negative slack | `make synth-layout` |
 | netlist of `pen_top` equal to its RTL | equivalent, on both RTLs | proved | `make eq-synth` |
 | netlist of `pen_top` from unknown values, and one top-level test on it | control outputs known after reset, `inactivation` passed, on both RTLs, and `rs_15_11` and `rscheck_one` on the second by `make gls-test GLS_TEST=NAME` | pass | `make gls` |
