@@ -108,7 +108,10 @@ feature of the first release is built and tested, and every acceptance
 target of the requirements is met. On the release 1.0 RTL every sign-off
 step passed: lint, the tests, elaboration, coverage, formal proofs and
 mutants, synthesis, the netlist checks and the layout of each unit. The RTL
-with errors-and-erasures decoding passes the six stages of `.ci/run`. Every
+with errors-and-erasures decoding passes lint, elab, test, coverage and
+formal in `.ci/run`, and every mutant row of the units it changed is killed
+or proved equivalent, though a whole `make mutants` run of it had not
+finished when this was written. Every
 unit that the feature or its timing changes touched was synthesized, laid
 out and proved again on it, and its netlist of `pen_top` meets 12.5 ns, is
 proved equal to its RTL and passes the gate-level checks
