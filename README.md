@@ -108,10 +108,8 @@ feature of the first release is built and tested, and every acceptance
 target of the requirements is met. On the release 1.0 RTL every sign-off
 step passed: lint, the tests, elaboration, coverage, formal proofs and
 mutants, synthesis, the netlist checks and the layout of each unit. The RTL
-with errors-and-erasures decoding passes lint, elab, test, coverage and
-formal in `.ci/run`, and every mutant row of the units it changed is killed
-or proved equivalent, though a whole `make mutants` run of it had not
-finished when this was written. Every
+with errors-and-erasures decoding passes the six stages of `.ci/run`, the
+mutants in a second clean clone of the same RTL (below). Every
 unit that the feature or its timing changes touched was synthesized, laid
 out and proved again on it, and its netlist of `pen_top` meets 12.5 ns, is
 proved equal to its RTL and passes the gate-level checks
@@ -161,6 +159,9 @@ and mutants run after the tests as `.ci/run` then did. The test stage took
 decoding are long and run four at a time. `.ci/run` now starts formal and
 mutants as soon as lint, elab and coverage end, beside the tests, which
 leaves eight cores busy for longer. That order has not yet been run whole.
+The mutant figure is of `make mutants MUTANT_JOBS=4` in a second clean clone
+of the same RTL (commit `c559d92`), started beside the last 17 minutes of
+the tests and the formal stage.
 
 | Stage | Result | Minutes |
 |---|---|---|
@@ -169,7 +170,7 @@ leaves eight cores busy for longer. That order has not yet been run whole.
 | test | pass | 83.4 |
 | coverage | pass | 23.3 |
 | formal | pass | 15.3 |
-| mutants | not finished when this was written | |
+| mutants | pass | 46 |
 
 ## Measured results
 
@@ -190,7 +191,7 @@ with errors-and-erasures decoding, built with `TOP_TOOL=verilator`, with the
 | tests, RTL with errors-and-erasures decoding | 3,547 passed, 0 failed, no known failure (2,037 on the release RTL) | every test | `make test` |
 | line and branch coverage, RTL with errors-and-erasures decoding | 98.6% of lines and 98.4% of branches, every unit at least 94.4%, 87 of 87 cover points hit | at least 90% | `make coverage` |
 | formal proofs, RTL with errors-and-erasures decoding | 43 of 43 tasks proved | every task | `make formal` |
-| mutants, RTL with errors-and-erasures decoding | 49 live rows of 56 killed or proved equivalent, none survived, none waived, 7 with their lines gone (rows 56 to 66 by `dv/mutants/run.sh`, [doc/verification.rst](doc/verification.rst) section 13.2) | every row killed or proved, at most two waived | `make mutants` |
+| mutants, RTL with errors-and-erasures decoding | 58 live rows of 66 killed or proved equivalent, none survived, none waived, 8 with their lines gone ([doc/verification.rst](doc/verification.rst) section 13) | every row killed or proved, at most two waived | `make mutants` |
 | netlist of `pen_top` for layout, slack at 12.5 ns as written | 0.038 ns on the release RTL, 0.080 ns on the RTL with errors-and-erasures decoding | no negative slack | `make synth-layout` |
 | netlist of `pen_top` equal to its RTL | equivalent, on both RTLs | proved | `make eq-synth` |
 | netlist of `pen_top` from unknown values, and one top-level test on it | control outputs known after reset, `inactivation` passed, on both RTLs, and `rs_15_11` and `rscheck_one` on the second by `make gls-test GLS_TEST=NAME` | pass | `make gls` |
