@@ -146,9 +146,15 @@ this release.
 5 Verification
 ==============
 
+* In a clean clone of the final RTL with errors-and-erasures decoding,
+  ``make test`` took 83 minutes in ``.ci/run``, far above the aim of ten
+  minutes for lint, test and elab, and ``make mutants`` took 46 minutes in a
+  second clone beside it. The top-level CHECK tests are long, and run four
+  at a time beside coverage. ``.ci/run`` now starts formal and mutants
+  beside the tests, an order not yet run whole, and should end in about
+  90 minutes, within the 120 minutes CI allows but three times the aim.
 * ``.ci/run`` took 46 minutes end to end in a clean clone of the RTL with
-  CHECK decoding (test 36, coverage 21 and mutants 10 minutes), 16 minutes
-  above the aim of half an hour.
+  binary CHECK decoding (test 36, coverage 21 and mutants 10 minutes).
 * ``.ci/run`` took 62 minutes end to end in a clean clone of the release RTL
   with an empty ``HOME``, 32 minutes above the aim of half an hour, while
   layouts, synthesis and the acceptance runs used the same eight cores.
@@ -165,8 +171,9 @@ this release.
   128 columns, but that size is not proved. Mutant 15 is proved equivalent
   at full size. Mutants 3, 4 and 16 are killed by assertions that restate a
   pipeline rule of their module.
-* The lines of mutants 7, 18, 26, 27, 28, 29 and 33 are gone from the RTL,
-  so ``make mutants`` reports them as line gone, and 38 rows remain live.
+* The lines of mutants 7, 18, 26, 27, 28, 29, 33 and 42 are gone from the
+  RTL, so ``make mutants`` reports them as line gone, and 58 of 66 rows
+  remain live.
   Their rows stay in the table. The line of mutant 29 went with the store
   flag of ``pen_sched_gen`` when CHECK decoding was added, so ``pen_sched``
   keeps one live row (30).
@@ -183,6 +190,13 @@ this release.
   equivalent only for APB transfers that start after reset. A transfer held
   across a reset is refused by the other address checks whatever the flag,
   which ``reg_reset_held_access`` shows on the design but no proof covers.
+* Mutant 62 of ``pen_sched`` is killed only by the unit testbench ``make
+  test-sched``, because the top level never stalls the variable-state port
+  in an RS data phase. That testbench covers RS DECODE data phases without
+  TRAILERS or CHECK, commits, resets or aborts, and is not in the coverage
+  build. Mutant 65 is proved equivalent under ``p_load_earlier_coding`` of
+  the job queue checker, and the claim that the loader reads the slot busy
+  vector only in its check state is argued, not proved.
 * ``abort_data_16`` posts its ABORT while data reads are outstanding. The
   ABORT's own descriptor read takes one of the 16 read IDs, so the test
   checks that at least two data reads are still out when the ABORT is
