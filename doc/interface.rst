@@ -167,6 +167,8 @@ Offset   Name             Access  Reset         Content
 0x050    CQ_TAIL          RW      0x00000000    [11:0] first entry not released
 0x060    SCRUB_INTERVAL   RW      0x00000000    [23:0] cycles between scrub reads,
                                                 0 stops the scrubber
+0x070    JOB_STATUS       RO      0x00000000    [15:0] SEQ, [19:16] PHASE,
+                                                [23:20] ATTEMPT, [31] VALID
 0x080    STAT_JOBS        WC      0x00000000    records written
 0x084    STAT_FAILED      WC      0x00000000    records with an outcome other than
                                                 COMPLETE or PARTIAL
@@ -254,6 +256,63 @@ Source  Name       RAMs
 
 Words read by the scrubber count under source 6, and words of the same RAMs
 read by the loader or a lookup under source 1.
+
+3.4 Running job
+---------------
+
+JOB_STATUS shows the DECODE or ENCODE job that holds the coding datapath.
+Only one coding job runs at a time (section 9). A LOAD_PROFILE, an ABORT and
+a job that completes without running (BAD_DESCRIPTOR, PROFILE_INVALID, or
+ABORTED while queued) are never shown. While a job is shown, VALID is set, SEQ
+holds its sequence number, PHASE the phase it is in and ATTEMPT the number of
+its current attempt, counted from 0 as in section 10.4. While VALID is clear
+the whole register reads zero, which is also its value after reset. A read
+returns the state of the cycle of its access phase.
+
+VALID is set in the first cycle of the job's first structure phase, which
+comes after its descriptor has been read and before its first AXI request.
+It is cleared, and the register reads zero, in the cycle in which CQ_HEAD
+advances past the job's record. A job that is discarded after a record write
+error (section 8) stays shown, with PHASE at RECORD, until it is discarded.
+The next coding job is dispatched only after that, so the register reads
+zero for at least one cycle between two jobs.
+
+The phase codes are listed in the table below, with the AXI requests that the
+job issues in each phase. A request of the shown job is issued only while
+PHASE holds a phase that lists it, and every response to the requests of a
+phase has arrived before PHASE changes. A phase without requests in the table
+issues none.
+
+====  ============  ==============================================  =====================
+Code  Name          Phase                                           AXI requests
+====  ============  ==============================================  =====================
+0x0   NONE          no coding job is shown                          none
+0x1   STRUCTURE     structure phase of an attempt                   erasure bitmap reads
+0x2   INVERSION     RS inversion, the end of an RS structure phase  none
+0x3   SCRATCH       scratch check, exactly one cycle                none
+0x4   DATA          data phase                                      segment, trailer and
+                                                                    scratch reads and
+                                                                    writes
+0x5   LOCATION      location of a wrong segment (section 10.3)      none
+0x6   MARK          structure phase after the last CRC failure,     erasure bitmap reads
+                    which marks the failed segments erased
+0x7   COMMIT        commit step (TRAILERS or CHECK)                 scratch reads, segment
+                                                                    writes
+0x8   BITMAP_CHECK  check pass of the unrecovered bitmap            none
+0x9   BITMAP        unrecovered bitmap written                      bitmap writes
+0xA   RECORD        every phase over, record not yet visible        the job's record
+====  ============  ==============================================  =====================
+
+Codes 0xB to 0xF are not used. Within one attempt PHASE only increases, and
+phases without work for the job are passed over. A new attempt starts at
+STRUCTURE with ATTEMPT one higher, from DATA after a CRC failure or from
+LOCATION after a located segment (section 10.4). MARK does not start an
+attempt and leaves ATTEMPT unchanged. Every job that is not discarded passes
+through BITMAP and then RECORD, and a job that has not failed runs
+BITMAP_CHECK before BITMAP. In RECORD, ATTEMPT equals the record's ``attempts`` minus
+one. An ENCODE reads no erasure bitmap, so its STRUCTURE phase issues no
+request. An ABORT of the shown job, or a lost profile slot, ends the phase in
+progress once its responses have arrived, and BITMAP follows.
 
 4 Rings
 =======

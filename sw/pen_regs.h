@@ -28,6 +28,7 @@
 #define PEN_CQ_HEAD             0x04Cu
 #define PEN_CQ_TAIL             0x050u
 #define PEN_SCRUB_INTERVAL      0x060u
+#define PEN_JOB_STATUS          0x070u
 #define PEN_STAT_JOBS           0x080u
 #define PEN_STAT_FAILED         0x084u
 #define PEN_STAT_RECOVERED      0x088u
@@ -111,6 +112,14 @@
 #define PEN_RING_INDEX_MASK             0x00000FFFu
 #define PEN_CQ_HEAD_PHASE               (1u << 16)
 #define PEN_SCRUB_INTERVAL_MASK         0x00FFFFFFu
+
+#define PEN_JOB_STATUS_SEQ_SHIFT        0
+#define PEN_JOB_STATUS_SEQ_MASK         0x0000FFFFu
+#define PEN_JOB_STATUS_PHASE_SHIFT      16
+#define PEN_JOB_STATUS_PHASE_MASK       0x000F0000u
+#define PEN_JOB_STATUS_ATTEMPT_SHIFT    20
+#define PEN_JOB_STATUS_ATTEMPT_MASK     0x00F00000u
+#define PEN_JOB_STATUS_VALID            (1u << 31)
 
 /* ============================================================================
  * Submission descriptor (64 bytes, little-endian)
@@ -235,6 +244,18 @@
 #define PEN_OUT_POOL_CONFLICT           0x09u
 #define PEN_OUT_NOT_FOUND               0x0Au
 #define PEN_OUT_ERRORS_DETECTED         0x0Bu
+
+#define PEN_PHASE_NONE                  0x0u
+#define PEN_PHASE_STRUCTURE             0x1u
+#define PEN_PHASE_INVERSION             0x2u
+#define PEN_PHASE_SCRATCH               0x3u
+#define PEN_PHASE_DATA                  0x4u
+#define PEN_PHASE_LOCATION              0x5u
+#define PEN_PHASE_MARK                  0x6u
+#define PEN_PHASE_COMMIT                0x7u
+#define PEN_PHASE_BITMAP_CHECK          0x8u
+#define PEN_PHASE_BITMAP                0x9u
+#define PEN_PHASE_RECORD                0xAu
 
 #define PEN_ECC_SRC_AXI                 0u
 #define PEN_ECC_SRC_CODEMEM             1u
