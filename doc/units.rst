@@ -156,7 +156,9 @@ counts the events of ``i_jq_evt``, ``i_bus_err_cnt`` and the SEC-DED inputs
 into the statistics. ``o_cfg.sq_reset`` and ``o_cfg.cq_reset`` pulse for one
 cycle when a ring base or size register is written. ``o_irq`` is a register. STAT_LOCATED
 adds ``i_jq_evt.located`` of every record, and STAT_OUT_ERRORS_DETECTED
-(0x0CC) counts the outcome 0x0B.
+(0x0CC) counts the outcome 0x0B. JOB_STATUS (0x070) is read straight from
+the ``job_*`` fields of ``i_jq_stat``, which ``pen_jobq`` drives from
+registers, so a read returns the state of its access cycle.
 
 5 Job queue (pen_jobq)
 ======================
@@ -298,6 +300,41 @@ Port               Dir   Type          Function
 o_gfinv_locate     out   logic         start of an RS location phase
 i_gfinv_loc        in    loc_res_t     its result, with ``i_gfinv_done``
 =================  ====  ============  ==========================================
+
+5.6 Running job status
+----------------------
+
+``o_stat`` carries the running coding job to JOB_STATUS in four fields:
+``job_valid``, ``job_seq``, ``job_phase`` (type ``job_phase_e``) and
+``job_attempt``. ``job_valid`` is ``coding_hold_r``, which is set by the
+dispatch that starts ``pen_jobq_exec`` and cleared by the record write of
+the job or by the discard after a halt. While it is set, ``job_seq`` and
+``job_attempt`` are ``o_job.seq`` and ``o_job.attempt``, and ``job_phase``
+is ``o_phase`` of ``pen_jobq_exec`` while it is busy and RECORD once it is
+idle. While it is clear, every field is zero. The states of
+``pen_jobq_exec`` map to the phase codes as listed below.
+
+===============  ============
+State            Phase
+===============  ============
+EX_IDLE          NONE
+EX_PEEL          STRUCTURE
+EX_GFINV         INVERSION
+EX_CHECK         SCRATCH
+EX_DATA          DATA
+EX_LOCATE        LOCATION
+EX_MARK          MARK
+EX_COMMIT        COMMIT
+EX_BITMAP_CHECK  BITMAP_CHECK
+EX_BITMAP        BITMAP
+===============  ============
+
+The codes are ordered so that every transition of ``pen_jobq_exec`` within
+an attempt raises the phase, and only the transitions from EX_DATA and
+EX_LOCATE back to EX_PEEL, which raise ``o_job.attempt``, lower it.
+``pen_top`` asserts that the erasure bitmap port is used only in STRUCTURE
+and MARK, the data read port only in DATA and COMMIT and the data write port
+only in DATA, COMMIT and BITMAP, requests and responses alike.
 
 6 AXI master (pen_axi)
 ======================

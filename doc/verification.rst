@@ -290,6 +290,25 @@ flip1_*, flip2_*                single and double flip of one chosen word of eac
                                 predicted, STAT_ECC_CE and its interrupt, double
                                 ECC_ERROR with STAT_ECC_UE, slot invalid only for
                                 profile RAMs
+status_phases                   JOB_STATUS polled continuously, alternating with
+                                CQ_HEAD, through a DECODE, an ENCODE, a CRC retry
+                                that commits, a CRC_ERROR with its marking phase, a
+                                load, a bad descriptor and an invalid slot (never
+                                shown), SCRATCH_TOO_SMALL, an RS DECODE and a CHECK
+                                DECODE that locates a segment: zero with VALID
+                                clear, only running coding jobs shown, phases
+                                allowed for the job, rising within an attempt, one
+                                attempt at a time through STRUCTURE, attempts as
+                                the model predicts, RECORD last with the record's
+                                attempts, VALID set before and clear after CQ_HEAD
+                                passes the record, and every erasure bitmap, segment,
+                                scratch and bitmap request between two polls in a
+                                phase that the interface specification allows
+status_abort_reset              an ABORT of a job shown in DATA: BITMAP then RECORD
+                                in the same attempt, no BITMAP_CHECK or COMMIT. A
+                                reset with the next job in DATA: zero in the first
+                                cycle after reset, and the next job shown as
+                                sequence number 1 from attempt 0
 stats_sequence                  every statistics counter against the testbench tally
                                 after loads, DECODEs with and without RESTORE_PARITY,
                                 a PARTIAL, an ENCODE, a CRC retry and a CRC_ERROR, a

@@ -133,6 +133,7 @@ module pen_jobq
   logic                                      exec_done;
   outcome_e                                  exec_outcome;
   cres_t                                     exec_res;
+  job_phase_e                                exec_phase;
 
   logic                                      rec_valid;
   cpl_rec_t                                  rec;
@@ -342,6 +343,7 @@ module pen_jobq
     .o_outcome      (exec_outcome),
     .o_res          (exec_res),
     .o_job          (o_job),
+    .o_phase        (exec_phase),
     .o_peel_start   (o_peel_start),
     .o_peel_locate  (o_peel_locate),
     .i_peel_done    (i_peel_done),
@@ -565,6 +567,14 @@ module pen_jobq
     o_stat.idle       = idle;
     o_stat.ring_error = halted_r;
     o_stat.contexts   = 4'(used);
+
+    // The coding job stays shown until its record is written or discarded
+    if (coding_hold_r) begin
+      o_stat.job_valid   = 1'b1;
+      o_stat.job_seq     = o_job.seq;
+      o_stat.job_phase   = exec_busy ? exec_phase : JP_RECORD;
+      o_stat.job_attempt = o_job.attempt;
+    end
   end
 
   // Only jobs posted before the running load reserve their slot's ranges
@@ -741,6 +751,76 @@ module pen_jobq
 
   a_cycles_carry_after_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cycles_carry_r |-> cycles_low_r == '0);
+
+  // Running job status
+  logic past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    past_valid_r <= i_rst_n;
+  end
+
+  a_job_status_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_stat.job_valid |-> (o_stat.job_seq == '0) && (o_stat.job_phase == JP_NONE) &&
+      (o_stat.job_attempt == '0));
+
+  a_job_status_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_stat.job_valid |-> (o_stat.job_seq[CTX_W-1:0] == coding_ctx_r) &&
+      ((ctx_state_r[coding_ctx_r] == CTX_RUN) || (ctx_state_r[coding_ctx_r] == CTX_DONE)));
+
+  a_job_status_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_stat.job_valid && (o_stat.job_phase == JP_RECORD) |->
+      ((ctx_state_r[coding_ctx_r] == CTX_DONE) || exec_done) && !exec_busy);
+
+  a_job_status_phase_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_stat.job_valid |-> (o_stat.job_phase != JP_NONE) && (o_stat.job_phase <= JP_RECORD));
+
+  a_job_status_starts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    past_valid_r && o_stat.job_valid && !$past(o_stat.job_valid) |->
+      (o_stat.job_phase == JP_STRUCTURE) && (o_stat.job_attempt == '0));
+
+  // The job leaves with its record or a discard, never from RECORD to another phase
+  a_job_status_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    past_valid_r && !o_stat.job_valid && $past(o_stat.job_valid) |->
+      $past(rec_done) || $past(discard));
+
+  a_job_status_ends_in_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    past_valid_r && !o_stat.job_valid && $past(o_stat.job_valid) |->
+      $past(o_stat.job_phase) == JP_RECORD);
+
+  a_job_status_seq_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    past_valid_r && o_stat.job_valid && $past(o_stat.job_valid) |->
+      o_stat.job_seq == $past(o_stat.job_seq));
+
+  // Within an attempt the phase only increases
+  a_job_status_phase_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    past_valid_r && o_stat.job_valid && $past(o_stat.job_valid) &&
+      (o_stat.job_attempt == $past(o_stat.job_attempt)) |->
+      o_stat.job_phase >= $past(o_stat.job_phase));
+
+  a_job_status_next_attempt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    past_valid_r && o_stat.job_valid && $past(o_stat.job_valid) &&
+      (o_stat.job_attempt != $past(o_stat.job_attempt)) |->
+      (o_stat.job_attempt == $past(o_stat.job_attempt) + 1'b1) &&
+      (o_stat.job_phase == JP_STRUCTURE) &&
+      (($past(o_stat.job_phase) == JP_DATA) || ($past(o_stat.job_phase) == JP_LOCATION)));
+
+  a_job_status_record_attempts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_stat.job_valid && (o_stat.job_phase == JP_RECORD) |->
+      exec_res.attempts == 8'(o_stat.job_attempt) + 8'd1);
+
+  a_job_status_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stat.job_valid |-> busy);
 
   a_check_decode_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

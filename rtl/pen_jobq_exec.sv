@@ -22,6 +22,7 @@ module pen_jobq_exec
     output outcome_e               o_outcome,
     output cres_t                  o_res,
     output job_t                   o_job,
+    output job_phase_e             o_phase,
     output logic                   o_peel_start,
     output logic                   o_peel_locate,
     input  logic                   i_peel_done,
@@ -506,6 +507,22 @@ module pen_jobq_exec
   assign o_abort = stop_r && ((state_r == EX_PEEL) || (state_r == EX_MARK) ||
       (state_r == EX_GFINV) || (state_r == EX_DATA) || (state_r == EX_COMMIT) ||
       (state_r == EX_LOCATE));
+
+  // Phase code of the state
+  always_comb begin
+    unique case (state_r)
+      EX_PEEL:         o_phase = JP_STRUCTURE;
+      EX_GFINV:        o_phase = JP_INVERSION;
+      EX_CHECK:        o_phase = JP_SCRATCH;
+      EX_DATA:         o_phase = JP_DATA;
+      EX_LOCATE:       o_phase = JP_LOCATION;
+      EX_MARK:         o_phase = JP_MARK;
+      EX_COMMIT:       o_phase = JP_COMMIT;
+      EX_BITMAP_CHECK: o_phase = JP_BITMAP_CHECK;
+      EX_BITMAP:       o_phase = JP_BITMAP;
+      default:         o_phase = JP_NONE;
+    endcase
+  end
 
   assign o_busy = (state_r != EX_IDLE);
   assign o_done = done_r;

@@ -137,6 +137,21 @@ package pen_pkg;
     logic              cq_reset;   // pulse: CQ base or size written
   } cfg_t;
 
+  // Phase of the running coding job, as JOB_STATUS.PHASE shows it
+  typedef enum logic [3:0] {
+    JP_NONE         = 4'h0,
+    JP_STRUCTURE    = 4'h1,
+    JP_INVERSION    = 4'h2,
+    JP_SCRATCH      = 4'h3,
+    JP_DATA         = 4'h4,
+    JP_LOCATION     = 4'h5,
+    JP_MARK         = 4'h6,
+    JP_COMMIT       = 4'h7,
+    JP_BITMAP_CHECK = 4'h8,
+    JP_BITMAP       = 4'h9,
+    JP_RECORD       = 4'hA
+  } job_phase_e;
+
   typedef struct packed {
     logic [RING_W-1:0] sq_head;
     logic [RING_W-1:0] cq_head;
@@ -145,6 +160,10 @@ package pen_pkg;
     logic              idle;
     logic              ring_error;
     logic [3:0]        contexts;
+    logic              job_valid;
+    logic [SEQ_W-1:0]  job_seq;
+    job_phase_e        job_phase;
+    logic [3:0]        job_attempt;
   } jq_stat_t;
 
   // One pulse a completion record, after its B response

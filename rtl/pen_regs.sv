@@ -50,6 +50,7 @@ module pen_regs
   localparam logic [11:0] A_CQ_HEAD        = 12'h04C;
   localparam logic [11:0] A_CQ_TAIL        = 12'h050;
   localparam logic [11:0] A_SCRUB_INTERVAL = 12'h060;
+  localparam logic [11:0] A_JOB_STATUS     = 12'h070;
   localparam logic [11:0] A_STAT_BASE      = 12'h080;
   localparam logic [11:0] A_STAT_OUTCOME   = 12'h0A0;
   localparam logic [11:0] A_STAT_JOB_BASE  = 12'h0E0;
@@ -190,6 +191,7 @@ module pen_regs
   logic [           31:0]             read_data;
   logic [           31:0]             status_word;
   logic [           31:0]             cq_head_word;
+  logic [           31:0]             job_status_word;
   logic [      STATS-1:0]             stat_hit;
   logic [      STATS-1:0]             stat_sel_r;
   logic [      STATS-1:0]             stat_clear;
@@ -236,6 +238,10 @@ module pen_regs
 
   assign cq_head_word = {15'd0, i_jq_stat.cq_phase, 4'd0, i_jq_stat.cq_head};
 
+  assign job_status_word = {
+    i_jq_stat.job_valid, 7'd0, i_jq_stat.job_attempt, i_jq_stat.job_phase, i_jq_stat.job_seq
+  };
+
   always_comb begin
     mapped    = 1'b1;
     read_only = 1'b0;
@@ -273,6 +279,10 @@ module pen_regs
       end
       A_CQ_TAIL:        current = {20'd0, cq_tail_r};
       A_SCRUB_INTERVAL: current = 32'(scrub_r);
+      A_JOB_STATUS: begin
+        current   = job_status_word;
+        read_only = 1'b1;
+      end
       default: begin
         mapped  = stat_reg;
         current = stat_word;

@@ -757,4 +757,21 @@ module pen_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     chk_fail_valid |-> job.flags.check);
 
+  // Memory traffic of the coding job within the phases that JOB_STATUS shows
+  a_erasure_reads_in_structure :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_req_valid[RDP_ERAS] || rd_rsp_valid[RDP_ERAS] |->
+      (jq_stat.job_phase == JP_STRUCTURE) || (jq_stat.job_phase == JP_MARK));
+
+  a_data_reads_in_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_req_valid[RDP_DATA] || rd_rsp_valid[RDP_DATA] |->
+      (jq_stat.job_phase == JP_DATA) || (jq_stat.job_phase == JP_COMMIT));
+
+  a_data_writes_in_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_req_valid[WRP_DATA] || wr_beat_valid[WRP_DATA] || wr_rsp_valid[WRP_DATA] |->
+      (jq_stat.job_phase == JP_DATA) || (jq_stat.job_phase == JP_COMMIT) ||
+      (jq_stat.job_phase == JP_BITMAP));
+
 endmodule

@@ -40,6 +40,7 @@ enum Reg : uint32_t {
   R_CQ_HEAD        = 0x04C,
   R_CQ_TAIL        = 0x050,
   R_SCRUB_INTERVAL = 0x060,
+  R_JOB_STATUS     = 0x070,
   R_STAT_JOBS      = 0x080,
   R_STAT_FAILED    = 0x084,
   R_STAT_RECOVERED = 0x088,
