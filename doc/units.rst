@@ -1579,6 +1579,14 @@ the word back as stale (epoch 0, next stripe 0) in the cycle it would have
 written a claim. The flip therefore fails only the attempt whose claim met it,
 and the next claim of the segment, in any later attempt, finds a clean word.
 
+A corrected stripe-state word is written back in that same cycle by every
+read that corrects it, so a single flip is counted once. A read that claims
+its stripe writes the new claim as usual. Any other read writes the word as
+it was read when it is current, and as stale when it is not. A stale word is
+not written back with its old epoch, because the sweep may have cleared it
+since the read, and that clear must stand. A current word needs no such care,
+because the sweep is stopped while the attempt has written a claim.
+
 A flip in a stale stripe-state word, one that the current attempt has not
 written, has one of two outcomes. If a claim of the segment reads the word
 first, that attempt ends with ``ecc_error`` and one uncorrectable word is

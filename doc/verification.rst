@@ -1478,7 +1478,9 @@ Target                  Content
                         attempt, claims across two epoch wraps at 64
                         segments, reset with claims in flight, single and
                         double bit flips in the CRC value, a double bit flip
-                        in a stale stripe-state word, CRC across one-beat
+                        in a stale stripe-state word, a single bit flip in a
+                        stripe-state word counted once over five later reads
+                        that do not claim the stripe, CRC across one-beat
                         last stripes in RS order, a CRC failure on the
                         last read with the check trailing the read data, and
                         an abort that meets a beat waiting in the CRC head

@@ -81,6 +81,8 @@ module pen_xeng_claim
   logic                first;
   logic                claim_write;
   logic                repair_write;
+  logic                rewrite;
+  logic [ EPOCH_W-1:0] stored_epoch;
 
   // Until the first sweep after reset has passed a word, the word is unknown
   assign o_lookup_ready = !pending_r && (!first_pass_r || i_lookup_seg < IDX_W'(sweep_addr_r));
@@ -93,6 +95,13 @@ module pen_xeng_claim
   // An uncorrectable word is written back as stale, so that it fails only the
   // attempt whose claim met it and not every later one until the sweep passes
   assign repair_write = ram_rvalid && ram_ue;
+
+  // A corrected word that the read does not claim is written back, or each
+  // later read would count the flip again. A stale word goes back as epoch
+  // 0, as the sweep writes it, because the sweep may have passed the word
+  // since the read and must not have its clear undone.
+  assign rewrite = ram_rvalid && ram_ce && !first;
+  assign stored_epoch = ram_rdata.epoch == epoch_r ? epoch_r : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -123,7 +132,7 @@ module pen_xeng_claim
   logic written_r;
   logic sweep_write;
 
-  assign sweep_write = !lookup_issue && !claim_write && !repair_write &&
+  assign sweep_write = !lookup_issue && !claim_write && !repair_write && !rewrite &&
       (first_pass_r || !written_r || i_phase_end);
 
   always_ff @(posedge i_clk) begin
@@ -169,6 +178,11 @@ module pen_xeng_claim
       ram_req  = 1'b1;
       ram_we   = 1'b1;
       ram_addr = look_seg_r;
+    end else if (rewrite) begin
+      ram_req   = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = look_seg_r;
+      ram_wdata = '{epoch: stored_epoch, next_stripe: stored_next};
     end else if (sweep_write) begin
       ram_req = 1'b1;
       ram_we  = 1'b1;
@@ -187,10 +201,22 @@ module pen_xeng_claim
 
   a_no_lookup_at_claim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(lookup_issue && (claim_write || repair_write)));
+    !(lookup_issue && (claim_write || repair_write || rewrite)));
 
   a_claim_or_repair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(claim_write && repair_write));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {claim_write, repair_write, rewrite}
+  ));
+
+  // every corrected or uncorrectable word read is written again at once
+  a_flip_written_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ram_rvalid && (ram_ce || ram_ue) |-> ram_req && ram_we && (ram_addr == look_seg_r));
+
+  // a current word is written back only while the sweep is stopped
+  a_rewrite_current_swept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rewrite && (stored_epoch != '0) |-> written_r || first_pass_r);
 
   a_rvalid_for_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_rvalid |-> pending_r);
@@ -204,6 +230,6 @@ module pen_xeng_claim
 
   a_first_pass_below :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (claim_write || repair_write) && first_pass_r |-> look_seg_r < sweep_addr_r);
+    (claim_write || repair_write || rewrite) && first_pass_r |-> look_seg_r < sweep_addr_r);
 
 endmodule

@@ -1831,6 +1831,43 @@ Result test_flip_stripe_state(Harness& h, int bits) {
   return {std::string(bits == 1 ? "single" : "double") + " bit flip in the stripe state", ok, detail};
 }
 
+// One flipped bit in the stripe-state word of segment 0 after its claim of
+// stripe 0, then REREADS more reads of that stripe, none of which claims it,
+// before the stripes that follow. The first read corrects the word and
+// writes it back, so the flip is counted once whatever number of reads
+// follows.
+Result test_flip_stripe_state_once(Harness& h) {
+  constexpr int REREADS = 5;
+  h.begin(40);
+  write_segments(h.mem, 2, PAYLOAD, -1);
+  h.top->i_trailers = 1;
+  std::vector<Op> prog;
+  prog.push_back(crc_fetch(0, 0, one_lane(0, true)));
+  prog.push_back(crc_fetch(1, 0, one_lane(1, true)));
+  for (int i = 0; i < REREADS; i++) prog.push_back(crc_fetch(0, 0, one_lane(0, false)));
+  for (int stripe = 1; stripe < STRIPES; stripe++)
+    for (int s = 0; s < 2; s++) prog.push_back(crc_fetch(s, stripe, one_lane(s, true)));
+  prog.push_back(make_end());
+  for (int i = 0; i < 2; i++) h.ops.push_back(prog[size_t(i)]);
+  for (int i = 0; i < 600; i++) h.step();
+  int state = find_ram("u_claim.u_stripe_ram");
+  pen_ram_flip(state, 0, 1);
+  for (size_t i = 2; i < prog.size(); i++) h.ops.push_back(prog[i]);
+  std::string detail;
+  bool ok = h.wait_done() && finish(h, detail);
+  if (ok && (h.res_crc_failures != 0 || h.res_ecc_error || h.ecc_ue != 0)) {
+    ok = false;
+    detail = "a corrected stripe-state word changed the result";
+  }
+  if (ok && h.ecc_ce != 1) {
+    ok = false;
+    detail = "one flip counted " + std::to_string(h.ecc_ce) + " times over " + std::to_string(REREADS + 1) +
+             " reads of the word";
+  }
+  return {"single bit flip in the stripe state counted once over " + std::to_string(REREADS) + " rereads", ok,
+          detail};
+}
+
 // Two flipped bits in the CRC-value word of segment 0 fail the phase
 Result test_flip_crc_value_double(Harness& h) {
   h.begin(38);
@@ -3620,6 +3657,7 @@ int main(int argc, char** argv) {
   add(test_reset_claims(h));
   add(test_flip_stripe_state(h, 1));
   add(test_flip_stripe_state(h, 2));
+  add(test_flip_stripe_state_once(h));
   add(test_flip_crc_value_double(h));
   add(test_short_last_stripes(h));
   uint64_t last_compare_lag = 0;
