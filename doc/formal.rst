@@ -142,6 +142,16 @@ queue checker (commit ``ed647b3``, with the RTL unchanged), the seven job
 queue tasks were run again by their result targets and passed in 8 to 57
 seconds. The other tasks were not run again on that commit.
 
+The loader sample checker ``pen_jobq_load_sva`` was then added to the job
+queue harness, together with the JOB_STATUS fields of ``pen_jobq``. The
+seven job queue tasks were run again by their result targets
+(``build/formal/jobq.<task>.result``, three at a time) and passed in 3 to 19
+seconds, ``jobq.c8`` being the longest. The other tasks were not run again.
+As a control, a copy of the harness that assumes only that the loader is
+neither ready nor done in its check state, without the accepted request,
+fails ``jobq.c2`` at the induction step on ``e_load_check_in_load`` and
+``p_load_check_wait``.
+
 The rule of CHECK decoding that an attempt whose residual check failed is
 followed by no commit, no write to a block slot and no COMPLETE or PARTIAL
 record is proved by the tasks below. Each property is a concurrent assertion
@@ -272,6 +282,13 @@ pen_jobq_sva          window: contexts, pointers and free contexts match the
                       ``e_check_outcome``, ``p_check_record``). A job that ends
                       in the halt after a record write error is excepted,
                       because it gets no record
+pen_jobq_load_sva     the loader samples the slot busy vector (its check
+                      state) only after its request was accepted and before
+                      its done (``e_load_check_in_load``), and in those cycles
+                      ``pen_jobq`` waits for the load (``p_load_check_wait``),
+                      so ``p_load_earlier_coding`` holds whenever the vector
+                      is sampled. Helper: the open request is the load wait
+                      state of ``pen_jobq`` (``h_load_open``)
 pen_sched_sva         block slots of a CHECK job: every STORE of any phase lies
                       inside the scratch area, from ``scratch_base`` to
                       ``scratch_base + scratch_slots * stride``, start and end
@@ -416,6 +433,11 @@ pen_axi_wr_sva        top level, ``test-axi``
 pen_xeng_fence_sva    top level, ``test-xeng``. The simulation follows each
                       write in turn, the proof any one write
 pen_jobq_sva          top level
+pen_jobq_load_sva     top level, bound into ``pen_top``, where it reads the
+                      check state of the loader and the load state of
+                      ``pen_jobq`` by hierarchical names. The job queue
+                      harness instantiates it itself, with the check state a
+                      free input
 pen_sched_sva         top level
 ====================  =======================================================
 
@@ -467,7 +489,9 @@ The following are not proved, or are proved only in part.
 * ``pen_xeng_fence`` is proved in full at DEPTH 2 only, and bounded at 12
   cycles at DEPTH 4.
 * The fetch and record units of ``pen_jobq`` are proved only through their
-  contracts, which the simulations check. The coding job unit is proved on
+  contracts, which the simulations check. So is the loader's rule
+  ``e_load_check_in_load``, and that the check state is the only state in
+  which the loader reads the slot busy vector is read from the RTL. The coding job unit is proved on
   the unit itself with 2 contexts only (``jobq.c2_exec`` and
   ``jobq.c2_exec_halt``), for CHECK jobs on binary and RS profiles. No property states that every job is
   eventually recorded, which is a liveness property.

@@ -1835,10 +1835,15 @@ before it is taken. Row 63 clears the flag only of head tokens, which
 each partition is proved with ``abc pdr``, because k-induction cannot bound
 how long a differing entry is held.
 
-Row 65 holds only while a load is checked, so   the proof wraps ``pen_jobq``
+Row 65 holds only while a load is checked, so the proof wraps ``pen_jobq``
 in ``pen_jobq_load_env`` (``dv/mutants/equiv``), which passes the slot busy
-vector only then. That the loader reads the vector only in its check state
-is argued from ``pen_codemem_load`` and not proved. The invariant the proof
-relies on, that every job posted before a running load is a DECODE or
-ENCODE, is ``p_load_earlier_coding`` of the job queue checker, proved in
-the job queue tasks of ``make formal``.
+vector only then. The invariant the proof relies on, that every job posted
+before a running load is a DECODE or ENCODE, is ``p_load_earlier_coding`` of
+the job queue checker, proved in the job queue tasks of ``make formal``.
+That the loader samples the vector only while ``pen_jobq`` waits for the
+load is ``p_load_check_wait`` of ``pen_jobq_load_sva``, proved in the same
+tasks under the loader's rule ``e_load_check_in_load`` (its check state lies
+between the accepted request and its done). The rule is checked on the real
+loader in every top-level test. That the check state is the only state in
+which the loader reads the vector is read from ``pen_codemem_load``, where
+the vector enters one expression (``overlap``), used only in that state.

@@ -47,5 +47,6 @@ src/pen_jobq_exec.sv
 src/pen_jobq.sv
 src/pen_jobq_sva.sv
 src/pen_jobq_bind.sv
+src/pen_jobq_load_sva.sv
 src/pen_jobq_fv.sv
 src/pen_jobq_fv.f

@@ -6,4 +6,5 @@ pen_jobq_exec.sv
 pen_jobq.sv
 pen_jobq_sva.sv
 pen_jobq_bind.sv
+pen_jobq_load_sva.sv
 pen_jobq_fv.sv

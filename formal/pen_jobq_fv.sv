@@ -36,7 +36,8 @@ module pen_jobq_fv
     input gfinv_res_t                i_gfinv_res,
     input loc_res_t                  i_gfinv_loc,
     input logic                      i_sched_done,
-    input sched_res_t                i_sched_res
+    input sched_res_t                i_sched_res,
+    input logic                      i_load_check
 );
 
   // The initial value marks the first cycle of the proof, which starts in reset
@@ -103,6 +104,17 @@ module pen_jobq_fv
       .i_sched_res    (i_sched_res)
   );
 
+  // The loader's check state, cut free like the loader itself
+  pen_jobq_load_sva u_jobq_load_sva (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_load_valid(u_dut.o_load_valid),
+      .i_load_ready(i_load_ready),
+      .i_load_done (i_load_done),
+      .i_load_check(i_load_check),
+      .i_ld_state  (u_dut.ld_state_r)
+  );
+
   // ==========================================================================
   // Environment: the checker's neighbour rules
   // ==========================================================================
@@ -162,6 +174,9 @@ module pen_jobq_fv
       end
       if (i_load_done && u_dut.o_load_abort) begin
         assume (i_load_outcome == OUT_ABORTED);
+      end
+      if (i_load_check) begin
+        assume (u_jobq_load_sva.open_r && !i_load_done && !i_load_ready);
       end
       if (u_dut.rec_done) begin
         assume (u_dut.rec_valid);

@@ -11,5 +11,7 @@ pen_xeng_fence_sva.sv
 pen_xeng_fence_bind.sv
 pen_jobq_sva.sv
 pen_jobq_bind.sv
+pen_jobq_load_sva.sv
+pen_jobq_load_bind.sv
 pen_sched_sva.sv
 pen_sched_bind.sv

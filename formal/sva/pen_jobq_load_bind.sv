@@ -1,0 +1,13 @@
+// ============================================================================
+// pen_jobq_load_bind.sv : binds the loader sample checker into pen_top
+// ============================================================================
+
+bind pen_top pen_jobq_load_sva u_jobq_load_sva (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_load_valid(load_valid),
+    .i_load_ready(load_ready),
+    .i_load_done (load_done),
+    .i_load_check(u_codemem.u_load.state_r == u_codemem.u_load.ST_CHECK),
+    .i_ld_state  (u_jobq.ld_state_r)
+);
