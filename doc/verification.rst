@@ -424,6 +424,12 @@ xeng_trailer_once               peeling DECODE with trailers of a (128, 64) IRA 
                                 whose received segments are read by many checks:
                                 every trailer beat read once, and the last stripe
                                 of every read segment read with its trailer
+xeng_claim_flip_once            peeling DECODE with trailers of a (128, 64) IRA code,
+                                one bit of the stripe-state word of the segment
+                                whose stripe 0 a pilot run read most often flipped
+                                at its first stripe 0 read, with two or more reads
+                                of that stripe after it: counted once in
+                                STAT_CE_XENG and STAT_ECC_CE, the block recovered
 xeng_trailer_retry              one corrupted trailer and retry limit 2: two
                                 attempts, no trailer beat read more than twice
 xeng_first_after_reset          the first trailer DECODE after reset takes no more

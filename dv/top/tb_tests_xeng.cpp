@@ -5,9 +5,11 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstdlib>
+#include <memory>
 #include <string>
 #include <vector>
 
+#include "tb_ctl.h"
 #include "tb_tests.h"
 
 namespace tb {
@@ -210,6 +212,84 @@ TB_TEST(xeng_short_last_stripe) {
     expect_outcome(decode(host, 1, binary), pen::OUT_COMPLETE);
   }
   host.wait_all();
+}
+
+// ============================================================================
+// Stripe-state word flipped between reads of one stripe
+// ============================================================================
+
+// A pilot DECODE finds the received segment whose stripe 0 is read most
+// often. The same erasures are decoded again on a fresh block, and one bit
+// of that segment's stripe-state word is flipped once its first stripe 0
+// read is issued, which is after the claim of stripe 0 wrote the word. The
+// later reads of stripe 0 do not claim it. The flip is counted once in
+// STAT_CE_XENG and STAT_ECC_CE, however many reads follow.
+TB_TEST(xeng_claim_flip_once) {
+  (void)args;
+  Checker& c = checker();
+  bring_up(host);
+  Blocks blocks;
+  static pen::Code code = make_code(SHAPE_IRA, 128, 64, 213);
+  host.load_profile(0, code, 0, 0);
+  host.wait_all();
+  std::vector<uint8_t> erased = peelable_erasures(code, 24, env.rng);
+
+  auto stripe_reads = [&env](const Block& block, uint32_t v, uint64_t after) {
+    pen::Range stripe{block.segment(v), std::min<uint64_t>(block.T, pen::STRIPE_BYTES)};
+    uint32_t count = 0;
+    for (const ReadLog& read : env.axi.reads)
+      count += read.cycle > after && stripe.overlaps({read.addr, read.beats * 16ull});
+    return count;
+  };
+
+  Block& pilot = blocks.add(host, code, 1024, 1040, true, erased);
+  uint64_t start = env.cycle;
+  expect_outcome(decode(host, 0, pilot), pen::OUT_COMPLETE);
+  host.wait_all();
+  uint32_t victim = 0, most = 0;
+  for (uint32_t v = 0; v < code.n; v++) {
+    if (erased[v]) continue;
+    uint32_t count = stripe_reads(pilot, v, start);
+    if (count > most) {
+      most = count;
+      victim = v;
+    }
+  }
+  if (most < 3) throw TestAbort("test setup: no segment has its stripe 0 read three times");
+
+  env.apb_write(R_STAT_ECC_CE, 0);
+  env.apb_write(stat_ecc_ce(3), 0);
+  Flipper flipper(env);
+  WordFlip& flip = flipper.add(find_ram({"xeng", "u_claim"}), static_cast<int>(victim), 1, env.rng);
+  Block& block = blocks.add(host, code, 1024, 1040, true, erased);
+  auto cursor = std::make_shared<ReadCursor>(env);
+  pen::Range stripe{block.segment(victim), pen::STRIPE_BYTES};
+  flip.start = [cursor, stripe] { return cursor->seen(stripe); };
+  std::vector<uint8_t> before = block_image(env, block);
+  Job& job = decode(host, 0, block);
+  expect_outcome(job, pen::OUT_COMPLETE);
+  host.wait_all();
+  env.run(16);
+
+  uint64_t flipped = 0;
+  for (const ReadLog& read : env.axi.reads)
+    if (read.cycle >= job.post_cycle && stripe.overlaps({read.addr, read.beats * 16ull})) {
+      flipped = read.cycle;
+      break;
+    }
+  uint32_t later = stripe_reads(block, victim, flipped);
+  c.check(flip.applied == 1, "test setup: the flip was applied " + std::to_string(flip.applied) + " times");
+  c.check(later >= 2, "test setup: stripe 0 of segment " + std::to_string(victim) + " read " + std::to_string(later) +
+                          " times after the flip");
+  uint32_t source = env.apb_read(stat_ecc_ce(3));
+  uint32_t total = env.apb_read(R_STAT_ECC_CE);
+  c.note("segment " + std::to_string(victim) + ": stripe 0 read " + std::to_string(most) + " times in the pilot, " +
+         std::to_string(later) + " after the flip; STAT_CE_XENG " + std::to_string(source) + ", STAT_ECC_CE " +
+         std::to_string(total));
+  c.check(source == 1, "one flipped stripe-state bit counted " + std::to_string(source) + " times in STAT_CE_XENG");
+  c.check(total == 1, "STAT_ECC_CE is " + std::to_string(total) + " after one flipped bit");
+  c.check(env.apb_read(R_STAT_ECC_UE) == 0, "STAT_ECC_UE counted a single-bit flip");
+  check_recovered_set(env, job, block, before);
 }
 
 }  // namespace tb
