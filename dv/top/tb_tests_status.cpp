@@ -231,19 +231,20 @@ void check_polls(Host& host, const Polls& polls, const RequestLog& log, uint16_t
 
     // phase order within an attempt, attempts one at a time
     uint32_t most_attempt = 0;
+    uint32_t wrong = 0;
     for (size_t i = 0; i < samples.size(); i++) {
       const Sample& now = samples[i];
       most_attempt = std::max(most_attempt, now.attempt());
-      if (!phase_allowed(job, now.phase()))
+      if (!phase_allowed(job, now.phase()) && wrong++ < 4)
         c.fail(who + " shows phase " + phase_name(now.phase()) + " at cycle " + std::to_string(now.cycle));
       if (i == 0) continue;
       const Sample& before = samples[i - 1];
       if (now.attempt() == before.attempt()) {
-        if (now.phase() < before.phase())
+        if (now.phase() < before.phase() && wrong++ < 4)
           c.fail(who + " went from " + phase_name(before.phase()) + " back to " + phase_name(now.phase()) +
                  " in attempt " + std::to_string(now.attempt()) + " at cycle " + std::to_string(now.cycle));
-      } else if (now.attempt() != before.attempt() + 1 || before.phase() > P_LOCATION ||
-                 now.phase() > P_LOCATION) {
+      } else if ((now.attempt() != before.attempt() + 1 || before.phase() > P_LOCATION ||
+                  now.phase() > P_LOCATION) && wrong++ < 4) {
         c.fail(who + " went from attempt " + std::to_string(before.attempt()) + " in " +
                phase_name(before.phase()) + " to attempt " + std::to_string(now.attempt()) + " in " +
                phase_name(now.phase()) + " at cycle " + std::to_string(now.cycle));
