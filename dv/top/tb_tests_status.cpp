@@ -196,9 +196,10 @@ struct Seen {
   std::map<uint32_t, uint32_t> phases;   // phase, samples
 };
 
-// first_seq is the sequence number of the first record in the ring
+// first_seq is the sequence number of the first record in the ring. Every
+// shown job must show the phases of every_job, and the chosen jobs theirs.
 void check_polls(Host& host, const Polls& polls, const RequestLog& log, uint16_t first_seq,
-                 const std::vector<uint32_t>& required_phases_of_all, const std::map<uint16_t, std::vector<uint32_t>>& required) {
+                 const std::vector<uint32_t>& every_job, const std::map<uint16_t, std::vector<uint32_t>>& chosen) {
   Checker& c = checker();
   std::map<uint16_t, Job*> by_seq;
   for (Job& job : host.jobs) by_seq[job.seq] = &job;
@@ -262,10 +263,10 @@ void check_polls(Host& host, const Polls& polls, const RequestLog& log, uint16_t
                 std::to_string(job.expect.attempts));
 
     // phases every job of the run shows, and those the test chose the job for
-    std::vector<uint32_t> want = required_phases_of_all;
+    std::vector<uint32_t> want = every_job;
     if (!job.pred.data_reads.empty()) want.push_back(P_DATA);
-    auto chosen = required.find(job.seq);
-    if (chosen != required.end()) want.insert(want.end(), chosen->second.begin(), chosen->second.end());
+    auto extra = chosen.find(job.seq);
+    if (extra != chosen.end()) want.insert(want.end(), extra->second.begin(), extra->second.end());
     for (uint32_t phase : want)
       c.check(it->second.phases.count(phase) != 0, who + " never showed phase " + phase_name(phase));
 
