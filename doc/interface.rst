@@ -14,8 +14,8 @@ Software writes 64-byte job descriptors into a submission ring and advances
 the submission tail register. The engine fetches descriptors in ring order,
 runs each job and writes one 32-byte completion record per job into a
 completion ring, in posting order. A job either loads a code profile into one
-of four profile slots, decodes a block, encodes a block, or aborts an earlier
-job.
+of four profile slots, decodes a block, encodes a block, resumes the decoding
+of a block from a state image (section 11), or aborts an earlier job.
 
 A block of n segments sits at ``block_base + i * stride`` for segment i.
 Segments 0 to k − 1 are source segments and k to n − 1 are parity segments.
@@ -178,11 +178,13 @@ Offset   Name             Access  Reset         Content
 0x098    STAT_ECC_CE      WC      0x00000000    corrected SRAM words
 0x09C    STAT_ECC_UE      WC      0x00000000    uncorrectable SRAM words
 0x0A0    STAT_OUT_*       WC      0x00000000    records with outcome code c, at
-                                                0x0A0 + 4 * c for c = 0x00 to 0x0B
+                                                0x0A0 + 4 * c for c = 0x00 to 0x0C
 0x0E0    STAT_RECOV_SRC   WC      0x00000000    recovered source segments
 0x0E4    STAT_RESTORED    WC      0x00000000    restored parity segments
 0x0E8    STAT_RETRIES     WC      0x00000000    decoding attempts after the first
 0x0EC    STAT_LOCATED     WC      0x00000000    segments located by CHECK decoding
+0x0F0    STAT_RESUME      WC      0x00000000    records of RESUME jobs
+0x0F4    STAT_KEPT        WC      0x00000000    records with KEPT set
 0x100    STAT_CE_*        WC      0x00000000    corrected words of SEC-DED source
                                                 s, at 0x100 + 8 * s
 0x104    STAT_UE_*        WC      0x00000000    uncorrectable words of SEC-DED
@@ -224,14 +226,15 @@ cycle as a software clear stays set.
 The statistics counters saturate at 0xFFFFFFFF. Any write to a WC register
 clears the whole register whatever its strobes, and an event in the same
 cycle as the write is still counted. Addresses between the counters
-(0x0D0 to 0x0DC, 0x0F0 to 0x0FC and from 0x138 on) are not mapped.
+(0x0D4 to 0x0DC, 0x0F8 to 0x0FC and from 0x138 on) are not mapped.
 
 A record adds to STAT_JOBS and to exactly one STAT_OUT_* counter, the one of
 its outcome (section 6.1), when it becomes visible (section 4.3). Its
 ``recovered`` and ``restored`` counts add to STAT_RECOV_SRC and
 STAT_RESTORED, and their sum to STAT_RECOVERED. Its ``attempts`` minus one,
 when above zero, adds to STAT_RETRIES, and its ``located`` count adds to
-STAT_LOCATED. A job discarded after a record write
+STAT_LOCATED. A record of a RESUME adds one to STAT_RESUME, and a record with
+KEPT set (section 11.4) one to STAT_KEPT. A job discarded after a record write
 error adds to none of them. STAT_BUS_ERR counts AXI error responses, one for
 a read burst however many of its beats failed and one for a write response,
 whether or not a job ends because of them.
@@ -299,8 +302,8 @@ bit, is issued only after the first beat's write response. CQ_HEAD advances
 and ``IRQ_STATUS.DONE`` is set only after the second beat's write response.
 Software that polls memory for the phase bit therefore never sees a record
 half written, even where the record crosses a 4 KiB boundary. The unrecovered
-bitmap of a job is written, and its write responses received, before the first
-beat of its record.
+bitmap of a job, and then its state image (section 11.8), are written, and
+their write responses received, before the first beat of its record.
 
 5 Descriptor
 ============
@@ -312,7 +315,7 @@ used by an opcode are ignored. Reserved bits are ignored.
 Offset  Bits    Field                   Use
 ======  ======  ======================  =====================================
 0x00    7:0     opcode                  1 LOAD_PROFILE, 2 DECODE, 3 ENCODE,
-                                        4 ABORT
+                                        4 ABORT, 5 RESUME
 0x00    9:8     profile                 slot 0 to 3
 0x00    31:16   tag                     software cookie, echoed in the record
 0x04    0       TRAILERS                segments carry a CRC trailer
@@ -320,35 +323,76 @@ Offset  Bits    Field                   Use
 0x04    2       IRQ                     set IRQ_STATUS.DONE on completion
 0x04    3       CHECK                   DECODE: errors-and-erasures
                                         decoding (section 10)
+0x04    4       KEEP                    DECODE, RESUME: write a state image
+                                        (section 11)
 0x04    11:8    retry limit             re-decode attempts after a CRC
                                         failure or a located segment, 0 to 15
-0x08    16:0    segment size T          DECODE, ENCODE: payload bytes
+0x08    16:0    segment size T          DECODE, ENCODE, RESUME: payload
+                                        bytes
 0x08    15:0    edge pool offset        LOAD_PROFILE
-0x0C    23:0    stride                  DECODE, ENCODE: bytes between segments
+0x0C    23:0    stride                  DECODE, ENCODE, RESUME: bytes
+                                        between segments
 0x0C    14:0    pointer pool offset     LOAD_PROFILE
-0x10    39:0    block base              DECODE, ENCODE (bytes 0x10 to 0x14)
+0x10    39:0    block base              DECODE, ENCODE, RESUME (bytes 0x10
+                                        to 0x14)
 0x10    39:0    image address           LOAD_PROFILE (bytes 0x10 to 0x14)
-0x18    39:0    erasure bitmap address  DECODE (bytes 0x18 to 0x1C)
-0x20    39:0    unrecovered bitmap      DECODE, ENCODE (bytes 0x20 to 0x24)
-0x28    39:0    scratch base            DECODE, ENCODE (bytes 0x28 to 0x2C)
-0x30    15:0    scratch slots           DECODE, ENCODE
+0x18    39:0    erasure bitmap address  DECODE, and the arrival bitmap of a
+                                        RESUME (bytes 0x18 to 0x1C)
+0x20    39:0    unrecovered bitmap      DECODE, ENCODE, RESUME (bytes 0x20 to
+                                        0x24)
+0x28    39:0    scratch base            DECODE, ENCODE, RESUME (bytes 0x28 to
+                                        0x2C)
+0x30    15:0    scratch slots           DECODE, ENCODE, RESUME
 0x34    15:0    target sequence         ABORT
+0x34    23:16   state-in address        RESUME: bits 39:32
+0x34    31:24   state-out address       KEEP: bits 39:32
+0x38    31:0    state-in address        RESUME: bits 31:0
+0x3C    31:0    state-out address       KEEP: bits 31:0
 ======  ======  ======================  =====================================
 
 A descriptor ends with outcome BAD_DESCRIPTOR, without running, when any of
 the following holds:
 
-* the opcode is not 1 to 4;
-* for DECODE or ENCODE, T is 0, above 65,536 or not a multiple of 16;
-* for DECODE or ENCODE, the stride is not a multiple of 16, or is less than T,
-  or less than T + 16 with TRAILERS;
-* for DECODE or ENCODE, the block base, unrecovered bitmap address or scratch
-  base is not 16-byte aligned, or for DECODE the erasure bitmap address is not;
+* the opcode is not 1 to 5;
+* for DECODE, ENCODE or RESUME, T is 0, above 65,536 or not a multiple of 16;
+* for DECODE, ENCODE or RESUME, the stride is not a multiple of 16, or is less
+  than T, or less than T + 16 with TRAILERS;
+* for DECODE, ENCODE or RESUME, the block base, unrecovered bitmap address or
+  scratch base is not 16-byte aligned, or for DECODE or RESUME the erasure
+  bitmap address is not;
 * for LOAD_PROFILE, the image address is not 16-byte aligned;
-* an ENCODE has CHECK set.
+* an ENCODE has CHECK or KEEP set, a RESUME has CHECK set, or a DECODE has
+  both CHECK and KEEP set;
+* the state-in address of a RESUME, or the state-out address of a DECODE or
+  RESUME with KEEP, is not 16-byte aligned;
+* a RESUME, or a DECODE with KEEP, has 0 scratch slots.
 
-The profile is checked when the job is dispatched. A DECODE or ENCODE on a
-slot that is not valid at that point ends with PROFILE_INVALID.
+KEEP is ignored for LOAD_PROFILE and ABORT. The profile is checked when the
+job is dispatched. A DECODE, ENCODE or RESUME on a slot that is not valid at
+that point ends with PROFILE_INVALID.
+
+A DECODE with KEEP and every RESUME are then checked for overlapping areas,
+because the extents need n and k of the profile. The
+areas are the half-open byte ranges below, with sums taken without wrapping
+at 2^40.
+
+==================  ==========================================================
+Area                Range
+==================  ==========================================================
+block               ``block_base`` to ``block_base + n * stride``
+erasure bitmap      ``addr`` to ``addr + 16 * ceil(n / 128)``, also as the
+                    arrival bitmap
+unrecovered bitmap  ``addr`` to ``addr + 16 * ceil(k / 128)``
+scratch             ``scratch_base`` to ``scratch_base + slots * stride``
+state-in            ``addr`` to ``addr + 86,096``
+state-out           ``addr`` to ``addr + 86,096``
+==================  ==========================================================
+
+The job ends with BAD_DESCRIPTOR, without running and without writing a
+bitmap, when state-out overlaps state-in, the block, either bitmap or the
+scratch area, or when state-in overlaps the block, the unrecovered bitmap or
+the scratch area. Two ranges overlap when each starts below the end of the
+other. The 86,096 bytes are the largest image (section 11.5).
 
 6 Completion record
 ===================
@@ -375,11 +419,15 @@ Offset  Bits    Field                Content
 0x10    15:8    rank                 rank of the leftover rows
 0x10    23:16   located              segments located by CHECK decoding,
                                      summed over the attempts
+0x10    31:24   new pivots           section 11.4
 0x14    31:0    cycles               cycles from dispatch to the record
 0x18    15:0    residual             residual checks of the last attempt
                                      (section 10.1)
 0x18    31:16   last located         index of the segment located last, 0
                                      when ``located`` is 0
+0x1C    14:0    arrivals used        section 11.4
+0x1C    29:15   newly determined     section 11.4
+0x1C    30      KEPT                 section 11.4
 0x1C    31      phase                section 4.2
 ======  ======  ===================  =========================================
 
@@ -410,11 +458,14 @@ Code  Name                Meaning
 0x0A  NOT_FOUND           ABORT target already completed
 0x0B  ERRORS_DETECTED     CHECK decoding found a residual check that fails and
                           could not clear it (section 10.4)
+0x0C  BAD_STATE           the state-in image of a RESUME is corrupted, stale
+                          or disagrees with the descriptor (section 11.7)
 ====  ==================  =====================================================
 
 An ENCODE is COMPLETE when every parity segment was written. A DECODE is
 COMPLETE when every erased source segment was written and, with
-RESTORE_PARITY, every erased parity segment. A capacity flag may be set on a
+RESTORE_PARITY, every erased parity segment. A RESUME is COMPLETE by the same
+rule applied to its erased set (section 11.4). A capacity flag may be set on a
 COMPLETE or PARTIAL record. A LOAD_PROFILE is COMPLETE when the slot became
 valid. An ABORT is COMPLETE when it found its target.
 
@@ -438,6 +489,9 @@ zero bits, and its record. Unless an error fails it, the record is COMPLETE
 with recovered, restored, unrecovered and CRC failures 0 and attempts 1, for
 a binary and an RS profile alike. ``inactivations`` and ``rank`` of a binary
 profile are those its structure phase found.
+
+The counts of a RESUME are those of a DECODE of its erased set, with the
+changes given in section 11.4.
 
 7 Memory formats
 ================
@@ -522,6 +576,11 @@ SCRATCH_TOO_SMALL. A job needing more slots than given ends with
 SCRATCH_TOO_SMALL before its data phase, having written nothing but its
 bitmap. The scratch area must not overlap the block or either bitmap.
 
+A job with KEEP and every RESUME keep the first beat of scratch slot 0 for
+the generation word and count their work slots from slot 1. The slots they
+need, and the slots that a kept state holds between jobs, are given in
+section 11.6.
+
 7.4 Profile image
 -----------------
 
@@ -593,6 +652,7 @@ erasure bitmap read error  the job completes with BUS_ERROR, all bitmap bits set
 data read or write error   the job drains its transactions and completes with
                            BUS_ERROR
 bitmap write error         the job completes with BUS_ERROR
+state image error          section 11.9
 record write error         the engine halts with STATUS.RING_ERROR
 uncorrectable SRAM word    the job drains and completes with ECC_ERROR
 =========================  =====================================================
@@ -638,10 +698,12 @@ any other SRAM word.
 The rules below fix the outcome wherever requests meet on one resource.
 
 * Dispatch is in posting order. A coding job starts only after every earlier
-  job is dispatched, and only one coding job runs at a time.
-* A DECODE or ENCODE on slot s posted after a LOAD_PROFILE of s waits for that
-  load to complete and uses the new image, or ends with PROFILE_INVALID when
-  the load failed.
+  job is dispatched, and only one coding job runs at a time. DECODE, ENCODE
+  and RESUME are coding jobs.
+* A DECODE, ENCODE or RESUME on slot s posted after a LOAD_PROFILE of s waits
+  for that load to complete and uses the new image, or ends with
+  PROFILE_INVALID when the load failed. A RESUME compares the identity of the
+  slot at its dispatch with its image (section 11.7).
 * A LOAD_PROFILE of slot s waits until every earlier job on s has completed,
   then runs beside any coding job on another slot.
 * Records are written strictly in sequence order, whatever order the executors
@@ -661,7 +723,14 @@ The rules below fix the outcome wherever requests meet on one resource.
 * Clearing ``CTRL.ENABLE`` while jobs run lets them finish and write their
   records.
 * A job's record is written only after all of its write responses, so the next
-  job never reads data that is still being written.
+  job never reads data that is still being written. This includes the state
+  image and generation word of a job with KEEP, so a RESUME posted after it
+  reads the whole image.
+* A LOAD_PROFILE runs beside coding jobs, and the descriptor fetch and the
+  record writes beside both. When a profile image, a ring or a record overlaps
+  a state area or a scratch area that a coding job writes, whether each of
+  them reads or is overwritten by the old or the new bytes is left free.
+  Software must keep them apart.
 
 10 Errors-and-erasures decoding
 ===============================
@@ -836,3 +905,361 @@ With a table that is not MDS these statements hold only where its columns
 are independent.
 
 ``residual`` tells software how much redundancy was checked.
+
+11 Type-II hybrid ARQ
+=====================
+
+A link that loses too much of a block asks the sender for more parity, and
+the answer arrives a round trip later, while the engine decodes other blocks.
+The engine therefore keeps the elimination state of such a block in a state
+image in memory, which software allocates, and a RESUME job continues the
+decoding from that image when extra segments arrive, instead of decoding the
+block again. Nothing of the block is kept on chip between jobs.
+
+11.1 Chains
+-----------
+
+A DECODE with KEEP decodes as before. When it ends with COMPLETE or PARTIAL it
+then writes a state image at its state-out address and a generation word in
+its scratch area, and its record has KEPT set. A RESUME (opcode 5) names a
+state-in image, an arrival bitmap at the erasure bitmap address and, with
+KEEP, a state-out address. Bit i of the arrival bitmap is set when segment i
+has arrived since state-in was written, and software writes each arrived
+segment (with its trailer under TRAILERS) into its slot of the block before it
+posts the RESUME. The RESUME takes the arrivals as received, continues from
+state-in, writes every requested segment that becomes determined, then its
+unrecovered bitmap, with KEEP a new image at state-out, and its record.
+
+A chain is a DECODE with KEEP followed by any number of RESUMEs, each reading
+the image that the one before wrote, so two state areas are used in turn. The
+last RESUME of a chain may run without KEEP. Jobs on other blocks may run
+between the jobs of a chain. From the DECODE until software drops the chain,
+the block, the scratch area and both state areas belong to the chain, and
+only the engine writes them, apart from the arrived segments that software
+writes into the block.
+
+The descriptor of a RESUME must agree with state-in on the profile slot, T,
+stride, block base, scratch base, TRAILERS and RESTORE_PARITY, or the job ends
+with BAD_STATE (section 11.7). KEEP, IRQ, the retry limit, the scratch slots,
+the unrecovered bitmap address and the arrival bitmap address may differ from
+one job of a chain to the next.
+
+11.2 Segment sets
+-----------------
+
+An image records two sets of segments of its block.
+
+* The invalid set holds the segments that have no valid value in memory,
+  because they were erased and have not been written since.
+* The open set holds the segments of the invalid set that are not
+  determined. Only the arrival of an open segment adds information.
+
+For a DECODE or RESUME J, let X be the erased set of its last attempt. For a
+DECODE, X holds the segments of its erasure bitmap and those that failed their
+CRC. For a RESUME, X holds the invalid set of state-in less the arrivals used
+(section 11.3), and the segments that failed their CRC. The invalid set of the
+image that J writes is X less the segments that J wrote, and its open set is X
+less the segments that J determined. A determined parity segment that a DECODE
+without RESTORE_PARITY did not write is therefore in the invalid set and not
+in the open set.
+
+The image is of kind ELIM when the profile is binary and the last attempt of
+J set neither capacity flag, and of kind ERASURES otherwise (an RS profile, or
+a capacity flag). An ELIM image holds the reduced elimination state of the
+open set. An ERASURES image holds the two sets only.
+
+11.3 RESUME
+-----------
+
+Each arrival below n falls in one of three classes, and bits at n and above
+are ignored.
+
+===================================  ==============================================
+Arrival                              Effect
+===================================  ==============================================
+in the open set of state-in          used, taken as received
+in the invalid set, not open         used, taken as received, never read
+not in the invalid set               ignored, because its segment already has a
+                                     valid value
+===================================  ==============================================
+
+An arrival that fails its CRC in an attempt stays erased in every later
+attempt of the job, and is then not used.
+
+A RESUME from an ELIM image determines exactly the segments of X that the
+segments outside X determine by rank, which is what a full decode of the
+block with erased set X would give with no capacity limit. It needs only the
+arrivals and the values kept in the scratch area, so it reads no segment of
+the block other than the used arrivals of the open set. Under TRAILERS each
+of them is read in full in every attempt, with its trailer, whether or not it
+adds a pivot. Without TRAILERS only those that add a pivot are read. Taken in
+index order, an open arrival adds a pivot when the segments outside X and the
+open arrivals of lower index do not determine it. A RESUME from an ELIM image
+never sets a capacity flag.
+
+A RESUME from an ERASURES image is a DECODE of the block with erased set X,
+with every rule of sections 6 to 8, capacity flags included. It reads every
+segment that such a DECODE reads, also those that earlier jobs of the chain
+read or wrote.
+
+Either way the RESUME writes every segment of X that it determines and
+requests (a source segment, or a parity segment with RESTORE_PARITY), and no
+other segment. A segment of X that an earlier job of the chain determined is
+a parity segment without RESTORE_PARITY, so it is not written. A RESUME whose
+erasure set X is empty, or whose arrivals include no open segment of an ELIM
+image, writes no segment and, with KEEP, still writes an image.
+
+Within capacity, elimination with inactivation is exact, so after any chain
+of RESUMEs from ELIM images the segments with a valid value are exactly those
+that a full decode of everything received so far determines. A reference
+model therefore predicts a RESUME from the invalid set of state-in and the
+arrivals alone, without the private part of the image.
+
+11.4 Record
+-----------
+
+The record of a RESUME has the fields of section 6 and those in the table
+below, which are 0 in the record of every other opcode except KEPT, which a
+DECODE with KEEP sets.
+
+======  ======  ===================  =========================================
+Offset  Bits    Field                Content
+======  ======  ===================  =========================================
+0x10    31:24   new pivots           pivots added by the arrival rows in the
+                                     last attempt, ELIM image only
+0x1C    14:0    arrivals used        arrivals taken as received in the last
+                                     attempt
+0x1C    29:15   newly determined     segments of the open set of state-in,
+                                     arrivals excluded, that the job
+                                     determined
+0x1C    30      KEPT                 a state image and its generation word
+                                     were written (section 11.8)
+======  ======  ===================  =========================================
+
+New pivots, arrivals used and newly determined are 0 unless the job ends with
+COMPLETE or PARTIAL. The other counts keep the meaning of section 6.2, with
+the erased set X in place of the erasure bitmap: ``recovered`` and
+``restored`` count the segments that the RESUME wrote, and ``unrecovered``
+the source segments of X that it did not write. For an ELIM image,
+``inactivations`` is the inactivation count recorded in state-in, and
+``rank`` is that count less the free columns left after the job. For an
+ERASURES image both are those of the structure phase, as for a DECODE.
+``attempts`` and ``CRC failures`` count as for a DECODE.
+
+A RESUME is COMPLETE when every source segment of X, and with RESTORE_PARITY
+every parity segment of X, was written.
+
+11.5 State image
+----------------
+
+An image is a whole number of 16-byte beats at its 16-byte-aligned address.
+It holds a header of four beats, the invalid bitmap, the open bitmap and a
+body, in that order. Each bitmap has n bits in ``w = ceil(n / 128)`` beats
+laid out as in section 7.2, the invalid bitmap from image offset 0x40 and the
+open bitmap from ``0x40 + 16 w``. Bits at n and above are written as zero.
+The body follows at ``0x40 + 32 w``. Its content is private to the engine.
+Its length in beats is ``1 + u + ceil(u / 4)`` for an ELIM image, u being the
+size of the open set, and 0 for an ERASURES image. An ELIM image has at most
+4,096 open segments, so the body has at most 5,121 beats and an image at most
+5,381 beats (86,096 bytes).
+
+The header is listed in the table below. Its fields are little-endian, and
+reserved bits are written as zero and ignored when read.
+
+======  ======  ===================  =========================================
+Offset  Bits    Field                Content
+======  ======  ===================  =========================================
+0x00    31:0    magic                0x50454E53
+0x04    7:0     version              1
+0x04    15:8    kind                 1 ELIM, 2 ERASURES
+0x04    17:16   profile              slot of the job that wrote the image
+0x04    24      TRAILERS             flag of that job
+0x04    25      RESTORE_PARITY       flag of that job
+0x08    31:0    generation           1 for a DECODE, that of state-in plus
+                                     one (modulo 2^32) for a RESUME
+0x0C    31:0    identity             profile identity of the slot (section
+                                     11.10)
+0x10    15:0    n                    segments
+0x10    31:16   k                    source segments
+0x14    16:0    T                    segment size
+0x18    23:0    stride               bytes between segments
+0x20    39:0    block base           bytes 0x20 to 0x24
+0x28    39:0    scratch base         bytes 0x28 to 0x2C
+0x30    15:0    erased               ELIM: size of X of the job that numbered
+                                     the scratch slots (section 11.6), and 0
+                                     for ERASURES
+0x30    31:16   open                 bits set in the open bitmap
+0x34    15:0    invalid              bits set in the invalid bitmap
+0x34    23:16   inactivations        ELIM: inactivations of that job, and 0
+                                     for ERASURES
+0x34    31:24   free columns         ELIM: inactive columns not yet
+                                     determined, and 0 for ERASURES
+0x38    15:0    body beats           length of the body
+0x3C    31:0    CRC                  CRC-32 of the image
+======  ======  ===================  =========================================
+
+The CRC is that of the segment trailers (section 7.1: polynomial 0x00A00805,
+register preset to all ones, bits most significant first within each byte,
+no final inversion), taken over every byte of the image from offset 0 to the
+end of the body in address order, with the four bytes of the CRC field taken
+as zero. It is stored at 0x3C as a little-endian word.
+
+An ELIM image keeps, for every open segment v, its reduced coefficient
+vector over the free columns and which of its two scratch slots holds its
+partial value q_v, or that q_v is zero. The value of v is q_v plus the sum
+of the values of the free inactive variables that the vector names. The
+values q_v stay in the scratch area and are not covered by the CRC.
+
+11.6 Scratch area
+-----------------
+
+A job with KEEP and every RESUME use the first beat of scratch slot 0 as the
+generation word, and count their work slots from scratch slot 1, so work slot
+j is at ``scratch_base + (j + 1) * stride``. The generation word is listed in
+the table below. It ties the scratch area to the one image that may be
+resumed from it.
+
+======  ======  ===================  =========================================
+Offset  Bits    Field                Content
+======  ======  ===================  =========================================
+0x00    31:0    generation           generation of the live image
+0x04    31:0    CRC                  CRC field of the live image
+0x08    63:0    reserved             written as zero, ignored when read
+======  ======  ===================  =========================================
+
+The work slots of an ELIM chain are numbered from the erased field E of the
+header. Work slots 0 to E − 1 and E to 2E − 1 are the two slots of the
+erased variable of ordinal 0 to E − 1 of the job that numbered them, its
+ordinal being its rank among the segments of X in index order. Work slots
+from 2E on are temporary and hold nothing between jobs. A RESUME writes the
+new partial value of an open variable into its slot that state-in does not
+name, writes temporaries, and writes no other work slot, so state-in stays
+valid until a later generation word replaces it.
+
+The scratch slots that a job needs, slot 0 included, are listed in the table
+below, with e and r the erased count and rank of the attempt (section 7.3)
+and p the new pivots. A job needing more slots than the descriptor gives ends
+with SCRATCH_TOO_SMALL before its data phase, as section 7.3 describes.
+
+=============================================  ============================
+Job                                            Scratch slots
+=============================================  ============================
+DECODE with KEEP, binary, no capacity flag     1 + 2 e + r
+DECODE with KEEP, RS or a capacity flag        1 + the count of section 7.3
+RESUME from an ELIM image                      1 + 2 E + 2 p
+RESUME from an ERASURES image                  as a DECODE with KEEP of X
+=============================================  ============================
+
+A binary DECODE with KEEP and no capacity flag runs its data phase whenever
+its open set is not empty, even where section 7.3 would skip it, so that
+every open variable has its partial value in its slot. A RESUME from an ELIM
+image runs its data phase exactly when p is not 0, which is when an arrival
+of the open set is used, because the first of them always adds a pivot. A
+job without a data
+phase needs only slot 0. Because p never exceeds the free columns, the
+RESUMEs of an ELIM chain need at most ``1 + 2 E + 2 (inactivations − r)``
+slots, r being the rank of the job that numbered the slots.
+
+11.7 Checks of state-in
+-----------------------
+
+Every attempt of a RESUME reads the header of state-in and the generation
+word, then the bitmaps and the body, and checks them before the job writes
+anything. The job ends with BAD_STATE when any of the following holds:
+
+* the magic, the version or the kind is not one of the values of section
+  11.5, or the kind is ELIM on an RS profile;
+* the profile slot is not that of the descriptor, or the identity, n or k is
+  not that of the slot when the job is dispatched;
+* T, stride, block base, scratch base, TRAILERS or RESTORE_PARITY differs
+  from the descriptor;
+* the body beats are not 0 for an ERASURES image, or exceed 5,121 for an
+  ELIM image;
+* the generation or the CRC field of the generation word differs from the
+  header;
+* the CRC of the image read differs from its CRC field.
+
+The header and generation word are checked before the bitmaps are read, and
+a failure there reads nothing more. A job that ends with BAD_STATE writes no
+segment, no image and no generation word. It writes its unrecovered bitmap
+with all k bits set, as a job whose erasure set is not known (section 7.2),
+because a bad image gives no trustworthy erasure set. Only the newest image
+of a chain passes, so a RESUME queued behind one that failed cannot continue
+from an older image whose scratch slots have since been reused.
+
+The checks catch corrupted and stale images. An image that software has
+changed and given a valid CRC is outside this specification.
+
+11.8 Writing an image
+---------------------
+
+A job with KEEP writes its image after its unrecovered bitmap has been
+written without error, and only when it is still COMPLETE or PARTIAL. The
+writes are made in the three steps below, and each step starts once every
+write of the step before has its write response.
+
+#. The bitmaps and the body, in address order.
+#. The header, with its CRC.
+#. The generation word, with the generation and CRC of the new image.
+
+The record is written after the write response of the generation word, so
+the next coding job, a RESUME of the same chain included, sees the whole
+image. KEPT is set when the three steps ended without an error. The image
+takes about 1.25 beats an open segment and 2 w beats of bitmaps.
+
+11.9 Errors, aborts and reset
+-----------------------------
+
+A RESUME never writes state-in, nor a work slot that state-in names. A RESUME
+that fails, is aborted or meets a reset before its generation word is
+written therefore leaves state-in valid and its generation word unchanged,
+and the same RESUME can be posted again. A segment written by the failed job
+holds its determined value, and the next job writes it again.
+
+=================================  ============================================
+Event                              Effect
+=================================  ============================================
+state-in read error                the job drains and completes with BUS_ERROR,
+                                   all bitmap bits set
+ECC error while loading state-in   the job drains and completes with
+                                   ECC_ERROR, all bitmap bits set
+CRC failure of an arrival          the arrival stays erased, and the next
+                                   attempt starts again from state-in, or the
+                                   job ends with CRC_ERROR at the retry limit
+write error on the body or header  the job completes with BUS_ERROR and no
+                                   generation word is written, so state-in
+                                   stays the live image
+write error on generation word     the job completes with BUS_ERROR, and the
+                                   word holds the old value, the new value or
+                                   neither, so at most one image passes
+                                   section 11.7
+ABORT during a RESUME              as for a DECODE (section 9), state-in stays
+                                   the live image
+reset during a chain               state-in stays the live image unless the
+                                   new generation word reached memory before
+                                   the reset, and the other image then ends
+                                   with BAD_STATE
+=================================  ============================================
+
+A job counts as completed once its bitmap phase has started, as section 9
+states, so an ABORT that arrives while an image is being written ends with
+NOT_FOUND and the image is completed. A reset between the header and the
+generation word leaves a state-out image with a valid CRC whose generation
+the word does not hold, so only state-in can be resumed. The values q_v in
+the scratch area carry no check of their own beyond the memory's, and a
+corrupted q_v gives wrong values with valid trailers in the segments that a
+later RESUME derives from it.
+
+11.10 Profile identity
+----------------------
+
+When a load completes with COMPLETE, the loader keeps for its slot a 32-bit
+identity, the CRC of section 11.5 taken over every byte of every beat of the
+profile image that the load reads, in address order: the two header beats
+and the body beats, padding bytes within them included. A binary body is
+``ceil((n + 1) / 4) + 2 ceil(edges / 8) + ceil((m + 1) / 4)`` beats and an
+RS body ``(n − k) · ceil(n / 16)`` beats, with n, k, m and edges from the
+image header (section 7.4). A reload of the same image, at any address or pool offsets, gives
+the same identity and keeps the images of the slot valid. Any other image
+gives another identity, except with a probability near 2^−32, and makes
+them stale.
