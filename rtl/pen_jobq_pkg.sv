@@ -67,6 +67,10 @@ package pen_jobq_pkg;
     logic [LOC_W-1:0]   located;
     logic [IDX_W-1:0]   last_located;
     logic [CNT_W-1:0]   residual;
+    logic [INACT_W-1:0] new_pivots;        // RESUME from an ELIM image
+    logic [CNT_W-1:0]   arrivals_used;     // RESUME
+    logic [CNT_W-1:0]   newly_determined;  // RESUME
+    logic               kept;              // image and generation word written
   } cres_t;
 
   // One completion record

@@ -63,6 +63,9 @@ package pen_pkg;
   localparam int unsigned RS_RES_W = $clog2(RS_R_MAX + 1);  // RS residual checks
   localparam int unsigned LABEL_W  = 32;  // check label of location
   localparam int unsigned LOC_W    = 8;   // located segments of a job
+  localparam int unsigned GEN_W    = 32;  // generation of a state image
+  localparam int unsigned IDENT_W  = 32;  // profile identity
+  localparam int unsigned CRC_W    = 32;
 
   // ==========================================================================
   // Memory port numbering
@@ -97,7 +100,8 @@ package pen_pkg;
     OPC_LOAD   = 8'h01,
     OPC_DECODE = 8'h02,
     OPC_ENCODE = 8'h03,
-    OPC_ABORT  = 8'h04
+    OPC_ABORT  = 8'h04,
+    OPC_RESUME = 8'h05
   } opcode_e;
 
   typedef enum logic [7:0] {
@@ -112,7 +116,8 @@ package pen_pkg;
     OUT_SCRATCH_SMALL  = 8'h08,
     OUT_POOL_CONFLICT  = 8'h09,
     OUT_NOT_FOUND      = 8'h0A,
-    OUT_ERRORS_DET     = 8'h0B
+    OUT_ERRORS_DET     = 8'h0B,
+    OUT_BAD_STATE      = 8'h0C
   } outcome_e;
 
   typedef enum logic [7:0] {
@@ -171,6 +176,7 @@ package pen_pkg;
     logic               restore_parity;
     logic               irq;
     logic               check;     // errors-and-erasures decoding
+    logic               keep;      // write a state image
   } job_flags_t;
 
   // A coding job as dispatched to the datapath, with its profile's shape
@@ -189,6 +195,8 @@ package pen_pkg;
     logic [ADDR_W-1:0]   unrec_addr;
     logic [ADDR_W-1:0]   scratch_base;
     logic [15:0]         scratch_slots;
+    logic [ADDR_W-1:0]   state_in;     // RESUME
+    logic [ADDR_W-1:0]   state_out;    // KEEP
     prof_kind_e          kind;
     logic [CNT_W-1:0]    n;
     logic [CNT_W-1:0]    k;
@@ -445,6 +453,96 @@ package pen_pkg;
     logic [15:0]      unrecovered;
     logic             incomplete;   // a segment the job should write was not determined
   } sched_res_t;
+
+  // ==========================================================================
+  // State images of type-II hybrid ARQ
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam logic [31:0]      STATE_MAGIC       = 32'h5045_4E53;
+  localparam logic [7:0]       STATE_VERSION     = 8'd1;
+  localparam int unsigned      STATE_HDR_BEATS   = 4;
+  localparam int unsigned      STATE_BITMAP_MAX  = SEG_MAX / DATA_W;     // beats of one bitmap
+  localparam int unsigned      STATE_BODY_MAX    = 1 + ERASED_MAX + ERASED_MAX / 4;  // 5,121 beats
+  localparam int unsigned      STATE_IMAGE_MAX   = STATE_HDR_BEATS + 2 * STATE_BITMAP_MAX +
+                                                   STATE_BODY_MAX;       // 5,381 beats
+  localparam int unsigned      STATE_AREA_BYTES  = STATE_IMAGE_MAX * STRB_W;  // 86,096
+  localparam int unsigned      SBEATS_W          = $clog2(STATE_IMAGE_MAX + 1);
+  localparam int unsigned      ENTRIES_PER_BEAT  = DATA_W / 32;          // body entry words a beat
+  localparam int unsigned      KEEP_GEN_SLOTS    = 1;  // scratch slot 0 holds the generation word
+  // verilog_format: on
+
+  // Statistics counters of RESUME jobs and kept images
+  localparam logic [11:0] STAT_RESUME_OFS = 12'h0F0;
+  localparam logic [11:0] STAT_KEPT_OFS   = 12'h0F4;
+
+  typedef enum logic [7:0] {
+    STATE_NONE     = 8'h00,
+    STATE_ELIM     = 8'h01,  // reduced elimination state of the open set
+    STATE_ERASURES = 8'h02   // invalid and open sets only
+  } state_kind_e;
+
+  // Header of an image, four beats. Byte o of the image is bits 8 o + 7 to
+  // 8 o, so the last field listed is at offset 0.
+  typedef struct packed {
+    logic [CRC_W-1:0]    crc;             // 0x3C
+    logic [15:0]         reserved_3a;
+    logic [15:0]         body_beats;      // 0x38
+    logic [7:0]          free_columns;    // 0x34
+    logic [7:0]          inactivations;
+    logic [15:0]         invalid_count;
+    logic [15:0]         open_count;      // 0x30
+    logic [15:0]         erased;
+    logic [23:0]         reserved_2d;
+    logic [ADDR_W-1:0]   scratch_base;    // 0x28
+    logic [23:0]         reserved_25;
+    logic [ADDR_W-1:0]   block_base;      // 0x20
+    logic [31:0]         reserved_1c;
+    logic [7:0]          reserved_1b;
+    logic [STRIDE_W-1:0] stride;          // 0x18
+    logic [14:0]         reserved_14;
+    logic [SIZE_W-1:0]   seg_size;        // 0x14
+    logic [15:0]         k;               // 0x10
+    logic [15:0]         n;
+    logic [IDENT_W-1:0]  identity;        // 0x0C
+    logic [GEN_W-1:0]    generation;      // 0x08
+    logic [5:0]          reserved_06;
+    logic                restore_parity;  // 0x04
+    logic                trailers;
+    logic [5:0]          reserved_05;
+    logic [PROF_W-1:0]   profile;
+    state_kind_e         kind;
+    logic [7:0]          version;
+    logic [31:0]         magic;           // 0x00
+  } state_hdr_t;
+
+  // Generation word, the first beat of scratch slot 0
+  typedef struct packed {
+    logic [63:0]      reserved;
+    logic [CRC_W-1:0] crc;
+    logic [GEN_W-1:0] generation;
+  } gen_word_t;
+
+  // Work slot that holds the partial value of an open variable
+  typedef enum logic [1:0] {
+    QSLOT_NONE = 2'd0,  // the value is zero: a free inactive variable
+    QSLOT_A    = 2'd1,  // work slot ordinal
+    QSLOT_B    = 2'd2   // work slot erased + ordinal
+  } qslot_e;
+
+  // Slot of an open variable, kept in rec_index of its variable state
+  // during a RESUME
+  typedef struct packed {
+    qslot_e            slot;
+    logic [IORD_W-1:0] ordinal;  // ordinal of the job that numbered the slots
+  } state_slot_t;
+
+  // Body entry word of one open variable, four to a beat
+  typedef struct packed {
+    logic [3:0]       reserved;
+    state_slot_t      slot;
+    logic [IDX_W-1:0] index;
+  } state_entry_t;
 
   // ==========================================================================
   // Functions

@@ -48,10 +48,13 @@
 #define PEN_STAT_OUT_POOL_CONFLICT      0x0C4u
 #define PEN_STAT_OUT_NOT_FOUND          0x0C8u
 #define PEN_STAT_OUT_ERRORS_DETECTED    0x0CCu
+#define PEN_STAT_OUT_BAD_STATE          0x0D0u
 #define PEN_STAT_RECOV_SRC              0x0E0u
 #define PEN_STAT_RESTORED               0x0E4u
 #define PEN_STAT_RETRIES                0x0E8u
 #define PEN_STAT_LOCATED                0x0ECu
+#define PEN_STAT_RESUME                 0x0F0u
+#define PEN_STAT_KEPT                   0x0F4u
 #define PEN_STAT_CE_AXI                 0x100u
 #define PEN_STAT_UE_AXI                 0x104u
 #define PEN_STAT_CE_CODEMEM             0x108u
@@ -131,6 +134,7 @@
 #define PEN_DESC_RESTORE_PARITY         (1u << 1)
 #define PEN_DESC_IRQ                    (1u << 2)
 #define PEN_DESC_CHECK                  (1u << 3)
+#define PEN_DESC_KEEP                   (1u << 4)
 #define PEN_DESC_RETRY_SHIFT            8
 #define PEN_DESC_RETRY_MASK             0x00000F00u
 
@@ -147,6 +151,7 @@
 #define PEN_DESC_BLOCK_BASE_OFS         0x10u
 #define PEN_DESC_IMAGE_ADDR_OFS         0x10u
 #define PEN_DESC_ERASURE_ADDR_OFS       0x18u
+#define PEN_DESC_ARRIVAL_ADDR_OFS       0x18u
 #define PEN_DESC_UNREC_ADDR_OFS         0x20u
 #define PEN_DESC_SCRATCH_BASE_OFS       0x28u
 #define PEN_ADDR_HI_MASK                0x000000FFull
@@ -155,6 +160,15 @@
 #define PEN_DESC_SCRATCH_SLOTS_MASK     0x0000FFFFu
 #define PEN_DESC_TARGET_OFS             0x34u
 #define PEN_DESC_TARGET_MASK            0x0000FFFFu
+
+/* State addresses: bits 39:32 of both in the word at 0x34, bits 31:0 apart */
+#define PEN_DESC_STATE_HI_OFS           0x34u
+#define PEN_DESC_STATE_IN_HI_SHIFT      16
+#define PEN_DESC_STATE_IN_HI_MASK       0x00FF0000u
+#define PEN_DESC_STATE_OUT_HI_SHIFT     24
+#define PEN_DESC_STATE_OUT_HI_MASK      0xFF000000u
+#define PEN_DESC_STATE_IN_LO_OFS        0x38u
+#define PEN_DESC_STATE_OUT_LO_OFS       0x3Cu
 
 #define PEN_SEG_SIZE_MAX                65536u
 #define PEN_ALIGN                       16u
@@ -202,6 +216,8 @@
 #define PEN_REC_RANK_MASK               0x0000FF00u
 #define PEN_REC_LOCATED_SHIFT           16
 #define PEN_REC_LOCATED_MASK            0x00FF0000u
+#define PEN_REC_NEW_PIVOTS_SHIFT        24
+#define PEN_REC_NEW_PIVOTS_MASK         0xFF000000u
 
 #define PEN_REC_CYCLES_OFS              0x14u
 
@@ -214,6 +230,13 @@
 #define PEN_REC_PHASE_OFS               0x1Cu
 #define PEN_REC_PHASE                   (1u << 31)
 
+#define PEN_REC_RESUME_OFS              0x1Cu
+#define PEN_REC_ARRIVALS_USED_SHIFT     0
+#define PEN_REC_ARRIVALS_USED_MASK      0x00007FFFu
+#define PEN_REC_NEWLY_DET_SHIFT         15
+#define PEN_REC_NEWLY_DET_MASK          0x3FFF8000u
+#define PEN_REC_KEPT                    (1u << 30)
+
 /* ============================================================================
  * Codes
  * ============================================================================ */
@@ -222,6 +245,7 @@
 #define PEN_OPC_DECODE                  0x02u
 #define PEN_OPC_ENCODE                  0x03u
 #define PEN_OPC_ABORT                   0x04u
+#define PEN_OPC_RESUME                  0x05u
 
 #define PEN_OUT_COMPLETE                0x00u
 #define PEN_OUT_PARTIAL                 0x01u
@@ -235,6 +259,7 @@
 #define PEN_OUT_POOL_CONFLICT           0x09u
 #define PEN_OUT_NOT_FOUND               0x0Au
 #define PEN_OUT_ERRORS_DETECTED         0x0Bu
+#define PEN_OUT_BAD_STATE               0x0Cu
 
 #define PEN_ECC_SRC_AXI                 0u
 #define PEN_ECC_SRC_CODEMEM             1u
@@ -263,5 +288,63 @@
 
 #define PEN_KIND_BINARY                 0x01u
 #define PEN_KIND_RS                     0x02u
+
+/* ============================================================================
+ * State image (16-byte beats, little-endian header of four beats)
+ * ============================================================================ */
+
+#define PEN_STATE_HEADER_BYTES          64u
+#define PEN_STATE_MAGIC                 0x50454E53u
+#define PEN_STATE_VERSION               1u
+#define PEN_STATE_ELIM                  0x01u
+#define PEN_STATE_ERASURES              0x02u
+
+#define PEN_STATE_MAGIC_OFS             0x00u
+#define PEN_STATE_INFO_OFS              0x04u
+#define PEN_STATE_VERSION_MASK          0x000000FFu
+#define PEN_STATE_KIND_SHIFT            8
+#define PEN_STATE_KIND_MASK             0x0000FF00u
+#define PEN_STATE_PROFILE_SHIFT         16
+#define PEN_STATE_PROFILE_MASK          0x00030000u
+#define PEN_STATE_TRAILERS              (1u << 24)
+#define PEN_STATE_RESTORE_PARITY        (1u << 25)
+#define PEN_STATE_GENERATION_OFS        0x08u
+#define PEN_STATE_IDENTITY_OFS          0x0Cu
+#define PEN_STATE_N_K_OFS               0x10u
+#define PEN_STATE_N_MASK                0x0000FFFFu
+#define PEN_STATE_K_SHIFT               16
+#define PEN_STATE_K_MASK                0xFFFF0000u
+#define PEN_STATE_SEG_SIZE_OFS          0x14u
+#define PEN_STATE_SEG_SIZE_MASK         0x0001FFFFu
+#define PEN_STATE_STRIDE_OFS            0x18u
+#define PEN_STATE_STRIDE_MASK           0x00FFFFFFu
+#define PEN_STATE_BLOCK_BASE_OFS        0x20u
+#define PEN_STATE_SCRATCH_BASE_OFS      0x28u
+#define PEN_STATE_SETS_OFS              0x30u
+#define PEN_STATE_ERASED_MASK           0x0000FFFFu
+#define PEN_STATE_OPEN_SHIFT            16
+#define PEN_STATE_OPEN_MASK             0xFFFF0000u
+#define PEN_STATE_ELIM_OFS              0x34u
+#define PEN_STATE_INVALID_MASK          0x0000FFFFu
+#define PEN_STATE_INACT_SHIFT           16
+#define PEN_STATE_INACT_MASK            0x00FF0000u
+#define PEN_STATE_FREE_SHIFT            24
+#define PEN_STATE_FREE_MASK             0xFF000000u
+#define PEN_STATE_BODY_BEATS_OFS        0x38u
+#define PEN_STATE_BODY_BEATS_MASK       0x0000FFFFu
+#define PEN_STATE_CRC_OFS               0x3Cu
+
+/* Invalid bitmap at 0x40, open bitmap after it, body after both */
+#define PEN_STATE_BITMAP_OFS            0x40u
+#define PEN_STATE_BITMAP_BEATS(n)       (((n) + 127u) / 128u)
+#define PEN_STATE_ELIM_BODY_BEATS(open) (1u + (open) + ((open) + 3u) / 4u)
+#define PEN_STATE_BODY_BEATS_MAX        5121u
+#define PEN_STATE_BEATS_MAX             5381u
+#define PEN_STATE_AREA_BYTES            86096u
+
+/* Generation word: first beat of scratch slot 0 of a kept state */
+#define PEN_GEN_GENERATION_OFS          0x00u
+#define PEN_GEN_CRC_OFS                 0x04u
+#define PEN_GEN_BYTES                   16u
 
 #endif /* PEN_REGS_H */
