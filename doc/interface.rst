@@ -1031,7 +1031,7 @@ Offset  Bits    Field                Content
                                      attempt
 0x1C    29:15   newly determined     segments of the open set of state-in,
                                      arrivals excluded, that the job
-                                     determined
+                                     determined, ELIM image only
 0x1C    30      KEPT                 a state image and its generation word
                                      were written (section 11.8)
 ======  ======  ===================  =========================================
@@ -1100,9 +1100,11 @@ Offset  Bits    Field                Content
 
 The CRC is that of the segment trailers (section 7.1: polynomial 0x00A00805,
 register preset to all ones, bits most significant first within each byte,
-no final inversion), taken over every byte of the image from offset 0 to the
-end of the body in address order, with the four bytes of the CRC field taken
-as zero. It is stored at 0x3C as a little-endian word.
+no final inversion). It is taken over the bitmaps and the body, from offset
+0x40 to the end of the body in address order, and then over the 64 header
+bytes in address order with the four bytes of the CRC field taken as zero.
+The header comes last because the engine writes it last, once the counts in
+it are known. The CRC is stored at 0x3C as a little-endian word.
 
 An ELIM image keeps, for every open segment v, its reduced coefficient
 vector over the free columns and which of its two scratch slots holds its
