@@ -19,7 +19,7 @@ Unit         Function
 ===========  ================================================================
 pen_regs     APB4 slave, registers, interrupt, statistics
 pen_jobq     descriptor fetch, 8 contexts, dispatch, phases, records
-pen_axi      AXI4 master for four read and two write requesters
+pen_axi      AXI4 master for five read and three write requesters
 pen_codemem  profile loader, edge and pointer pools, list lookups
 pen_peel     binary structure phase, record, variable state
 pen_inact    coefficient vectors over the inactive variables
@@ -28,6 +28,7 @@ pen_gfinv    RS structure phase and recovery matrix
 pen_sched    data-phase program of symbol operations
 pen_xeng     symbol engine: MAC lanes, symbol buffer, CRC, address fence
 pen_edac     SEC-DED codec, RAM wrappers, scrubber
+pen_state    state images of type-II hybrid ARQ
 ===========  ================================================================
 
 2 Conventions
@@ -156,7 +157,10 @@ counts the events of ``i_jq_evt``, ``i_bus_err_cnt`` and the SEC-DED inputs
 into the statistics. ``o_cfg.sq_reset`` and ``o_cfg.cq_reset`` pulse for one
 cycle when a ring base or size register is written. ``o_irq`` is a register. STAT_LOCATED
 adds ``i_jq_evt.located`` of every record, and STAT_OUT_ERRORS_DETECTED
-(0x0CC) counts the outcome 0x0B.
+(0x0CC) counts the outcome 0x0B. STAT_OUT_BAD_STATE (0x0D0) counts the
+outcome 0x0C, so the outcome counters run to 13. STAT_RESUME (0x0F0) adds
+``i_jq_evt.resume`` and STAT_KEPT (0x0F4) ``i_jq_evt.kept``, and both are
+cleared by any write as the other WC counters are.
 
 5 Job queue (pen_jobq)
 ======================
@@ -299,6 +303,83 @@ o_gfinv_locate     out   logic         start of an RS location phase
 i_gfinv_loc        in    loc_res_t     its result, with ``i_gfinv_done``
 =================  ====  ============  ==========================================
 
+5.6 RESUME and KEEP
+-------------------
+
+The descriptor fetch takes KEEP from bit 4 of the flags word, and from beat 3
+the state-in address ``{data[55:48], data[95:64]}`` and the state-out address
+``{data[63:56], data[127:96]}``, into ``desc_t.state_in`` and
+``desc_t.state_out``. The fetch checks of interface section 5 then include
+opcode 5, the flag combinations, the two alignments and the zero slot count.
+``prof_info_t`` gains ``identity``, which ``pen_jobq`` captures for the job at
+dispatch and drives on ``o_state_identity`` for the whole job.
+
+A RESUME is dispatched to the coding datapath as a DECODE is, with the same
+profile hazards. After the profile check, the overlap checks of interface
+section 5 run in the dispatch path: the products ``n * stride`` and
+``slots * stride`` are formed from registered partial products, and the 16
+range compares of the eight area pairs are registered before they are
+combined, so the checks take four cycles. A failure completes the job with
+BAD_DESCRIPTOR without running, as a fetch check does.
+
+A RESUME runs the phases of section 5.3 with a state load before every
+structure phase, the last one after a CRC_ERROR included.
+
+#. State load: ``o_state_load``, wait for ``i_state_done``. ``bad`` in
+   ``i_state_res`` ends the job with BAD_STATE, and a bus or ECC error with
+   BUS_ERROR or ECC_ERROR. Each goes to step 5 with ``unknown``.
+   ``i_state_info`` then holds the kind and counts of the image for the rest
+   of the job.
+#. Structure phase as for a DECODE. ``pen_peel`` runs the RESUME intake of
+   section 8.11 and reports ``i_resume_sum`` with ``i_peel_done``. For an
+   ERASURES image on an RS profile, ``pen_gfinv`` follows as for a DECODE.
+#. Scratch check with the counts of interface section 11.6.
+#. Data phase, commit and bitmap phase as for a DECODE. A RESUME from an ELIM
+   image runs its data phase exactly when ``new_pivots`` is not 0, whatever
+   the rules of section 5.3 say. A CRC error starts the next attempt at the
+   state load.
+#. Image write, only with KEEP and an outcome still COMPLETE or PARTIAL after
+   the bitmap phase: ``o_state_save`` with ``o_state_save_cmd``, wait for
+   ``i_state_done``. A bus or ECC error gives BUS_ERROR or ECC_ERROR with
+   recovered and restored 0 and the bitmap as written, as an error of the
+   writing pass does. ``kept`` is set otherwise.
+
+A DECODE with KEEP runs step 5 as well, and a binary one without a capacity
+flag runs its data phase also when ``erased`` exceeds ``resolved`` in
+``i_peel_sum``, which is when its open set is not empty. The save command
+carries the kind (ELIM for a binary job with neither capacity flag), the
+erased count and the inactivations, taken from ``i_peel_sum`` for a DECODE
+and a RESUME from an ERASURES image, and from ``i_state_info`` for a RESUME
+from an ELIM image.
+
+``o_abort`` is never raised in step 5, because the job is then in its bitmap
+phase or after it and counts as completed. An ABORT during the state load
+stops it as any phase is stopped, with ``unknown``.
+
+For a RESUME from an ELIM image the record takes ``new_pivots``, ``used``
+and ``determined`` from ``i_resume_sum`` when it is COMPLETE or PARTIAL,
+``inactivations`` from ``i_state_info``, and ``rank`` as
+``i_state_info.inactivations − i_state_info.free_count + new_pivots``. For a
+RESUME from an ERASURES image only ``used`` is taken. ``o_evt`` gains
+``resume`` and ``kept`` for the statistics.
+
+The ports below are added to ``pen_jobq``.
+
+==================  ====  ================  ==================================
+Port                Dir   Type              Function
+==================  ====  ================  ==================================
+o_state_load        out   logic             start of a state load
+o_state_save        out   logic             start of an image write
+o_state_save_cmd    out   state_save_cmd_t  kind, erased count and
+                                            inactivations of the image
+o_state_identity    out   [IDENT_W-1:0]     identity of the slot at dispatch
+i_state_done        in    logic             answer to either start
+i_state_res         in    state_res_t       its result
+i_state_info        in    state_info_t      fields of the image loaded last
+i_resume_sum        in    resume_sum_t      RESUME result of ``pen_peel``,
+                                            with ``i_peel_done``
+==================  ====  ================  ==================================
+
 6 AXI master (pen_axi)
 ======================
 
@@ -353,6 +434,22 @@ side requester thus keeps at most four IDs, and the data path always has at
 least four (twelve beside one stalled requester), which at a latency of 150
 cycles still sustains one beat a cycle.
 
+6.4 State requester
+-------------------
+
+``pen_state`` has read port 4 and write port 2, so ``RD_PORTS`` becomes 5
+(``RDP_STATE``) and ``WR_PORTS`` becomes 3 (``WRP_STATE``). Read port 4 is a
+side requester with at most ``RD_SIDE_IDS`` IDs and its own four-beat
+response queue, as section 6.3 describes, and it takes its turn in the
+round-robin grant of free IDs. The write arbiter grants the three write
+ports round-robin among those presenting a command, and the beats of a
+granted command follow without a gap. Write responses keep the rules of
+section 6.1: in command order on each port, at most one a cycle across the
+ports. The state load, the erasure bitmap reads and the data path belong to phases
+of the coding job that never overlap, so beside the descriptor fetch and the
+loader the data path still has at least eight IDs, and the budget of section
+6.3 holds.
+
 7 Profile memory (pen_codemem)
 ==============================
 
@@ -395,6 +492,14 @@ A table port serves ``pen_gfinv``. A request ``tab_req_t {slot, offset}``
 reads the column-order edge RAM at the slot's edge base plus ``offset`` and
 returns the word and its ``ecc_error`` bit in request order, one a cycle,
 without backpressure. It shares the priority of the lookups.
+
+The loader keeps the profile identity of interface section 11.10. Every beat
+that it takes on read port 1, header and body, passes one 128-bit CRC step
+(``pen_xeng_crc128``) into a register preset to 0xFFFFFFFF at the start of
+the load. Beats arrive in address order, so the register ends with the CRC
+of the image. A load that completes with COMPLETE writes it as
+``o_prof[s].identity`` with the slot's other fields. An aborted or failed
+load leaves the slot invalid, and its identity is not used.
 
 8 Binary structure phase (pen_peel)
 ===================================
@@ -781,6 +886,95 @@ i_chk_fail_check       in    [IDX_W-1:0]      data phase, from ``pen_xeng``, no
 reports its SEC-DED events on ``o_ecc_ce`` and ``o_ecc_ue`` with the other
 RAMs of the unit.
 
+8.11 RESUME
+-----------
+
+Before a RESUME's structure phase, ``pen_state`` writes the variable state of
+every segment through the port ``i_vs_wr`` (section 14.2), one word a cycle,
+while ``pen_peel`` is idle. A segment of the invalid set gets ``erased``,
+``resolved`` and ``zero_vec``, and any other segment a word of zeros. An open
+variable of an ELIM image is then written again with ``erased``,
+``ordinal`` its rank in the open set (its vector address in ``pen_inact``),
+and ``rec_index`` holding its ``state_slot_t`` (the slot choice and the
+ordinal that numbered its work slots). The fields of the variable state
+during a RESUME from an ELIM image are listed below.
+
+==========  ================================================================
+Field       Meaning
+==========  ================================================================
+erased      the segment is in X, or is an arrival not yet taken
+resolved    determined: set for every invalid segment that is not open, and
+            by the sweep for a newly determined one
+inactive    clear
+zero_vec    the segment has no vector in ``pen_inact``
+ordinal     vector address of an open variable
+rec_index   ``state_slot_t`` of an open variable
+==========  ================================================================
+
+For an ERASURES image the intake reads each variable state word in index
+order, beside the arrival bitmap on read port 2 and, with
+``i_job.crc_erase``, the failed-segment store. It writes the word as the
+DECODE intake does, with ``erased`` set when the word had ``erased`` and the
+segment did not arrive, or when it failed its CRC. The read-modify-write
+takes two cycles a segment. The structure phase then continues as for a
+DECODE from the check build. ``o_resume_sum.used`` counts the segments whose
+word had ``erased``, that arrived and did not fail.
+
+For an ELIM image, the phase runs the steps below instead.
+
+#. Columns. Columns 0 to ``i_state_info.inactivations − 1`` are registered
+   with ``pen_dense``, variable 0, because every row of the phase has bits
+   on the free columns only.
+#. Arrival intake. The arrival bitmap is read on read port 2. For each set
+   bit below n in index order, the word of that segment is read. A segment
+   with ``erased`` that did not fail its CRC in an earlier attempt of the job
+   is used: ``erased`` is cleared and ``used`` counted. When it is also open
+   (``resolved`` clear), ``INACT_VROW (ordinal, u)`` sends its vector to ``pen_dense`` as a row with check u, and u is
+   appended to the arrival list at record word ``arrivals``. With
+   ``i_job.crc_erase`` clear the failed-segment store is cleared first, as
+   for a DECODE.
+#. Sources. Once ``i_inact_idle`` is high, the rank p is the new pivots.
+   Sources 0 to p − 1 are queried for their ``src_check``. The rows entered
+   in index order, so the sources are in the same order as the arrival list,
+   and each arrival list entry is rewritten with ``chk_index`` its source
+   index, or 0x3FFF when its row added no pivot.
+#. Sweep. The variable state of segments 0 to n − 1 is read in order. Every
+   variable with ``erased`` set and ``resolved`` clear, which is an open
+   variable that did not arrive, sends ``INACT_TEST (ordinal, v)``. Results return in test order. A result with ``touched`` appends v
+   to the touched list, which follows the arrival list, with ``chk_index``
+   1 when ``determined`` is set and 0 otherwise. A result with
+   ``determined`` sets ``resolved`` in the word of v and is counted in
+   ``determined``. Every newly determined variable is touched, because a
+   vector with no bit on a new pivot column is left as it was.
+
+The phase reports ``done`` after the last list write, with ``o_resume_sum``
+and ``o_sum``. In ``o_sum``, ``erased`` and ``erased_source`` count X,
+``resolved`` the variables of X that are determined, ``rank`` is p, and
+``rec_len``, ``rec_first``, ``inactivations`` and ``residual`` are 0. The
+data-phase ports of section 8.4 then serve ``pen_sched`` and, after the
+bitmap phase, ``pen_state``, which ``pen_top`` joins with ``pen_gfinv`` by
+OR on the variable state port. An uncorrectable word fails the phase with
+ECC_ERROR, and an abort stops it as section 2.5 describes.
+
+The phase costs about two cycles an arrival, two cycles a segment for the
+sweep and the reduction of the arrival rows, so about 4,500 cycles for the
+team code. A DECODE with KEEP changes nothing in ``pen_peel``. Its image is
+built by ``pen_state`` from the variable state and the vectors that the
+phase leaves.
+
+The ports below are added to ``pen_peel``.
+
+=====================  ====  ===============  ==================================
+Port                   Dir   Type             Function
+=====================  ====  ===============  ==================================
+i_vs_wr_valid          in    logic            variable state writes of a state
+i_vs_wr_index          in    [IDX_W-1:0]      load, from ``pen_state``, taken
+i_vs_wr                in    vstate_t         while the unit is idle
+o_vs_wr_ready          out   logic
+i_state_info           in    state_info_t     kind and columns of the image
+o_resume_sum           out   resume_sum_t     RESUME result, with ``o_done``
+=====================  ====  ===============  ==================================
+
 9 Coefficient vectors (pen_inact)
 =================================
 
@@ -864,6 +1058,38 @@ Port                Dir   Type             Function
 o_lab_valid         out   logic            label array entry to ``pen_dense``
 o_lab_col           out   [COL_W-1:0]      its column
 o_lab               out   [LABEL_W-1:0]    its value
+==================  ====  ===============  ====================================
+
+9.2 State vectors
+-----------------
+
+A state load writes the vector of each open variable of an ELIM image at its
+rank in the open set, through a write port that ``pen_state`` drives while
+``pen_inact`` holds no command. The data phase of a RESUME and the image
+write read vectors through a read port that ``pen_top`` shares between
+``pen_sched`` and ``pen_state``, which never run at the same time. A read is
+answered two cycles later with the corrected vector, in request order,
+without backpressure, and ``o_vr_rsp_ecc`` marks an uncorrectable word. A
+port read is taken only in a cycle without a command access to the RAM.
+
+One command is added. ``INACT_VROW`` sends the vector of ``ordinal`` to
+``pen_dense`` as a row of check ``tag``, without the accumulator, and waits
+as a ROW does. A RESUME phase sends only VROW and TEST, so every vector it
+reads was written by the state load of the same job.
+
+==================  ====  ===============  ====================================
+Port                Dir   Type             Function
+==================  ====  ===============  ====================================
+i_vw_valid          in    logic            vector write of a state load
+i_vw_ordinal        in    [IORD_W-1:0]
+i_vw_vec            in    gf2_vec_t
+o_vw_ready          out   logic
+i_vr_valid          in    logic            vector read of ``pen_sched`` or
+i_vr_ordinal        in    [IORD_W-1:0]     ``pen_state``
+o_vr_ready          out   logic
+o_vr_rsp_valid      out   logic
+o_vr_rsp            out   gf2_vec_t
+o_vr_rsp_ecc        out   logic
 ==================  ====  ===============  ====================================
 
 10 Dense elimination (pen_dense)
@@ -953,6 +1179,40 @@ Port                Dir   Type             Function
 i_lab_valid         in    logic            label array entries of
 i_lab_col           in    [COL_W-1:0]      ``pen_inact``, no backpressure
 i_lab               in    [LABEL_W-1:0]
+==================  ====  ===============  ====================================
+
+10.2 RESUME rows and reduction
+------------------------------
+
+A RESUME from an ELIM image starts ``pen_dense`` empty and registers every
+inactive column of the image. The arrival rows have bits on the free columns
+only, so pivots arise only there, and the reduction, the transforms and the
+query port work as for leftover rows. The pivot bits are driven on
+``o_pivots`` and the free columns (registered and not a pivot) on
+``o_free``, both from registers.
+
+A test result gains ``touched``, set when the test vector has a bit on a
+pivot column. For a RESUME the vector is the old r_v, so ``touched`` says
+that r_v has a bit on a new pivot column, which is exactly when its partial
+value changes.
+
+The image write reduces each open vector through a reduce port. A reduce is
+taken as a test is, one a cycle and not while a row waits, and its result,
+the reduced vector with ``touched``, leaves in order one cycle after it is
+taken, without backpressure. The reduced vector is zero on every pivot
+column.
+
+==================  ====  ===============  ====================================
+Port                Dir   Type             Function
+==================  ====  ===============  ====================================
+o_pivots            out   gf2_vec_t        pivot columns
+o_free              out   gf2_vec_t        free columns
+i_red_valid         in    logic            vector to reduce, from
+i_red_vec           in    gf2_vec_t        ``pen_state``
+o_red_ready         out   logic
+o_red_valid         out   logic            reduced vector, no backpressure
+o_red_vec           out   gf2_vec_t
+o_red_touched       out   logic
 ==================  ====  ===============  ====================================
 
 11 RS inversion (pen_gfinv)
@@ -1414,6 +1674,73 @@ Port               Dir   Type            Function
 i_rs_residual      in    [RS_RES_W-1:0]  ``o_res.residual`` of ``pen_gfinv``
 =================  ====  ==============  ========================================
 
+12.9 KEEP and RESUME programs
+-----------------------------
+
+A job with KEEP and every RESUME add one to every work slot index before its
+address is formed, because scratch slot 0 holds the generation word. E is
+``i_state_info.erased`` for a RESUME from an ELIM image and
+``i_peel_sum.erased`` otherwise.
+
+A binary DECODE with KEEP and no capacity flag runs the program of section
+12.3 with the syndrome of pivot source s in work slot ``2 E + s`` instead of
+``erased + s``. Pass 2 and the dense step already leave the partial value
+q_v of every open variable in work slot ``ordinal(v)``: an open peeled
+variable is not written, so F(v) is its work slot, and the inactive variable
+of an undetermined pivot column gets its sum of syndromes there. A free
+inactive variable gets nothing, and its value counts as zero. Any other job
+with KEEP, and a RESUME from an ERASURES image, runs the program of a DECODE.
+
+A RESUME from an ELIM image runs the program below for each stripe s, with p
+new pivots and the lists of section 8.11. The work slot of a partial value
+is ``ordinal`` for ``QSLOT_A`` and ``E + ordinal`` for ``QSLOT_B``, taken
+from ``rec_index`` of the variable state, and the other slot of a variable
+is the B slot for ``QSLOT_A`` and the A slot otherwise.
+
+#. Syndromes. For each arrival list entry u with source index i: FETCH
+   stripe s of segment u (with ``crc`` under TRAILERS), then FETCH stripe s
+   of its partial value unless its slot is ``QSLOT_NONE``, and STORE to work
+   slot ``2 E + i``. Under TRAILERS an entry without a source gets one FETCH
+   with ``crc`` and no valid lane, so that every used arrival of the open set
+   is checked.
+#. Columns. For each new pivot column c in column order, j being its rank
+   among them, the transform of c is queried, the syndromes it names are
+   summed, and the sum c*_c is stored to work slot ``2 E + p + j``.
+#. Touched variables. For each touched list entry v, the vector of v is read
+   on the vector port and masked with ``i_pivots``. The sum starts from the
+   partial value of v (nothing for ``QSLOT_NONE``) and adds the column value
+   of every set bit. It is stored to segment v when v is newly determined and
+   written and the job has no TRAILERS, and to the other slot of v
+   otherwise. A newly determined variable that is not written is skipped.
+#. END.
+
+A term whose value was formed fewer than 64 items earlier is taken from its
+symbol slot with a SLOT, as in section 12.3, and otherwise fetched from its
+work slot. The rank of a column among the pivots is a prefix count of
+``i_pivots``, registered before use. The commit under TRAILERS copies, for
+each touched list entry flagged as newly determined and written, its other
+slot to segment v with a trailer, in list order. The bitmap phase is that of
+a DECODE. The program reads no received segment other than the arrivals, so
+for the team code near erasure probability 0.47 with eight parity arrivals
+it makes about 3,000 operations a stripe, against about 7,500 for a DECODE
+of the union.
+
+The ports below are added to ``pen_sched``.
+
+=================  ====  ============  ==========================================
+Port               Dir   Type          Function
+=================  ====  ============  ==========================================
+i_state_info       in    state_info_t  fields of the loaded image
+i_resume_sum       in    resume_sum_t  list lengths and new pivots
+i_pivots           in    gf2_vec_t     ``o_pivots`` of ``pen_dense``
+o_vr_valid         out   logic         vector reads from ``pen_inact``
+o_vr_ordinal       out   [IORD_W-1:0]
+i_vr_ready         in    logic
+i_vr_rsp_valid     in    logic
+i_vr_rsp           in    gf2_vec_t
+i_vr_rsp_ecc       in    logic
+=================  ====  ============  ==========================================
+
 13 Symbol engine (pen_xeng)
 ===========================
 
@@ -1640,7 +1967,198 @@ o_chk_fail_check   out   [IDX_W-1:0]   stripe, to ``pen_peel``
 o_syn              out   gf_syn_t      syndrome of an RS job, to ``pen_gfinv``
 =================  ====  ============  ==========================================
 
-14 RAMs
+14 State images (pen_state)
+===========================
+
+14.1 Operations
+---------------
+
+``pen_state`` reads and writes the state images and generation words of
+interface section 11 on read port 4 and write port 2 of ``pen_axi``. It holds
+no RAM. ``pen_jobq`` starts one of two operations with a one-cycle pulse,
+and ``o_done`` answers it with the result in ``o_res``.
+
+* A load (``i_load``) reads the header of ``i_job.state_in`` and the
+  generation word at ``i_job.scratch_base``, checks them, reads the bitmaps
+  and the body, and checks the image CRC. For either kind it writes the
+  variable state of every segment into ``pen_peel``, and for an ELIM image
+  the open variables and their vectors too.
+* A save (``i_save``) builds the image of the job from the variable state
+  of ``pen_peel``, the vectors of ``pen_inact`` and the elimination state of
+  ``pen_dense``, and writes it at ``i_job.state_out``, followed by the
+  generation word.
+
+``o_info`` holds the fields of the image loaded last (``state_info_t``) from
+the load's ``o_done`` until the next load. The save of a RESUME uses them, as
+do ``pen_peel`` and ``pen_sched``.
+
+14.2 Load
+---------
+
+The load issues the header read (4 beats) and the generation word read
+(1 beat) together. The header is held in a ``state_hdr_t`` register. The
+checks of interface section 11.7 on the header fields and the generation
+word are made in two registered stages, the 40-bit compares in the first.
+A failure ends the load with ``bad`` and no further read. Otherwise the
+bitmaps and the body, ``2 w + body_beats`` beats, are read in commands of at
+most 4,096 beats, and each beat passes the stages below.
+
+=======  ==========================================================================
+Stage    Work
+=======  ==========================================================================
+take     beat taken from the response queue of read port 4 into a register
+CRC      one 128-bit CRC step (``pen_xeng_crc128``) on the register
+parse    invalid bitmap beat: 128 variable state words, one a cycle, with
+         ``erased``, ``resolved`` and ``zero_vec`` equal to the bit; open
+         bitmap beat: none; body beat 0: the free column register; entry beat:
+         four ``state_entry_t`` registers; vector beat: one vector write to
+         ``pen_inact`` and the state word of its variable
+=======  ==========================================================================
+
+A beat is taken only when the parse stage can accept it, so an invalid
+bitmap beat holds the port for 128 cycles. The variable state word of an
+open variable is written when its vector beat is parsed, after the invalid
+bitmap has written the same word, with ``ordinal`` its rank in the open set
+and ``rec_index`` its ``state_slot_t``. For an ERASURES image the parse
+stage writes the invalid bitmap words only. After the last body beat the
+four header beats pass the CRC step with the CRC field replaced by zero, and
+the result is compared with the field. A mismatch ends the load with
+``bad``.
+
+The load of the team code's state near the decoding threshold (n = 2,048,
+about 600 open variables) takes about n + 5 u cycles after the header, near
+5,000 cycles.
+
+14.3 Save
+---------
+
+The save writes the image in the three steps of interface section 11.8. The
+beats of step 1 come from three walks of the variable state in index order
+through the data-phase port of ``pen_peel``, with up to four reads
+outstanding.
+
+#. Invalid bitmap: bit v is ``erased`` and not written, written meaning
+   ``resolved`` with v below k or RESTORE_PARITY. The walk counts the
+   invalid and open segments.
+#. Open bitmap: bit v is ``erased`` and not ``resolved``.
+#. Body: beat 0 holds the free columns, ``o_free`` of ``pen_dense`` ANDed,
+   for a RESUME, with the free columns of the loaded image. For each open
+   variable v the vector at ``ordinal`` is read from ``pen_inact`` and
+   reduced by ``pen_dense``. Its entry holds v, and for a DECODE the slot
+   ``QSLOT_NONE`` for a free inactive variable (``inactive`` and
+   ``zero_vec``) and ``QSLOT_A`` with ``ordinal`` otherwise. For a RESUME the
+   entry takes the ``state_slot_t`` of ``rec_index``, with the other slot
+   when the reduce result has ``touched``. Every four variables give an entry
+   beat followed by their four vector beats, and the last group is padded
+   with zero entries.
+
+Each beat passes the CRC step as it enters a 16-beat write buffer (a
+``pen_fifo`` of flops), and a write command is presented when a burst of up
+to 16 beats is complete and none of its beats came from an uncorrectable
+word. Once every write of step 1 has its response, the header is formed
+with the counts, ``body_beats = 1 + u + ceil(u / 4)`` (0 for ERASURES), the
+generation (1 for a DECODE, the loaded generation plus one for a RESUME) and
+the fields of ``i_job`` and ``i_save_cmd``. Its four beats pass the CRC step
+with the CRC field zero, and are written as one burst with the CRC in
+place. Once that write has its response, the generation word is written.
+``o_done`` follows its response.
+
+The three walks cost about 3n cycles and the vectors one cycle each, so the
+save of the state above takes near 7,000 cycles.
+
+14.4 Errors, abort and reset
+----------------------------
+
+A read beat with ``bus_error`` or ``ecc_error``, or a write response with
+``bus_error``, stops the operation: no further request is issued, the reads
+in flight are drained and discarded, the writes in flight complete, and
+``o_done`` reports the error. An uncorrectable word read from ``pen_peel``
+or ``pen_inact`` during a save stops it in the same way with ``ecc_error``,
+and the burst holding it is never presented. A save stopped in step 1 or 2
+writes no generation word. ``i_abort`` stops a load as an error does,
+without an error flag. It is never raised during a save, because a job that
+saves has started its bitmap phase and counts as completed. Reset clears
+every control register, and the contents of the write buffer are not used
+after it.
+
+The assertions of the unit check that no write command is presented before
+its burst is complete, that the header write starts only after every body
+response and the generation word write only after the header response, that
+no variable state or vector write is made outside a load, and that a load
+and a save never overlap.
+
+14.5 Ports
+----------
+
+The ports of ``pen_state`` are listed below.
+
+==================  ====  ================  ==================================
+Port                Dir   Type              Function
+==================  ====  ================  ==================================
+i_clk               in    logic             clock
+i_rst_n             in    logic             reset
+i_job               in    job_t             addresses, flags and shape
+i_identity          in    [IDENT_W-1:0]     ``o_state_identity`` of
+                                            ``pen_jobq``
+i_abort             in    logic             section 2.5
+i_load              in    logic             start of a load
+i_save              in    logic             start of a save
+i_save_cmd          in    state_save_cmd_t  kind, erased count and
+                                            inactivations of the image
+o_done              out   logic             end of either operation
+o_res               out   state_res_t       ``bad``, ``bus_error``,
+                                            ``ecc_error``
+o_info              out   state_info_t      fields of the loaded image
+o_rd_req_valid      out   logic             read port 4 of ``pen_axi``
+o_rd_req            out   rd_req_t
+i_rd_req_ready      in    logic
+i_rd_rsp_valid      in    logic
+i_rd_rsp            in    rd_rsp_t
+o_rd_rsp_ready      out   logic
+o_wr_req_valid      out   logic             write port 2 of ``pen_axi``
+o_wr_req            out   wr_req_t
+i_wr_req_ready      in    logic
+o_wr_beat_valid     out   logic
+o_wr_beat           out   wr_beat_t
+i_wr_beat_ready     in    logic
+i_wr_rsp_valid      in    logic
+i_wr_rsp            in    wr_rsp_t
+o_vs_wr_valid       out   logic             variable state writes of a load,
+o_vs_wr_index       out   [IDX_W-1:0]       to ``pen_peel``
+o_vs_wr             out   vstate_t
+i_vs_wr_ready       in    logic
+o_var_req_valid     out   logic             variable state reads of a save,
+o_var_req           out   [IDX_W-1:0]       shared with ``pen_sched`` and
+i_var_req_ready     in    logic             ``pen_gfinv``
+i_var_rsp_valid     in    logic
+i_var_rsp           in    vstate_t
+i_var_rsp_ecc       in    logic
+o_vw_valid          out   logic             vector writes of a load, to
+o_vw_ordinal        out   [IORD_W-1:0]      ``pen_inact``
+o_vw_vec            out   gf2_vec_t
+i_vw_ready          in    logic
+o_vr_valid          out   logic             vector reads of a save, shared
+o_vr_ordinal        out   [IORD_W-1:0]      with ``pen_sched``
+i_vr_ready          in    logic
+i_vr_rsp_valid      in    logic
+i_vr_rsp            in    gf2_vec_t
+i_vr_rsp_ecc        in    logic
+o_red_valid         out   logic             reduce port of ``pen_dense``
+o_red_vec           out   gf2_vec_t
+i_red_ready         in    logic
+i_red_rsp_valid     in    logic
+i_red_rsp           in    gf2_vec_t
+i_red_touched       in    logic
+i_free              in    gf2_vec_t         ``o_free`` of ``pen_dense``
+==================  ====  ================  ==================================
+
+``pen_top`` joins the variable state requests of ``pen_sched``,
+``pen_gfinv`` and ``pen_state``, and the vector reads of ``pen_sched`` and
+``pen_state``, by OR, as section 8.7 does for the row port, with the request
+fields taken from the unit whose phase is running. Each unit drives its
+valids low while it is not running.
+
+15 RAMs
 =======
 
 The RAMs at full capacity are listed below, before check bits.
@@ -1664,9 +2182,10 @@ reorder buffer             pen_axi       256 × 129           1 read, 1 write
 check labels               pen_peel      16,384 × 32         1
 =========================  ============  ==================  ===============
 
-The pivot rows and transforms of ``pen_dense`` (128 × 256 bits) are flops,
-as section 10 explains. So are the label arrays of ``pen_inact`` and
-``pen_dense`` (128 × 32 bits each), which are updated on every column at
-once. The elimination rows of ``pen_gfinv`` (32 × 64 bytes)
-are flops too, because the recovery matrix build reads one column of X across
-every pivot row in each cycle.
+``pen_state`` adds no RAM. Its header register and its 16-beat write buffer
+are flops. The pivot rows and transforms of ``pen_dense`` (128 × 256 bits) are
+flops, as section 10 explains. So are the label arrays of ``pen_inact`` and
+``pen_dense`` (128 × 32 bits each), which are updated on every column at once.
+The elimination rows of ``pen_gfinv`` (32 × 64 bytes) are flops too, because
+the recovery matrix build reads one column of X across every pivot row in each
+cycle.

@@ -1119,7 +1119,7 @@ Where the specification leaves a choice, the testbench decides as follows.
   placement in ``make coverage``.
 * The check label RAM is found by the fragments ``peel`` and ``u_lram`` of
   its wrapper's path (``u_peel.u_locate.u_lram`` in the flip registry). The
-  unit specification lists the RAM (section 14) but not its instance name,
+  unit specification lists the RAM (section 15) but not its instance name,
   and its word layout is taken to be one word a variable, as section 8.9
   describes.
 * Without trailers, the interface specification ends the attempt at the end

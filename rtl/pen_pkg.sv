@@ -544,6 +544,43 @@ package pen_pkg;
     logic [IDX_W-1:0] index;
   } state_entry_t;
 
+  // Fields of the image loaded last, from pen_state
+  typedef struct packed {
+    state_kind_e        kind;
+    logic [GEN_W-1:0]   generation;
+    logic [CNT_W-1:0]   erased;         // numbers the work slot pairs
+    logic [CNT_W-1:0]   open_count;
+    logic [INACT_W-1:0] inactivations;
+    logic [INACT_W-1:0] free_count;
+    gf2_vec_t           free;           // free columns
+  } state_info_t;
+
+  typedef struct packed {
+    logic bad;        // BAD_STATE
+    logic bus_error;
+    logic ecc_error;
+  } state_res_t;
+
+  typedef struct packed {
+    state_kind_e        kind;
+    logic [CNT_W-1:0]   erased;
+    logic [INACT_W-1:0] inactivations;
+  } state_save_cmd_t;
+
+  // Structure phase of a RESUME. The arrival list takes record words 0 to
+  // arrivals - 1 and the touched list the words after it.
+  typedef struct packed {
+    logic [CNT_W-1:0]   used;        // arrivals taken as received
+    logic [CNT_W-1:0]   arrivals;    // used arrivals of the open set
+    logic [INACT_W-1:0] new_pivots;
+    logic [CNT_W-1:0]   touched;
+    logic [CNT_W-1:0]   determined;  // newly determined variables
+    logic               bus_error;
+    logic               ecc_error;
+  } resume_sum_t;
+
+  localparam logic [IDX_W-1:0] NO_SOURCE = '1;  // arrival whose row added no pivot
+
   // ==========================================================================
   // Functions
   // ==========================================================================
