@@ -528,3 +528,109 @@ are listed in the table below, with the same columns.
      - low
      - Wording of unit specification sections 5.3 and 12.7.
      - check_nothing_determined.
+
+5 Review of type-II hybrid ARQ
+==============================
+
+The plan for type-II hybrid ARQ (the KEEP flag, RESUME, the state image and
+its generation word) was reviewed the same way, by a reviewer who had no part
+in it and read the requirements and the whole plan, and who worked its cases
+against the released specification. The cases HQ1 to HQ7 it found are listed
+in the table below. The tests named are top-level tests of ``test-top``,
+each against the model, unless a row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - HQ1
+     - A RESUME with TRAILERS and retry limit 1 gets arrivals u1 and u2, and
+       u2 alone determines v. Attempt 1 stores the final value of v over the
+       slot that state-in names for v. The trailer of u1 fails, attempt 2
+       starts again from state-in, reads that slot as the partial value of v
+       and commits a wrong v with a valid trailer. An ABORT and a second
+       posting of the RESUME do the same.
+     - high
+     - Every open variable owns two work slots, and its partial value moves
+       to the other one whenever it changes. A RESUME writes only the slots
+       that state-in does not name and temporaries above them, and its
+       commit walks the touched list, in which newly determined variables are
+       flagged (interface specification sections 11.6 and 11.9, unit
+       specification sections 8.11 and 12.9).
+     - harq_hq1_retry (the case in a (32, 16) code, with the model's value of
+       v checked), harq_abort_repost (ABORT in the data phase of a RESUME,
+       then the same RESUME posted again).
+   * - HQ2
+     - A DECODE writes image A, RESUME R1 writes B from A, and R2 (B to A)
+       and R3 (A to B) are posted back to back. R2 fails before its image is
+       written, so A still holds the DECODE's image with a valid CRC. R3
+       resumes from it, loses the arrivals of R1 and overwrites slots that B
+       names.
+     - high
+     - Each image carries a generation, 1 for a DECODE and one more for each
+       RESUME. The generation word in scratch slot 0 holds the generation and
+       CRC of the live image and is written last, after the write responses
+       of the image. A RESUME whose image does not match the word ends with
+       BAD_STATE (interface specification sections 11.6 to 11.8).
+     - harq_hq2_stale (the sequence, R2 failed by SLVERR on an arrival read,
+       R3 ends BAD_STATE with every bitmap bit set), harq_reset_gen (reset
+       between the header write and the generation word, after which a
+       RESUME from state-out ends BAD_STATE and one from state-in completes).
+   * - HQ3
+     - Resuming from p_v and the whole transform costs about 7,200
+       operations a stripe for the team code near erasure probability 0.47
+       with eight parity arrivals, against 7,500 for a DECODE of the union,
+       and up to 1.8 times a DECODE near 0.50.
+     - high
+     - The image keeps the partial value q_v with every free column at zero,
+       and r_v reduced to the free columns. ``pen_dense`` starts empty, and
+       each open variable costs at most one term per new pivot, about 3,000
+       operations a stripe in the first case (unit specification section
+       12.9).
+     - ``make top-harq-cycles``, which measures a RESUME against a DECODE of
+       the same union on the team code.
+   * - HQ4
+     - The image CRC does not cover the partial values kept in scratch for
+       hours, so an upset there gives wrong segments with valid trailers.
+     - low
+     - None. Scratch slots carry no trailer, as within a job, and rely on the
+       memory's own protection. Interface specification section 11.9 states
+       the limit.
+     - harq_q_flip (a bit flipped in a kept partial value, and the segments
+       written by the next RESUME wrong exactly where the model says).
+   * - HQ5
+     - n = 8,192. A DECODE of 5,000 erased segments sets CAP_ERASURES,
+       writes 1,200 sources and keeps an ERASURES image of 3,800. A RESUME
+       with 50 arrivals decodes 3,750 with inactivation, while a model that
+       decodes the union of received segments (4,950 erased) predicts the
+       iterative result.
+     - low
+     - The model decodes the invalid set of the image less the arrivals, so
+       segments written by earlier jobs count as received (interface
+       specification section 11.3).
+     - harq_erasures_chain (that chain on a code of 8,192 segments).
+   * - HQ6
+     - The image comes from a DECODE with KEEP, and the last RESUME of a
+       chain runs without KEEP, so a check of every flag ends it with
+       BAD_STATE.
+     - low
+     - Only the profile slot, T, stride, block base, scratch base, TRAILERS
+       and RESTORE_PARITY are compared (interface specification sections
+       11.1 and 11.7).
+     - harq_last_no_keep (a chain whose last RESUME has neither KEEP nor
+       IRQ).
+   * - HQ7
+     - The cost given for an RS RESUME counts only the 32 × 32 inversion,
+       although a RESUME from an ERASURES image reads every received segment
+       again, about 122,000 cycles for RS (255, 223) with 1 KiB segments.
+     - low
+     - The specification states that a RESUME from an ERASURES image is a
+       DECODE of its erased set and reads every segment such a DECODE
+       reads, so KEEP on RS gives only the uniform software model
+       (interface specification section 11.3).
+     - harq_rs_chain (an RS (255, 223) chain, with its cycles reported).
