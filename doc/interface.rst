@@ -1153,12 +1153,11 @@ RESUME from an ERASURES image                  as a DECODE with KEEP of X
 =============================================  ============================
 
 A binary DECODE with KEEP and no capacity flag runs its data phase whenever
-its open set is not empty, even where section 7.3 would skip it, so that
-every open variable has its partial value in its slot. A RESUME from an ELIM
-image runs its data phase exactly when p is not 0, which is when an arrival
-of the open set is used, because the first of them always adds a pivot. A
-job without a data
-phase needs only slot 0. Because p never exceeds the free columns, the
+its open set is not empty, even where section 7.3 would skip it, so that every
+open variable has its partial value in its slot. A RESUME from an ELIM image
+runs its data phase exactly when p is not 0, which is when an arrival of the
+open set is used, because the first of them always adds a pivot. A job without
+a data phase needs only slot 0. Because p never exceeds the free columns, the
 RESUMEs of an ELIM chain need at most ``1 + 2 E + 2 (inactivations − r)``
 slots, r being the rank of the job that numbered the slots.
 
@@ -1239,8 +1238,8 @@ ABORT during a RESUME              as for a DECODE (section 9), state-in stays
                                    the live image
 reset during a chain               state-in stays the live image unless the
                                    new generation word reached memory before
-                                   the reset, and the other image then ends
-                                   with BAD_STATE
+                                   the reset, and the image that is not live
+                                   ends with BAD_STATE
 =================================  ============================================
 
 A job counts as completed once its bitmap phase has started, as section 9
@@ -1256,12 +1255,12 @@ later RESUME derives from it.
 ----------------------
 
 When a load completes with COMPLETE, the loader keeps for its slot a 32-bit
-identity, the CRC of section 11.5 taken over every byte of every beat of the
-profile image that the load reads, in address order: the two header beats
-and the body beats, padding bytes within them included. A binary body is
-``ceil((n + 1) / 4) + 2 ceil(edges / 8) + ceil((m + 1) / 4)`` beats and an
-RS body ``(n − k) · ceil(n / 16)`` beats, with n, k, m and edges from the
-image header (section 7.4). A reload of the same image, at any address or pool offsets, gives
-the same identity and keeps the images of the slot valid. Any other image
-gives another identity, except with a probability near 2^−32, and makes
-them stale.
+identity, the CRC of the trailers (section 7.1) taken over every byte of every
+beat of the profile image that the load reads, in address order: the two
+header beats and the body beats, padding bytes within them included. A binary
+body is ``ceil((n + 1) / 4) + 2 ceil(edges / 8) + ceil((m + 1) / 4)`` beats
+and an RS body ``(n − k) · ceil(n / 16)`` beats, with n, k, m and edges from
+the image header (section 7.4). A reload of the same image, at any address or
+pool offsets, gives the same identity and keeps the images of the slot valid.
+Any other image gives another identity, except with a probability near 2^−32,
+and makes them stale.
