@@ -997,10 +997,11 @@ index order, an open arrival adds a pivot when the segments outside X and the
 open arrivals of lower index do not determine it. A RESUME from an ELIM image
 never sets a capacity flag.
 
-A RESUME from an ERASURES image is a DECODE of the block with erased set X,
-with every rule of sections 6 to 8, capacity flags included. It reads every
-segment that such a DECODE reads, also those that earlier jobs of the chain
-read or wrote.
+A RESUME from an ERASURES image is a DECODE with KEEP of the block with
+erased set X, with every rule of sections 6 to 8 and 11.6, capacity flags
+included, whether or not the RESUME has KEEP. It writes an image only with
+KEEP. It reads every segment that such a DECODE reads, also those that
+earlier jobs of the chain read or wrote.
 
 Either way the RESUME writes every segment of X that it determines and
 requests (a source segment, or a parity segment with RESTORE_PARITY), and no

@@ -346,7 +346,9 @@ structure phase, the last one after a CRC_ERROR included.
 
 A DECODE with KEEP runs step 5 as well, and a binary one without a capacity
 flag runs its data phase also when ``erased`` exceeds ``resolved`` in
-``i_peel_sum``, which is when its open set is not empty. The save command
+``i_peel_sum``, which is when its open set is not empty. A RESUME from an
+ERASURES image follows these rules and the slot counts of a DECODE with KEEP
+whether or not it has KEEP, and runs step 5 only with KEEP. The save command
 carries the kind (ELIM for a binary job with neither capacity flag), the
 erased count and the inactivations, taken from ``i_peel_sum`` for a DECODE
 and a RESUME from an ERASURES image, and from ``i_state_info`` for a RESUME
@@ -1688,8 +1690,9 @@ A binary DECODE with KEEP and no capacity flag runs the program of section
 q_v of every open variable in work slot ``ordinal(v)``: an open peeled
 variable is not written, so F(v) is its work slot, and the inactive variable
 of an undetermined pivot column gets its sum of syndromes there. A free
-inactive variable gets nothing, and its value counts as zero. Any other job
-with KEEP, and a RESUME from an ERASURES image, runs the program of a DECODE.
+inactive variable gets nothing, and its value counts as zero. A RESUME from
+an ERASURES image runs as a DECODE with KEEP, with or without KEEP, and any
+other job with KEEP runs the program of a DECODE.
 
 A RESUME from an ELIM image runs the program below for each stripe s, with p
 new pivots and the lists of section 8.11. The work slot of a partial value
