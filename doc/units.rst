@@ -349,10 +349,12 @@ flag runs its data phase also when ``erased`` exceeds ``resolved`` in
 ``i_peel_sum``, which is when its open set is not empty. A RESUME from an
 ERASURES image follows these rules and the slot counts of a DECODE with KEEP
 whether or not it has KEEP, and runs step 5 only with KEEP. The save command
-carries the kind (ELIM for a binary job with neither capacity flag), the
-erased count and the inactivations, taken from ``i_peel_sum`` for a DECODE
-and a RESUME from an ERASURES image, and from ``i_state_info`` for a RESUME
-from an ELIM image.
+carries the kind of the new image (ELIM for a binary job with neither
+capacity flag), the erased count and the inactivations, taken from
+``i_peel_sum`` for a DECODE and a RESUME from an ERASURES image, and from
+``i_state_info`` for a RESUME from an ELIM image. It also carries the kind of
+state-in as ``source``, ``STATE_NONE`` for a DECODE, and ``pen_state``
+chooses its slot and free-column rules by it (section 14.3).
 
 ``o_abort`` is never raised in step 5, because the job is then in its bitmap
 phase or after it and counts as completed. An ABORT during the state load
@@ -373,7 +375,8 @@ Port                Dir   Type              Function
 o_state_load        out   logic             start of a state load
 o_state_save        out   logic             start of an image write
 o_state_save_cmd    out   state_save_cmd_t  kind, erased count and
-                                            inactivations of the image
+                                            inactivations of the image,
+                                            kind of state-in
 o_state_identity    out   [IDENT_W-1:0]     identity of the slot at dispatch
 i_state_done        in    logic             answer to either start
 i_state_res         in    state_res_t       its result
@@ -1992,8 +1995,10 @@ and ``o_done`` answers it with the result in ``o_res``.
   generation word.
 
 ``o_info`` holds the fields of the image loaded last (``state_info_t``) from
-the load's ``o_done`` until the next load. The save of a RESUME uses them, as
-do ``pen_peel`` and ``pen_sched``.
+the load's ``o_done`` until the next load. A save takes the generation from
+them for a RESUME, and the free columns only for a RESUME from an ELIM image,
+because after a DECODE they still hold the image of an earlier job.
+``pen_peel`` and ``pen_sched`` use them as well.
 
 14.2 Load
 ---------
@@ -2044,24 +2049,40 @@ outstanding.
    ``resolved`` with v below k or RESTORE_PARITY. The walk counts the
    invalid and open segments.
 #. Open bitmap: bit v is ``erased`` and not ``resolved``.
-#. Body: beat 0 holds the free columns, ``o_free`` of ``pen_dense`` ANDed,
-   for a RESUME, with the free columns of the loaded image. For each open
-   variable v the vector at ``ordinal`` is read from ``pen_inact`` and
-   reduced by ``pen_dense``. Its entry holds v, and for a DECODE the slot
-   ``QSLOT_NONE`` for a free inactive variable (``inactive`` and
-   ``zero_vec``) and ``QSLOT_A`` with ``ordinal`` otherwise. For a RESUME the
-   entry takes the ``state_slot_t`` of ``rec_index``, with the other slot
-   when the reduce result has ``touched``. Every four variables give an entry
-   beat followed by their four vector beats, and the last group is padded
-   with zero entries.
+#. Body: beat 0 holds the free columns. For each open variable v the
+   vector at ``ordinal`` is read from ``pen_inact`` and reduced by
+   ``pen_dense``, and its entry holds v and a ``state_slot_t``. Every four
+   variables give an entry beat followed by their four vector beats, and the
+   last group is padded with zero entries.
+
+The table below gives beat 0 and the slot of each entry for each kind of
+state-in (``i_save_cmd.source``). They depend on that kind and never on the
+opcode, because a RESUME from an ERASURES image runs its structure phase and
+program as a DECODE does and leaves its variable state in the same form.
+
+==============  ===============================  ==========================================
+Source          Free columns (beat 0)            Slot of open variable v
+==============  ===============================  ==========================================
+STATE_NONE      ``o_free``                       ``QSLOT_NONE`` for a free inactive
+                                                 variable (``inactive`` and
+                                                 ``zero_vec``), ``QSLOT_A`` with
+                                                 ``ordinal`` otherwise
+STATE_ERASURES  ``o_free``                       as for ``STATE_NONE``
+STATE_ELIM      ``o_free`` AND ``o_info.free``   ``state_slot_t`` of ``rec_index``, with
+                                                 the other slot when the reduce result
+                                                 has ``touched``
+==============  ===============================  ==========================================
+
+The ``free columns`` field of the header is the number of bits set in
+beat 0.
 
 Each beat passes the CRC step as it enters a 16-beat write buffer (a
 ``pen_fifo`` of flops), and a write command is presented when a burst of up
 to 16 beats is complete and none of its beats came from an uncorrectable
 word. Once every write of step 1 has its response, the header is formed
 with the counts, ``body_beats = 1 + u + ceil(u / 4)`` (0 for ERASURES), the
-generation (1 for a DECODE, the loaded generation plus one for a RESUME) and
-the fields of ``i_job`` and ``i_save_cmd``. Its four beats pass the CRC step
+generation (1 for ``STATE_NONE``, otherwise the loaded generation plus one)
+and the fields of ``i_job`` and ``i_save_cmd``. Its four beats pass the CRC step
 with the CRC field zero, and are written as one burst with the CRC in
 place. Once that write has its response, the generation word is written.
 ``o_done`` follows its response.
@@ -2107,7 +2128,8 @@ i_abort             in    logic             section 2.5
 i_load              in    logic             start of a load
 i_save              in    logic             start of a save
 i_save_cmd          in    state_save_cmd_t  kind, erased count and
-                                            inactivations of the image
+                                            inactivations of the image,
+                                            kind of state-in
 o_done              out   logic             end of either operation
 o_res               out   state_res_t       ``bad``, ``bus_error``,
                                             ``ecc_error``

@@ -561,8 +561,12 @@ package pen_pkg;
     logic ecc_error;
   } state_res_t;
 
+  // The save chooses its slot and free-column rules by source, the kind of
+  // state-in, because a RESUME from an ERASURES image leaves its variable
+  // state as a DECODE does.
   typedef struct packed {
-    state_kind_e        kind;
+    state_kind_e        kind;           // kind of the image written
+    state_kind_e        source;         // kind of state-in, STATE_NONE for a DECODE
     logic [CNT_W-1:0]   erased;
     logic [INACT_W-1:0] inactivations;
   } state_save_cmd_t;
