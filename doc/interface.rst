@@ -934,9 +934,17 @@ A chain is a DECODE with KEEP followed by any number of RESUMEs, each reading
 the image that the one before wrote, so two state areas are used in turn. The
 last RESUME of a chain may run without KEEP. Jobs on other blocks may run
 between the jobs of a chain. From the DECODE until software drops the chain,
-the block, the scratch area and both state areas belong to the chain, and
-only the engine writes them, apart from the arrived segments that software
-writes into the block.
+the block, the scratch area and both state areas belong to the chain. Only
+the jobs of the chain write them, apart from the arrived segments that
+software writes into the block, and software must not give them to another
+job while the chain may still be resumed, because the partial values kept in
+the scratch area would change without the image noticing.
+
+A DECODE with KEEP whose scratch base is that of a chain is the exception. It
+drops the old chain and starts a new one in the same areas. Before it writes
+any scratch slot it clears the generation word (section 11.8), so every image
+of the old chain ends with BAD_STATE from then on, even when the DECODE
+itself fails, is aborted or meets a reset.
 
 The descriptor of a RESUME must agree with state-in on the profile slot, T,
 stride, block base, scratch base, TRAILERS and RESTORE_PARITY, or the job ends
@@ -1077,7 +1085,8 @@ Offset  Bits    Field                Content
 0x04    24      TRAILERS             flag of that job
 0x04    25      RESTORE_PARITY       flag of that job
 0x08    31:0    generation           1 for a DECODE, that of state-in plus
-                                     one (modulo 2^32) for a RESUME
+                                     one (modulo 2^32, skipping 0) for a
+                                     RESUME
 0x0C    31:0    identity             profile identity of the slot (section
                                      11.10)
 0x10    15:0    n                    segments
@@ -1125,8 +1134,10 @@ resumed from it.
 ======  ======  ===================  =========================================
 Offset  Bits    Field                Content
 ======  ======  ===================  =========================================
-0x00    31:0    generation           generation of the live image
-0x04    31:0    CRC                  CRC field of the live image
+0x00    31:0    generation           generation of the live image, 0 when
+                                     none is live
+0x04    31:0    CRC                  CRC field of the live image, 0 when
+                                     none is live
 0x08    63:0    reserved             written as zero, ignored when read
 ======  ======  ===================  =========================================
 
@@ -1177,8 +1188,8 @@ anything. The job ends with BAD_STATE when any of the following holds:
   from the descriptor;
 * the body beats are not 0 for an ERASURES image, or exceed 5,121 for an
   ELIM image;
-* the generation or the CRC field of the generation word differs from the
-  header;
+* the generation of the header is 0, or the generation or the CRC field of
+  the generation word differs from the header;
 * the CRC of the image read differs from its CRC field.
 
 The header and generation word are checked before the bitmaps are read, and
@@ -1194,6 +1205,14 @@ changed and given a valid CRC is outside this specification.
 
 11.8 Writing an image
 ---------------------
+
+A DECODE with KEEP clears the generation word before anything else that it
+writes. Once the checks of section 5 have passed, and before it reads its
+erasure bitmap, it writes the beat at the scratch base with every field 0 and
+waits for the write response. No image has generation 0, so from then on no
+image whose scratch base this is passes section 11.7 until the job writes
+its own generation word. A RESUME never clears the word, because its
+state-in must stay the live image until the new one replaces it.
 
 A job with KEEP writes its image after its unrecovered bitmap has been
 written without error, and only when it is still COMPLETE or PARTIAL. The
@@ -1221,6 +1240,9 @@ holds its determined value, and the next job writes it again.
 =================================  ============================================
 Event                              Effect
 =================================  ============================================
+write error on generation clear    the DECODE completes with BUS_ERROR, all
+                                   bitmap bits set, and the word holds the old
+                                   value or 0
 state-in read error                the job drains and completes with BUS_ERROR,
                                    all bitmap bits set
 ECC error while loading state-in   the job drains and completes with
@@ -1247,7 +1269,9 @@ A job counts as completed once its bitmap phase has started, as section 9
 states, so an ABORT that arrives while an image is being written ends with
 NOT_FOUND and the image is completed. A reset between the header and the
 generation word leaves a state-out image with a valid CRC whose generation
-the word does not hold, so only state-in can be resumed. The values q_v in
+the word does not hold, so only state-in can be resumed. An ABORT or a reset
+during the clear of a DECODE with KEEP leaves the old word or 0, and no
+scratch slot written. The values q_v in
 the scratch area carry no check of their own beyond the memory's, and a
 corrupted q_v gives wrong values with valid trailers in the segments that a
 later RESUME derives from it.

@@ -344,11 +344,17 @@ structure phase, the last one after a CRC_ERROR included.
    recovered and restored 0 and the bitmap as written, as an error of the
    writing pass does. ``kept`` is set otherwise.
 
-A DECODE with KEEP runs step 5 as well, and a binary one without a capacity
-flag runs its data phase also when ``erased`` exceeds ``resolved`` in
-``i_peel_sum``, which is when its open set is not empty. A RESUME from an
+A DECODE with KEEP first clears the generation word: ``o_state_clear``,
+then a wait for ``i_state_done``, before the structure phase of its first
+attempt. A bus error ends the job with BUS_ERROR and goes to step 5 with
+``unknown``, and an ABORT stops the clear as it stops a load. The data phase, which makes the first scratch write, therefore
+always follows the response of the clear. A DECODE with KEEP runs step 5 as
+well, and a binary one without a capacity flag runs its data phase also when
+``erased`` exceeds ``resolved`` in ``i_peel_sum``, which is when its open
+set is not empty. A RESUME from an
 ERASURES image follows these rules and the slot counts of a DECODE with KEEP
-whether or not it has KEEP, and runs step 5 only with KEEP. The save command
+whether or not it has KEEP, except that it never clears the generation
+word, and runs step 5 only with KEEP. The save command
 carries the kind of the new image (ELIM for a binary job with neither
 capacity flag), the erased count and the inactivations, taken from
 ``i_peel_sum`` for a DECODE and a RESUME from an ERASURES image, and from
@@ -372,13 +378,14 @@ The ports below are added to ``pen_jobq``.
 ==================  ====  ================  ==================================
 Port                Dir   Type              Function
 ==================  ====  ================  ==================================
+o_state_clear       out   logic             start of a generation clear
 o_state_load        out   logic             start of a state load
 o_state_save        out   logic             start of an image write
 o_state_save_cmd    out   state_save_cmd_t  kind, erased count and
                                             inactivations of the image,
                                             kind of state-in
 o_state_identity    out   [IDENT_W-1:0]     identity of the slot at dispatch
-i_state_done        in    logic             answer to either start
+i_state_done        in    logic             answer to any start
 i_state_res         in    state_res_t       its result
 i_state_info        in    state_info_t      fields of the image loaded last
 i_resume_sum        in    resume_sum_t      RESUME result of ``pen_peel``,
@@ -1981,8 +1988,12 @@ o_syn              out   gf_syn_t      syndrome of an RS job, to ``pen_gfinv``
 
 ``pen_state`` reads and writes the state images and generation words of
 interface section 11 on read port 4 and write port 2 of ``pen_axi``. It holds
-no RAM. ``pen_jobq`` starts one of two operations with a one-cycle pulse,
+no RAM. ``pen_jobq`` starts one of three operations with a one-cycle pulse,
 and ``o_done`` answers it with the result in ``o_res``.
+
+* A clear (``i_clear``) writes the generation word at ``i_job.scratch_base``
+  as one beat of zeros, for a DECODE with KEEP before its structure phase.
+  ``o_done`` follows the write response.
 
 * A load (``i_load``) reads the header of ``i_job.state_in`` and the
   generation word at ``i_job.scratch_base``, checks them, reads the bitmaps
@@ -2081,8 +2092,8 @@ Each beat passes the CRC step as it enters a 16-beat write buffer (a
 to 16 beats is complete and none of its beats came from an uncorrectable
 word. Once every write of step 1 has its response, the header is formed
 with the counts, ``body_beats = 1 + u + ceil(u / 4)`` (0 for ERASURES), the
-generation (1 for ``STATE_NONE``, otherwise the loaded generation plus one)
-and the fields of ``i_job`` and ``i_save_cmd``. Its four beats pass the CRC step
+generation (1 for ``STATE_NONE``, otherwise the loaded generation plus one,
+with 1 in place of 0) and the fields of ``i_job`` and ``i_save_cmd``. Its four beats pass the CRC step
 with the CRC field zero, and are written as one burst with the CRC in
 place. Once that write has its response, the generation word is written.
 ``o_done`` follows its response.
@@ -2100,7 +2111,9 @@ in flight are drained and discarded, the writes in flight complete, and
 or ``pen_inact`` during a save stops it in the same way with ``ecc_error``,
 and the burst holding it is never presented. A save stopped in step 1 or 2
 writes no generation word. ``i_abort`` stops a load as an error does,
-without an error flag. It is never raised during a save, because a job that
+without an error flag, and a clear too: its beat is not presented if it has
+not been yet, and otherwise ``o_done`` follows its response. It is never
+raised during a save, because a job that
 saves has started its bitmap phase and counts as completed. Reset clears
 every control register, and the contents of the write buffer are not used
 after it.
@@ -2108,8 +2121,9 @@ after it.
 The assertions of the unit check that no write command is presented before
 its burst is complete, that the header write starts only after every body
 response and the generation word write only after the header response, that
-no variable state or vector write is made outside a load, and that a load
-and a save never overlap.
+no variable state or vector write is made outside a load, that a clear
+writes exactly one beat at the scratch base, and that no two operations
+overlap.
 
 14.5 Ports
 ----------
@@ -2125,12 +2139,13 @@ i_job               in    job_t             addresses, flags and shape
 i_identity          in    [IDENT_W-1:0]     ``o_state_identity`` of
                                             ``pen_jobq``
 i_abort             in    logic             section 2.5
+i_clear             in    logic             start of a clear
 i_load              in    logic             start of a load
 i_save              in    logic             start of a save
 i_save_cmd          in    state_save_cmd_t  kind, erased count and
                                             inactivations of the image,
                                             kind of state-in
-o_done              out   logic             end of either operation
+o_done              out   logic             end of any operation
 o_res               out   state_res_t       ``bad``, ``bus_error``,
                                             ``ecc_error``
 o_info              out   state_info_t      fields of the loaded image

@@ -470,6 +470,7 @@ package pen_pkg;
   localparam int unsigned      SBEATS_W          = $clog2(STATE_IMAGE_MAX + 1);
   localparam int unsigned      ENTRIES_PER_BEAT  = DATA_W / 32;          // body entry words a beat
   localparam int unsigned      KEEP_GEN_SLOTS    = 1;  // scratch slot 0 holds the generation word
+  localparam logic [GEN_W-1:0] GEN_NONE          = '0;  // cleared word, never an image's generation
   // verilog_format: on
 
   // Statistics counters of RESUME jobs and kept images

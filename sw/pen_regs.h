@@ -346,5 +346,6 @@
 #define PEN_GEN_GENERATION_OFS          0x00u
 #define PEN_GEN_CRC_OFS                 0x04u
 #define PEN_GEN_BYTES                   16u
+#define PEN_GEN_NONE                    0u   /* cleared word, no image live */
 
 #endif /* PEN_REGS_H */
