@@ -389,10 +389,26 @@ state-out           ``addr`` to ``addr + 86,096``
 ==================  ==========================================================
 
 The job ends with BAD_DESCRIPTOR, without running and without writing a
-bitmap, when state-out overlaps state-in, the block, either bitmap or the
-scratch area, or when state-in overlaps the block, the unrecovered bitmap or
-the scratch area. Two ranges overlap when each starts below the end of the
-other. The 86,096 bytes are the largest image (section 11.5).
+bitmap, when any of the following pairs overlaps. Two ranges overlap when
+each starts below the end of the other.
+
+* the scratch area and the block, the erasure bitmap or the unrecovered
+  bitmap;
+* for a RESUME, state-in and the block, the unrecovered bitmap or the scratch
+  area;
+* with KEEP, state-out and the block, either bitmap, the scratch area or, for
+  a RESUME, state-in.
+
+State-out takes part only with KEEP, so a RESUME without KEEP may leave that
+field at any value. The 86,096 bytes are the largest image (section 11.5).
+
+A RESUME from an ELIM image whose open set is not empty also ends with
+BAD_DESCRIPTOR, without writing a bitmap, when it gives fewer than 1 + 2E
+scratch slots, E being the erased field of state-in. Those slots hold the
+partial values of the chain (section 11.6), and the pairs above protect them
+only when the scratch area of the descriptor covers them. E is known only from
+the image, so this check follows the state load of the first attempt, once
+state-in has passed section 11.7, and comes before the job writes anything.
 
 6 Completion record
 ===================
@@ -574,7 +590,8 @@ set holds no source segment (binary or RS), unless CHECK decoding runs its
 data phase (section 10.2). Such a job never ends with
 SCRATCH_TOO_SMALL. A job needing more slots than given ends with
 SCRATCH_TOO_SMALL before its data phase, having written nothing but its
-bitmap. The scratch area must not overlap the block or either bitmap.
+bitmap. The scratch area must not overlap the block or either bitmap, which
+the engine checks only for a job with KEEP and for a RESUME (section 5).
 
 A job with KEEP and every RESUME keep the first beat of scratch slot 0 for
 the generation word and count their work slots from slot 1. The slots they
@@ -1153,14 +1170,17 @@ valid until a later generation word replaces it.
 The scratch slots that a job needs, slot 0 included, are listed in the table
 below, with e and r the erased count and rank of the attempt (section 7.3)
 and p the new pivots. A job needing more slots than the descriptor gives ends
-with SCRATCH_TOO_SMALL before its data phase, as section 7.3 describes.
+with SCRATCH_TOO_SMALL before its data phase, as section 7.3 describes,
+except that a RESUME from an ELIM image given fewer than the 1 + 2E slots
+that its chain holds ends with BAD_DESCRIPTOR (section 5).
 
 =============================================  ============================
 Job                                            Scratch slots
 =============================================  ============================
 DECODE with KEEP, binary, no capacity flag     1 + 2 e + r
 DECODE with KEEP, RS or a capacity flag        1 + the count of section 7.3
-RESUME from an ELIM image                      1 + 2 E + 2 p
+RESUME from an ELIM image                      1 + 2 E + 2 p, or 1 when the
+                                               open set is empty
 RESUME from an ERASURES image                  as a DECODE with KEEP of X
 =============================================  ============================
 
@@ -1168,7 +1188,9 @@ A binary DECODE with KEEP and no capacity flag runs its data phase whenever
 its open set is not empty, even where section 7.3 would skip it, so that every
 open variable has its partial value in its slot. A RESUME from an ELIM image
 runs its data phase exactly when p is not 0, which is when an arrival of the
-open set is used, because the first of them always adds a pivot. A job without
+open set is used, because the first of them always adds a pivot. It needs
+1 + 2E slots even with p equal to 0, so that the scratch area of its
+descriptor covers every slot that the chain holds. A DECODE with KEEP without
 a data phase needs only slot 0. Because p never exceeds the free columns, the
 RESUMEs of an ELIM chain need at most ``1 + 2 E + 2 (inactivations − r)``
 slots, r being the rank of the job that numbered the slots.

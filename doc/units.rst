@@ -317,10 +317,11 @@ dispatch and drives on ``o_state_identity`` for the whole job.
 A RESUME is dispatched to the coding datapath as a DECODE is, with the same
 profile hazards. After the profile check, the overlap checks of interface
 section 5 run in the dispatch path: the products ``n * stride`` and
-``slots * stride`` are formed from registered partial products, and the 16
-range compares of the eight area pairs are registered before they are
-combined, so the checks take four cycles. A failure completes the job with
-BAD_DESCRIPTOR without running, as a fetch check does.
+``slots * stride`` are formed from registered partial products, and the 22
+range compares of the eleven area pairs are registered before they are
+combined, so the checks take four cycles. The pairs with state-in count only
+for a RESUME and those with state-out only with KEEP. A failure completes the
+job with BAD_DESCRIPTOR without running, as a fetch check does.
 
 A RESUME runs the phases of section 5.3 with a state load before every
 structure phase, the last one after a CRC_ERROR included.
@@ -329,7 +330,10 @@ structure phase, the last one after a CRC_ERROR included.
    ``i_state_res`` ends the job with BAD_STATE, and a bus or ECC error with
    BUS_ERROR or ECC_ERROR. Each goes to step 5 with ``unknown``.
    ``i_state_info`` then holds the kind and counts of the image for the rest
-   of the job.
+   of the job. After the load of the first attempt, an ELIM image with
+   ``open_count`` not 0 and a descriptor with fewer than
+   ``1 + 2 * i_state_info.erased`` scratch slots end the job with
+   BAD_DESCRIPTOR, and the record follows without a bitmap phase.
 #. Structure phase as for a DECODE. ``pen_peel`` runs the RESUME intake of
    section 8.11 and reports ``i_resume_sum`` with ``i_peel_done``. For an
    ERASURES image on an RS profile, ``pen_gfinv`` follows as for a DECODE.
