@@ -1003,7 +1003,8 @@ are ignored.
 Arrival                              Effect
 ===================================  ==============================================
 in the open set of state-in          used, taken as received
-in the invalid set, not open         used, taken as received, never read
+in the invalid set, not open         used, taken as received, and read only
+                                     from an ERASURES image (see below)
 not in the invalid set               ignored, because its segment already has a
                                      valid value
 ===================================  ==============================================
@@ -1018,15 +1019,19 @@ arrivals and the values kept in the scratch area, so it reads no segment of
 the block other than the used arrivals of the open set. Under TRAILERS each
 of them is read in full in every attempt, with its trailer, whether or not it
 adds a pivot. Without TRAILERS only those that add a pivot are read. Taken in
-index order, an open arrival adds a pivot when the segments outside X and the
-open arrivals of lower index do not determine it. A RESUME from an ELIM image
-never sets a capacity flag.
+index order, a used open arrival adds a pivot when it is not determined by
+the segments outside the invalid set of state-in together with the used open
+arrivals of lower index. A RESUME from an ELIM image never reads an arrival
+that is not open, so such an arrival is never checked against its trailer,
+and it never sets a capacity flag.
 
 A RESUME from an ERASURES image is a DECODE with KEEP of the block with
 erased set X, with every rule of sections 6 to 8 and 11.6, capacity flags
 included, whether or not the RESUME has KEEP. It writes an image only with
 KEEP. It reads every segment that such a DECODE reads, also those that
-earlier jobs of the chain read or wrote.
+earlier jobs of the chain read or wrote. A used arrival that is not open is
+then a received segment like any other, read and, under TRAILERS, checked
+against its trailer wherever the DECODE reads it.
 
 Either way the RESUME writes every segment of X that it determines and
 requests (a source segment, or a parity segment with RESTORE_PARITY), and no
@@ -1056,14 +1061,15 @@ Offset  Bits    Field                Content
 0x1C    14:0    arrivals used        arrivals taken as received in the last
                                      attempt
 0x1C    29:15   newly determined     segments of the open set of state-in,
-                                     arrivals excluded, that the job
+                                     less the arrivals used, that the job
                                      determined, ELIM image only
 0x1C    30      KEPT                 a state image and its generation word
                                      were written (section 11.8)
 ======  ======  ===================  =========================================
 
 New pivots, arrivals used and newly determined are 0 unless the job ends with
-COMPLETE or PARTIAL. The other counts keep the meaning of section 6.2, with
+COMPLETE or PARTIAL. An open arrival that failed its CRC is not used, so it
+counts as newly determined when the arrivals used determine it. The other counts keep the meaning of section 6.2, with
 the erased set X in place of the erasure bitmap: ``recovered`` and
 ``restored`` count the segments that the RESUME wrote, and ``unrecovered``
 the source segments of X that it did not write. For an ELIM image,
@@ -1119,8 +1125,8 @@ Offset  Bits    Field                Content
 0x34    15:0    invalid              bits set in the invalid bitmap
 0x34    23:16   inactivations        ELIM: inactivations of that job, and 0
                                      for ERASURES
-0x34    31:24   free columns         ELIM: inactive columns not yet
-                                     determined, and 0 for ERASURES
+0x34    31:24   free columns         ELIM: inactive columns that are not
+                                     pivot columns, and 0 for ERASURES
 0x38    15:0    body beats           length of the body
 0x3C    31:0    CRC                  CRC-32 of the image
 ======  ======  ===================  =========================================

@@ -956,7 +956,8 @@ For an ELIM image, the phase runs the steps below instead.
    index, or 0x3FFF when its row added no pivot.
 #. Sweep. The variable state of segments 0 to n − 1 is read in order. Every
    variable with ``erased`` set and ``resolved`` clear, which is an open
-   variable that did not arrive, sends ``INACT_TEST (ordinal, v)``. Results return in test order. A result with ``touched`` appends v
+   variable that was not used as an arrival (it did not arrive, or it failed
+   its CRC in an earlier attempt), sends ``INACT_TEST (ordinal, v)``. Results return in test order. A result with ``touched`` appends v
    to the touched list, which follows the arrival list, with ``chk_index``
    1 when ``determined`` is set and 0 otherwise. A result with
    ``determined`` sets ``resolved`` in the word of v and is counted in
