@@ -506,6 +506,12 @@ with recovered, restored, unrecovered and CRC failures 0 and attempts 1, for
 a binary and an RS profile alike. ``inactivations`` and ``rank`` of a binary
 profile are those its structure phase found.
 
+A binary DECODE with KEEP and no capacity flag is the exception. It runs its
+data phase whenever its open set is not empty (section 11.6), so it then
+reads the segments that its data phase reads, needs the scratch slots of
+section 11.6 and can end with any outcome of a data phase, SCRATCH_TOO_SMALL
+and CRC_ERROR included.
+
 The counts of a RESUME are those of a DECODE of its erased set, with the
 changes given in section 11.4.
 
@@ -539,17 +545,19 @@ occupies ``ceil(bits / 128)`` 16-byte beats. The erasure bitmap has n bits,
 and its bits at n and above are ignored. The unrecovered bitmap has k bits,
 and the engine writes its bits at k and above as zero.
 
-The unrecovered bitmap is written for every DECODE or ENCODE that was
+The unrecovered bitmap is written for every DECODE, ENCODE or RESUME that was
 dispatched to the coding datapath, before its record. Bit i is set when source
 segment i was erased, failed its CRC or was located (section 10.3) in any
-attempt, and is not counted as
-written (section 6.2). Bit i is also set when an uncorrectable SRAM word hides
+attempt, and is not counted as written (section 6.2). For a RESUME, erased
+means in its erased set X (section 11.2). Bit i is also set when an uncorrectable SRAM word hides
 the state of source segment i from the engine. The one exception is an error
 met by the writing pass of the bitmap phase, described below, after which
 every other bit keeps the value that the check pass found. When the erasure set is not
-known, because the erasure bitmap could not be read or the structure phase
-failed or was stopped by an ABORT or the scrubber, all k bits are set. No
-bitmap is written for BAD_DESCRIPTOR, PROFILE_INVALID or a job aborted before
+known, all k bits are set. That is the case when the erasure or arrival
+bitmap could not be read, when the structure phase failed or was stopped by
+an ABORT or the scrubber, and for a RESUME when state-in could not be read,
+failed the checks of section 11.7 or had its load stopped. No bitmap is
+written for BAD_DESCRIPTOR, PROFILE_INVALID or a job aborted before
 dispatch.
 
 Every beat of the unrecovered bitmap that reaches memory holds its final
@@ -581,13 +589,14 @@ not each of its beats reached memory.
 
 The scratch area is a work area of ``scratch slots`` slots, slot j at
 ``scratch_base + j * stride``. The engine reads and writes it freely during
-the job and leaves its contents undefined. A binary job needs e + r slots, and
+the job and leaves its contents undefined, apart from the slots that a kept
+state holds (section 11.6). A binary job needs e + r slots, and
 an RS job needs e slots with TRAILERS or CHECK and none otherwise, where e is the number
 of erased segments in the attempt and r the rank of the leftover rows. A job
 has no data phase and needs no slots when its structure phase determines no
 erased segment, or when it is a DECODE without RESTORE_PARITY whose erased
-set holds no source segment (binary or RS), unless CHECK decoding runs its
-data phase (section 10.2). Such a job never ends with
+set holds no source segment (binary or RS), unless CHECK decoding (section
+10.2) or KEEP (section 11.6) runs its data phase. Such a job never ends with
 SCRATCH_TOO_SMALL. A job needing more slots than given ends with
 SCRATCH_TOO_SMALL before its data phase, having written nothing but its
 bitmap. The scratch area must not overlap the block or either bitmap, which
@@ -595,8 +604,8 @@ the engine checks only for a job with KEEP and for a RESUME (section 5).
 
 A job with KEEP and every RESUME keep the first beat of scratch slot 0 for
 the generation word and count their work slots from slot 1. The slots they
-need, and the slots that a kept state holds between jobs, are given in
-section 11.6.
+need and the slots that a kept state holds between jobs are given in section
+11.6, in place of the counts above.
 
 7.4 Profile image
 -----------------
@@ -728,13 +737,14 @@ The rules below fix the outcome wherever requests meet on one resource.
 * An ABORT acts when it is fetched. A target that is queued completes with
   ABORTED without running. A target that is running stops issuing requests,
   drains its outstanding reads, lets its issued write bursts complete and
-  completes with ABORTED. A DECODE or ENCODE then writes its unrecovered
-  bitmap by the rule of section 7.2 for failed and aborted jobs, and counts
-  no segment as written. An aborted load that had started leaves its slot
+  completes with ABORTED. A DECODE, ENCODE or RESUME then writes its
+  unrecovered bitmap by the rule of section 7.2 for failed and aborted jobs,
+  and counts no segment as written. An aborted load that had started leaves its slot
   invalid, and one that had not started leaves the slot unchanged. An ABORT
   whose target has already completed, or was never fetched, ends with
-  NOT_FOUND. A DECODE or ENCODE in its bitmap phase, or one whose last
-  phase ends in the cycle the ABORT is evaluated, counts as completed.
+  NOT_FOUND. A DECODE, ENCODE or RESUME in its bitmap phase or writing its
+  state image, or one whose last phase ends in the cycle the ABORT is
+  evaluated, counts as completed.
   Because only eight contexts exist, an ABORT more than seven jobs after its
   target is fetched only once the target has completed.
 * Clearing ``CTRL.ENABLE`` while jobs run lets them finish and write their
@@ -1228,6 +1238,12 @@ because a bad image gives no trustworthy erasure set. Only the newest image
 of a chain passes, so a RESUME queued behind one that failed cannot continue
 from an older image whose scratch slots have since been reused.
 
+After a last attempt that ends with a CRC failure, state-in is loaded and
+checked once more, so that the bitmap can list the segments that failed. An
+error or a failed check in that load leaves the outcome CRC_ERROR, because
+that was the first failure, and the bitmap then has all k bits set, because
+the erasure set is lost.
+
 The checks catch corrupted and stale images. An image that software has
 changed and given a valid CRC is outside this specification.
 
@@ -1278,6 +1294,7 @@ ECC error while loading state-in   the job drains and completes with
 CRC failure of an arrival          the arrival stays erased, and the next
                                    attempt starts again from state-in, or the
                                    job ends with CRC_ERROR at the retry limit
+                                   (section 11.7 for the load that follows)
 write error on the body or header  the job completes with BUS_ERROR and no
                                    generation word is written, so state-in
                                    stays the live image

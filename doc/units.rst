@@ -333,7 +333,9 @@ structure phase, the last one after a CRC_ERROR included.
    of the job. After the load of the first attempt, an ELIM image with
    ``open_count`` not 0 and a descriptor with fewer than
    ``1 + 2 * i_state_info.erased`` scratch slots end the job with
-   BAD_DESCRIPTOR, and the record follows without a bitmap phase.
+   BAD_DESCRIPTOR, and the record follows without a bitmap phase. The load
+   that follows a CRC_ERROR keeps that outcome: ``bad``, a bus error or an
+   ECC error there goes to step 5 with ``unknown`` and CRC_ERROR.
 #. Structure phase as for a DECODE. ``pen_peel`` runs the RESUME intake of
    section 8.11 and reports ``i_resume_sum`` with ``i_peel_done``. For an
    ERASURES image on an RS profile, ``pen_gfinv`` follows as for a DECODE.
