@@ -1734,9 +1734,16 @@ is the B slot for ``QSLOT_A`` and the A slot otherwise.
    otherwise. A newly determined variable that is not written is skipped.
 #. END.
 
-A term whose value was formed fewer than 64 items earlier is taken from its
-symbol slot with a SLOT, as in section 12.3, and otherwise fetched from its
-work slot. The rank of a column among the pivots is a prefix count of
+The items of the program are numbered from 0 in program order, and an item
+is an entry that forms a value: the arrival list entries with a source, then
+the p columns, then the touched list entries that are not skipped. An arrival
+entry without a source forms nothing and is not an item, and neither is a
+skipped touched entry. Item x forms its value in symbol slot ``x mod 64``, so
+the syndrome of source i is item i and the value of column j is item
+``p + j``, their work slots less 2E. A syndrome or column value of item y
+that item x uses is taken from symbol slot ``y mod 64`` with a SLOT when
+``x − y`` is below 64, as in section 12.3, and fetched from its work slot
+otherwise. Partial values come from earlier jobs and are always fetched. The rank of a column among the pivots is a prefix count of
 ``i_pivots``, registered before use. The commit under TRAILERS copies, for
 each touched list entry flagged as newly determined and written, its other
 slot to segment v with a trailer, in list order. The bitmap phase is that of
