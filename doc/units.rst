@@ -929,6 +929,11 @@ ordinal     vector address of an open variable
 rec_index   ``state_slot_t`` of an open variable
 ==========  ================================================================
 
+With ``i_job.crc_erase`` clear, every ``i_vs_wr`` write of a state load
+also clears the failed-segment word of its segment. The load writes the word
+of every segment, so the store is clear when the phase starts, and neither
+intake needs a walk of its own to clear it.
+
 For an ERASURES image the intake reads each variable state word in index
 order, beside the arrival bitmap on read port 2 and, with
 ``i_job.crc_erase``, the failed-segment store. It writes the word as the
@@ -948,9 +953,8 @@ For an ELIM image, the phase runs the steps below instead.
    with ``erased`` that did not fail its CRC in an earlier attempt of the job
    is used: ``erased`` is cleared and ``used`` counted. When it is also open
    (``resolved`` clear), ``INACT_VROW (ordinal, u)`` sends its vector to ``pen_dense`` as a row with check u, and u is
-   appended to the arrival list at record word ``arrivals``. With
-   ``i_job.crc_erase`` clear the failed-segment store is cleared first, as
-   for a DECODE.
+   appended to the arrival list at record word ``arrivals``. On the first
+   attempt the state load has already cleared the failed-segment store.
 #. Sources. Once ``i_inact_idle`` is high, the rank p is the new pivots.
    Sources 0 to p − 1 are queried for their ``src_check``. The rows entered
    in index order, so the sources are in the same order as the arrival list,
@@ -975,11 +979,12 @@ bitmap phase, ``pen_state``, which ``pen_top`` joins with ``pen_gfinv`` by
 OR on the variable state port. An uncorrectable word fails the phase with
 ECC_ERROR, and an abort stops it as section 2.5 describes.
 
-The phase costs about two cycles an arrival, two cycles a segment for the
-sweep and the reduction of the arrival rows, so about 4,500 cycles for the
-team code. A DECODE with KEEP changes nothing in ``pen_peel``. Its image is
-built by ``pen_state`` from the variable state and the vectors that the
-phase leaves.
+The ELIM phase costs two cycles a segment for the sweep, and two cycles an
+arrival, the arrival bitmap read and the reduction of the arrival rows
+besides, about 2n + 200 cycles or near 4,300 for the team code (n = 2,048).
+Clearing the failed-segment store in the phase itself would add n cycles.
+A DECODE with KEEP changes nothing in ``pen_peel``. Its image is built by
+``pen_state`` from the variable state and the vectors that the phase leaves.
 
 The ports below are added to ``pen_peel``.
 
@@ -1747,10 +1752,12 @@ otherwise. Partial values come from earlier jobs and are always fetched. The ran
 ``i_pivots``, registered before use. The commit under TRAILERS copies, for
 each touched list entry flagged as newly determined and written, its other
 slot to segment v with a trailer, in list order. The bitmap phase is that of
-a DECODE. The program reads no received segment other than the arrivals, so
-for the team code near erasure probability 0.47 with eight parity arrivals
-it makes about 3,000 operations a stripe, against about 7,500 for a DECODE
-of the union.
+a DECODE. The program reads no received segment other than the arrivals.
+For the team code near erasure probability 0.47 (39 inactivations, rank 31,
+609 open variables) with eight parity arrivals, every open variable is
+touched and costs a FETCH of its partial value, about four column terms and
+a STORE. That is about 3,700 operations a stripe, or 3,400 with seven
+arrivals, against about 7,500 estimated for a DECODE of the union.
 
 The ports below are added to ``pen_sched``.
 
