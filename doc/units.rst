@@ -181,8 +181,8 @@ read error completes the job with BUS_ERROR.
 The 8 contexts are flops. A context holds the parsed descriptor, its sequence
 number and its state (queued, running, done with its record fields). Jobs are
 dispatched in sequence order: the oldest undispatched context is dispatched
-when its executor is free and its profile hazard is clear. A DECODE or ENCODE
-goes to the coding datapath, a LOAD_PROFILE to the loader, and an ABORT acts
+when its executor is free and its profile hazard is clear. A DECODE, ENCODE
+or RESUME goes to the coding datapath, a LOAD_PROFILE to the loader, and an ABORT acts
 at once. A job found bad at fetch, or whose profile is invalid at dispatch,
 completes without running.
 
