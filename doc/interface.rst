@@ -1031,17 +1031,18 @@ of them is read in full in every attempt, with its trailer, whether or not it
 adds a pivot. Without TRAILERS only those that add a pivot are read. Taken in
 index order, a used open arrival adds a pivot when it is not determined by
 the segments outside the invalid set of state-in together with the used open
-arrivals of lower index. A RESUME from an ELIM image never reads an arrival
-that is not open, so such an arrival is never checked against its trailer,
-and it never sets a capacity flag.
+arrivals of lower index. A RESUME from an ELIM image never sets a capacity
+flag. It never reads an arrival that is not open, so such an arrival is not
+checked against its trailer.
 
-A RESUME from an ERASURES image is a DECODE with KEEP of the block with
-erased set X, with every rule of sections 6 to 8 and 11.6, capacity flags
-included, whether or not the RESUME has KEEP. It writes an image only with
-KEEP. It reads every segment that such a DECODE reads, also those that
-earlier jobs of the chain read or wrote. A used arrival that is not open is
-then a received segment like any other, read and, under TRAILERS, checked
-against its trailer wherever the DECODE reads it.
+A RESUME from an ERASURES image is a DECODE with KEEP of the block with erased
+set X, with every rule of sections 6 to 8 and 11.6, capacity flags included,
+whether or not the RESUME has KEEP, except that it never clears the generation
+word (section 11.8). It writes an image only with KEEP. It reads every segment
+that such a DECODE reads, also those that earlier jobs of the chain read or
+wrote. A used arrival that is not open is then a received segment like any
+other, read and, under TRAILERS, checked against its trailer wherever the
+DECODE reads it.
 
 Either way the RESUME writes every segment of X that it determines and
 requests (a source segment, or a parity segment with RESTORE_PARITY), and no
@@ -1079,14 +1080,14 @@ Offset  Bits    Field                Content
 
 New pivots, arrivals used and newly determined are 0 unless the job ends with
 COMPLETE or PARTIAL. An open arrival that failed its CRC is not used, so it
-counts as newly determined when the arrivals used determine it. The other counts keep the meaning of section 6.2, with
-the erased set X in place of the erasure bitmap: ``recovered`` and
-``restored`` count the segments that the RESUME wrote, and ``unrecovered``
-the source segments of X that it did not write. For an ELIM image,
-``inactivations`` is the inactivation count recorded in state-in, and
-``rank`` is that count less the free columns left after the job. For an
-ERASURES image both are those of the structure phase, as for a DECODE.
-``attempts`` and ``CRC failures`` count as for a DECODE.
+counts as newly determined when the arrivals used determine it. The other
+counts keep the meaning of section 6.2, with the erased set X in place of the
+erasure bitmap: ``recovered`` and ``restored`` count the segments that the
+RESUME wrote, and ``unrecovered`` the source segments of X that it did not
+write. For an ELIM image, ``inactivations`` is the inactivation count recorded
+in state-in, and ``rank`` is that count less the free columns left after the
+job. For an ERASURES image both are those of the structure phase, as for a
+DECODE. ``attempts`` and ``CRC failures`` count as for a DECODE.
 
 A RESUME is COMPLETE when every source segment of X, and with RESTORE_PARITY
 every parity segment of X, was written.
@@ -1187,8 +1188,8 @@ The scratch slots that a job needs, slot 0 included, are listed in the table
 below, with e and r the erased count and rank of the attempt (section 7.3)
 and p the new pivots. A job needing more slots than the descriptor gives ends
 with SCRATCH_TOO_SMALL before its data phase, as section 7.3 describes,
-except that a RESUME from an ELIM image given fewer than the 1 + 2E slots
-that its chain holds ends with BAD_DESCRIPTOR (section 5).
+except that a RESUME from an ELIM image with open segments given fewer than
+the 1 + 2E slots that its chain holds ends with BAD_DESCRIPTOR (section 5).
 
 =============================================  ============================
 Job                                            Scratch slots
@@ -1313,13 +1314,12 @@ reset during a chain               state-in stays the live image unless the
 A job counts as completed once its bitmap phase has started, as section 9
 states, so an ABORT that arrives while an image is being written ends with
 NOT_FOUND and the image is completed. A reset between the header and the
-generation word leaves a state-out image with a valid CRC whose generation
-the word does not hold, so only state-in can be resumed. An ABORT or a reset
+generation word leaves a state-out image with a valid CRC whose generation the
+word does not hold, so only state-in can be resumed. An ABORT or a reset
 during the clear of a DECODE with KEEP leaves the old word or 0, and no
-scratch slot written. The values q_v in
-the scratch area carry no check of their own beyond the memory's, and a
-corrupted q_v gives wrong values with valid trailers in the segments that a
-later RESUME derives from it.
+scratch slot written. The values q_v in the scratch area carry no check of
+their own beyond the memory's, and a corrupted q_v gives wrong values with
+valid trailers in the segments that a later RESUME derives from it.
 
 11.10 Profile identity
 ----------------------
