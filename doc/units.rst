@@ -353,20 +353,21 @@ structure phase, the last one after a CRC_ERROR included.
 A DECODE with KEEP first clears the generation word: ``o_state_clear``,
 then a wait for ``i_state_done``, before the structure phase of its first
 attempt. A bus error ends the job with BUS_ERROR and goes to step 5 with
-``unknown``, and an ABORT stops the clear as it stops a load. The data phase, which makes the first scratch write, therefore
-always follows the response of the clear. A DECODE with KEEP runs step 5 as
-well, and a binary one without a capacity flag runs its data phase also when
-``erased`` exceeds ``resolved`` in ``i_peel_sum``, which is when its open
-set is not empty. A RESUME from an
-ERASURES image follows these rules and the slot counts of a DECODE with KEEP
-whether or not it has KEEP, except that it never clears the generation
-word, and runs step 5 only with KEEP. The save command
-carries the kind of the new image (ELIM for a binary job with neither
-capacity flag), the erased count and the inactivations, taken from
-``i_peel_sum`` for a DECODE and a RESUME from an ERASURES image, and from
-``i_state_info`` for a RESUME from an ELIM image. It also carries the kind of
-state-in as ``source``, ``STATE_NONE`` for a DECODE, and ``pen_state``
-chooses its slot and free-column rules by it (section 14.3).
+``unknown``, and an ABORT stops the clear as it stops a load. The data phase,
+which makes the first scratch write, therefore always follows the response
+of the clear. A DECODE with KEEP runs step 5 as well, and a binary one
+without a capacity flag runs its data phase also when ``erased`` exceeds
+``resolved`` in ``i_peel_sum``, which is when its open set is not empty. A
+RESUME from an ERASURES image follows these rules and the slot counts of a
+DECODE with KEEP whether or not it has KEEP, except that it never clears the
+generation word, and it runs step 5 only with KEEP.
+
+The save command carries the kind of the new image (ELIM for a binary job
+with neither capacity flag), the erased count and the inactivations, taken
+from ``i_peel_sum`` for a DECODE and a RESUME from an ERASURES image, and
+from ``i_state_info`` for a RESUME from an ELIM image. It also carries the
+kind of state-in as ``source``, ``STATE_NONE`` for a DECODE, and
+``pen_state`` chooses its slot and free-column rules by it (section 14.3).
 
 ``o_abort`` is never raised in step 5, because the job is then in its bitmap
 phase or after it and counts as completed. An ABORT during the state load
