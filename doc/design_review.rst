@@ -535,9 +535,11 @@ are listed in the table below, with the same columns.
 The plan for type-II hybrid ARQ (the KEEP flag, RESUME, the state image and
 its generation word) was reviewed the same way, by a reviewer who had no part
 in it and read the requirements and the whole plan, and who worked its cases
-against the released specification. The cases HQ1 to HQ7 it found are listed
-in the table below. The tests named are top-level tests of ``test-top``,
-each against the model, unless a row says otherwise.
+against the released specification. The cases HQ1 to HQ7 are faults of the
+plan, and HQ8 to HQ18 faults of the specification written from it. All are
+listed in the table below. The rows name the tests planned for the feature,
+which are top-level tests of ``test-top``, each against the model, unless a
+row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -591,7 +593,7 @@ each against the model, unless a row says otherwise.
        and r_v reduced to the free columns. ``pen_dense`` starts empty, and
        each open variable costs at most one term per new pivot, about 3,000
        operations a stripe in the first case (unit specification section
-       12.9).
+       12.9), corrected to about 3,700 by HQ18.
      - ``make top-harq-cycles``, which measures a RESUME against a DECODE of
        the same union on the team code.
    * - HQ4
@@ -634,3 +636,180 @@ each against the model, unless a row says otherwise.
        reads, so KEEP on RS gives only the uniform software model
        (interface specification section 11.3).
      - harq_rs_chain (an RS (255, 223) chain, with its cycles reported).
+   * - HQ8
+     - The chain of HQ5 carried one step on, with TRAILERS. A RESUME with
+       KEEP from the ERASURES image runs as a DECODE of X, inactivates 20
+       variables at rank 15 and keeps an ELIM image of 300 open variables,
+       five of them free inactive variables. Its partial values lie in work
+       slot ``ordinal``, but the image write took each slot choice from
+       ``rec_index``, which after a DECODE-style structure phase holds a
+       record index, and ANDed the free columns with a register that an
+       ERASURES load never writes. The next RESUME reads its partial values
+       from the wrong work slots and writes wrong segments with valid
+       trailers, and the header's free columns and the record's rank are
+       wrong.
+     - high
+     - The image write chooses its slot and free-column rules by the kind
+       of state-in, carried as ``source`` in ``state_save_cmd_t``, and never
+       by the opcode. A DECODE and a RESUME from an ERASURES image write
+       ``QSLOT_A`` with ``ordinal`` (``QSLOT_NONE`` for a free inactive
+       variable) and ``o_free`` alone (unit specification sections 5.6 and
+       14.3).
+     - harq_hq8_source_kind (a DECODE with KEEP that sets a capacity flag,
+       a RESUME from its ERASURES image that keeps an ELIM image, and a
+       RESUME whose arrivals touch the open variables, with every written
+       segment, the header's free columns and the record's rank checked).
+   * - HQ9
+     - With TRAILERS and retry limit 0, a DECODE with KEEP leaves image S1
+       (generation 1) and q_v in work slot 5. RESUME R1 from S1 fails on a
+       body write of S2. A DECODE with KEEP of the same block, scratch base
+       and state-out S2 stores its own values over work slot 5 and then
+       ends with CRC_ERROR on the last stripe, before any image or
+       generation word. R1 posted again passes every check of state-in,
+       because the word still names S1, and writes wrong segments with
+       valid trailers. An ABORT or a reset in that DECODE's data phase
+       leaves the same state.
+     - high
+     - A DECODE with KEEP writes the generation word as zeros, and waits for
+       its response, before it reads its erasure bitmap, so before its
+       first scratch write. No image has generation 0, because a RESUME's
+       increment skips it. A DECODE with KEEP on the scratch base of a
+       chain therefore drops the chain, and any other job must not be given
+       the areas of a live chain (interface specification sections 11.1,
+       11.5, 11.7 to 11.9, unit specification sections 5.6 and 14).
+     - harq_hq9_redecode (the sequence, R1 posted again ending BAD_STATE
+       with every bitmap bit set and nothing written, and the same with the
+       second DECODE aborted or reset in its data phase and with SLVERR on
+       its clear of the generation word).
+   * - HQ10
+     - Stride 1,040 and E = 600. A RESUME with KEEP from the ELIM image
+       whose arrivals are all invalid but not open has p = 0 and no data
+       phase, gives 1 scratch slot and puts state-out at
+       ``scratch_base + 1,040``. No checked pair overlaps, and the image of
+       about 800 beats is written over work slots 0 to 12, the A slots of
+       ordinals 0 to 12. The next RESUME reads those values and writes wrong
+       segments with valid trailers. An unrecovered bitmap placed on held
+       slots does the same, because that pair was never checked.
+     - low
+     - A RESUME from an ELIM image with open segments needs at least 1 + 2E
+       slots with or without a data phase, so the scratch area of the
+       descriptor covers every slot the chain holds. With fewer it ends with
+       BAD_DESCRIPTOR after its first state load and before any write,
+       without a bitmap, because its bitmap could lie on a held slot. The
+       dispatch checks add the scratch area against the block and both
+       bitmaps for jobs with KEEP and RESUMEs (interface specification
+       sections 5, 7.3 and 11.6, unit specification section 5.6).
+     - harq_hq10_held_slots (that RESUME with 1 slot, then with 1 + 2E slots
+       and state-out on work slot 0, and a RESUME whose unrecovered bitmap
+       lies in the scratch area, each ending BAD_DESCRIPTOR with no write).
+   * - HQ11
+     - Free column f0 and open arrivals u3 and u7, both with vector e_f0,
+       without TRAILERS. X excludes every used arrival, so the rule that an
+       arrival adds a pivot unless the segments outside X determine it
+       gives no pivot, no read and no data phase, where u3 should add the
+       pivot and be read and u7 should not.
+     - low
+     - An arrival adds a pivot when the segments outside the invalid set of
+       state-in and the used open arrivals of lower index do not determine
+       it (interface specification section 11.3).
+     - harq_hq11_pivot_order (the case, checking the reads on AXI, new
+       pivots 1 and the slots needed).
+   * - HQ12
+     - A DECODE with KEEP and without RESTORE_PARITY sets CAP_INACT after
+       peeling parity segment 1,500, which is then invalid but not open. An
+       ERASURES RESUME with TRAILERS and retry limit 0 gets segment 1,500
+       back with a corrupted payload. The arrival table said it is never
+       read, so COMPLETE, while the RESUME runs as a DECODE that reads it
+       with its trailer and ends CRC_ERROR.
+     - low
+     - Only a RESUME from an ELIM image leaves such an arrival unread. From
+       an ERASURES image it is a received segment, read and checked
+       wherever the DECODE reads it (interface specification section 11.3).
+     - harq_hq12_not_open_crc (the case with retry limits 0 and 1, and the
+       same arrival from an ELIM image, which is not read).
+   * - HQ13
+     - TRAILERS, retry limit 1, open arrivals u1 and u2 with the same vector.
+       u2 fails its CRC in attempt 0, stays in X, and in attempt 1 the row
+       of u1 determines it. The sweep counts it as newly determined, while
+       the record field excluded every arrival.
+     - low
+     - Newly determined counts the open set of state-in less the arrivals
+       used, so a failed arrival that becomes determined counts (interface
+       specification section 11.4, unit specification section 8.11).
+     - harq_hq13_failed_arrival (the case, with the record and the written
+       u2 checked).
+   * - HQ14
+     - A DECODE with KEEP inactivates w0, w1 and w2, and one leftover row on
+       columns 0 and 1 gives pivot column 0. Columns 1 and 2 are free, and
+       column 0 is a pivot that is not determined. The header field read
+       "inactive columns not yet determined" (3), while the image write
+       counts the non-pivot columns (2), so the rank of a following RESUME
+       with p = 0 was 0 or 1 by reading.
+     - low
+     - The free columns of the header are the inactive columns that are not
+       pivot columns (interface specification section 11.5, unit
+       specification section 14.3).
+     - harq_hq14_free_columns (the case, with the header and the rank of the
+       following RESUME checked), and ``test-model``.
+   * - HQ15
+     - Three rules stated for DECODE and ENCODE only. A binary DECODE with
+       KEEP that lost only parity segments, two of them undetermined, given
+       1 slot, was COMPLETE without a data phase by sections 6.2 and 7.3 and
+       SCRATCH_TOO_SMALL by section 11.6. The bitmap and completion rules of
+       an ABORT named no RESUME. A failure of the state load that follows a
+       CRC_ERROR gave BUS_ERROR or BAD_STATE in the unit specification and
+       CRC_ERROR in the interface.
+     - low
+     - Sections 6.2, 7.2, 7.3 and 9 of the interface specification state
+       the KEEP and RESUME cases. The failed load after a CRC_ERROR keeps
+       CRC_ERROR, with all k bitmap bits set because the erasure set is
+       lost (interface specification section 11.7, unit specification
+       section 5.6).
+     - harq_hq15_parity_only (the first case, SCRATCH_TOO_SMALL with 1 slot
+       and COMPLETE with enough), harq_hq15_abort (the bitmap and record of
+       a RESUME aborted in its data phase, and one aborted while it writes
+       its image), harq_hq15_last_load (SLVERR and a corrupted image on the
+       load after a CRC_ERROR).
+   * - HQ16
+     - A RESUME without KEEP leaves the state-out field at 0, and the block
+       lies at 0x0 to 0x80000. The overlap rule named state-out for every
+       RESUME, so one reading ends the job with BAD_DESCRIPTOR and the other
+       runs it.
+     - low
+     - State-out takes part in the overlap checks only with KEEP, as in the
+       alignment check (interface specification section 5).
+     - harq_hq16_no_keep (a last RESUME without KEEP whose state-out field
+       is 0 and lies over the block, which runs).
+   * - HQ17
+     - The RESUME program took a term formed fewer than 64 items earlier
+       from its symbol slot, but did not number the items. Under TRAILERS an
+       arrival entry without a source forms nothing, and a newly determined
+       variable that is not written is skipped. If the walk that forms a
+       column value counts such entries and the walk that uses it does not,
+       a touched sum takes another value's symbol slot and a wrong segment
+       is written.
+     - low
+     - Items are the arrival entries with a source, then the columns, then
+       the touched entries that are not skipped, and item x uses symbol
+       slot x mod 64 (unit specification section 12.9).
+     - ``test-sched`` (RESUME programs with more than 64 items, arrival
+       entries without a source and skipped entries, each SLOT and FETCH
+       checked against the numbering), harq_hq17_many_pivots (a RESUME whose
+       column values are used more than 64 items after they are formed).
+   * - HQ18
+     - The budgets were low. The team code near erasure probability 0.47
+       with eight arrivals touches all 609 open variables, each at a FETCH,
+       about four column terms and a STORE, so about 3,700 operations a
+       stripe against the 3,000 given. The ELIM structure phase cleared the
+       failed-segment store in a walk of its own, about 3n or 6,200 cycles
+       against the 4,500 given.
+     - low
+     - Estimates corrected to about 3,700 operations a stripe (3,400 with
+       seven arrivals). Every variable state write of the state load now
+       also clears the failed-segment word of its segment, so the phase
+       needs no walk of its own and takes about 2n + 200 cycles, near 4,300
+       (unit specification sections 8.11 and 12.9). The figure of 7,500 for
+       a DECODE of the union is the plan's estimate and was not recomputed.
+     - ``make top-harq-cycles``, which reports the operations a stripe and
+       the structure-phase cycles of the RESUME and of a DECODE of the same
+       union.
