@@ -181,10 +181,10 @@ read error completes the job with BUS_ERROR.
 The 8 contexts are flops. A context holds the parsed descriptor, its sequence
 number and its state (queued, running, done with its record fields). Jobs are
 dispatched in sequence order: the oldest undispatched context is dispatched
-when its executor is free and its profile hazard is clear. A DECODE, ENCODE
-or RESUME goes to the coding datapath, a LOAD_PROFILE to the loader, and an ABORT acts
-at once. A job found bad at fetch, or whose profile is invalid at dispatch,
-completes without running.
+when its executor is free and its profile hazard is clear. A DECODE, ENCODE or
+RESUME goes to the coding datapath, a LOAD_PROFILE to the loader, and an ABORT
+acts at once. A job found bad at fetch, or whose profile is invalid at
+dispatch, completes without running.
 
 ``o_slot_busy[s]`` is set while any context holds a queued or running job on
 slot s that was posted before the running load. The loader uses it to
@@ -964,12 +964,13 @@ For an ELIM image, the phase runs the steps below instead.
 #. Sweep. The variable state of segments 0 to n − 1 is read in order. Every
    variable with ``erased`` set and ``resolved`` clear, which is an open
    variable that was not used as an arrival (it did not arrive, or it failed
-   its CRC in an earlier attempt), sends ``INACT_TEST (ordinal, v)``. Results return in test order. A result with ``touched`` appends v
-   to the touched list, which follows the arrival list, with ``chk_index``
-   1 when ``determined`` is set and 0 otherwise. A result with
-   ``determined`` sets ``resolved`` in the word of v and is counted in
-   ``determined``. Every newly determined variable is touched, because a
-   vector with no bit on a new pivot column is left as it was.
+   its CRC in an earlier attempt), sends ``INACT_TEST (ordinal, v)``. Results
+   return in test order. A result with ``touched`` appends v to the touched
+   list, which follows the arrival list, with ``chk_index`` 1 when
+   ``determined`` is set and 0 otherwise. A result with ``determined`` sets
+   ``resolved`` in the word of v and is counted in ``determined``. Every newly
+   determined variable is touched, because a vector with no bit on a new pivot
+   column is left as it was.
 
 The phase reports ``done`` after the last list write, with ``o_resume_sum``
 and ``o_sum``. In ``o_sum``, ``erased`` and ``erased_source`` count X,
@@ -1740,25 +1741,26 @@ is the B slot for ``QSLOT_A`` and the A slot otherwise.
    otherwise. A newly determined variable that is not written is skipped.
 #. END.
 
-The items of the program are numbered from 0 in program order, and an item
-is an entry that forms a value: the arrival list entries with a source, then
-the p columns, then the touched list entries that are not skipped. An arrival
+The items of the program are numbered from 0 in program order, and an item is
+an entry that forms a value: the arrival list entries with a source, then the
+p columns, then the touched list entries that are not skipped. An arrival
 entry without a source forms nothing and is not an item, and neither is a
 skipped touched entry. Item x forms its value in symbol slot ``x mod 64``, so
-the syndrome of source i is item i and the value of column j is item
-``p + j``, their work slots less 2E. A syndrome or column value of item y
-that item x uses is taken from symbol slot ``y mod 64`` with a SLOT when
-``x − y`` is below 64, as in section 12.3, and fetched from its work slot
-otherwise. Partial values come from earlier jobs and are always fetched. The rank of a column among the pivots is a prefix count of
-``i_pivots``, registered before use. The commit under TRAILERS copies, for
-each touched list entry flagged as newly determined and written, its other
-slot to segment v with a trailer, in list order. The bitmap phase is that of
-a DECODE. The program reads no received segment other than the arrivals.
-For the team code near erasure probability 0.47 (39 inactivations, rank 31,
-609 open variables) with eight parity arrivals, every open variable is
-touched and costs a FETCH of its partial value, about four column terms and
-a STORE. That is about 3,700 operations a stripe, or 3,400 with seven
-arrivals, against about 7,500 estimated for a DECODE of the union.
+the syndrome of source i is item i and the value of column j is item ``p +
+j``, their work slots less 2E. A syndrome or column value of item y that item
+x uses is taken from symbol slot ``y mod 64`` with a SLOT when ``x − y`` is
+below 64, as in section 12.3, and fetched from its work slot otherwise.
+Partial values come from earlier jobs and are always fetched. The rank of a
+column among the pivots is a prefix count of ``i_pivots``, registered before
+use. The commit under TRAILERS copies, for each touched list entry flagged as
+newly determined and written, its other slot to segment v with a trailer, in
+list order. The bitmap phase is that of a DECODE. The program reads no
+received segment other than the arrivals. For the team code near erasure
+probability 0.47 (39 inactivations, rank 31, 609 open variables) with eight
+parity arrivals, every open variable is touched and costs a FETCH of its
+partial value, about four column terms and a STORE. That is about 3,700
+operations a stripe, or 3,400 with seven arrivals, against about 7,500
+estimated for a DECODE of the union.
 
 The ports below are added to ``pen_sched``.
 
@@ -2110,15 +2112,15 @@ The ``free columns`` field of the header is the number of bits set in
 beat 0.
 
 Each beat passes the CRC step as it enters a 16-beat write buffer (a
-``pen_fifo`` of flops), and a write command is presented when a burst of up
-to 16 beats is complete and none of its beats came from an uncorrectable
-word. Once every write of step 1 has its response, the header is formed
-with the counts, ``body_beats = 1 + u + ceil(u / 4)`` (0 for ERASURES), the
-generation (1 for ``STATE_NONE``, otherwise the loaded generation plus one,
-with 1 in place of 0) and the fields of ``i_job`` and ``i_save_cmd``. Its four beats pass the CRC step
-with the CRC field zero, and are written as one burst with the CRC in
-place. Once that write has its response, the generation word is written.
-``o_done`` follows its response.
+``pen_fifo`` of flops), and a write command is presented when a burst of up to
+16 beats is complete and none of its beats came from an uncorrectable word.
+Once every write of step 1 has its response, the header is formed with the
+counts, ``body_beats = 1 + u + ceil(u / 4)`` (0 for ERASURES), the generation
+(1 for ``STATE_NONE``, otherwise the loaded generation plus one, with 1 in
+place of 0) and the fields of ``i_job`` and ``i_save_cmd``. Its four beats
+pass the CRC step with the CRC field zero, and are written as one burst with
+the CRC in place. Once that write has its response, the generation word is
+written. ``o_done`` follows its response.
 
 The three walks cost about 3n cycles and the vectors one cycle each, so the
 save of the state above takes near 7,000 cycles.
@@ -2127,18 +2129,17 @@ save of the state above takes near 7,000 cycles.
 ----------------------------
 
 A read beat with ``bus_error`` or ``ecc_error``, or a write response with
-``bus_error``, stops the operation: no further request is issued, the reads
-in flight are drained and discarded, the writes in flight complete, and
-``o_done`` reports the error. An uncorrectable word read from ``pen_peel``
-or ``pen_inact`` during a save stops it in the same way with ``ecc_error``,
-and the burst holding it is never presented. A save stopped in step 1 or 2
-writes no generation word. ``i_abort`` stops a load as an error does,
-without an error flag, and a clear too: its beat is not presented if it has
-not been yet, and otherwise ``o_done`` follows its response. It is never
-raised during a save, because a job that
-saves has started its bitmap phase and counts as completed. Reset clears
-every control register, and the contents of the write buffer are not used
-after it.
+``bus_error``, stops the operation: no further request is issued, the reads in
+flight are drained and discarded, the writes in flight complete, and
+``o_done`` reports the error. An uncorrectable word read from ``pen_peel`` or
+``pen_inact`` during a save stops it in the same way with ``ecc_error``, and
+the burst holding it is never presented. A save stopped in step 1 or 2 writes
+no generation word. ``i_abort`` stops a load as an error does, without an
+error flag, and a clear too: its beat is not presented if it has not been yet,
+and otherwise ``o_done`` follows its response. It is never raised during a
+save, because a job that saves has started its bitmap phase and counts as
+completed. Reset clears every control register, and the contents of the write
+buffer are not used after it.
 
 The assertions of the unit check that no write command is presented before
 its burst is complete, that the header write starts only after every body
