@@ -13,6 +13,7 @@ MODEL_SRCS    := $(MODEL_DIR)/pen_model_base.cpp \
                  $(MODEL_DIR)/pen_model_struct.cpp \
                  $(MODEL_DIR)/pen_model_dense.cpp \
                  $(MODEL_DIR)/pen_model_check.cpp \
+                 $(MODEL_DIR)/pen_model_harq.cpp \
                  $(MODEL_DIR)/pen_model.cpp
 MODEL_OBJS    := $(patsubst $(MODEL_DIR)/%.cpp,$(MODEL_BUILD)/%.o,$(MODEL_SRCS))
 MODEL_LIB     := $(MODEL_BUILD)/libpen_model.a

@@ -38,6 +38,14 @@ bool Prediction::expected(uint64_t addr, uint8_t& value) const {
   return false;
 }
 
+bool Prediction::free_write(uint64_t addr) const {
+  if (scratch.contains(addr)) return true;
+  for (const Range& r : free_writes) {
+    if (r.contains(addr)) return true;
+  }
+  return false;
+}
+
 std::string Prediction::summary() const {
   std::ostringstream s;
   s << record.to_string() << " erased " << erased.size() << " determined " << determined.size()
@@ -55,6 +63,9 @@ void Model::reset() {
   for (Slot& s : slots_) s = Slot();
   next_seq_ = 0;
   posted_.clear();
+  images_.clear();
+  words_.clear();
+  segments_.clear();
 }
 
 void Model::apply_abort(uint16_t target_seq) {
@@ -82,6 +93,9 @@ void Model::install_profile(uint32_t slot, const Code& code, uint32_t edge_offse
   s.code = code;
   s.edge_range = {edge_offset, code.edge_words()};
   s.ptr_range = {ptr_offset, code.ptr_words()};
+  SparseMemory image;
+  image.write_block(0, code.image());
+  s.identity = profile_identity(image, 0);
 }
 
 namespace {
@@ -133,6 +147,7 @@ Prediction Model::predict(const Descriptor& desc, uint16_t seq, const MemView& m
     p.record_stopped.outcome = OUT_ABORTED;
   }
   p.build_index();
+  remember_chain(desc, seq, p);
 
   posted_.push_back({seq, desc.opcode, desc.profile});
   if (posted_.size() > CONTEXTS) posted_.erase(posted_.begin());
@@ -198,6 +213,9 @@ Prediction Model::predict_load(const Descriptor& desc, const MemView& mem, const
     target.code = std::move(img.code);
     target.edge_range = img.edge_range;
     target.ptr_range = img.ptr_range;
+    std::vector<uint8_t> bytes(img.read_range.size);
+    mem.read_block(img.read_range.base, bytes.data(), bytes.size());
+    target.identity = crc32(bytes.data(), bytes.size());
   }
   p.record_stopped.outcome = OUT_ABORTED;
   return p;
@@ -271,71 +289,32 @@ void binary_values_peel(const JobMemory& job, const std::vector<uint8_t>& erased
   for (uint32_t i = 0; i < wanted.size(); i++) values[i] = value(wanted[i]);
 }
 
-Prediction Model::predict_coding(const Descriptor& desc, const MemView& mem, const Faults& faults) {
-  Prediction p;
+// ============================================================================
+// Decoding attempts
+// ============================================================================
+
+std::vector<uint8_t> source_bitmap(uint32_t k, const std::vector<uint8_t>& flags) {
+  std::vector<uint8_t> bm(bitmap_bytes(k), 0);
+  for (uint32_t i = 0; i < k; i++) {
+    if (flags[i]) bm[i / 8] |= uint8_t(1u << (i % 8));
+  }
+  return bm;
+}
+
+void decode_attempts(const Descriptor& desc, const Code& code, const MemView& mem, const Faults& faults,
+                     std::vector<uint8_t>& erased, bool keep, Prediction& p, DecodeRun& run) {
   Record& rec = p.record;
-  const Slot& slot = slots_[desc.profile];
-  if (!slot.valid) {
-    rec.outcome = OUT_PROFILE_INVALID;
-    return p;
-  }
-  const Code& code = slot.code;
-  if (desc.check && desc.opcode == OP_DECODE) {
-    if (code.kind == KIND_RS) return predict_rs_check(desc, code, mem, faults);
-    return predict_check(desc, code, mem, faults);
-  }
   const uint32_t n = code.n;
   const uint32_t k = code.k;
-  const bool encode = desc.opcode == OP_ENCODE;
-  const bool want_parity = encode || desc.restore_parity;
+  const bool want_parity = desc.opcode == OP_ENCODE || desc.restore_parity;
   JobMemory job{desc, code, mem};
 
-  p.scratch = {desc.scratch_base, uint64_t(desc.scratch_slots) * desc.stride};
-  p.has_bitmap = true;
-  p.bitmap_addr = desc.unrec_addr;
-  p.bitmap.assign(bitmap_bytes(k), 0);
-
-  auto failed_bitmap = [&](const std::vector<uint8_t>& erased) {
-    std::vector<uint8_t> bm(bitmap_bytes(k), 0);
-    for (uint32_t i = 0; i < k; i++) {
-      if (erased[i]) bm[i / 8] |= uint8_t(1u << (i % 8));
-    }
-    return bm;
-  };
-  auto finish_failed = [&](uint8_t outcome, const std::vector<uint8_t>& erased) {
+  auto finish_failed = [&](uint8_t outcome) {
     rec.outcome = outcome;
     rec.recovered = 0;
     rec.restored = 0;
-    p.bitmap = failed_bitmap(erased);
+    p.bitmap = source_bitmap(k, erased);
   };
-
-  // Erasure intake
-  std::vector<uint8_t> erased(n, 0);
-  if (encode) {
-    for (uint32_t i = k; i < n; i++) erased[i] = 1;
-  } else {
-    Range bm{desc.erasure_addr, uint64_t((n + 127) / 128) * BEAT_BYTES};
-    p.meta_reads.push_back(bm);
-    if (any_overlap(faults.read_errors, bm)) {
-      std::fill(erased.begin(), erased.begin() + k, 1);
-      rec.attempts = 1;
-      finish_failed(OUT_BUS_ERROR, erased);
-      for (uint32_t i = 0; i < k; i++) p.erased.push_back(i);
-      p.writes.push_back({desc.unrec_addr, W_BITMAP, 0, p.bitmap});
-      rec.unrecovered = uint16_t(popcount(p.bitmap));
-      p.bitmap_stopped = p.bitmap;
-      p.record_stopped = rec;
-      p.record_stopped.outcome = OUT_ABORTED;
-      return p;
-    }
-    for (uint32_t i = 0; i < n; i++) erased[i] = (mem.read(desc.erasure_addr + i / 8) >> (i % 8)) & 1u;
-  }
-
-  uint32_t crc_total = 0;
-  std::vector<uint32_t> crc_failed;
-  std::vector<uint32_t> written;
-  std::vector<std::vector<uint8_t>> values;
-  bool segment_writes = false;
 
   for (uint32_t attempt = 0;; attempt++) {
     p.erased.clear();
@@ -350,18 +329,20 @@ Prediction Model::predict_coding(const Descriptor& desc, const MemView& mem, con
     rec.cap_inact = false;
     p.determined.clear();
     p.data_reads.clear();
-    written.clear();
-    values.clear();
+    run.written.clear();
+    run.values.clear();
+    run.state.assign(n, VS_RECEIVED);
+    run.by_rank = code.kind == KIND_BINARY;
     if (e == 0) {
       rec.outcome = OUT_COMPLETE;
       break;
     }
 
     // Structure phase
-    std::vector<uint8_t> state(n, VS_RECEIVED);
+    std::vector<uint8_t>& state = run.state;
     std::vector<uint32_t> read_segments;
     uint32_t need = 0;
-    bool by_rank = false;
+    uint32_t rank = 0;
     if (code.kind == KIND_BINARY) {
       BinaryStructure b = binary_structure(code, erased);
       if (!b.consistent) {
@@ -371,8 +352,9 @@ Prediction Model::predict_coding(const Descriptor& desc, const MemView& mem, con
       rec.cap_inact = b.cap_inact;
       rec.inactivations = uint8_t(b.inactivations);
       rec.rank = uint8_t(b.rank);
-      by_rank = !b.cap_erasures && !b.cap_inact;
-      state = by_rank ? b.ml_state : b.state;
+      rank = b.rank;
+      run.by_rank = !b.cap_erasures && !b.cap_inact;
+      state = run.by_rank ? b.ml_state : b.state;
       need = e + b.rank;
       std::vector<uint8_t> used(n, 0);
       for (const auto* list : {&b.record_checks, &b.pivot_checks}) {
@@ -402,26 +384,36 @@ Prediction Model::predict_coding(const Descriptor& desc, const MemView& mem, con
         }
       }
     }
+    bool open_left = false;
     for (uint32_t i : p.erased) {
-      if (state[i] == VS_DETERMINED) p.determined.push_back(i);
+      if (state[i] == VS_DETERMINED) {
+        p.determined.push_back(i);
+      } else {
+        open_left = true;
+      }
     }
 
     // No data phase and no scratch when nothing is determined, or when a
-    // DECODE without RESTORE_PARITY has no erased source to write
+    // DECODE without RESTORE_PARITY has no erased source to write. Under
+    // KEEP a binary job within capacity still computes every open partial
+    // value, and slot 0 holds the generation word.
     bool source_erased = !p.erased.empty() && p.erased.front() < k;
-    if (p.determined.empty() || (!want_parity && !source_erased)) {
+    bool data_phase = !(p.determined.empty() || (!want_parity && !source_erased));
+    if (keep && run.by_rank && open_left) data_phase = true;
+    if (!data_phase) {
       need = 0;
       read_segments.clear();
     }
+    if (keep) need = !data_phase ? 1 : run.by_rank ? 1 + 2 * e + rank : 1 + need;
 
     // Scratch check
     if (need > desc.scratch_slots) {
-      finish_failed(OUT_SCRATCH_TOO_SMALL, erased);
+      finish_failed(OUT_SCRATCH_TOO_SMALL);
       break;
     }
 
     for (uint32_t i : p.determined) {
-      if (i < k || want_parity) written.push_back(i);
+      if (i < k || want_parity) run.written.push_back(i);
     }
     bool complete = true;
     for (uint32_t i : p.erased) {
@@ -434,10 +426,12 @@ Prediction Model::predict_coding(const Descriptor& desc, const MemView& mem, con
     for (const Range& r : p.data_reads) read_error |= any_overlap(faults.read_errors, r);
 
     // Values of the written segments
+    std::vector<uint32_t>& written = run.written;
+    std::vector<std::vector<uint8_t>>& values = run.values;
     values.assign(written.size(), std::vector<uint8_t>(desc.seg_size, 0));
     if (!written.empty()) {
       if (code.kind == KIND_BINARY) {
-        if (by_rank) {
+        if (run.by_rank) {
           binary_values_ml(job, erased, written, values);
         } else {
           binary_values_peel(job, erased, written, values);
@@ -457,8 +451,8 @@ Prediction Model::predict_coding(const Descriptor& desc, const MemView& mem, con
       }
     }
     if (read_error) {
-      finish_failed(OUT_BUS_ERROR, erased);
-      segment_writes = true;
+      finish_failed(OUT_BUS_ERROR);
+      run.segment_writes = true;
       break;
     }
 
@@ -469,9 +463,9 @@ Prediction Model::predict_coding(const Descriptor& desc, const MemView& mem, con
         if (!job.crc_ok(i)) fresh.push_back(i);
       }
       if (!fresh.empty()) {
-        crc_total += uint32_t(fresh.size());
+        run.crc_total += uint32_t(fresh.size());
         for (uint32_t i : fresh) {
-          crc_failed.push_back(i);
+          run.crc_failed.push_back(i);
           erased[i] = 1;
         }
         if (attempt >= desc.retry_limit) {
@@ -479,7 +473,7 @@ Prediction Model::predict_coding(const Descriptor& desc, const MemView& mem, con
           for (uint32_t i = 0; i < n; i++) {
             if (erased[i]) p.erased.push_back(i);
           }
-          finish_failed(OUT_CRC_ERROR, erased);
+          finish_failed(OUT_CRC_ERROR);
           written.clear();
           break;
         }
@@ -489,7 +483,7 @@ Prediction Model::predict_coding(const Descriptor& desc, const MemView& mem, con
 
     // Clean attempt
     rec.outcome = complete ? OUT_COMPLETE : OUT_PARTIAL;
-    segment_writes = true;
+    run.segment_writes = true;
     for (uint32_t i : written) {
       if (i < k) {
         rec.recovered++;
@@ -504,15 +498,33 @@ Prediction Model::predict_coding(const Descriptor& desc, const MemView& mem, con
     }
     break;
   }
+}
 
-  // Writes
-  if (segment_writes) {
+// Segment, bitmap and state image writes of a coding job whose outcome and
+// bitmap are decided, with the write errors the test injects
+void finish_coding(const Descriptor& desc, const Code& code, const MemView& mem, const Faults& faults,
+                   const std::vector<uint8_t>& erased, DecodeRun& run, Prediction& p) {
+  Record& rec = p.record;
+  const uint32_t k = code.k;
+  JobMemory job{desc, code, mem};
+  std::vector<uint32_t>& written = run.written;
+  auto fail = [&]() {
+    rec.outcome = OUT_BUS_ERROR;
+    rec.recovered = 0;
+    rec.restored = 0;
+    rec.new_pivots = 0;
+    rec.arrivals_used = 0;
+    rec.newly_determined = 0;
+  };
+
+  // Segments
+  if (run.segment_writes) {
     for (uint32_t w = 0; w < written.size(); w++) {
       uint32_t i = written[w];
-      p.writes.push_back({job.segment_addr(i), W_PAYLOAD, i, values[w]});
+      p.writes.push_back({job.segment_addr(i), W_PAYLOAD, i, run.values[w]});
       if (desc.trailers) {
         std::vector<uint8_t> t(BEAT_BYTES, 0);
-        uint32_t c = crc32(values[w].data(), values[w].size());
+        uint32_t c = crc32(run.values[w].data(), run.values[w].size());
         t[0] = uint8_t(c >> 24);
         t[1] = uint8_t(c >> 16);
         t[2] = uint8_t(c >> 8);
@@ -528,29 +540,178 @@ Prediction Model::predict_coding(const Descriptor& desc, const MemView& mem, con
       write_error |= any_overlap(faults.write_errors, {w.addr, w.bytes.size()});
     }
     if (write_error) {
-      finish_failed(OUT_BUS_ERROR, erased);
+      fail();
+      p.bitmap = source_bitmap(k, erased);
       clean = false;
     } else if (any_overlap(faults.write_errors, {desc.unrec_addr, p.bitmap.size()})) {
       // The bitmap goes out with its normal contents before the error is seen
-      rec.outcome = OUT_BUS_ERROR;
-      rec.recovered = 0;
-      rec.restored = 0;
+      fail();
       clean = false;
     }
   }
   p.writes_required = clean;
   p.written = clean ? written : std::vector<uint32_t>();
-  p.crc_failed = crc_failed;
+  p.crc_failed = run.crc_failed;
   p.writes.push_back({desc.unrec_addr, W_BITMAP, 0, p.bitmap});
   rec.unrecovered = uint16_t(popcount(p.bitmap));
-  rec.crc_failures = uint16_t(crc_total);
+  rec.crc_failures = uint16_t(run.crc_total);
 
-  p.bitmap_stopped = failed_bitmap(erased);
+  // State image after the bitmap: bitmaps and body, header, generation word
+  StatePrediction& st = p.state;
+  if (clean && st.keep) {
+    const StateImage& img = st.image;
+    std::vector<uint8_t> doc = img.documented();
+    uint64_t bitmaps = STATE_HDR_BYTES;
+    uint64_t body = bitmaps + 32ull * img.bitmap_beats();
+    Range header{st.addr, STATE_HDR_BYTES};
+    Range rest{st.addr + bitmaps, img.bytes() - bitmaps};
+    Range word{st.word_addr, BEAT_BYTES};
+    p.writes.push_back({st.addr, W_STATE, 0, std::vector<uint8_t>(doc.begin(), doc.begin() + 0x3C)});
+    p.writes.push_back({st.addr + bitmaps, W_STATE, 0, std::vector<uint8_t>(doc.begin() + bitmaps, doc.end())});
+    p.free_writes.push_back({st.addr + 0x3C, 4});
+    if (img.body_beats) p.free_writes.push_back({st.addr + body, 16ull * img.body_beats});
+    if (any_overlap(faults.write_errors, rest) || any_overlap(faults.write_errors, header)) {
+      fail();
+    } else if (any_overlap(faults.write_errors, word)) {
+      fail();
+      st.word_open = true;
+    } else {
+      st.kept = true;
+      rec.kept = true;
+    }
+  }
+
+  p.bitmap_stopped = source_bitmap(k, erased);
   p.record_stopped = rec;
   p.record_stopped.outcome = OUT_ABORTED;
   p.record_stopped.recovered = 0;
   p.record_stopped.restored = 0;
   p.record_stopped.unrecovered = uint16_t(popcount(p.bitmap_stopped));
+  p.record_stopped.new_pivots = 0;
+  p.record_stopped.arrivals_used = 0;
+  p.record_stopped.newly_determined = 0;
+  p.record_stopped.kept = false;
+}
+
+// Documented part of the image that a DECODE, or a RESUME from an ERASURES
+// image, writes once its last attempt is clean
+void decode_image(const Descriptor& desc, const Code& code, const Slot& slot, const std::vector<uint8_t>& erased,
+                  const DecodeRun& run, const Record& rec, uint32_t generation, StatePrediction& st) {
+  StateImage& img = st.image;
+  img = StateImage();
+  img.kind = code.kind == KIND_BINARY && !rec.cap_erasures && !rec.cap_inact ? STATE_ELIM : STATE_ERASURES;
+  img.profile = desc.profile;
+  img.trailers = desc.trailers;
+  img.restore_parity = desc.restore_parity;
+  img.generation = generation;
+  img.identity = slot.identity;
+  img.n = code.n;
+  img.k = code.k;
+  img.seg_size = desc.seg_size;
+  img.stride = desc.stride;
+  img.block_base = desc.block_base;
+  img.scratch_base = desc.scratch_base;
+  img.invalid.assign(code.n, 0);
+  img.open.assign(code.n, 0);
+  st.numbering.clear();
+  for (uint32_t v = 0; v < code.n; v++) {
+    if (!erased[v]) continue;
+    st.numbering.push_back(v);
+    img.invalid[v] = !std::binary_search(run.written.begin(), run.written.end(), v);
+    img.open[v] = run.state[v] != VS_DETERMINED;
+    img.invalid_count += img.invalid[v];
+    img.open_count += img.open[v];
+  }
+  if (img.kind == STATE_ELIM) {
+    img.erased = uint32_t(st.numbering.size());
+    img.inactivations = rec.inactivations;
+    img.free_columns = uint32_t(rec.inactivations) - rec.rank;
+    img.body_beats = elim_body_beats(img.open_count);
+  } else {
+    st.numbering.clear();
+  }
+}
+
+// Areas of a DECODE with KEEP or a RESUME that must not overlap (section 5)
+bool state_areas_overlap(const Descriptor& d, const Code& code) {
+  Range block{d.block_base, uint64_t(code.n) * d.stride};
+  Range arrivals{d.erasure_addr, 16ull * ((code.n + 127) / 128)};
+  Range unrec{d.unrec_addr, bitmap_bytes(code.k)};
+  Range scratch{d.scratch_base, uint64_t(d.scratch_slots) * d.stride};
+  Range in{d.state_in, STATE_AREA_BYTES};
+  Range out{d.state_out, STATE_AREA_BYTES};
+  bool resume = d.opcode == OP_RESUME;
+  if (d.keep) {
+    if (resume && out.overlaps(in)) return true;
+    for (const Range& r : {block, arrivals, unrec, scratch}) {
+      if (out.overlaps(r)) return true;
+    }
+  }
+  if (resume) {
+    for (const Range& r : {block, unrec, scratch}) {
+      if (in.overlaps(r)) return true;
+    }
+  }
+  return false;
+}
+
+Prediction Model::predict_coding(const Descriptor& desc, const MemView& mem, const Faults& faults) {
+  Prediction p;
+  Record& rec = p.record;
+  const Slot& slot = slots_[desc.profile];
+  if (!slot.valid) {
+    rec.outcome = OUT_PROFILE_INVALID;
+    return p;
+  }
+  const Code& code = slot.code;
+  bool keep = desc.keep && desc.opcode != OP_ENCODE;
+  if ((keep || desc.opcode == OP_RESUME) && state_areas_overlap(desc, code)) {
+    rec.outcome = OUT_BAD_DESCRIPTOR;
+    return p;
+  }
+  if (desc.check && desc.opcode == OP_DECODE) {
+    if (code.kind == KIND_RS) return predict_rs_check(desc, code, mem, faults);
+    return predict_check(desc, code, mem, faults);
+  }
+  const uint32_t n = code.n;
+  const uint32_t k = code.k;
+
+  p.scratch = {desc.scratch_base, uint64_t(desc.scratch_slots) * desc.stride};
+  p.has_bitmap = true;
+  p.bitmap_addr = desc.unrec_addr;
+  p.bitmap.assign(bitmap_bytes(k), 0);
+  p.state.keep = keep;
+  p.state.addr = desc.state_out;
+  p.state.word_addr = desc.scratch_base;
+  if (desc.opcode == OP_RESUME) {
+    predict_resume(desc, code, mem, faults, p);
+    return p;
+  }
+
+  // Erasure intake
+  std::vector<uint8_t> erased(n, 0);
+  if (desc.opcode == OP_ENCODE) {
+    for (uint32_t i = k; i < n; i++) erased[i] = 1;
+  } else {
+    Range bm{desc.erasure_addr, uint64_t((n + 127) / 128) * BEAT_BYTES};
+    p.meta_reads.push_back(bm);
+    if (any_overlap(faults.read_errors, bm)) {
+      std::fill(erased.begin(), erased.begin() + k, 1);
+      rec.attempts = 1;
+      rec.outcome = OUT_BUS_ERROR;
+      for (uint32_t i = 0; i < k; i++) p.erased.push_back(i);
+      DecodeRun none;
+      p.bitmap = source_bitmap(k, erased);
+      finish_coding(desc, code, mem, faults, erased, none, p);
+      return p;
+    }
+    for (uint32_t i = 0; i < n; i++) erased[i] = (mem.read(desc.erasure_addr + i / 8) >> (i % 8)) & 1u;
+  }
+
+  DecodeRun run;
+  decode_attempts(desc, code, mem, faults, erased, keep, p, run);
+  if (keep) decode_image(desc, code, slot, erased, run, rec, 1, p.state);
+  finish_coding(desc, code, mem, faults, erased, run, p);
   return p;
 }
 

@@ -10,6 +10,7 @@
 #include <cstddef>
 #include <cstdint>
 #include <functional>
+#include <map>
 #include <memory>
 #include <string>
 #include <unordered_map>
@@ -38,13 +39,20 @@ constexpr uint32_t STRIPE_BYTES     = 256;
 constexpr uint32_t IMAGE_HDR_BYTES  = 32;
 constexpr uint32_t CRC_POLY         = 0x00A00805u;
 constexpr uint32_t CRC_INIT         = 0xFFFFFFFFu;
+constexpr uint32_t STATE_MAGIC      = 0x50454E53u;
+constexpr uint32_t STATE_VERSION    = 1;
+constexpr uint32_t STATE_HDR_BYTES  = 64;
+constexpr uint32_t STATE_AREA_BYTES = 86096;    // largest image
+constexpr uint32_t STATE_BODY_MAX   = 5121;     // beats
+constexpr uint32_t STATE_BEATS_MAX  = 5381;
 
 enum Opcode : uint8_t {
   OP_NONE         = 0,
   OP_LOAD_PROFILE = 1,
   OP_DECODE       = 2,
   OP_ENCODE       = 3,
-  OP_ABORT        = 4
+  OP_ABORT        = 4,
+  OP_RESUME       = 5
 };
 
 enum Outcome : uint8_t {
@@ -59,7 +67,8 @@ enum Outcome : uint8_t {
   OUT_SCRATCH_TOO_SMALL = 0x08,
   OUT_POOL_CONFLICT     = 0x09,
   OUT_NOT_FOUND         = 0x0A,
-  OUT_ERRORS_DETECTED   = 0x0B
+  OUT_ERRORS_DETECTED   = 0x0B,
+  OUT_BAD_STATE         = 0x0C
 };
 
 enum ProfileKind : uint8_t {
@@ -100,6 +109,7 @@ struct Descriptor {
   bool     restore_parity = false;
   bool     irq            = false;
   bool     check          = false;  // CHECK, DECODE only
+  bool     keep           = false;  // KEEP, DECODE and RESUME
   uint8_t  retry_limit    = 0;      // 0 to 15
   uint32_t seg_size       = 0;      // T, 17 bits
   uint32_t stride         = 0;      // 24 bits
@@ -112,6 +122,8 @@ struct Descriptor {
   uint16_t ptr_offset     = 0;      // LOAD_PROFILE, 15 bits
   uint64_t image_addr     = 0;      // LOAD_PROFILE
   uint16_t target_seq     = 0;      // ABORT
+  uint64_t state_in       = 0;      // RESUME
+  uint64_t state_out      = 0;      // KEEP
 
   // LOAD_PROFILE places edge_offset, ptr_offset and image_addr in the words
   // that carry seg_size, stride and block_base for the other opcodes.
@@ -137,7 +149,11 @@ enum RecordField : uint32_t {
   F_PHASE         = 1u << 14,
   F_LOCATED       = 1u << 15,
   F_LAST_LOCATED  = 1u << 16,
-  F_RESIDUAL      = 1u << 17
+  F_RESIDUAL      = 1u << 17,
+  F_NEW_PIVOTS    = 1u << 18,
+  F_ARRIVALS_USED = 1u << 19,
+  F_NEWLY_DETERMINED = 1u << 20,
+  F_KEPT          = 1u << 21
 };
 
 // Fields that depend on timing when a job is stopped from outside
@@ -163,6 +179,10 @@ struct Record {
   uint32_t cycles        = 0;
   uint16_t residual      = 0;      // residual checks of the last attempt
   uint16_t last_located  = 0;
+  uint8_t  new_pivots    = 0;      // RESUME from an ELIM image
+  uint16_t arrivals_used = 0;      // RESUME, 15 bits
+  uint16_t newly_determined = 0;   // RESUME, 15 bits
+  bool     kept          = false;  // state image and generation word written
   bool     phase         = false;
 
   void to_bytes(uint8_t out[RECORD_BYTES]) const;
@@ -429,13 +449,92 @@ class DenseElim {
 };
 
 // ============================================================================
+// State images of type-II hybrid ARQ
+// ============================================================================
+
+enum StateKind : uint8_t {
+  STATE_ELIM     = 1,
+  STATE_ERASURES = 2
+};
+
+// Documented part of a state image. The body is private to the engine and
+// only its length is known.
+struct StateImage {
+  uint32_t magic          = STATE_MAGIC;
+  uint8_t  version        = STATE_VERSION;
+  uint8_t  kind           = STATE_ELIM;
+  uint8_t  profile        = 0;
+  bool     trailers       = false;
+  bool     restore_parity = false;
+  uint32_t generation     = 0;
+  uint32_t identity       = 0;
+  uint32_t n              = 0;
+  uint32_t k              = 0;
+  uint32_t seg_size       = 0;
+  uint32_t stride         = 0;
+  uint64_t block_base     = 0;
+  uint64_t scratch_base   = 0;
+  uint32_t erased         = 0;   // ELIM: X of the job that numbered the work slots
+  uint32_t open_count     = 0;   // header fields as written or read
+  uint32_t invalid_count  = 0;
+  uint32_t inactivations  = 0;
+  uint32_t free_columns   = 0;
+  uint32_t body_beats     = 0;
+  uint32_t crc            = 0;
+  uint32_t reserved       = 0;   // reserved header bits found set (parse only)
+  std::vector<uint8_t> invalid;  // one flag a segment
+  std::vector<uint8_t> open;
+
+  uint32_t bitmap_beats() const { return (n + 127) / 128; }
+  uint64_t bytes() const { return STATE_HDR_BYTES + 32ull * bitmap_beats() + 16ull * body_beats; }
+  // Header with the CRC field zero, then both bitmaps
+  std::vector<uint8_t> documented() const;
+  // Header fields from 64 bytes; false when the magic, version or kind is wrong
+  static bool parse_header(const uint8_t* header, StateImage& image);
+  // Bitmaps from the bytes that follow the header
+  void parse_bitmaps(const uint8_t* bitmaps);
+};
+
+// Body length of an ELIM image with u open segments
+inline uint32_t elim_body_beats(uint32_t open) { return 1 + open + (open + 3) / 4; }
+
+// CRC-32 of an image, the CRC field at 0x3C taken as zero
+uint32_t state_crc(const uint8_t* image, size_t length);
+
+// Whole image with its CRC, from the documented part and a body
+std::vector<uint8_t> assemble_state(const StateImage& image, const std::vector<uint8_t>& body);
+
+// The generation word: generation, CRC of the live image, eight zero bytes
+std::vector<uint8_t> generation_word(uint32_t generation, uint32_t crc);
+
+// Failures of an image written by the engine, read from memory, against the
+// documented part the model predicts: header, reserved bits, bitmaps, body
+// length and size bound, CRC and the generation word at gen_addr. Empty when
+// every check passes.
+std::vector<std::string> check_state_image(const MemView& mem, uint64_t addr, uint64_t gen_addr,
+                                           const StateImage& expected);
+
+// Identity of a profile image in memory: the CRC over its header beats and
+// the body beats that the loader reads
+uint32_t profile_identity(const MemView& mem, uint64_t addr);
+
+// Statistics counters of type-II hybrid ARQ implied by records
+struct HarqCounters {
+  uint32_t resume    = 0;   // STAT_RESUME
+  uint32_t kept      = 0;   // STAT_KEPT
+  uint32_t bad_state = 0;   // STAT_OUT_* of BAD_STATE
+  void add(const Record& record);
+};
+
+// ============================================================================
 // Predictions
 // ============================================================================
 
 enum WriteKind : uint8_t {
   W_PAYLOAD = 0,
   W_TRAILER = 1,
-  W_BITMAP  = 2
+  W_BITMAP  = 2,
+  W_STATE   = 3    // documented part of a state image
 };
 
 struct WriteChunk {
@@ -509,6 +608,31 @@ struct CheckPrediction {
   bool                  bounded = true;
 };
 
+// KEEP and RESUME
+struct StatePrediction {
+  bool     keep      = false;
+  bool     kept      = false;       // image and generation word written
+  bool     word_open = false;       // a write error leaves the generation word open
+  uint64_t addr      = 0;           // state-out
+  uint64_t word_addr = 0;           // generation word, first beat of scratch slot 0
+  StateImage image;                 // documented part of state-out, CRC 0
+  std::vector<uint32_t> numbering;  // ELIM: X of the job that numbered the work slots
+
+  bool     resume    = false;
+  StateImage in;                    // state-in as the prediction took it
+  bool     in_pending = false;      // from a job not yet done, not from memory
+  std::vector<uint32_t> in_numbering;   // empty when not known
+  std::vector<uint32_t> used;       // arrivals taken as received, last attempt
+  std::vector<uint32_t> ignored;    // arrivals outside the invalid set
+  std::vector<uint32_t> pivots;     // open arrivals that add a pivot (ELIM)
+  std::vector<uint32_t> newly;      // open segments of state-in newly determined
+  uint32_t bad_state_cause = 0;     // 1-based index of the failed check, 0 when none
+  // exact is false where the specification leaves the outcome open (a write
+  // error on the generation word of the image read)
+  bool        exact = true;
+  std::string why;
+};
+
 struct Prediction {
   uint16_t sequence   = 0;
   uint8_t  opcode     = 0;
@@ -525,6 +649,7 @@ struct Prediction {
   uint64_t             bitmap_addr = 0;
   std::vector<uint8_t> bitmap;        // ceil(k / 128) beats
   Range                scratch;       // writes and reads here are free
+  std::vector<Range>   free_writes;   // also free: CRC field and body of state-out
 
   std::vector<uint32_t> erased;       // final attempt, ascending
   std::vector<uint32_t> determined;   // erased and determined, ascending
@@ -537,6 +662,7 @@ struct Prediction {
   std::vector<Range>    meta_reads;   // erasure bitmap or profile image
 
   CheckPrediction       check;        // DECODE with CHECK
+  StatePrediction       state;        // KEEP and RESUME
 
   // Variants for a stop from outside (ABORT or an uncorrectable SRAM word)
   // after dispatch: outcome set by the caller, recovered and restored 0,
@@ -555,6 +681,7 @@ struct Prediction {
   // Lookup of a predicted byte; false when the job never writes addr
   bool expected(uint64_t addr, uint8_t& value) const;
   bool in_scratch(uint64_t addr) const { return scratch.contains(addr); }
+  bool free_write(uint64_t addr) const;
   std::string summary() const;
 
   // sorted index over writes, built by the model
@@ -572,6 +699,7 @@ struct Slot {
   Code     code;
   Range    edge_range;
   Range    ptr_range;
+  uint32_t identity       = 0;
 };
 
 class Model {
@@ -600,6 +728,12 @@ class Model {
   const Slot& slot(uint32_t index) const { return slots_[index]; }
   uint16_t next_seq() const { return next_seq_; }
 
+  // A job's record was read. Images, generation words and segment values
+  // that the job was predicted to write are read from memory from then on.
+  // The harness calls it for every record, so that a failed or aborted
+  // job's predicted image is never taken for the one in memory.
+  void job_done(uint16_t seq);
+
  private:
   std::array<Slot, SLOTS> slots_;
   uint16_t next_seq_ = 0;
@@ -610,9 +744,31 @@ class Model {
   };
   std::vector<Posted> posted_;   // last CONTEXTS jobs
 
+  // Writes of KEEP and RESUME jobs whose records have not been read, in
+  // posting order, so that a RESUME posted behind them is predicted from
+  // what they will have written
+  struct PendingImage {
+    uint16_t   seq;
+    StateImage image;
+    std::vector<uint32_t> numbering;
+  };
+  struct PendingWord {
+    uint16_t seq;
+    uint32_t generation;
+    bool     unknown;    // a write error leaves the word open
+  };
+  std::map<uint64_t, PendingImage> images_;
+  std::map<uint64_t, PendingWord>  words_;
+  std::vector<std::pair<uint16_t, WriteChunk>> segments_;
+  // Work-slot numbering of every ELIM image predicted, by address and generation
+  std::map<std::pair<uint64_t, uint32_t>, std::vector<uint32_t>> numbering_;
+
   Prediction predict_load(const Descriptor& desc, const MemView& mem, const Faults& faults);
   Prediction predict_coding(const Descriptor& desc, const MemView& mem, const Faults& faults);
   Prediction predict_abort(const Descriptor& desc);
+  void predict_resume(const Descriptor& desc, const Code& code, const MemView& mem, const Faults& faults,
+                      Prediction& p);
+  void remember_chain(const Descriptor& desc, uint16_t seq, const Prediction& p);
 };
 
 // Descriptor checks of section 5 of the interface: true when bad

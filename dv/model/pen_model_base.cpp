@@ -44,13 +44,14 @@ const char* outcome_name(uint8_t outcome) {
   static const char* const names[] = {"COMPLETE",       "PARTIAL",         "CRC_ERROR",
                                       "BUS_ERROR",      "ECC_ERROR",       "ABORTED",
                                       "BAD_DESCRIPTOR", "PROFILE_INVALID", "SCRATCH_TOO_SMALL",
-                                      "POOL_CONFLICT",  "NOT_FOUND",       "ERRORS_DETECTED"};
-  return outcome <= OUT_ERRORS_DETECTED ? names[outcome] : "UNKNOWN";
+                                      "POOL_CONFLICT",  "NOT_FOUND",       "ERRORS_DETECTED",
+                                      "BAD_STATE"};
+  return outcome <= OUT_BAD_STATE ? names[outcome] : "UNKNOWN";
 }
 
 const char* opcode_name(uint8_t opcode) {
-  static const char* const names[] = {"NONE", "LOAD_PROFILE", "DECODE", "ENCODE", "ABORT"};
-  return opcode <= OP_ABORT ? names[opcode] : "BAD";
+  static const char* const names[] = {"NONE", "LOAD_PROFILE", "DECODE", "ENCODE", "ABORT", "RESUME"};
+  return opcode <= OP_RESUME ? names[opcode] : "BAD";
 }
 
 bool any_overlap(const std::vector<Range>& ranges, const Range& range) {
@@ -68,7 +69,7 @@ void Descriptor::to_bytes(uint8_t out[DESC_BYTES]) const {
   std::memset(out, 0, DESC_BYTES);
   put32(out + 0x00, uint32_t(opcode) | (uint32_t(profile & 3u) << 8) | (uint32_t(tag) << 16));
   put32(out + 0x04, (trailers ? 1u : 0u) | (restore_parity ? 2u : 0u) | (irq ? 4u : 0u) |
-                        (check ? 8u : 0u) | (uint32_t(retry_limit & 0xFu) << 8));
+                        (check ? 8u : 0u) | (keep ? 16u : 0u) | (uint32_t(retry_limit & 0xFu) << 8));
   if (opcode == OP_LOAD_PROFILE) {
     put32(out + 0x08, edge_offset);
     put32(out + 0x0C, ptr_offset & 0x7FFFu);
@@ -82,7 +83,10 @@ void Descriptor::to_bytes(uint8_t out[DESC_BYTES]) const {
   put40(out + 0x20, unrec_addr);
   put40(out + 0x28, scratch_base);
   put32(out + 0x30, scratch_slots);
-  put32(out + 0x34, target_seq);
+  put32(out + 0x34, uint32_t(target_seq) | (uint32_t((state_in >> 32) & 0xFFu) << 16) |
+                        (uint32_t((state_out >> 32) & 0xFFu) << 24));
+  put32(out + 0x38, uint32_t(state_in));
+  put32(out + 0x3C, uint32_t(state_out));
 }
 
 Descriptor Descriptor::from_bytes(const uint8_t in[DESC_BYTES]) {
@@ -96,6 +100,7 @@ Descriptor Descriptor::from_bytes(const uint8_t in[DESC_BYTES]) {
   d.restore_parity = (w1 & 2u) != 0;
   d.irq = (w1 & 4u) != 0;
   d.check = (w1 & 8u) != 0;
+  d.keep = (w1 & 16u) != 0;
   d.retry_limit = uint8_t((w1 >> 8) & 0xFu);
   d.seg_size = get32(in + 0x08) & 0x1FFFFu;
   d.edge_offset = uint16_t(get32(in + 0x08));
@@ -107,12 +112,15 @@ Descriptor Descriptor::from_bytes(const uint8_t in[DESC_BYTES]) {
   d.unrec_addr = get40(in + 0x20);
   d.scratch_base = get40(in + 0x28);
   d.scratch_slots = uint16_t(get32(in + 0x30));
-  d.target_seq = uint16_t(get32(in + 0x34));
+  uint32_t w13 = get32(in + 0x34);
+  d.target_seq = uint16_t(w13);
+  d.state_in = uint64_t(get32(in + 0x38)) | (uint64_t((w13 >> 16) & 0xFFu) << 32);
+  d.state_out = uint64_t(get32(in + 0x3C)) | (uint64_t(w13 >> 24) << 32);
   return d;
 }
 
 bool descriptor_bad(const Descriptor& d) {
-  if (d.opcode < OP_LOAD_PROFILE || d.opcode > OP_ABORT) return true;
+  if (d.opcode < OP_LOAD_PROFILE || d.opcode > OP_RESUME) return true;
   if (d.opcode == OP_LOAD_PROFILE) return (d.image_addr & 15u) != 0;
   if (d.opcode == OP_ABORT) return false;
   if (d.seg_size == 0 || d.seg_size > 65536 || (d.seg_size & 15u) != 0) return true;
@@ -121,8 +129,17 @@ bool descriptor_bad(const Descriptor& d) {
   if ((d.block_base & 15u) != 0 || (d.unrec_addr & 15u) != 0 || (d.scratch_base & 15u) != 0) {
     return true;
   }
-  if (d.opcode == OP_DECODE && (d.erasure_addr & 15u) != 0) return true;
-  if (d.opcode == OP_ENCODE && d.check) return true;
+  bool resume = d.opcode == OP_RESUME;
+  if ((d.opcode == OP_DECODE || resume) && (d.erasure_addr & 15u) != 0) return true;
+  if (d.opcode == OP_ENCODE && (d.check || d.keep)) return true;
+  if (resume && d.check) return true;
+  if (d.opcode == OP_DECODE && d.check && d.keep) return true;
+
+  // State areas
+  bool keep = d.keep && (d.opcode == OP_DECODE || resume);
+  if (resume && (d.state_in & 15u) != 0) return true;
+  if (keep && (d.state_out & 15u) != 0) return true;
+  if ((resume || keep) && d.scratch_slots == 0) return true;
   return false;
 }
 
@@ -137,10 +154,12 @@ void Record::to_bytes(uint8_t out[RECORD_BYTES]) const {
                         (cap_inact ? 1u << 17 : 0u) | (uint32_t(attempts) << 24));
   put32(out + 0x08, uint32_t(recovered) | (uint32_t(restored) << 16));
   put32(out + 0x0C, uint32_t(unrecovered) | (uint32_t(crc_failures) << 16));
-  put32(out + 0x10, uint32_t(inactivations) | (uint32_t(rank) << 8) | (uint32_t(located) << 16));
+  put32(out + 0x10, uint32_t(inactivations) | (uint32_t(rank) << 8) | (uint32_t(located) << 16) |
+                        (uint32_t(new_pivots) << 24));
   put32(out + 0x14, cycles);
   put32(out + 0x18, uint32_t(residual) | (uint32_t(last_located) << 16));
-  put32(out + 0x1C, phase ? 1u << 31 : 0u);
+  put32(out + 0x1C, (uint32_t(arrivals_used) & 0x7FFFu) | ((uint32_t(newly_determined) & 0x7FFFu) << 15) |
+                        (kept ? 1u << 30 : 0u) | (phase ? 1u << 31 : 0u));
 }
 
 Record Record::from_bytes(const uint8_t in[RECORD_BYTES]) {
@@ -164,10 +183,15 @@ Record Record::from_bytes(const uint8_t in[RECORD_BYTES]) {
   r.inactivations = uint8_t(w4);
   r.rank = uint8_t(w4 >> 8);
   r.located = uint8_t(w4 >> 16);
+  r.new_pivots = uint8_t(w4 >> 24);
   r.cycles = get32(in + 0x14);
   r.residual = uint16_t(get32(in + 0x18));
   r.last_located = uint16_t(get32(in + 0x18) >> 16);
-  r.phase = (get32(in + 0x1C) >> 31) & 1u;
+  uint32_t w7 = get32(in + 0x1C);
+  r.arrivals_used = uint16_t(w7 & 0x7FFFu);
+  r.newly_determined = uint16_t((w7 >> 15) & 0x7FFFu);
+  r.kept = (w7 >> 30) & 1u;
+  r.phase = (w7 >> 31) & 1u;
   return r;
 }
 
@@ -195,6 +219,10 @@ std::string Record::compare(const Record& a, uint32_t ignore) const {
   check(F_LOCATED, "located", located, a.located);
   check(F_LAST_LOCATED, "last_located", last_located, a.last_located);
   check(F_RESIDUAL, "residual", residual, a.residual);
+  check(F_NEW_PIVOTS, "new_pivots", new_pivots, a.new_pivots);
+  check(F_ARRIVALS_USED, "arrivals_used", arrivals_used, a.arrivals_used);
+  check(F_NEWLY_DETERMINED, "newly_determined", newly_determined, a.newly_determined);
+  check(F_KEPT, "kept", kept, a.kept);
   check(F_CYCLES, "cycles", cycles, a.cycles);
   check(F_PHASE, "phase", phase, a.phase);
   return s.str();
@@ -210,6 +238,10 @@ std::string Record::to_string() const {
   if (located || residual || last_located) {
     s << " located " << unsigned(located) << " last " << last_located << " residual " << residual;
   }
+  if (opcode == OP_RESUME) {
+    s << " pivots " << unsigned(new_pivots) << " arrivals " << arrivals_used << " newly " << newly_determined;
+  }
+  if (kept) s << " KEPT";
   return s.str();
 }
 

@@ -87,6 +87,47 @@ Prediction predict_check(const Descriptor& desc, const Code& code, const MemView
 Prediction predict_rs_check(const Descriptor& desc, const Code& code, const MemView& mem,
                             const Faults& faults);
 
+// ============================================================================
+// Coding jobs
+// ============================================================================
+
+// Result of the decoding attempts of one erased set
+struct DecodeRun {
+  std::vector<uint8_t>  state;            // VarState per variable, last attempt
+  bool                  by_rank = false;  // binary without a capacity flag
+  std::vector<uint32_t> written;          // segments written, ascending
+  std::vector<std::vector<uint8_t>> values;
+  bool                  segment_writes = false;
+  uint32_t              crc_total = 0;
+  std::vector<uint32_t> crc_failed;
+};
+
+// Source bits of a flag vector as an unrecovered bitmap
+std::vector<uint8_t> source_bitmap(uint32_t k, const std::vector<uint8_t>& flags);
+
+// Attempts of a DECODE of the erased set, which grows by the segments that
+// fail their CRC. keep applies the data phase and scratch rules of KEEP.
+// Sets the outcome, counts and bitmap of the record.
+void decode_attempts(const Descriptor& desc, const Code& code, const MemView& mem, const Faults& faults,
+                     std::vector<uint8_t>& erased, bool keep, Prediction& p, DecodeRun& run);
+
+// Writes of a coding job once its outcome is decided, write errors
+// included, and the stopped variants of the record
+void finish_coding(const Descriptor& desc, const Code& code, const MemView& mem, const Faults& faults,
+                   const std::vector<uint8_t>& erased, DecodeRun& run, Prediction& p);
+
+// Documented part of the image of a DECODE, or of a RESUME from an ERASURES
+// image, from the erased set of its last attempt
+void decode_image(const Descriptor& desc, const Code& code, const Slot& slot, const std::vector<uint8_t>& erased,
+                  const DecodeRun& run, const Record& rec, uint32_t generation, StatePrediction& st);
+
+// The overlap rule of section 5 for a DECODE with KEEP and a RESUME
+bool state_areas_overlap(const Descriptor& desc, const Code& code);
+
+// Null space of H on the erased columns: one vector a free column, each a
+// list of the erased variables where it is one
+std::vector<std::vector<uint32_t>> gf2_null_space(const Code& code, const std::vector<uint8_t>& erased);
+
 }  // namespace pen
 
 #endif  // PEN_MODEL_INT_H

@@ -19,7 +19,7 @@ TOP_RTL       ?= -F $(TOP_ROOT)/rtl/pen_top.f -F $(TOP_ROOT)/dv/models/models.f 
 TOP_RTL_DEPS  ?= $(wildcard $(TOP_ROOT)/rtl/*.sv $(TOP_ROOT)/rtl/*.f $(TOP_ROOT)/dv/models/*.sv \
                  $(TOP_ROOT)/formal/sva/*.sv $(TOP_ROOT)/formal/sva/*.f)
 TOP_MODEL_CPP ?= $(addprefix $(TOP_ROOT)/dv/model/,pen_model.cpp pen_model_base.cpp \
-                 pen_model_struct.cpp pen_model_dense.cpp pen_model_check.cpp)
+                 pen_model_struct.cpp pen_model_dense.cpp pen_model_check.cpp pen_model_harq.cpp)
 TOP_CPP       := $(wildcard $(TOP_ROOT)/dv/top/*.cpp) \
                  $(TOP_MODEL_CPP) \
                  $(TOP_ROOT)/dv/models/pen_ram_flip.cpp

@@ -39,7 +39,7 @@ PEEL_RTL += \
 
 # The expected results come from the reference model, built into the harness
 PEEL_MODEL_CPP := $(addprefix $(abspath dv/model)/,pen_model.cpp pen_model_base.cpp pen_model_struct.cpp \
-  pen_model_dense.cpp pen_model_check.cpp)
+  pen_model_dense.cpp pen_model_check.cpp pen_model_harq.cpp)
 PEEL_CPP  := $(PEEL_DIR)/tb_peel.cpp dv/models/pen_ram_flip.cpp $(PEEL_MODEL_CPP)
 PEEL_DEPS := $(PEEL_RTL) $(PEEL_CPP) $(PEEL_DIR)/tb_peel.sv dv/models/pen_ram_flip.h \
   dv/model/pen_model.h dv/model/pen_model_int.h dv/models/models.f $(wildcard dv/models/*.sv)
