@@ -69,6 +69,39 @@ def check_gf2(case):
 
 
 # ============================================================================
+# GF(2): a RESUME predicted by rank, and the set a chain ends with
+# ============================================================================
+
+
+def check_resume(case):
+    rows = [[int(x) for x in w[1:]] for w in case["lines"] if w[0] == "r"]
+    fields = {w[0]: [int(x) for x in w[1:]] for w in case["lines"] if w[0] != "r"}
+    invalid = fields["invalid"]
+    erased = fields["erased"]
+    column = {v: j for j, v in enumerate(invalid)}
+    matrix = np.zeros((len(rows), len(invalid)), dtype=np.uint8)
+    for i, row in enumerate(rows):
+        for v in row:
+            matrix[i, column[v]] ^= 1
+    h = GF2(matrix)
+    kept = [column[v] for v in erased]
+    hx = h[:, kept] if kept else None
+    nullity_in = len(invalid) - int(np.linalg.matrix_rank(h))
+    nullity_out = len(erased) - (int(np.linalg.matrix_rank(hx)) if kept else 0)
+    errors = []
+    if nullity_in - nullity_out != fields["pivots"][0]:
+        errors.append("new pivots %d, model %d" % (nullity_in - nullity_out, fields["pivots"][0]))
+    determined = []
+    if kept:
+        null = hx.null_space()
+        determined = [v for j, v in enumerate(erased) if null.shape[0] == 0 or not np.any(null[:, j])]
+    if determined != fields.get("determined", []):
+        errors.append("determined set differs (%d against model %d)" %
+                      (len(determined), len(fields.get("determined", []))))
+    return errors
+
+
+# ============================================================================
 # GF(2^8): erased symbols from the parity-check table
 # ============================================================================
 
@@ -336,6 +369,23 @@ def main():
         failed += bool(errors)
         for e in errors:
             print("FAIL gf256 %s: %s" % (case["name"], e))
+    resumes = [] if rs_only else read_cases("%s/resume_cases.txt" % out)
+    chains = [] if rs_only else read_cases("%s/chain_cases.txt" % out)
+    if not rs_only and (not resumes or not chains):
+        print("FAIL no RESUME or chain cases dumped by the model self-test")
+        failed += 1
+    for case in resumes:
+        errors = check_resume(case)
+        passed += not errors
+        failed += bool(errors)
+        for e in errors:
+            print("FAIL resume %s: %s" % (case["name"], e))
+    for case in chains:
+        errors = check_gf2(case)
+        passed += not errors
+        failed += bool(errors)
+        for e in errors:
+            print("FAIL chain %s: %s" % (case["name"], e))
     residual = [] if rs_only else read_cases("%s/residual_cases.txt" % out)
     if not rs_only and not residual:
         print("FAIL no residual cases dumped by the model self-test")
@@ -362,8 +412,9 @@ def main():
         failed += bool(errors)
         for e in errors:
             print("FAIL rs residual %s: %s" % (case["name"], e))
-    print("galois %s: %d GF(2) cases, %d GF(2^8) cases, %d residual cases, %d RS residual cases" %
-          (galois.__version__, len(gf2), len(rs), len(residual), len(rs_check)))
+    print("galois %s: %d GF(2) cases, %d GF(2^8) cases, %d residual cases, %d RS residual cases, "
+          "%d RESUME cases, %d chains" %
+          (galois.__version__, len(gf2), len(rs), len(residual), len(rs_check), len(resumes), len(chains)))
     print("%d passed, %d failed" % (passed, failed))
     sys.exit(1 if failed else 0)
 

@@ -34,6 +34,9 @@ $(MODEL_LIB): $(MODEL_OBJS)
 $(MODEL_BUILD)/pen_model_test: $(MODEL_BUILD)/pen_model_test.o $(MODEL_LIB)
 	$(MODEL_CXX) $(MODEL_FLAGS) $^ -o $@
 
+$(MODEL_BUILD)/pen_model_harq_test: $(MODEL_BUILD)/pen_model_harq_test.o $(MODEL_LIB)
+	$(MODEL_CXX) $(MODEL_FLAGS) $^ -o $@
+
 $(MODEL_BUILD)/pen_model_cer: $(MODEL_BUILD)/pen_model_cer.o $(MODEL_LIB)
 	$(MODEL_CXX) $(MODEL_FLAGS) $^ -o $@
 
@@ -43,10 +46,12 @@ model-cases:
 	$(MODEL_PYTHON) dv/gen/gen_codes.py --out $(MODEL_BUILD)/cases
 	diff -r $(MODEL_CASES) $(MODEL_BUILD)/cases
 
-test-model: $(MODEL_BUILD)/pen_model_test model-cases
+test-model: $(MODEL_BUILD)/pen_model_test $(MODEL_BUILD)/pen_model_harq_test model-cases
 	@set -o pipefail; \
 	{ $(MODEL_BUILD)/pen_model_test $(MODEL_CASES) $(MODEL_BUILD) && \
+	  $(MODEL_BUILD)/pen_model_harq_test $(MODEL_CASES) $(MODEL_BUILD) && \
 	  $(MODEL_PYTHON) dv/check/check_galois.py $(MODEL_BUILD) $(MODEL_CASES) && \
+	  $(MODEL_PYTHON) dv/check/check_state.py $(MODEL_BUILD) && \
 	  $(MODEL_PYTHON) dv/check/check_reedsolo.py --check $(MODEL_BUILD); } 2>&1 | tee $(MODEL_BUILD)/test.log; \
 	status=$$?; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3 } END { print p " passed, " f " failed" }' \
