@@ -92,7 +92,7 @@ def check_state(case):
         errors.append("counts differ from the bitmaps")
     if not set(opened) <= set(invalid):
         errors.append("open set not within the invalid set")
-    crc = crc32(data[:0x3C] + bytes(4) + data[0x40:])
+    crc = crc32(data[0x40:] + data[:0x3C] + bytes(4))
     if crc != word(data, 0x3C):
         errors.append("CRC %08x, stored %08x" % (crc, word(data, 0x3C)))
     return errors

@@ -498,7 +498,8 @@ struct StateImage {
 // Body length of an ELIM image with u open segments
 inline uint32_t elim_body_beats(uint32_t open) { return 1 + open + (open + 3) / 4; }
 
-// CRC-32 of an image, the CRC field at 0x3C taken as zero
+// CRC-32 of an image: bitmaps and body, then the header with the CRC field
+// at 0x3C taken as zero
 uint32_t state_crc(const uint8_t* image, size_t length);
 
 // Whole image with its CRC, from the documented part and a body
@@ -625,7 +626,8 @@ struct StatePrediction {
   std::vector<uint32_t> used;       // arrivals taken as received, last attempt
   std::vector<uint32_t> ignored;    // arrivals outside the invalid set
   std::vector<uint32_t> pivots;     // open arrivals that add a pivot (ELIM)
-  std::vector<uint32_t> newly;      // open segments of state-in newly determined
+  std::vector<uint32_t> newly;      // open segments of state-in newly determined, counted
+                                    // in the record for an ELIM image only
   uint32_t bad_state_cause = 0;     // 1-based index of the failed check, 0 when none
   // exact is false where the specification leaves the outcome open (a write
   // error on the generation word of the image read)

@@ -120,12 +120,13 @@ void StateImage::parse_bitmaps(const uint8_t* bitmaps) {
   }
 }
 
+// Bitmaps and body first, then the header, which the engine writes last
 uint32_t state_crc(const uint8_t* image, size_t length) {
   static const uint8_t zero[4] = {0, 0, 0, 0};
   if (length < STATE_HDR_BYTES) throw std::runtime_error("state image shorter than its header");
-  uint32_t c = crc32(image, 0x3C);
-  c = crc32(zero, 4, c);
-  return crc32(image + STATE_HDR_BYTES, length - STATE_HDR_BYTES, c);
+  uint32_t c = crc32(image + STATE_HDR_BYTES, length - STATE_HDR_BYTES);
+  c = crc32(image, 0x3C, c);
+  return crc32(zero, 4, c);
 }
 
 std::vector<uint8_t> assemble_state(const StateImage& image, const std::vector<uint8_t>& body) {
@@ -514,10 +515,8 @@ void Model::predict_resume(const Descriptor& desc, const Code& code, const MemVi
       if (used[i]) st.used.push_back(i);
       if (in.open[i] && erased[i] && run.state[i] == VS_DETERMINED) st.newly.push_back(i);
     }
-    if (rec.outcome == OUT_COMPLETE || rec.outcome == OUT_PARTIAL) {
-      rec.arrivals_used = uint16_t(st.used.size());
-      rec.newly_determined = uint16_t(st.newly.size());
-    }
+    // newly determined is counted for ELIM images only
+    if (rec.outcome == OUT_COMPLETE || rec.outcome == OUT_PARTIAL) rec.arrivals_used = uint16_t(st.used.size());
     if (st.keep) decode_image(desc, code, slot, erased, run, rec, generation, st);
     finish_coding(desc, code, mem, faults, erased, run, p);
     return;

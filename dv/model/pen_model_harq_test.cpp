@@ -313,6 +313,10 @@ void test_formats() {
   other = bytes;
   other.back() ^= 1;
   check(state_crc(other.data(), other.size()) != crc, "image CRC covers the body");
+  std::vector<uint8_t> order(bytes.begin() + STATE_HDR_BYTES, bytes.end());
+  order.insert(order.end(), bytes.begin(), bytes.begin() + 0x3C);
+  order.insert(order.end(), 4, 0);
+  check(crc32(order.data(), order.size()) == crc, "image CRC takes the header last");
   std::vector<uint8_t> word = generation_word(img.generation, crc);
   check(word.size() == 16 && word[0] == 0xFF && word[4] == uint8_t(crc) && word[15] == 0, "generation word layout");
   dump_state("format", bytes, img);
@@ -624,7 +628,7 @@ void run_chain(const std::string& name, const Code& code, const ChainOptions& op
     for (uint32_t i = 0; i < n; i++) newly += image.open[i] && x[i] && std::binary_search(p.determined.begin(), p.determined.end(), i);
     uint32_t used = 0;
     for (uint32_t i = 0; i < n; i++) used += arrive[i] && image.invalid[i];
-    check(p.record.newly_determined == newly && p.record.arrivals_used == used,
+    check(p.record.newly_determined == (elim_in ? newly : 0) && p.record.arrivals_used == used,
           at + ": newly determined and arrivals used");
     stats.newly += newly;
 
@@ -993,8 +997,8 @@ void test_erasures() {
       }
       uint32_t sources = 0;
       for (uint32_t v : invalid) sources += v < code.k;
-      check(t.record.outcome == OUT_COMPLETE && values && !t.record.kept &&
-                t.record.newly_determined == m && t.record.recovered == sources - (invalid[0] < code.k) -
+      check(t.record.outcome == OUT_COMPLETE && values && !t.record.kept && t.state.newly.size() == m &&
+                t.record.newly_determined == 0 && t.record.recovered == sources - (invalid[0] < code.k) -
                                                                             (invalid[1] < code.k) - (invalid[2] < code.k),
             std::string(name) + ": RS RESUME completes: " + t.record.to_string());
       eng.apply(t);
