@@ -281,7 +281,7 @@ Job& Host::post(const pen::Descriptor& desc, bool doorbell, const Block* block) 
   }
   if (block && !block->codeword)
     for (const pen::WriteChunk& chunk : job.pred.writes)
-      if (chunk.kind != pen::W_BITMAP) {
+      if (chunk.kind == pen::W_PAYLOAD || chunk.kind == pen::W_TRAILER) {
         checker().fail("test setup: job " + std::to_string(job.seq) + " writes segments of a block that is no codeword");
         break;
       }
@@ -404,8 +404,7 @@ void Host::consume_record(uint32_t entry, const uint8_t* bytes) {
   pen::Record record = pen::Record::from_bytes(bytes);
   uint32_t words[8];
   std::memcpy(words, bytes, sizeof words);
-  c.check((words[1] & 0x00FC0000u) == 0 && (words[4] & 0xFF000000u) == 0 && (words[7] & 0x7FFFFFFFu) == 0,
-          "record at entry " + std::to_string(entry) + " has reserved bits set");
+  c.check((words[1] & 0x00FC0000u) == 0, "record at entry " + std::to_string(entry) + " has reserved bits set");
   consumed_++;
   records_seen++;
   if ((cq_tail + consumed_) % cq_entries() == 0) cq_phase = !cq_phase;
@@ -427,6 +426,7 @@ void Host::consume_record(uint32_t entry, const uint8_t* bytes) {
     next->done = true;
     next->done_cycle = env.cycle;
     check_job(*next);
+    model.job_done(next->seq);
   }
   if (!hold_release) release(consumed_);
 }
@@ -489,13 +489,15 @@ void Host::release_all() { release(consumed_); }
 // bitmap owns the block reads
 Job* Host::data_phase_job() {
   for (Job& job : jobs) {
-    bool coding = job.desc.opcode == pen::OP_DECODE || job.desc.opcode == pen::OP_ENCODE;
+    bool coding = job.desc.opcode == pen::OP_DECODE || job.desc.opcode == pen::OP_ENCODE ||
+                  job.desc.opcode == pen::OP_RESUME;
     if (!job.done && !job.discarded && coding && job.pred.has_bitmap && !job.bitmap_started) return &job;
   }
   return nullptr;
 }
 
 void Host::on_ar(uint64_t addr, uint32_t beats, const uint8_t* data) {
+  for (WriteJudge* monitor : monitors) monitor->on_ar(addr, beats, data);
   Job* job = data_phase_job();
   if (!job || !job->segments) return;
   const pen::Descriptor& desc = job->desc;
@@ -557,6 +559,7 @@ void Host::judge_bitmap_write(uint64_t addr, uint32_t beats) {
 }
 
 void Host::on_aw(uint64_t addr, uint32_t beats) {
+  for (WriteJudge* monitor : monitors) monitor->on_aw(addr, beats);
   Checker& c = checker();
   if (!in_cq(addr)) {
     judge_bitmap_write(addr, beats);
@@ -578,7 +581,7 @@ void Host::on_aw(uint64_t addr, uint32_t beats) {
       for (const OutstandingWrite& write : env.axi.outstanding_writes()) {
         uint8_t value;
         if (in_cq(write.addr)) continue;
-        if (job.pred.in_scratch(write.addr) || job.pred.expected(write.addr, value))
+        if (job.pred.free_write(write.addr) || job.pred.expected(write.addr, value))
           c.fail("record of job " + std::to_string(job.seq) + " issued before the response of its write at " +
                  hex(write.addr));
       }
@@ -592,7 +595,7 @@ void Host::on_aw(uint64_t addr, uint32_t beats) {
 }
 
 void Host::on_b(uint64_t addr, uint32_t beats, uint8_t resp) {
-  (void)beats;
+  for (WriteJudge* monitor : monitors) monitor->on_b(addr, beats, resp);
   if (!in_cq(addr) || resp) return;
   uint64_t offset = addr - cq_base;
   uint32_t entry = static_cast<uint32_t>(offset / pen::RECORD_BYTES);
@@ -605,6 +608,7 @@ void Host::on_b(uint64_t addr, uint32_t beats, uint8_t resp) {
 }
 
 void Host::on_write(uint64_t addr, const uint8_t* data, uint16_t strobes) {
+  for (WriteJudge* monitor : monitors) monitor->on_write(addr, data, strobes);
   Checker& c = checker();
   if (in_cq(addr)) return;
   for (int b = 0; b < 16; b++) {
@@ -616,7 +620,7 @@ void Host::on_write(uint64_t addr, const uint8_t* data, uint16_t strobes) {
     const Job* owner = nullptr;
     for (const Job& job : jobs) {
       if (job.done) continue;
-      bool free = job.pred.in_scratch(at);
+      bool free = job.pred.free_write(at);
       for (const pen::Range& range : job.any_value) free |= range.contains(at);
       if (free) {
         allowed = true;

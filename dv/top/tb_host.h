@@ -179,6 +179,7 @@ class Host : public WriteJudge {
   CompletionMode mode = BY_POLL;
   bool        hold_release = false;   // software keeps records until release_all
   uint32_t    records_seen = 0;
+  std::vector<WriteJudge*> monitors;  // also see every read burst and write
 
   // rings
   uint64_t sq_base = 0, cq_base = 0;

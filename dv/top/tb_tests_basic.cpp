@@ -535,7 +535,7 @@ TB_TEST(bad_descriptor) {
   Block& block = blocks.add(host, small_ldpc(), 64, 96, false, peelable_erasures(small_ldpc(), 3, env.rng));
   std::vector<std::function<void(pen::Descriptor&)>> faults = {
       [](pen::Descriptor& d) { d.opcode = 0; },
-      [](pen::Descriptor& d) { d.opcode = 5; },
+      [](pen::Descriptor& d) { d.opcode = 6; },
       [](pen::Descriptor& d) { d.opcode = 0xFF; },
       [](pen::Descriptor& d) { d.seg_size = 0; },
       [](pen::Descriptor& d) { d.seg_size = 65552; d.stride = 65552; },

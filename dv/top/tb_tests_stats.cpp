@@ -188,7 +188,7 @@ TB_TEST(stats_counters) {
   // descriptor and profile failures
   Block& small = blocks.add(host, code, 32, 32, false, peelable_erasures(code, 4, env.rng));
   pen::Descriptor bad = host.coding(pen::OP_DECODE, 0, small, 40);
-  bad.opcode = 5;
+  bad.opcode = 6;
   expect_outcome(host.post(bad, true, &small), pen::OUT_BAD_DESCRIPTOR);
   expect_outcome(decode(host, 3, small), pen::OUT_PROFILE_INVALID);
   expect_outcome(decode(host, 0, small, false, 1), pen::OUT_SCRATCH_TOO_SMALL);
