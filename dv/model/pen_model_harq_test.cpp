@@ -675,8 +675,9 @@ void run_chain(const std::string& name, const Code& code, const ChainOptions& op
     }
     stats.steps++;
 
-    // RESUME step for galois: invalid set, used open arrivals, X, model's result
-    if (opt.dump && elim_in && g_resumes) {
+    // RESUME step for galois (the first and third of a chain): invalid set,
+    // X and the model's result
+    if (opt.dump && elim_in && g_resumes && (step == 0 || step == 2)) {
       g_resumes << "case " << name << " " << n << " " << code.m << "\n";
       for (uint32_t c = 0; c < code.m; c++) {
         g_resumes << "r";
