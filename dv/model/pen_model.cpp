@@ -641,6 +641,9 @@ bool state_areas_overlap(const Descriptor& d, const Code& code) {
   Range in{d.state_in, STATE_AREA_BYTES};
   Range out{d.state_out, STATE_AREA_BYTES};
   bool resume = d.opcode == OP_RESUME;
+  for (const Range& r : {block, arrivals, unrec}) {
+    if (scratch.overlaps(r)) return true;
+  }
   if (d.keep) {
     if (resume && out.overlaps(in)) return true;
     for (const Range& r : {block, arrivals, unrec, scratch}) {
@@ -686,6 +689,23 @@ Prediction Model::predict_coding(const Descriptor& desc, const MemView& mem, con
   if (desc.opcode == OP_RESUME) {
     predict_resume(desc, code, mem, faults, p);
     return p;
+  }
+
+  // A DECODE with KEEP clears the generation word before it reads anything
+  if (keep) {
+    p.state.clears = true;
+    if (any_overlap(faults.write_errors, {desc.scratch_base, BEAT_BYTES})) {
+      std::vector<uint8_t> all(n, 0);
+      std::fill(all.begin(), all.begin() + k, 1);
+      rec.attempts = 1;
+      rec.outcome = OUT_BUS_ERROR;
+      for (uint32_t i = 0; i < k; i++) p.erased.push_back(i);
+      p.bitmap = source_bitmap(k, all);
+      p.state.word_open = true;
+      DecodeRun none;
+      finish_coding(desc, code, mem, faults, all, none, p);
+      return p;
+    }
   }
 
   // Erasure intake

@@ -614,6 +614,7 @@ struct StatePrediction {
   bool     keep      = false;
   bool     kept      = false;       // image and generation word written
   bool     word_open = false;       // a write error leaves the generation word open
+  bool     clears    = false;       // a DECODE with KEEP clears the word first
   uint64_t addr      = 0;           // state-out
   uint64_t word_addr = 0;           // generation word, first beat of scratch slot 0
   StateImage image;                 // documented part of state-out, CRC 0
@@ -629,6 +630,7 @@ struct StatePrediction {
   std::vector<uint32_t> newly;      // open segments of state-in newly determined, counted
                                     // in the record for an ELIM image only
   uint32_t bad_state_cause = 0;     // 1-based index of the failed check, 0 when none
+  bool     held_slots = false;      // BAD_DESCRIPTOR: fewer than 1 + 2E slots for an open ELIM chain
   // exact is false where the specification leaves the outcome open (a write
   // error on the generation word of the image read)
   bool        exact = true;

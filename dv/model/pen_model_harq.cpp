@@ -451,7 +451,8 @@ void Model::predict_resume(const Descriptor& desc, const Code& code, const MemVi
   bool body_ok = in.kind == STATE_ERASURES ? in.body_beats == 0 : in.body_beats <= STATE_BODY_MAX;
   // An image and word from memory must agree on the CRC too. Where either
   // is still to be written by a job in flight, that job writes both.
-  bool word_ok = word_generation == in.generation && (word_pending || st.in_pending || word_crc == in.crc);
+  bool word_ok = in.generation != 0 && word_generation == in.generation &&
+                 (word_pending || st.in_pending || word_crc == in.crc);
   if (!identified || !resolvable) {
     st.bad_state_cause = 1;
   } else if (in.profile != desc.profile || in.identity != slot.identity || in.n != n || in.k != k) {
@@ -486,6 +487,21 @@ void Model::predict_resume(const Descriptor& desc, const Code& code, const MemVi
     }
   }
 
+  // The chain holds 1 + 2E slots, which the scratch area must cover
+  if (in.kind == STATE_ELIM && count(in.open) && desc.scratch_slots < 1 + 2 * in.erased) {
+    st.held_slots = true;
+    rec.outcome = OUT_BAD_DESCRIPTOR;
+    rec.attempts = 1;
+    p.has_bitmap = false;
+    p.bitmap.clear();
+    p.record_stopped = rec;
+    p.record_stopped.outcome = OUT_ABORTED;
+    p.bitmap_stopped.assign(bitmap_bytes(k), 0);
+    for (uint32_t i = 0; i < k; i++) p.bitmap_stopped[i / 8] |= uint8_t(1u << (i % 8));
+    p.record_stopped.unrecovered = uint16_t(k);
+    return;
+  }
+
   // Arrivals
   Range bm{desc.erasure_addr, uint64_t((n + 127) / 128) * BEAT_BYTES};
   p.meta_reads.push_back(bm);
@@ -502,7 +518,7 @@ void Model::predict_resume(const Descriptor& desc, const Code& code, const MemVi
       st.ignored.push_back(i);
     }
   }
-  const uint32_t generation = in.generation + 1;
+  const uint32_t generation = in.generation == 0xFFFFFFFFu ? 1 : in.generation + 1;
 
   // ERASURES: a DECODE with KEEP of the invalid set less the arrivals
   if (in.kind == STATE_ERASURES) {
@@ -604,7 +620,7 @@ void Model::predict_resume(const Descriptor& desc, const Code& code, const MemVi
     for (uint32_t u : reads) p.data_reads.push_back(job.read_range(u));
 
     // Scratch: slot 0, the two slots of each numbered variable, two temporaries a pivot
-    uint32_t need = new_pivots ? 1 + 2 * in.erased + 2 * new_pivots : 1;
+    uint32_t need = count(in.open) ? 1 + 2 * in.erased + 2 * new_pivots : 1;
     if (need > desc.scratch_slots) {
       finish_failed(OUT_SCRATCH_TOO_SMALL);
       run.written.clear();
@@ -705,10 +721,13 @@ void Model::remember_chain(const Descriptor& desc, uint16_t seq, const Predictio
       if (w.kind == W_PAYLOAD || w.kind == W_TRAILER) segments_.push_back({seq, w});
     }
   }
-  if (st.kept || st.word_open) {
+  if (st.kept || (st.word_open && !st.clears)) {
     images_[st.addr] = {seq, st.image, st.numbering};
     words_[st.word_addr] = {seq, st.image.generation, st.word_open};
     if (st.image.kind == STATE_ELIM) numbering_[{st.addr, st.image.generation}] = st.numbering;
+  } else if (st.clears) {
+    // Cleared, and not written again: no image of this scratch area is live
+    words_[st.word_addr] = {seq, 0, st.word_open};
   }
 }
 

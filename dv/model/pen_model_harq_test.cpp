@@ -459,6 +459,29 @@ void test_descriptor_rules() {
   y.profile = 2;
   y.state_out = AREA_A;
   check(eng.post(y).record.outcome == OUT_PROFILE_INVALID, "invalid profile is found before the overlap");
+
+  // The scratch area against the block and both bitmaps
+  const uint64_t scratch_bytes = 100ull * r.stride;
+  struct Scratch {
+    uint64_t base;
+    bool bad;
+    const char* what;
+  };
+  const Scratch scratches[] = {
+      {block_end - 16, true, "scratch over the block end"},
+      {block_end, false, "scratch just after the block"},
+      {BITMAP_BASE - scratch_bytes + 16, true, "scratch over the arrival bitmap"},
+      {UNREC_BASE + 16 - scratch_bytes, true, "scratch over the unrecovered bitmap"},
+  };
+  for (const Scratch& c : scratches) {
+    Descriptor z = r;
+    z.scratch_base = c.base;
+    bool was_bad = eng.post(z).record.outcome == OUT_BAD_DESCRIPTOR;
+    check(was_bad == c.bad, std::string("overlap: ") + c.what);
+    z.opcode = OP_DECODE;
+    z.keep = false;
+    check(eng.post(z).record.outcome != OUT_BAD_DESCRIPTOR, std::string("not checked without KEEP: ") + c.what);
+  }
 }
 
 // ============================================================================
@@ -1315,12 +1338,17 @@ void test_resume_errors() {
         "RESUME one slot short: " + small.record.to_string());
   Descriptor none = r;
   write_bitmap(s.eng.mem, BITMAP_BASE, std::vector<uint8_t>(s.code.n, 0));
-  none.scratch_slots = 1;
+  none.scratch_slots = uint16_t(1 + 2 * E);
   Prediction idle = s.eng.probe(none);
   check(idle.record.outcome == s.first.record.outcome && idle.record.kept && idle.written.empty() &&
             idle.data_reads.empty() && idle.record.new_pivots == 0 &&
             idle.state.image.open_count == s.first.state.image.open_count,
-        "RESUME without open arrivals needs slot 0 only and keeps a state: " + idle.record.to_string());
+        "RESUME without open arrivals needs the 1 + 2E held slots and keeps a state: " + idle.record.to_string());
+  none.scratch_slots = uint16_t(2 * E);
+  Prediction held = s.eng.probe(none);
+  check(held.record.outcome == OUT_BAD_DESCRIPTOR && held.state.held_slots && !held.has_bitmap &&
+            held.writes.empty(),
+        "RESUME given fewer than the 1 + 2E held slots: " + held.record.to_string());
   r = s.resume(3);
 
   // DECODE with KEEP: 1 + 2e + r slots
@@ -1394,6 +1422,58 @@ void test_resume_errors() {
             std::to_string(counters.kept) + " " + std::to_string(counters.bad_state));
 }
 
+// Generations: the wrap skips 0, 0 is never live, and a DECODE with KEEP
+// clears the word of its scratch area before it reads anything
+void test_generation() {
+  Setup s("ira_128_64.code", 0, 0.48, 31);
+  Descriptor r = s.resume(1);
+  auto rewrite = [&](uint32_t generation) {
+    StateImage img = s.first.state.image;
+    img.generation = generation;
+    std::vector<uint8_t> body(16ull * img.body_beats, 0x5A);
+    std::vector<uint8_t> bytes = assemble_state(img, body);
+    s.eng.mem.write_block(AREA_A, bytes);
+    s.eng.mem.write_block(SCRATCH_BASE, generation_word(generation, state_crc(bytes.data(), bytes.size())));
+  };
+  rewrite(0xFFFFFFFFu);
+  Prediction p = s.eng.probe(r);
+  check(p.record.kept && p.state.image.generation == 1, "generation after 0xFFFFFFFF skips 0");
+  rewrite(0);
+  expect_bad_state(s.eng, r, 5, "image and word of generation 0", s.code.k);
+  rewrite(1);
+
+  // A new DECODE with KEEP on the chain's scratch area drops the chain, also
+  // when it fails after its clear
+  Descriptor d = s.decode;
+  d.state_out = AREA_B;
+  Faults f;
+  f.read_errors.push_back({d.erasure_addr, 1});
+  Prediction failed = s.eng.post(d, f);
+  check(failed.state.clears && failed.record.outcome == OUT_BUS_ERROR && !failed.record.kept,
+        "DECODE with KEEP fails after its clear: " + failed.record.to_string());
+  Prediction stale = s.eng.post(r);
+  check(stale.record.outcome == OUT_BAD_STATE && stale.state.bad_state_cause == 5,
+        "RESUME posted behind it meets a cleared word: " + stale.record.to_string());
+  s.eng.apply(failed);
+  s.eng.mem.write_block(SCRATCH_BASE, generation_word(0, 0));
+  s.eng.apply(stale);
+  expect_bad_state(s.eng, r, 5, "old chain after the clear reached memory", s.code.k);
+
+  // A write error on the clear: BUS_ERROR with every bit, the word left open
+  rewrite(1);
+  f.read_errors.clear();
+  f.write_errors.push_back({SCRATCH_BASE + 4, 1});
+  Prediction cleared = s.eng.post(d, f);
+  check(cleared.record.outcome == OUT_BUS_ERROR && all_bits(cleared, s.code.k) && cleared.state.word_open &&
+            cleared.meta_reads.empty(),
+        "write error on the clear of the generation word: " + cleared.record.to_string());
+  Prediction open = s.eng.post(r);
+  check(!open.state.exact && open.record.outcome == OUT_BAD_STATE,
+        "RESUME behind an open clear is not exact: " + open.record.to_string());
+  s.eng.apply(cleared);
+  s.eng.apply(open);
+}
+
 // KEEP on a DECODE that lost only parity, without RESTORE_PARITY
 void test_keep_rules() {
   Engine eng;
@@ -1460,6 +1540,7 @@ int main(int argc, char** argv) {
     test_bad_state();
     test_sequences();
     test_resume_errors();
+    test_generation();
   } catch (const std::exception& e) {
     std::printf("FAIL exception: %s\n", e.what());
     g_fail++;
