@@ -239,7 +239,7 @@ void check_harq_counters(Env& env, const Host& host) {
 
 namespace {
 
-enum Region : uint8_t { R_NONE, R_BITMAP, R_REST, R_HEADER, R_WORD, R_SCRATCH, R_STATE_IN };
+enum Region : uint8_t { R_NONE, R_BITMAP, R_REST, R_HEADER, R_WORD, R_SCRATCH, R_STATE_IN, R_BLOCK, R_CLEAR };
 
 }  // namespace
 
@@ -281,6 +281,7 @@ HarqMonitor::Watched* HarqMonitor::owner(uint64_t addr, uint32_t beats, uint8_t&
     pen::Range word{st.word_addr, pen::BEAT_BYTES};
     pen::Range scratch = job.pred.scratch;
     pen::Range state_in{job.desc.state_in, pen::STATE_AREA_BYTES};
+    pen::Range block{job.desc.block_base, static_cast<uint64_t>(job.segments) * job.desc.stride};
     region = R_NONE;
     if (st.resume && burst.overlaps(state_in)) region = R_STATE_IN;
     else if (st.keep && burst.overlaps(header)) region = R_HEADER;
@@ -288,6 +289,7 @@ HarqMonitor::Watched* HarqMonitor::owner(uint64_t addr, uint32_t beats, uint8_t&
     else if (st.keep && burst.overlaps(word)) region = R_WORD;
     else if (job.pred.has_bitmap && burst.overlaps(bitmap)) region = R_BITMAP;
     else if (burst.overlaps(scratch)) region = R_SCRATCH;
+    else if (burst.overlaps(block)) region = R_BLOCK;
     if (region != R_NONE) return w;
   }
   return nullptr;
@@ -299,10 +301,16 @@ void HarqMonitor::on_ar(uint64_t addr, uint32_t beats, const uint8_t* data) {
   (void)data;
 }
 
+// The clear of a DECODE with KEEP writes a word of zeros
 void HarqMonitor::on_write(uint64_t addr, const uint8_t* data, uint16_t strobes) {
-  (void)addr;
-  (void)data;
-  (void)strobes;
+  for (Watched* w : watched_) {
+    const Job& job = *w->job;
+    if (job.done || !job.pred.state.clears || addr != job.pred.state.word_addr || w->clear_checked) continue;
+    w->clear_checked = true;
+    for (int b = 0; b < 16; b++)
+      if ((strobes >> b & 1) && data[b]) fail(*w, "generation word cleared with a value other than 0");
+    return;
+  }
 }
 
 void HarqMonitor::on_aw(uint64_t addr, uint32_t beats) {
@@ -313,6 +321,19 @@ void HarqMonitor::on_aw(uint64_t addr, uint32_t beats) {
   const pen::StatePrediction& st = job.pred.state;
   uint32_t rest_total = static_cast<uint32_t>((st.image.bytes() - pen::STATE_HDR_BYTES) / 16);
   bool bitmap_done = w->bitmap_beats * 16ull >= job.pred.bitmap.size() && w->bitmap_open == 0;
+
+  // A DECODE with KEEP clears the word, and has its response, before any other write
+  if (st.clears && !w->clear_beats) {
+    if (region == R_WORD) {
+      w->clear_beats += beats;
+      w->clear_open++;
+      bursts_.push_back({addr, beats, w, R_CLEAR});
+      return;
+    }
+    fail(*w, "write at " + hex(addr) + " before the generation word was cleared");
+  } else if (st.clears && w->clear_open && region != R_STATE_IN) {
+    fail(*w, "write at " + hex(addr) + " before the clear of the generation word has its response");
+  }
   switch (region) {
     case R_STATE_IN:
       fail(*w, "write at " + hex(addr) + " into state-in");
@@ -358,7 +379,7 @@ void HarqMonitor::on_aw(uint64_t addr, uint32_t beats) {
     default:
       break;
   }
-  if (region != R_SCRATCH && region != R_STATE_IN) bursts_.push_back({addr, beats, w, region});
+  if (region != R_SCRATCH && region != R_STATE_IN && region != R_BLOCK) bursts_.push_back({addr, beats, w, region});
 }
 
 void HarqMonitor::on_b(uint64_t addr, uint32_t beats, uint8_t resp) {
@@ -369,6 +390,7 @@ void HarqMonitor::on_b(uint64_t addr, uint32_t beats, uint8_t resp) {
     if (it->region == R_BITMAP && w.bitmap_open) w.bitmap_open--;
     if (it->region == R_REST && w.rest_open) w.rest_open--;
     if (it->region == R_HEADER && w.header_open) w.header_open--;
+    if (it->region == R_CLEAR && w.clear_open) w.clear_open--;
     bursts_.erase(it);
     return;
   }
@@ -383,6 +405,9 @@ void HarqMonitor::finish(Watched& w) {
       fail(w, "KEPT set without the whole image and generation word written");
   }
   if (!job.record.kept && w.word_beats) fail(w, "generation word written without KEPT");
+  bool dispatched = job.record.outcome != pen::OUT_BAD_DESCRIPTOR && job.record.outcome != pen::OUT_PROFILE_INVALID &&
+                    job.record.outcome != pen::OUT_ABORTED;
+  if (st.clears && dispatched && !w.clear_beats) fail(w, "DECODE with KEEP ran without clearing the generation word");
 
   // Work slots of a RESUME from an ELIM image
   if (st.resume && st.in.kind == pen::STATE_ELIM) {

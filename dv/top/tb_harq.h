@@ -71,6 +71,8 @@ void check_harq_counters(Env& env, const Host& host);
 // ============================================================================
 
 // Watches the writes of KEEP and RESUME jobs as they are issued:
+// - a DECODE with KEEP first clears the generation word to zeros and writes
+//   nothing else until its response;
 // - the image goes out after the bitmap, in three steps (bitmaps and body,
 //   header, generation word), each after the responses of the one before;
 // - no write touches state-in;
@@ -104,6 +106,9 @@ class HarqMonitor : public WriteJudge {
     uint32_t header_beats = 0;
     uint32_t header_open = 0;
     uint32_t word_beats = 0;
+    uint32_t clear_beats = 0;         // the clear of a DECODE with KEEP
+    uint32_t clear_open = 0;
+    bool     clear_checked = false;
     bool     failed = false;          // one report a job
     std::map<uint32_t, uint8_t> pairs;   // ordinal -> work slot members written
   };

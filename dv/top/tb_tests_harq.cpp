@@ -71,9 +71,16 @@ TB_TEST(harq_monitor) {
   if (!c.check(kept.kept && kept.image.kind == pen::STATE_ELIM && kept.image.open_count > 2,
                "test setup: the DECODE keeps an ELIM image with open segments: " + decode.pred.record.to_string()))
     return;
+  static const uint8_t zeros[16] = {};
+  static const uint8_t ones[16] = {1};
   auto image_steps = [&](HarqMonitor& monitor, Job& job, int wrong) {
     const pen::StatePrediction& st = job.pred.state;
     uint64_t rest = st.image.bytes() - pen::STATE_HDR_BYTES;
+    if (st.clears && wrong != 5) {
+      monitor.on_aw(st.word_addr, 1);
+      monitor.on_write(st.word_addr, wrong == 7 ? ones : zeros, 0xFFFF);
+      if (wrong != 6) monitor.on_b(st.word_addr, 1, 0);
+    }
     write_range(monitor, job.desc.unrec_addr, job.pred.bitmap.size(), wrong != 1);
     write_range(monitor, st.addr + pen::STATE_HDR_BYTES, rest, wrong != 2);
     if (wrong != 3) write_range(monitor, st.addr, pen::STATE_HDR_BYTES, wrong != 4);
@@ -89,9 +96,15 @@ TB_TEST(harq_monitor) {
             }) == 0,
             "monitor passes the three steps in order");
   }
-  const char* const wrong_steps[] = {"", "image before the bitmap responses", "header before the body responses",
-                                     "generation word before the header", "generation word before the header responses"};
-  for (int wrong = 1; wrong <= 4; wrong++) {
+  const char* const wrong_steps[] = {"",
+                                     "image before the bitmap responses",
+                                     "header before the body responses",
+                                     "generation word before the header",
+                                     "generation word before the header responses",
+                                     "bitmap before the clear",
+                                     "bitmap before the clear's response",
+                                     "clear that is not zero"};
+  for (int wrong = 1; wrong <= 7; wrong++) {
     HarqMonitor monitor(host);
     Job& again = host.post(decode.desc, false, &block);
     monitor.watch(again);
