@@ -39,6 +39,7 @@ dense    ``dv/units/dense``    ``DENSE_RUN_ARGS`` of its ``unit.mk``
 gfinv    ``dv/units/gfinv``    ``GFINV_RUN_ARGS`` of its ``unit.mk``
 regs     ``dv/units/regs``     ``REGS_RUN_ARGS`` of its ``unit.mk``
 scrub    ``dv/units/scrub``    ``SCRUB_RUN_ARGS`` of its ``unit.mk``
+sched    ``dv/units/sched``    ``SCHED_RUN_ARGS`` of its ``unit.mk``
 top      ``dv/top``            every line of ``tests.list``
 =======  ====================  ================================================
 

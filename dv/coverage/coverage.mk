@@ -15,7 +15,7 @@ COV_TIMEOUT ?= 1800
 LCOV_FLAGS  := --branch-coverage --quiet
 
 # Every testbench that builds with Verilator
-COV_SOURCES := axi peel inact xeng edac dense gfinv regs scrub top
+COV_SOURCES := axi peel inact xeng edac dense gfinv regs scrub sched top
 
 COV_FLAGS   := --coverage-line --coverage-user
 COV_DUMP    := $(COV_DIR)/pen_cov_dump.sv $(COV_DIR)/pen_cov_dump.cpp
@@ -132,6 +132,13 @@ $(COV_BUILD)/scrub/simv: $(SCRUB_DEPS)
 	$(VERILATOR) $(SCRUB_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
 	  $(addprefix $(COV_ROOT)/,$(SCRUB_RTL)) $(SCRUB_DIR)/tb_scrub.sv $(SCRUB_CPP) -o ../simv
 
+$(COV_BUILD)/sched/simv: $(SCHED_DEPS) $(COV_DUMP)
+	@mkdir -p $(@D)
+	@echo 'bind tb_sched pen_cov_dump u_cov_dump ();' > $(@D)/bind.sv
+	$(VERILATOR) $(SCHED_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
+	  $(addprefix $(COV_ROOT)/,$(SCHED_RTL)) $(SCHED_DIR)/tb_sched.sv $(COV_DUMP) $(@D)/bind.sv \
+	  $(SCHED_CPP) -o ../simv
+
 # Runs start in an empty folder, and only a passing run hands over its data
 define COV_UNIT_RUN
 	@rm -rf $(COV_BUILD)/$(1)/run
@@ -166,6 +173,9 @@ cov-dense: $(COV_BUILD)/dense/simv
 
 cov-gfinv: $(COV_BUILD)/gfinv/simv
 	$(call COV_UNIT_RUN,gfinv,$(GFINV_RUN_ARGS) +out=.)
+
+cov-sched: $(COV_BUILD)/sched/simv
+	$(call COV_UNIT_RUN,sched,$(SCHED_RUN_ARGS) +verilator+coverage+file+coverage.dat)
 
 cov-edac: $(COV_BUILD)/edac/simv
 	$(call COV_UNIT_RUN,edac,+verilator+rand+reset+2 +verilator+seed+$(EDAC_SEED) \
