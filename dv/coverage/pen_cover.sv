@@ -7,6 +7,7 @@
 // so a renamed signal stops the build rather than losing its point.
 module pen_cover
   import pen_pkg::*;
+  import pen_jobq_pkg::*;
 (
   input logic                                   i_clk,
   input logic                                   i_rst_n,
@@ -292,6 +293,26 @@ module pen_cover
   `PEN_COVER_RUN(c_rs_check_early_end_trailers,
                  check_end && rs_job && job.flags.trailers && (job.seg_size > SIZE_W'(256)))
   `PEN_COVER_RUN(c_rs_abort_location, datapath_abort && rs_locating_r)
+
+  // ring-error halt and errors at the end of single phases of a coding job
+  `PEN_COVER_RUN(c_halt_structure_end,
+                 (u_jobq.u_exec.state_r == EX_PEEL) && u_jobq.u_exec.i_peel_done && u_jobq.u_exec.i_halt &&
+                 !rs_job)
+  `PEN_COVER_RUN(c_halt_scratch, (u_jobq.u_exec.state_r == EX_CHECK) && u_jobq.u_exec.i_halt)
+  `PEN_COVER_RUN(c_halt_mark,
+                 (u_jobq.u_exec.state_r == EX_MARK) && u_jobq.u_exec.i_peel_done && u_jobq.u_exec.i_halt)
+  `PEN_COVER_RUN(c_commit_bus_error,
+                 (u_jobq.u_exec.state_r == EX_COMMIT) && u_jobq.u_exec.i_sched_done && !u_jobq.u_exec.i_halt &&
+                 u_jobq.u_exec.i_sched_res.bus_error)
+  `PEN_COVER_RUN(c_commit_ecc_error,
+                 (u_jobq.u_exec.state_r == EX_COMMIT) && u_jobq.u_exec.i_sched_done && !u_jobq.u_exec.i_halt &&
+                 !u_jobq.u_exec.i_sched_res.bus_error && u_jobq.u_exec.i_sched_res.ecc_error)
+
+  // RS CHECK DECODE that lost only parity, ended after the inversion without a scratch slot
+  `PEN_COVER_RUN(c_rs_check_parity_no_scratch,
+                 (u_jobq.u_exec.state_r == EX_GFINV) && u_jobq.u_exec.i_gfinv_done && job.flags.check &&
+                 u_jobq.u_exec.parity_only && (job.scratch_slots == '0) && u_jobq.u_exec.i_gfinv_res.ok &&
+                 !u_jobq.u_exec.i_gfinv_res.ecc_error && u_jobq.u_exec.bitmap_go)
 
   // scrubber
   `PEN_COVER_RUN(c_scrub_write_back,
