@@ -23,6 +23,7 @@ struct MixOptions {
   bool     abort_running;   // ABORT of the running job
   bool     reset;           // one reset in mid-traffic
   bool     check;           // DECODEs with CHECK, some with a wrong segment
+  bool     locate_rs;       // RS tables in both forms, with located errors on each
 };
 
 // Each slot owns a quarter of both pools, so reloads never conflict
@@ -57,6 +58,13 @@ class Mix {
   uint32_t          step_ = 0;
   uint64_t          bus_errors_base_ = 0;
 
+  // RS table form of each slot (0 systematic, 1 root, -1 binary), and the
+  // located segments of each form, by the records and by posted jobs
+  int               rs_form_[4] = {-1, -1, -1, -1};
+  uint32_t          rs_located_[2] = {};
+  uint32_t          rs_pending_[2] = {};
+  uint32_t          rs_locate_jobs_ = 0;
+
   // Faults not yet drawn are preferred in the second half of the stream
   bool     late() const { return step_ >= options_.jobs / 2; }
   bool     want_double_flip() const { return late() && !counts_[3]; }
@@ -69,6 +77,9 @@ class Mix {
   void     throttle(size_t limit);
 
   void load(uint32_t slot, const pen::Code& code);
+  void load_rs(uint32_t slot, const std::string& table);
+  int  locate_wanted() const;
+  Block& locate_block(const pen::Code& code);
   void coding_job(uint8_t opcode);
   void abort_queued();
   void abort_running();
@@ -148,16 +159,57 @@ void Mix::throttle(size_t limit) {
 void Mix::load(uint32_t slot, const pen::Code& code) {
   host_.load_profile(slot, code, slot * SLOT_EDGES, slot * SLOT_POINTERS);
   slot_code_[slot] = &code;
+  rs_form_[slot] = -1;
   counts_[0]++;
+}
+
+void Mix::load_rs(uint32_t slot, const std::string& table) {
+  load(slot, case_code(table));
+  rs_form_[slot] = table.find("_root") != std::string::npos ? 1 : 0;
+}
+
+// A form whose tables have located nothing yet, and no job of it pending
+int Mix::locate_wanted() const {
+  for (int form = 0; form < 2; form++) {
+    if (rs_located_[form] || rs_pending_[form]) continue;
+    for (uint32_t slot = 0; slot < 4; slot++)
+      if (rs_form_[slot] == form) return form;
+  }
+  return -1;
+}
+
+// At least three residual checks remain, so a single wrong segment is located
+Block& Mix::locate_block(const pen::Code& code) {
+  static const uint32_t sizes[] = {16, 32, 48, 64, 128, 256, 512, 1024, 2048};
+  uint32_t T = sizes[rng_.below(9)];
+  bool trailers = rng_.chance(0.5);
+  uint32_t stride = T + (trailers ? 16 : 0) + 16 * rng_.below(4);
+  return rs_block(host_, blocks_, code, T, stride, trailers, random_count(code.n, rng_.below(code.m - 2), rng_));
 }
 
 void Mix::coding_job(uint8_t opcode) {
   // a stream with RS and CHECK draws at least one wrong RS segment
   bool rs_wanted = options_.check && options_.rs && opcode == pen::OP_DECODE && late() && !counts_[12];
   uint32_t slot = rs_wanted ? 3 : pick_slot(opcode == pen::OP_ENCODE || want_double_flip());
+
+  // a stream with both RS forms locates a wrong segment on each
+  int locate_form = options_.locate_rs && opcode == pen::OP_DECODE && late() ? locate_wanted() : -1;
+  if (locate_form >= 0) {
+    rs_wanted = true;
+    slot = 3;
+    while (rs_form_[slot] != locate_form) slot--;
+  }
   const pen::Code& code = *slot_code_[slot];
-  Block& block = make_block(code, opcode == pen::OP_ENCODE);
-  pen::Descriptor desc = coding_desc(opcode, slot, block);
+  Block& block = locate_form >= 0 ? locate_block(code) : make_block(code, opcode == pen::OP_ENCODE);
+  pen::Descriptor desc;
+  if (locate_form >= 0) {
+    uint32_t erased = static_cast<uint32_t>(std::count(block.erased.begin(), block.erased.end(), 1));
+    desc = host_.coding(opcode, slot, block, static_cast<uint16_t>(erased + 8), rng_.chance(0.3));
+    desc.retry_limit = static_cast<uint8_t>(1 + rng_.below(3));
+    desc.irq = rng_.chance(0.5);
+  } else {
+    desc = coding_desc(opcode, slot, block);
+  }
   // RS slots take CHECK only in streams that load one
   desc.check = rs_wanted || (options_.check && opcode == pen::OP_DECODE &&
                               (code.kind == pen::KIND_BINARY || options_.rs) && rng_.chance(0.5));
@@ -191,7 +243,7 @@ void Mix::coding_job(uint8_t opcode) {
       uint32_t bytes = 1 + rng_.below(std::min<uint32_t>(16, block.T));
       error.offset = rng_.below(block.T - bytes + 1);
       for (uint32_t b = 0; b < bytes; b++) error.pattern.push_back(static_cast<uint8_t>(1 + rng_.below(255)));
-      error.recompute_trailer = rng_.chance(0.85);
+      error.recompute_trailer = locate_form >= 0 || rng_.chance(0.85);
       host_.inject(desc, {error});
       counts_[11]++;
       counts_[12] += code.kind == pen::KIND_RS;
@@ -211,6 +263,7 @@ void Mix::coding_job(uint8_t opcode) {
     else if (!counts_[3] && flip_fits)
       fault = 27;
   }
+  if (locate_form >= 0) fault = 100;
   bool double_flip = false;
   bool bitmap_error = false;
   size_t read_rule = SIZE_MAX;
@@ -267,6 +320,25 @@ void Mix::coding_job(uint8_t opcode) {
         checker().note("job " + std::to_string(done.seq) + ": no read of " + hex(rule.range.base) +
                        ", which the model reads, " + pen::outcome_name(done.record.outcome));
     };
+
+  // located RS segments of each table form, counted from the records
+  int form = desc.check ? rs_form_[slot] : -1;
+  if (form >= 0) {
+    bool pending = job.expect.located > 0;
+    if (locate_form >= 0) {
+      rs_locate_jobs_++;
+      checker().note("job " + std::to_string(job.seq) + ": RS CHECK drawn to locate on a " +
+                     (form ? "root-form" : "systematic") + " table, " + std::to_string(job.expect.located) +
+                     " located predicted");
+    }
+    rs_pending_[form] += pending;
+    std::function<void(Job&)> before = job.on_done;
+    job.on_done = [this, before, form, pending](Job& done) {
+      if (before) before(done);
+      rs_located_[form] += done.record.located;
+      if (pending && rs_pending_[form]) rs_pending_[form]--;
+    };
+  }
   auto cursor = std::make_shared<ReadCursor>(env_);
   pen::Range segments = block_range(block);
   if (double_flip) {
@@ -345,7 +417,8 @@ void Mix::bad_descriptor() {
 void Mix::load_all() {
   const std::vector<pen::Code>& pool = binary_pool();
   for (uint32_t slot = 0; slot < 4; slot++) load(slot, pool[(slot + counts_[9]) % pool.size()]);
-  if (options_.rs) load(3, case_code("rs_40_8_sys"));
+  if (options_.rs) load_rs(3, "rs_40_8_sys");
+  if (options_.locate_rs) load_rs(2, "rs_40_8_root");
 }
 
 // A reset at a random point of the stream, with the jobs in flight
@@ -378,6 +451,7 @@ void Mix::reset_in_traffic() {
          " writes outstanding");
   flipper_.cancel();
   env_.axi.errors.clear();
+  rs_pending_[0] = rs_pending_[1] = 0;
 
   // an APB write and every AXI input may be driven during reset
   if (rng_.chance(0.5)) {
@@ -445,10 +519,14 @@ void Mix::run() {
       pick = 6;
     else if (late() && options_.abort_running && !counts_[7])
       pick = 11;
+    else if (late() && options_.locate_rs && locate_wanted() >= 0)
+      pick = 99;
     if (pick < 6) {
       uint32_t slot = rng_.below(4);
       if (options_.rs && slot == 3)
-        load(3, case_code(rng_.chance(0.5) ? "rs_40_8_sys" : "rs_15_11_sys"));
+        load_rs(3, rng_.chance(0.5) ? "rs_40_8_sys" : "rs_15_11_sys");
+      else if (options_.locate_rs && slot == 2)
+        load_rs(2, rng_.chance(0.5) ? "rs_40_8_root" : "rs_15_11_root");
       else
         load(slot, pool[rng_.below(static_cast<uint32_t>(pool.size()))]);
     } else if (pick < 11) {
@@ -500,6 +578,10 @@ void Mix::run() {
          std::to_string(counts_[7]) + ", resets " + std::to_string(counts_[9]) + ", CHECK decodes " +
          std::to_string(counts_[10]) + " with " + std::to_string(counts_[11]) + " wrong segments, " +
          std::to_string(counts_[12]) + " of them RS");
+  if (options_.locate_rs)
+    c.note("RS segments located by the records: " + std::to_string(rs_located_[0]) + " on systematic tables, " +
+           std::to_string(rs_located_[1]) + " on root-form tables, " + std::to_string(rs_locate_jobs_) +
+           " jobs drawn to locate");
 
   // the stream must have drawn every fault it stands for
   c.check(counts_[2] > 0, "the stream drew no read error response");
@@ -509,6 +591,10 @@ void Mix::run() {
   c.check(counts_[9] == (options_.reset ? 1u : 0u), "the stream did not reset as asked");
   if (options_.check) c.check(counts_[11] > 0, "the stream drew no CHECK decode with a wrong segment");
   if (options_.check && options_.rs) c.check(counts_[12] > 0, "the stream drew no RS CHECK decode with a wrong segment");
+  if (options_.locate_rs) {
+    c.check(rs_located_[0] > 0, "the stream located no RS segment on a systematic table");
+    c.check(rs_located_[1] > 0, "the stream located no RS segment on a root-form table");
+  }
 }
 
 }  // namespace
@@ -523,6 +609,7 @@ void run_mix(Env& env, Host& host, const TestArgs& args, bool rs_check) {
   options.abort_running = args.get("abort_running", 0) != 0;
   options.reset = args.get("reset", 1) != 0;
   options.check = rs_check || args.get("check", 0) != 0;
+  options.locate_rs = rs_check;
   Mix mix(env, host, options);
   mix.run();
 }
