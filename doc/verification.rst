@@ -290,6 +290,25 @@ flip1_*, flip2_*                single and double flip of one chosen word of eac
                                 predicted, STAT_ECC_CE and its interrupt, double
                                 ECC_ERROR with STAT_ECC_UE, slot invalid only for
                                 profile RAMs
+status_phases                   JOB_STATUS polled continuously, alternating with
+                                CQ_HEAD, through a DECODE, an ENCODE, a CRC retry
+                                that commits, a CRC_ERROR with its marking phase, a
+                                load, a bad descriptor and an invalid slot (never
+                                shown), SCRATCH_TOO_SMALL, an RS DECODE and a CHECK
+                                DECODE that locates a segment: zero with VALID
+                                clear, only running coding jobs shown, phases
+                                allowed for the job, rising within an attempt, one
+                                attempt at a time through STRUCTURE, attempts as
+                                the model predicts, RECORD last with the record's
+                                attempts, VALID set before and clear after CQ_HEAD
+                                passes the record, and every erasure bitmap, segment,
+                                scratch and bitmap request between two polls in a
+                                phase that the interface specification allows
+status_abort_reset              an ABORT of a job shown in DATA: BITMAP then RECORD
+                                in the same attempt, no BITMAP_CHECK or COMMIT. A
+                                reset with the next job in DATA: zero in the first
+                                cycle after reset, and the next job shown as
+                                sequence number 1 from attempt 0
 stats_sequence                  every statistics counter against the testbench tally
                                 after loads, DECODEs with and without RESTORE_PARITY,
                                 a PARTIAL, an ENCODE, a CRC retry and a CRC_ERROR, a
@@ -1459,7 +1478,9 @@ Target                  Content
                         attempt, claims across two epoch wraps at 64
                         segments, reset with claims in flight, single and
                         double bit flips in the CRC value, a double bit flip
-                        in a stale stripe-state word, CRC across one-beat
+                        in a stale stripe-state word, a single bit flip in a
+                        stripe-state word counted once over five later reads
+                        that do not claim the stripe, CRC across one-beat
                         last stripes in RS order, a CRC failure on the
                         last read with the check trailing the read data, and
                         an abort that meets a beat waiting in the CRC head
@@ -1814,10 +1835,15 @@ before it is taken. Row 63 clears the flag only of head tokens, which
 each partition is proved with ``abc pdr``, because k-induction cannot bound
 how long a differing entry is held.
 
-Row 65 holds only while a load is checked, so   the proof wraps ``pen_jobq``
+Row 65 holds only while a load is checked, so the proof wraps ``pen_jobq``
 in ``pen_jobq_load_env`` (``dv/mutants/equiv``), which passes the slot busy
-vector only then. That the loader reads the vector only in its check state
-is argued from ``pen_codemem_load`` and not proved. The invariant the proof
-relies on, that every job posted before a running load is a DECODE or
-ENCODE, is ``p_load_earlier_coding`` of the job queue checker, proved in
-the job queue tasks of ``make formal``.
+vector only then. The invariant the proof relies on, that every job posted
+before a running load is a DECODE or ENCODE, is ``p_load_earlier_coding`` of
+the job queue checker, proved in the job queue tasks of ``make formal``.
+That the loader samples the vector only while ``pen_jobq`` waits for the
+load is ``p_load_check_wait`` of ``pen_jobq_load_sva``, proved in the same
+tasks under the loader's rule ``e_load_check_in_load`` (its check state lies
+between the accepted request and its done). The rule is checked on the real
+loader in every top-level test. That the check state is the only state in
+which the loader reads the vector is read from ``pen_codemem_load``, where
+the vector enters one expression (``overlap``), used only in that state.
