@@ -42,6 +42,58 @@ uint32_t reads_after(const Env& env, const pen::Range& range, uint64_t cycle) {
 }
 
 // ============================================================================
+// Running job
+// ============================================================================
+
+JobStatus read_job_status(Env& env) {
+  JobStatus status;
+  uint32_t word = env.apb_read(R_JOB_STATUS);
+  status.cycle = env.cycle - 1;
+  status.valid = (word >> 31) & 1;
+  status.seq = static_cast<uint16_t>(word & 0xFFFF);
+  status.phase = (word >> 16) & 0xF;
+  status.attempt = (word >> 20) & 0xF;
+  if (!status.valid && word)
+    checker().fail("JOB_STATUS reads " + hex(word) + " with VALID clear");
+  if (status.phase > PHASE_RECORD || (status.valid && status.phase == PHASE_NONE))
+    checker().fail("JOB_STATUS reads " + hex(word) + ", whose PHASE is no phase of a shown job");
+  return status;
+}
+
+const char* job_phase_name(uint32_t phase) {
+  static const char* const names[] = {"NONE", "STRUCTURE", "INVERSION", "SCRATCH", "DATA", "LOCATION",
+                                      "MARK", "COMMIT", "BITMAP_CHECK", "BITMAP", "RECORD"};
+  return phase <= PHASE_RECORD ? names[phase] : "unused";
+}
+
+JobStatus wait_phase(Env& env, Host& host, const Job& job, uint32_t phase, uint32_t attempt, uint64_t max_cycles) {
+  uint64_t limit = env.cycle + max_cycles;
+  for (;;) {
+    JobStatus status = read_job_status(env);
+    if (status.shows(job, phase, attempt)) return status;
+    host.service();
+    if (job.done)
+      throw TestAbort("test setup: job " + std::to_string(job.seq) + " completed before JOB_STATUS showed it in " +
+                      job_phase_name(phase) + " of attempt " + std::to_string(attempt));
+    if (env.cycle > limit)
+      throw TestAbort(std::string("timed out waiting for JOB_STATUS to show ") + job_phase_name(phase) +
+                      " of job " + std::to_string(job.seq));
+  }
+}
+
+JobStatus wait_phase_change(Env& env, Host& host, const Job& job, const JobStatus& from, uint64_t max_cycles) {
+  uint64_t limit = env.cycle + max_cycles;
+  for (;;) {
+    JobStatus status = read_job_status(env);
+    if (!status.shows(job, from.phase, from.attempt)) return status;
+    host.service();
+    if (env.cycle > limit)
+      throw TestAbort(std::string("timed out waiting for job ") + std::to_string(job.seq) + " to leave " +
+                      job_phase_name(from.phase));
+  }
+}
+
+// ============================================================================
 // Word flips
 // ============================================================================
 

@@ -37,6 +37,47 @@ pen::Range segment_range(const Block& block, uint32_t v);
 uint32_t reads_after(const Env& env, const pen::Range& range, uint64_t cycle);
 
 // ============================================================================
+// Running job
+// ============================================================================
+
+// PHASE codes of JOB_STATUS
+enum JobPhase : uint32_t {
+  PHASE_NONE         = 0x0,
+  PHASE_STRUCTURE    = 0x1,
+  PHASE_INVERSION    = 0x2,
+  PHASE_SCRATCH      = 0x3,
+  PHASE_DATA         = 0x4,
+  PHASE_LOCATION     = 0x5,
+  PHASE_MARK         = 0x6,
+  PHASE_COMMIT       = 0x7,
+  PHASE_BITMAP_CHECK = 0x8,
+  PHASE_BITMAP       = 0x9,
+  PHASE_RECORD       = 0xA
+};
+
+struct JobStatus {
+  bool     valid = false;
+  uint16_t seq = 0;
+  uint32_t phase = PHASE_NONE;
+  uint32_t attempt = 0;
+  uint64_t cycle = 0;   // cycle of the access phase
+  bool shows(const Job& job, uint32_t in_phase, uint32_t in_attempt) const {
+    return valid && seq == job.seq && phase == in_phase && attempt == in_attempt;
+  }
+};
+
+JobStatus read_job_status(Env& env);
+const char* job_phase_name(uint32_t phase);
+
+// Polls JOB_STATUS until it shows the job in the phase and attempt, and
+// returns that read. A job that completes first aborts the test.
+JobStatus wait_phase(Env& env, Host& host, const Job& job, uint32_t phase, uint32_t attempt, uint64_t max_cycles);
+
+// Polls JOB_STATUS until the job leaves the phase it shows, and returns the
+// first read that differs
+JobStatus wait_phase_change(Env& env, Host& host, const Job& job, const JobStatus& from, uint64_t max_cycles);
+
+// ============================================================================
 // Word flips
 // ============================================================================
 

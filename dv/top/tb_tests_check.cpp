@@ -197,27 +197,12 @@ void check_trailers_read(Env& env, const Job& job, const Block& block) {
 }
 
 // ============================================================================
-// Phases seen at the ports
+// Location of the team code
 // ============================================================================
 
-// Nothing has been outstanding for a while after the first data phase.
-// The data phase still runs the operations it read ahead for some hundred
-// cycles after its last memory transfer, while location of the team code
-// takes about 18,000 cycles, so a quiet period of 1,000 cycles or more
-// places the job in its location phase when the model predicts one.
-void wait_quiet_after_data(Env& env, Host& host, const Job& job, const Block& block, uint32_t quiet) {
-  ReadCursor data(env);
-  wait_until(env, host, [&] { return data.seen(block_range(block)) || job.done; }, 4000000, "the data phase");
-  uint32_t idle = 0;
-  wait_until(env, host, [&] {
-    idle = env.axi.reads_outstanding() + env.axi.writes_outstanding() ? 0 : idle + 1;
-    return idle >= quiet || job.done;
-  }, 4000000, "the end of the first data phase");
-  checker().check(!job.done, "test setup: job " + std::to_string(job.seq) + " completed before its location phase");
-}
-
 // A located parity segment of the team code in stripe 0 of four, so the
-// first attempt ends after one stripe and location runs over 2,048 segments
+// first attempt ends after one stripe and location runs over 2,048 segments,
+// about 18,000 cycles. JOB_STATUS shows when it has begun.
 struct LocationCase {
   Blocks blocks;
   Block* block = nullptr;
@@ -969,8 +954,7 @@ TB_TEST(check_abort_location) {
   LocationCase setup;
   Job& target = location_job(env, host, setup);
   std::vector<uint8_t> before = block_image(env, *setup.block);
-  wait_quiet_after_data(env, host, target, *setup.block, 1000);
-  uint64_t quiet = env.cycle;
+  uint64_t quiet = wait_phase(env, host, target, PHASE_LOCATION, 0, 4000000).cycle - 1;
   pen::Descriptor abort;
   abort.opcode = pen::OP_ABORT;
   abort.target_seq = target.seq;
@@ -992,14 +976,17 @@ TB_TEST(check_reset_location) {
   bring_up_team(host);
   LocationCase setup;
   Job& target = location_job(env, host, setup);
-  wait_quiet_after_data(env, host, target, *setup.block, 1000 + env.rng.below(4000));
+  wait_phase(env, host, target, PHASE_LOCATION, 0, 4000000);
+  env.run(env.rng.below(4000));
+  Checker& c = checker();
+  c.check(read_job_status(env).shows(target, PHASE_LOCATION, 0), "test setup: the job left location before the reset");
   env.reset(3 + env.rng.below(5));
   host.after_reset();
 
-  Checker& c = checker();
   env.apb_first_cycle = true;
   c.check(env.apb_read(R_ID) == 0x50454E46, "ID wrong in the first cycle after reset");
   c.check(env.apb_read(R_STATUS) == 0x2, "STATUS not at its reset value after reset");
+  c.check(env.apb_read(R_JOB_STATUS) == 0, "JOB_STATUS not cleared by reset");
   c.check(env.apb_read(R_STAT_LOCATED) == 0, "STAT_LOCATED not cleared by reset");
   env.axi.memory.write_block(host.sq_base, std::vector<uint8_t>(64 * 64, 0));
   bring_up(host, 6, 6, 0x300000);
@@ -1060,15 +1047,8 @@ void halt_check(Env& env, Host& host, HaltPoint point) {
   std::vector<uint8_t> before = block_image(env, block);
   wait_until(env, host, [&] { return write_outstanding(env, record) || job->done; }, 400000, "the reload's record write");
 
-  // Nothing but the held record is outstanding once the data phase is over
   if (point == HALT_LOCATION) {
-    ReadCursor data(env);
-    wait_until(env, host, [&] { return data.seen(block_range(block)) || job->done; }, 4000000, "the data phase");
-    uint32_t idle = 0;
-    wait_until(env, host, [&] {
-      idle = env.axi.reads_outstanding() == 0 && env.axi.writes_outstanding() == 1 ? idle + 1 : 0;
-      return idle >= 1000 || job->done;
-    }, 4000000, "the end of the first data phase");
+    wait_phase(env, host, *job, PHASE_LOCATION, 0, 4000000);
   } else {
     wait_until(env, host, [&] { return write_outstanding(env, block_range(block)) || job->done; }, 4000000,
                "the commit");
@@ -1132,7 +1112,7 @@ void label_flip(Env& env, Host& host, int bits) {
   flip.stop = [&job] { return job.done; };
   bool started = false;
   flip.start = [&started] { return started; };
-  wait_quiet_after_data(env, host, job, *setup.block, 1000);
+  wait_phase(env, host, job, PHASE_LOCATION, 0, 4000000);
   started = true;
   if (bits == 2) stop_expected(job, pen::OUT_ECC_ERROR);
   host.wait_all();

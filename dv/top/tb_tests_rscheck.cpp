@@ -835,18 +835,13 @@ Attempts attempts_of(const Env& env, const Job& job, const Block& block, uint64_
 
 // RS (255, 223) without trailers, four erasures and a wrong source in
 // stripe 0 of four, so attempt 0 ends after one stripe and location reads
-// 251 columns of seven words. The same block is decoded twice on quiet
-// memory: the first run times the attempts from its first erasure bitmap
-// read, and the second is stopped from that timing in the middle of
-// location, which ends just before the second bitmap read.
+// 251 columns of seven words, about 1,757 cycles at the rate of the unit
+// specification. JOB_STATUS shows when location has begun.
 struct LocationCase {
   Blocks   blocks;
   Block*   block = nullptr;
   uint32_t segment = 0;
   pen::SegmentError error;
-  uint64_t location_cycles = 0;   // from the unit specification's rate
-  uint64_t to_second_bitmap = 0;  // first to second bitmap read
-  uint64_t data_end = 0;          // first bitmap read to last block read
 };
 
 const pen::Code& location_code() { return rs_table("255_223", false); }
@@ -858,7 +853,6 @@ Job& location_job(Env& env, Host& host, LocationCase& setup, bool first) {
   if (first) {
     setup.segment = pick_received(code, erased, env.rng, SOURCE);
     setup.error = stripe_error(setup.segment, 1024, 0, env.rng);
-    setup.location_cycles = (code.n - 4) * (code.m / 4 - 4 / 4);
   } else {
     std::copy(setup.block->data.begin(), setup.block->data.end(), block.data.begin());
     write_block(block, env.axi.memory, env.rng);
@@ -869,51 +863,28 @@ Job& location_job(Env& env, Host& host, LocationCase& setup, bool first) {
   return job;
 }
 
-void calibrate(Env& env, Host& host, LocationCase& setup) {
+void bring_up_location(Host& host) {
   bring_up(host);
   host.load_profile(0, location_code(), 0, 0);
   host.wait_all();
-  Job& job = location_job(env, host, setup, true);
-  std::vector<Tracked> tracked = {track(env, job, *setup.block)};
-  host.wait_all();
-  check_tracked(env, tracked);
-  Attempts seen = attempts_of(env, job, *setup.block, job.done_cycle);
-  if (seen.bitmap_reads.size() != 2 || !seen.last_block_read)
-    throw TestAbort("test setup: the located job read its erasure bitmap " + std::to_string(seen.bitmap_reads.size()) +
-                    " times, the attempts cannot be timed");
-  setup.to_second_bitmap = seen.bitmap_reads[1] - seen.bitmap_reads[0];
-  setup.data_end = seen.last_block_read - seen.bitmap_reads[0];
-  checker().note("first bitmap read to last block read of attempt 0 " + std::to_string(setup.data_end) +
-                 " cycles, to the second bitmap read " + std::to_string(setup.to_second_bitmap) +
-                 ", location estimated at " + std::to_string(setup.location_cycles));
-  if (setup.to_second_bitmap < setup.data_end + setup.location_cycles / 2)
-    throw TestAbort("test setup: attempt 0 ends too close to the next bitmap read to reach location");
 }
 
-// Runs the second job to the cycle that lies lead cycles before the middle
-// of its location phase, by the first run's timing
-uint64_t run_to_location(Env& env, Host& host, const LocationCase& setup, const Job& job, uint64_t lead) {
-  ReadCursor cursor(env);
-  pen::Range bitmap{job.desc.erasure_addr, 16};
-  wait_until(env, host, [&] { return cursor.seen(bitmap) || job.done; }, 400000, "the first erasure bitmap read");
-  uint64_t start = env.cycle;
-  uint64_t middle = setup.to_second_bitmap - setup.location_cycles / 2;
-  uint64_t at = start + (middle > lead ? middle - lead : 0);
-  wait_until(env, host, [&] { return env.cycle >= at || job.done; }, 4000000, "the location phase");
-  checker().check(!job.done, "test setup: the job completed before its location phase");
-  return start;
+JobStatus reach_location(Env& env, Host& host, const Job& job) {
+  JobStatus location = wait_phase(env, host, job, PHASE_LOCATION, 0, 4000000);
+  checker().note("JOB_STATUS shows location of job " + std::to_string(job.seq) + " at cycle " +
+                 std::to_string(location.cycle));
+  return location;
 }
 
-// The first data phase had made all its reads, and no second attempt began
-void check_stopped_in_location(const Env& env, const Job& job, const LocationCase& setup, uint64_t start,
-                               uint64_t stop) {
+// Every response of the data phase arrives before location is shown, so
+// no block read follows, and no second attempt began
+void check_stopped_in_location(const Env& env, const Job& job, const LocationCase& setup,
+                               const JobStatus& location) {
   Attempts seen = attempts_of(env, job, *setup.block, ~0ull);
   Checker& c = checker();
   c.check(seen.bitmap_reads.size() == 1, "the job started a second attempt");
-  c.check(seen.last_block_read < stop && seen.last_block_read + 200 >= start + setup.data_end,
-          "the job was stopped before its first data phase made all its reads (last block read " +
-              std::to_string(seen.last_block_read - start) + " cycles after the bitmap read, " +
-              std::to_string(setup.data_end) + " in the first run, stop at " + std::to_string(stop - start) + ")");
+  c.check(reads_after(env, block_range(*setup.block), location.cycle - 1) == 0,
+          "the job read its block after JOB_STATUS showed location");
 }
 
 }  // namespace
@@ -921,28 +892,27 @@ void check_stopped_in_location(const Env& env, const Job& job, const LocationCas
 TB_TEST(rscheck_abort_location) {
   (void)args;
   LocationCase setup;
-  calibrate(env, host, setup);
-  Job& target = location_job(env, host, setup, false);
+  bring_up_location(host);
+  Job& target = location_job(env, host, setup, true);
   std::vector<uint8_t> before = block_image(env, *setup.block);
 
-  // the ABORT acts when its descriptor has been read
-  uint64_t start = run_to_location(env, host, setup, target, env.axi.config.read_latency + 60);
+  // the ABORT acts when its descriptor has been read, far inside location
+  JobStatus location = reach_location(env, host, target);
   pen::Descriptor abort;
   abort.opcode = pen::OP_ABORT;
   abort.target_seq = target.seq;
-  uint64_t desc_at = host.sq_base + static_cast<uint64_t>(host.sq_tail) * pen::DESC_BYTES;
   expect_outcome(host.post(abort, true), pen::OUT_COMPLETE);
   expect_stopped_check(env, target, pen::OUT_ABORTED);
+  JobStatus next = wait_phase_change(env, host, target, location, 400000);
+  Checker& c = checker();
+  c.check(!next.valid || (next.seq == target.seq && next.attempt == 0 &&
+                          (next.phase == PHASE_BITMAP || next.phase == PHASE_RECORD)),
+          std::string("after the ABORT, JOB_STATUS went from location to ") + job_phase_name(next.phase) +
+              " of attempt " + std::to_string(next.attempt));
   host.wait_all();
 
-  uint64_t fetched = 0;
-  for (const ReadLog& read : env.axi.reads)
-    if (read.cycle > target.post_cycle && read.addr <= desc_at && desc_at < read.addr + read.beats * 16ull)
-      fetched = read.cycle + env.axi.config.read_latency;
-  Checker& c = checker();
   c.check(target.record.outcome == pen::OUT_ABORTED, "target did not end ABORTED");
-  c.check(fetched != 0, "the ABORT descriptor read was not seen");
-  check_stopped_in_location(env, target, setup, start, fetched);
+  check_stopped_in_location(env, target, setup, location);
   c.check(block_image(env, *setup.block) == before, "the aborted CHECK job changed its block");
 
   // the next CHECK job locates as usual
@@ -955,17 +925,20 @@ TB_TEST(rscheck_abort_location) {
 TB_TEST(rscheck_reset_location) {
   (void)args;
   LocationCase setup;
-  calibrate(env, host, setup);
-  Job& target = location_job(env, host, setup, false);
-  uint64_t start = run_to_location(env, host, setup, target, 0);
-  check_stopped_in_location(env, target, setup, start, env.cycle);
+  bring_up_location(host);
+  Job& target = location_job(env, host, setup, true);
+  JobStatus location = reach_location(env, host, target);
+  env.run(env.rng.below(600));
+  Checker& c = checker();
+  c.check(read_job_status(env).shows(target, PHASE_LOCATION, 0), "test setup: the job left location before the reset");
+  check_stopped_in_location(env, target, setup, location);
   env.reset(3 + env.rng.below(5));
   host.after_reset();
 
-  Checker& c = checker();
   env.apb_first_cycle = true;
   c.check(env.apb_read(R_ID) == 0x50454E46, "ID wrong in the first cycle after reset");
   c.check(env.apb_read(R_STATUS) == 0x2, "STATUS not at its reset value after reset");
+  c.check(env.apb_read(R_JOB_STATUS) == 0, "JOB_STATUS not cleared by reset");
   c.check(env.apb_read(R_STAT_LOCATED) == 0, "STAT_LOCATED not cleared by reset");
   env.axi.memory.write_block(host.sq_base, std::vector<uint8_t>(64 * 64, 0));
   bring_up(host, 6, 6, 0x300000);
@@ -981,14 +954,15 @@ namespace {
 
 // The last word of the highest received column holds residual
 // coefficients only and is read near the end of location. The flip is
-// applied in the middle of location and kept until the next bitmap read.
+// applied once JOB_STATUS shows location and kept until the next bitmap
+// read.
 void matrix_flip(Env& env, Host& host, int bits) {
   LocationCase setup;
-  calibrate(env, host, setup);
+  bring_up_location(host);
   Flipper flipper(env);
   int array = find_ram({"gfinv"});
   const pen::Code& code = location_code();
-  Job& job = location_job(env, host, setup, false);
+  Job& job = location_job(env, host, setup, true);
   std::vector<uint8_t> before = block_image(env, *setup.block);
   uint32_t column = code.n - 1;
   while (setup.block->erased[column]) column--;
@@ -1005,7 +979,7 @@ void matrix_flip(Env& env, Host& host, int bits) {
   std::unique_ptr<ReadCursor> next_attempt;
   pen::Range bitmap{job.desc.erasure_addr, 16};
   flip.stop = [&] { return job.done || (next_attempt && next_attempt->seen(bitmap)); };
-  uint64_t start = run_to_location(env, host, setup, job, 0);
+  JobStatus location = reach_location(env, host, job);
   next_attempt = std::make_unique<ReadCursor>(env);
   started = true;
   if (bits == 2) expect_stopped_check(env, job, pen::OUT_ECC_ERROR);
@@ -1025,7 +999,7 @@ void matrix_flip(Env& env, Host& host, int bits) {
   } else {
     c.check(ue > 0, "matrix flip: STAT_UE_GFINV did not rise after an uncorrectable matrix word");
     c.check(irq & IRQ_ECC_UE, "IRQ_STATUS.ECC_UNCORRECTED not set by an uncorrectable matrix word");
-    check_stopped_in_location(env, job, setup, start, job.done_cycle);
+    check_stopped_in_location(env, job, setup, location);
     c.check(block_image(env, *setup.block) == before, "the job with an uncorrectable matrix word changed its block");
   }
 }
