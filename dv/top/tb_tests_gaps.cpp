@@ -81,6 +81,7 @@ void release_halt(Env& env, Host& host, const HeldRecord& held, const std::vecto
   c.check(env.axi.errors[held.rule].injected == 1, "the record write error was not injected");
   c.check((env.apb_read(R_IRQ_STATUS) & IRQ_RING_ERROR) != 0, "IRQ_STATUS.RING_ERROR not set");
   c.check((env.apb_read(R_CQ_HEAD) & 0xFFF) == held.entry, "CQ_HEAD moved past the failed record");
+  c.check(env.apb_read(R_JOB_STATUS) == 0, "JOB_STATUS shows a job after the jobs in progress ended");
   for (const Job* job : lost)
     c.check(!job->done, "job " + std::to_string(job->seq) + " in progress at the ring error wrote a record");
 }
@@ -141,6 +142,8 @@ TB_TEST(halt_structure_end) {
   wait_until(env, host, [&] { return meta.seen(bitmap) && write_outstanding(env, held.range); }, 400000,
              "the erasure bitmap read and the held record write");
   checker().check(host.segment_reads(block) == 0, "test setup: the job read its block before the release");
+  checker().check(read_job_status(env).shows(job, PHASE_STRUCTURE, 0),
+                  "test setup: JOB_STATUS does not show the structure phase at the release");
   release_halt(env, host, held, {&abort, &job});
   checker().note("the halted job made " + std::to_string(host.segment_reads(block)) + " segment reads");
   env.axi.slow_reads.clear();
@@ -315,6 +318,8 @@ TB_TEST(halt_mark) {
   host.ring_doorbell();
   wait_until(env, host, [&] { return erasure_reads(env, job) >= 2 && write_outstanding(env, held.range); }, 400000,
              "the erasure bitmap read of the marking phase");
+  checker().check(read_job_status(env).shows(job, PHASE_MARK, 0),
+                  "test setup: JOB_STATUS does not show the marking phase at the release");
   release_halt(env, host, held, {&abort, &job});
   Checker& c = checker();
   c.check(erasure_reads(env, job) == 2, "the halted job read its erasure bitmap " +
