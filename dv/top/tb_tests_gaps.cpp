@@ -3,7 +3,6 @@
 // ============================================================================
 
 #include <algorithm>
-#include <cstdio>
 #include <memory>
 #include <string>
 #include <vector>
@@ -248,37 +247,37 @@ TB_TEST(halt_scratch_check) {
   Trial first = search.run(-1, false);
   if (!first.first_read || !first.bitmap_at) throw TestAbort("test setup: the reference trial read no segment");
 
-  int64_t hi = first.release;
-  int64_t lo = hi;
+  int64_t reading = first.release;
+  int64_t quiet = reading;
   for (int64_t step = 64;; step *= 2) {
-    lo = std::max<int64_t>(hi - step, static_cast<int64_t>(first.bitmap_at));
-    Trial trial = search.run(lo, false);
+    quiet = std::max<int64_t>(reading - step, static_cast<int64_t>(first.bitmap_at));
+    Trial trial = search.run(quiet, false);
     c.check(trial.bitmap_at == first.bitmap_at, "test setup: the trials do not repeat (erasure bitmap read at " +
                                                     std::to_string(trial.bitmap_at) + " and " +
                                                     std::to_string(first.bitmap_at) + ")");
     if (!trial.first_read) break;
-    if (lo == static_cast<int64_t>(first.bitmap_at))
+    if (quiet == static_cast<int64_t>(first.bitmap_at))
       throw TestAbort("test setup: every release after the erasure bitmap read let the job read its block");
-    hi = lo;
+    reading = quiet;
   }
-  while (hi - lo > 1) {
-    int64_t middle = (lo + hi) / 2;
+  while (reading - quiet > 1) {
+    int64_t middle = (quiet + reading) / 2;
     Trial trial = search.run(middle, false);
     c.check(trial.bitmap_at == first.bitmap_at, "test setup: the trials do not repeat");
     if (trial.first_read) {
       c.check(trial.first_read == first.first_read, "test setup: the first segment read moved from " +
                                                         std::to_string(first.first_read) + " to " +
                                                         std::to_string(trial.first_read));
-      hi = middle;
+      reading = middle;
     } else {
-      lo = middle;
+      quiet = middle;
     }
   }
-  c.note("last release without a segment read: " + std::to_string(lo) + " cycles after the doorbell, first read at " +
+  c.note("last release without a segment read: " + std::to_string(quiet) + " cycles after the doorbell, first read at " +
          std::to_string(first.first_read));
 
-  Trial structure = search.run(lo - 1, true);
-  Trial scratch = search.run(lo, true);
+  Trial structure = search.run(quiet - 1, true);
+  Trial scratch = search.run(quiet, true);
   c.check(!structure.first_read && !scratch.first_read,
           "a release at or before the last one without a segment read let the job read its block");
   c.note(std::to_string(search.trials()) + " trials");
