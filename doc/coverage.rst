@@ -274,6 +274,19 @@ total                  98.3 % lines, 98.3 %        98.6 % lines, 98.4 %
                        branches                    branches
 =====================  ==========================  ==========================
 
+Six more top-level tests were added for the first row of the table above
+and for an RS CHECK DECODE that lost only parity: ``halt_structure_end``,
+``halt_scratch_check``, ``halt_mark``, ``commit_bus_error``,
+``commit_ecc_error`` and ``rscheck_parity_no_scratch``. Seed 1 of each passed
+on a coverage build of the top-level testbench, run by
+``dv/coverage/run_top.sh`` on these six alone, and hit its new cover points
+(``c_halt_structure_end``, ``c_halt_scratch``, ``c_halt_mark``,
+``c_commit_bus_error``, ``c_commit_ecc_error`` and
+``c_rs_check_parity_no_scratch``). Their line and branch figures were not
+measured. ``make coverage`` now also runs the unit testbench of
+``pen_sched`` (section 1). Its build and run were checked alone with ``make
+cov-sched``, and no full ``make coverage`` run has included it yet.
+
 5 Running
 =========
 

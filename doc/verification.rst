@@ -462,6 +462,35 @@ halt_in_phase                   ring error (a record write error of a reload run
                                 after recovery with consecutive sequence numbers
 halt_in_phase_rs                the same in the inversion and the data phase of an
                                 RS (255, 223) DECODE with 32 erasures
+halt_structure_end              ring error (the record of an ABORT of a sequence
+                                number never fetched, posted ahead, fails once its
+                                held response is let go) while a binary DECODE
+                                waits for its erasure bitmap, slowed by 400
+                                cycles: no record, RING_ERROR and its interrupt
+                                set, CQ_HEAD held, nothing outstanding, and a
+                                fresh job completes after recovery with the next
+                                sequence number
+halt_scratch_check              the same, released a chosen number of cycles after
+                                the doorbell, each trial from reset (section 7): a
+                                search finds the last release after which the job
+                                reads no segment, whose halt meets the scratch
+                                check, and that one cycle earlier meets the end of
+                                the structure phase. Both run again with recovery
+                                and a fresh job
+halt_mark                       the same while the structure phase that marks a
+                                segment failing its CRC at retry limit 0 waits for
+                                its erasure bitmap (the second read of it, slowed by
+                                400 cycles): no third read, block unchanged
+commit_bus_error                SLVERR on the commit write of one written segment,
+                                in a DECODE with TRAILERS and in one with CHECK:
+                                BUS_ERROR with the model's bitmap, that segment
+                                not written, STAT_OUT_BUS_ERROR 2, and a fresh job
+                                completes
+commit_ecc_error                double flips of record entries 20 to 39 of a
+                                40-entry record, kept from the first scratch read
+                                of the commit to the record: ECC_ERROR with every
+                                erased source listed, STAT_UE_PEEL and the
+                                ECC_UNCORRECTED interrupt, and a next job completes
 read_error_image_bitmap         SLVERR on a profile image read and on an erasure
                                 bitmap read: the load ends BUS_ERROR with its slot
                                 invalid, the DECODE BUS_ERROR with every bitmap bit
@@ -611,15 +640,15 @@ check_bad_descriptor        ENCODE with CHECK: BAD_DESCRIPTOR and no read of
                             and completes as the model predicts
 check_abort_check_pass      ABORT with 16 reads in flight in a CHECK job without
                             erasures, whose data phase is all residual sums
-check_abort_location,       ABORT or reset once the first data phase of a
-check_reset_location        located error on the team code has ended, with
-                            nothing outstanding for 1,000 cycles or more: the
-                            target ends ABORTED without reading its block
-                            again, or after the reset a fresh CHECK job locates
+check_abort_location,       ABORT or reset once JOB_STATUS shows the location
+check_reset_location        phase of a located error on the team code
+                            (section 7): the target ends ABORTED without
+                            reading its block again, or after the reset, with
+                            JOB_STATUS zero, a fresh CHECK job locates
 check_halt_location,        ring error (a record write error of a reload posted
-check_halt_commit           ahead, whose write response is held) once the first
-                            data phase of a located error on the team code has
-                            ended as above, or once the commit of a CHECK job
+check_halt_commit           ahead, whose write response is held) once JOB_STATUS
+                            shows the location phase of a located error on the
+                            team code, or once the commit of a CHECK job
                             without errors has begun: the job is discarded
                             without a record and starts no second attempt, a
                             job halted in location leaves its block unchanged,
@@ -725,40 +754,52 @@ rscheck_stats               one located, two located, ERRORS_DETECTED with
                             STAT_OUT_ERRORS_DETECTED, STAT_RETRIES,
                             STAT_FAILED and STAT_JOBS, and a clear of
                             STAT_LOCATED
-rscheck_abort_location,     ABORT or reset in the middle of location, timed
-rscheck_reset_location      from a first run of the same job (below): the
-                            target ends ABORTED with its block unchanged and
-                            no second attempt, or after the reset, with an
-                            access in the first cycle, a fresh CHECK job
-                            locates
-rscheck_flip1_matrix,       single or double flip, kept from the middle of
+rscheck_abort_location,     ABORT or reset once JOB_STATUS shows location
+rscheck_reset_location      (below): the target ends ABORTED with its block
+                            unchanged and no second attempt, JOB_STATUS going
+                            from location to the bitmap or the record, or
+                            after the reset, with an access in the first cycle
+                            and JOB_STATUS zero, a fresh CHECK job locates
+rscheck_flip1_matrix,       single or double flip, kept from the start of
 rscheck_flip2_matrix        location to the next attempt's bitmap read, of the
                             last word of the highest received column of the
                             recovery-matrix RAM, which holds residual
                             coefficients only: COMPLETE as predicted with
                             STAT_CE_GFINV, or ECC_ERROR with STAT_UE_GFINV, no
                             second attempt and the block unchanged
+rscheck_parity_no_scratch   every parity lost without RESTORE_PARITY, with and
+                            without trailers, and no scratch slot, on the
+                            (15, 11) table in both forms: COMPLETE with
+                            residual 0, one attempt, nothing written and no
+                            read of the block. Two parities lost and no slot:
+                            SCRATCH_TOO_SMALL with no read of the block
 random_mix_rscheck          the stream of random_mix with ``+check=1 +rs=1``,
-                            so CHECK on the RS slot as well, seeds 11 and 12
-                            (12 with inactivation patterns). At least one RS
-                            CHECK decode of each stream has a wrong segment
+                            seeds 11 and 12 (12 with inactivation patterns).
+                            Slot 3 holds a systematic RS table and slot 2 a
+                            root-form one, (40, 8) or (15, 11), and CHECK is
+                            drawn on both. At least one RS CHECK decode of
+                            each stream has a wrong segment, and the records
+                            of each stream locate at least one RS segment on
+                            each table form. In its second half the stream
+                            draws, for a form that has located nothing, a
+                            CHECK decode with at most n − k − 3 erasures, a
+                            retry limit of 1 to 3, a wrong segment under a
+                            valid trailer and no other fault. The report line
+                            gives the located segments of each form
 ==========================  =====================================================
 
-The location phase is not visible at the ports, so the stop and flip tests
-time it. The job (no trailers, T = 1,024, four erasures, a wrong source in
-stripe 0, retry limit 2) is first run alone on memory without jitter. Its
-first attempt ends after stripe 0, and location reads seven words of each of
-251 columns, about 1,757 cycles at the rate of the unit specification
-(section 11.2). That run gives the cycles from the first erasure bitmap read
-to the second one, which starts the next attempt. The same block is then
-decoded again, and the stop or flip is placed half the location estimate
-before the second bitmap read would come (an ABORT is posted one read
-latency and 60 cycles earlier, because it acts when its descriptor has been
-read). The tests then check that the stopped job had made every block read
-of its first data phase, within 200 cycles of the first run, and never read
-its erasure bitmap a second time. A job stopped in location may or may not
-have marked its segment, so its bitmap must list exactly its erased sources,
-the located source being free.
+The stop and flip tests of RS location decode a block without trailers,
+T = 1,024, with four erasures, a wrong source in stripe 0 and retry limit 2.
+Its first attempt ends after stripe 0, and location reads seven words of
+each of 251 columns, about 1,757 cycles at the rate of the unit
+specification (section 11.2). Each test polls JOB_STATUS until it shows
+location of attempt 0 for the job, then posts the ABORT, resets after a
+further 0 to 600 cycles once a last read still shows location, or starts the
+flip. Every response of a phase arrives before JOB_STATUS leaves it, so the
+stopped job must make no block read after location was shown, and it must
+never read its erasure bitmap a second time. A job stopped in location may
+or may not have marked its segment, so its bitmap must list exactly its
+erased sources, the located source being free.
 
 4 Cover points
 ==============
@@ -870,6 +911,14 @@ erased
 RS CHECK data phase ended early,    c_rs_check_early_end,           rscheck_later_stripe,
 without and with trailers           c_rs_check_early_end_trailers   rscheck_ee4
 ABORT of an RS location phase       c_rs_abort_location             rscheck_abort_location
+ring-error halt at the end of a     c_halt_structure_end,           halt_structure_end,
+binary structure phase, in the      c_halt_scratch,                 halt_scratch_check,
+scratch check and at the end of     c_halt_mark                     halt_mark
+failed-segment marking
+bus error and uncorrectable word    c_commit_bus_error,             commit_bus_error,
+at the end of a commit              c_commit_ecc_error              commit_ecc_error
+RS CHECK DECODE that lost only      c_rs_check_parity_no_scratch    rscheck_parity_no_scratch
+parity, without a scratch slot
 ==================================  ==============================  ====================
 
 The CHECK points are sampled on the ports of ``pen_jobq`` (``o_peel_locate``,
@@ -880,7 +929,11 @@ ends with no match, does not count as ``c_loc_none``. The RS points use
 ``i_gfinv_res.residual`` in the same way. An early end is a data phase of a
 CHECK job of more than one stripe that ends with ``check_error`` and no CRC
 failure, and it reaches the retry limit when ``attempt`` equals the retry
-limit.
+limit. The halt and commit points are sampled on the phase sequencer of
+``pen_jobq`` (``u_exec``): its state, ``i_halt``, ``i_peel_done`` and
+``i_sched_done`` with the error flags of ``i_sched_res``. The parity-only
+point is the end of an RS inversion of a CHECK job with no scratch slot that
+goes straight to the bitmap phase.
 
 The cases below are not cover points, because ``pen_cover.sv`` cannot tell
 them apart on the nets between the units. Each named test builds its case
@@ -1127,15 +1180,30 @@ Where the specification leaves a choice, the testbench decides as follows.
   of simulation). A fault kind not yet drawn is preferred in the second half
   of the stream.
 
-* CHECK tests place a job in its location phase by the ports alone: after
-  its first block read, the test waits until no read or write has been
-  outstanding for 1,000 cycles (1,000 to 5,000 for a reset). The data phase
-  goes on for some hundred cycles after its last transfer, with the
-  operations it read ahead, and a quiet period of 100 to 500 cycles was seen
-  to end inside it. Location of the team code takes about 18,000 cycles, so
-  it is still running after the quiet period and the ABORT descriptor read.
-  The cover points ``c_abort_location`` and ``c_reset_location`` confirm the
+* CHECK tests place a job in its location phase by polling JOB_STATUS until
+  it shows LOCATION of attempt 0 for the job. A reset of the team code's job
+  comes a further 0 to 4,000 cycles later, once a last read still shows
+  location, and an ABORT is posted at once, so that it acts one read latency
+  later. Location of the team code takes about 18,000 cycles. The cover
+  points ``c_abort_location`` and ``c_reset_location`` also confirm the
   placement in ``make coverage``.
+* The halt tests fail the record of an ABORT whose target was never fetched
+  and that is posted just ahead of the job under test. Such an ABORT ends
+  with NOT_FOUND when it is dispatched and uses no unit, so its record write
+  is outstanding, with its response held, while the next job runs.
+* The scratch check lasts one cycle, so polling cannot find it.
+  ``halt_scratch_check`` runs every trial from reset with the same
+  descriptors, on memory with a 40-cycle read latency, no jitter, reads
+  returned in order and every ready high, and with APB accesses without
+  gaps, so that the trials repeat cycle for cycle up to the release. It
+  checks that the erasure bitmap read, and the first segment read where
+  there is one, fall on the same cycle in every trial. The search needs a
+  release after which the job reads no segment. The interface specification
+  lets a job in progress run to the end of its data phase and does not say
+  whether a job halted before it starts that phase, so a design that always
+  starts it fails the test as a setup failure. A design that ignores the halt
+  in the scratch check and halts the job at the end of its data phase shows
+  the same ports, and passes.
 * The check label RAM is found by the fragments ``peel`` and ``u_lram`` of
   its wrapper's path (``u_peel.u_locate.u_lram`` in the flip registry). The
   unit specification lists the RAM (section 14) but not its instance name,
@@ -1847,3 +1915,58 @@ between the accepted request and its done). The rule is checked on the real
 loader in every top-level test. That the check state is the only state in
 which the loader reads the vector is read from ``pen_codemem_load``, where
 the vector enters one expression (``overlap``), used only in that state.
+
+13.3 Test bugs of the added top-level tests
+-------------------------------------------
+
+The top-level tests of the halts between phases, the errors at the end of a
+commit, the RS CHECK parity-only loss, the located RS errors of
+``random_mix_rscheck`` and the location tests placed by JOB_STATUS were each
+run against a copy of the RTL with one deliberate test bug, made outside the
+repository in ``pen_jobq_exec.sv``. These bugs are not rows of the mutant
+table above, and ``make mutants`` does not run them. Each was built like
+``make top-build``, with the checkers of ``formal/sva`` bound in, and run on
+seed 1 of its test (seed 11 for ``random_mix_rscheck``). The results are
+listed in the table below.
+
+===  ===================================  ==============================  ================================
+Bug  Change                               Test                            Result
+===  ===================================  ==============================  ================================
+1    halt at the end of the structure     ``halt_structure_end``          killed by ``e_exec_done`` of the
+     phase keeps the state                                                job queue checker, without the
+                                                                          checkers by ``a_coding_running``
+                                                                          of ``pen_jobq``, and with
+                                                                          assertions off by the wait for
+                                                                          the halt, which timed out
+2    halt in the scratch check keeps the  ``halt_scratch_check``          killed as bug 1
+     state
+3    halt at the end of failed-segment    ``halt_mark``                   killed as bug 1
+     marking keeps the state
+4    bus error at the end of a commit     ``commit_bus_error``            killed, COMPLETE records where
+     not taken                                                            the model gives BUS_ERROR
+5    ECC error at the end of a commit     ``commit_ecc_error``            killed, COMPLETE where the
+     not taken                                                            model gives ECC_ERROR
+6    RS CHECK job that lost only parity   ``rscheck_parity_no_scratch``   killed, SCRATCH_TOO_SMALL where
+     and has no residual check not sent                                   the model gives COMPLETE
+     to its bitmap
+7    halt in the scratch check ignored    ``halt_scratch_check``          not killed: the job then runs
+                                                                          its data phase and is halted at
+                                                                          its end, which the interface
+                                                                          specification permits and the
+                                                                          ports do not tell apart
+8    location shown as DATA in            ``rscheck_abort_location``,     killed, JOB_STATUS never shows
+     JOB_STATUS                           ``rscheck_reset_location``,     location
+                                          ``rscheck_flip2_matrix``
+9    a stop left out of the test that     ``rscheck_abort_location``,     not killed: a location stopped
+     ends location                        ``check_abort_location``        by the ABORT answers with no
+                                                                          match, and that arm gives
+                                                                          ABORTED, so the change had no
+                                                                          effect in these runs
+10   outcome of a stop in location not    ``rscheck_abort_location``,     killed by
+     taken                                ``check_abort_location``        ``e_exec_stop_outcome`` of the
+                                                                          job queue checker
+11   every failing RS residual check      ``random_mix_rscheck``          killed, ERRORS_DETECTED where
+     ends the job without location                                        the model gives COMPLETE, and no
+                                                                          RS segment located on either
+                                                                          table form
+===  ===================================  ==============================  ================================
