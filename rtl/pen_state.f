@@ -1,0 +1,7 @@
+pen_pkg.sv
+pen_state_pkg.sv
+pen_fifo.sv
+pen_xeng_crc128.sv
+pen_state_load.sv
+pen_state_save.sv
+pen_state.sv

@@ -1,0 +1,607 @@
+// ============================================================================
+// pen_state_load.sv : state image read, check and restore
+// ============================================================================
+
+module pen_state_load
+  import pen_pkg::*;
+  import pen_state_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the addresses, flags and shape of the job are read
+    input  job_t                      i_job,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic        [IDENT_W-1:0] i_identity,
+    input  logic                      i_abort,
+    input  logic                      i_start,
+    output logic                      o_busy,
+    output logic                      o_done,
+    output state_res_t                o_res,
+    output state_info_t               o_info,
+
+    // Image CRC register of pen_state
+    output logic              o_crc_init,
+    output logic              o_crc_step,
+    output logic [DATA_W-1:0] o_crc_data,
+    input  logic [ CRC_W-1:0] i_crc,
+
+    // Read port of pen_axi
+    output logic    o_rd_req_valid,
+    output rd_req_t o_rd_req,
+    input  logic    i_rd_req_ready,
+    input  logic    i_rd_rsp_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Beats are counted, so the last flag of a command is not needed
+    input  rd_rsp_t i_rd_rsp,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic    o_rd_rsp_ready,
+
+    // Variable state of pen_peel
+    output logic                o_vs_wr_valid,
+    output logic    [IDX_W-1:0] o_vs_wr_index,
+    output vstate_t             o_vs_wr,
+    input  logic                i_vs_wr_ready,
+
+    // Coefficient vectors of pen_inact
+    output logic                  o_vw_valid,
+    output logic     [IORD_W-1:0] o_vw_ordinal,
+    output gf2_vec_t              o_vw_vec,
+    input  logic                  i_vw_ready
+);
+
+  localparam int unsigned OUT_W = SBEATS_W + 1;
+  localparam int unsigned BITMAP_W = $clog2(STATE_BITMAP_MAX + 1);
+  localparam int unsigned CHECKS = 16;
+  localparam int unsigned CMD_SHIFT = $clog2(IMAGE_CMD_MAX * STRB_W);
+  localparam logic [ADDR_W-1:0] DATA_OFFSET = ADDR_W'(STATE_HDR_BEATS * STRB_W);
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  ld_state_e                                      state_r;
+  ld_state_e                                      state_nxt;
+  logic                                           stop;
+  logic                                           finish;
+  logic                                           bus_error_r;
+  logic                                           ecc_error_r;
+  logic                                           bad_r;
+  logic                                           done_r;
+
+  // read requests
+  logic                                           req_valid_r;
+  rd_req_t                                        req_r;
+  logic                                           req_take;
+  logic                                           gen_pending_r;
+  logic         [       SBEATS_W-1:0]             req_left_r;
+  logic         [         ADDR_W-1:0]             req_next_r;
+  logic                                           req_load;
+  logic         [        BEATS_W-1:0]             req_chunk;
+  logic         [          OUT_W-1:0]             outstanding_r;
+
+  // responses
+  logic                                           rsp_take;
+  logic                                           rsp_error;
+  logic         [                2:0]             head_count_r;
+  logic         [STATE_HDR_BEATS-1:0][DATA_W-1:0] hdr_beats_r;
+  // verilator lint_off UNUSEDSIGNAL
+  // Reserved bits and the counts of the header reach only the CRC
+  state_hdr_t                                     hdr;
+  gen_word_t                                      gen_r;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // header checks
+  logic         [         CHECKS-1:0]             check;
+  logic         [         CHECKS-1:0]             check_ok_r;
+  logic         [       BITMAP_W-1:0]             bitmap_beats;
+  logic         [       SBEATS_W-1:0]             data_total_r;
+
+  // beat pipeline
+  logic                                           take_push;
+  logic                                           take_pop;
+  logic                                           take_valid;
+  logic         [         DATA_W-1:0]             take_data;
+  logic                                           take_full;
+  logic         [       SBEATS_W-1:0]             pop_left_r;
+  logic         [       BITMAP_W-1:0]             invalid_left_r;
+  logic         [       BITMAP_W-1:0]             open_left_r;
+  logic                                           free_pending_r;
+  logic         [       SBEATS_W-1:0]             body_left_r;
+  logic         [        GROUP_W-1:0]             group_left_r;
+  beat_kind_e                                     pop_kind;
+
+  // parse stage
+  logic                                           parse_valid_r;
+  beat_kind_e                                     parse_kind_r;
+  logic         [         DATA_W-1:0]             parse_data_r;
+  logic                                           parse_ready;
+  logic                                           parse_finish;
+  logic         [            IDX_W:0]             bit_index_r;
+  logic                                           bitmap_last;
+  logic                                           invalid_bit;
+  logic         [  GROUP_ENTRIES-1:0][      31:0] entries_r;
+  logic         [        GROUP_W-1:0]             entry_pos_r;
+  // verilator lint_off UNUSEDSIGNAL
+  // Reserved bits of an entry
+  state_entry_t                                   entry;
+  // verilator lint_on UNUSEDSIGNAL
+  logic         [         IORD_W-1:0]             ordinal_r;
+  logic                                           vs_sent_r;
+  logic                                           vw_sent_r;
+  logic                                           vs_take;
+  logic                                           vw_take;
+  gf2_vec_t                                       free_r;
+
+  // header CRC
+  logic         [     HDR_BEAT_W-1:0]             hcrc_beat_r;
+  logic         [         DATA_W-1:0]             hcrc_data;
+
+  assign hdr = state_hdr_t'(hdr_beats_r);
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  // A beat with an error response, or an abort, stops the load. Requests
+  // already presented still complete, and every beat they bring is drained.
+  assign rsp_take = i_rd_rsp_valid && o_rd_rsp_ready;
+  assign rsp_error = i_rd_rsp.bus_error || i_rd_rsp.ecc_error;
+  assign stop      = (rsp_take && rsp_error && (state_r != LD_DRAIN)) ||
+                     (i_abort && (state_r != LD_IDLE) && (state_r != LD_DRAIN));
+
+  always_comb begin
+    state_nxt = state_r;
+    finish    = 1'b0;
+    unique case (state_r)
+      LD_IDLE: begin
+        if (i_start) begin
+          state_nxt = LD_HEAD;
+        end
+      end
+      LD_HEAD: begin
+        if (rsp_take && (head_count_r == 3'(STATE_HDR_BEATS))) begin
+          state_nxt = LD_CHECK;
+        end
+      end
+      LD_CHECK: state_nxt = LD_DECIDE;
+      LD_DECIDE: begin
+        if (&check_ok_r) begin
+          state_nxt = LD_DATA;
+        end else begin
+          state_nxt = LD_IDLE;
+          finish    = 1'b1;
+        end
+      end
+      LD_DATA: begin
+        if (take_pop && (pop_left_r == SBEATS_W'(1))) begin
+          state_nxt = LD_HCRC;
+        end
+      end
+      LD_HCRC: begin
+        if (hcrc_beat_r == HDR_BEAT_W'(STATE_HDR_BEATS - 1)) begin
+          state_nxt = LD_END;
+        end
+      end
+      LD_END: begin
+        if (!parse_valid_r) begin
+          state_nxt = LD_IDLE;
+          finish    = 1'b1;
+        end
+      end
+      LD_DRAIN: begin
+        if (!req_valid_r && (outstanding_r == '0)) begin
+          state_nxt = LD_IDLE;
+          finish    = 1'b1;
+        end
+      end
+      default:  state_nxt = LD_IDLE;
+    endcase
+    if (stop) begin
+      state_nxt = LD_DRAIN;
+      finish    = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r     <= LD_IDLE;
+      done_r      <= 1'b0;
+      bus_error_r <= 1'b0;
+      ecc_error_r <= 1'b0;
+      bad_r       <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      done_r  <= finish;
+      if (i_start && (state_r == LD_IDLE)) begin
+        bus_error_r <= 1'b0;
+        ecc_error_r <= 1'b0;
+        bad_r       <= 1'b0;
+      end else begin
+        if (stop && rsp_take && rsp_error) begin
+          bus_error_r <= i_rd_rsp.bus_error;
+          ecc_error_r <= !i_rd_rsp.bus_error;
+        end
+        if ((state_r == LD_DECIDE) && !(&check_ok_r) && !stop) begin
+          bad_r <= 1'b1;
+        end
+        if ((state_r == LD_END) && finish && (i_crc != hdr.crc)) begin
+          bad_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Read requests
+  // ==========================================================================
+
+  // The header and the generation word are asked for together. The bitmaps
+  // and the body follow once the header has passed, in commands of at most
+  // 4,096 beats.
+  assign req_take = req_valid_r && i_rd_req_ready;
+  assign req_load  = (state_r == LD_DATA) && (req_left_r != '0) && (!req_valid_r || req_take) &&
+                     !stop;
+  assign req_chunk = (req_left_r > SBEATS_W'(IMAGE_CMD_MAX)) ? BEATS_W'(IMAGE_CMD_MAX) :
+                     BEATS_W'(req_left_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r   <= 1'b0;
+      gen_pending_r <= 1'b0;
+      req_left_r    <= '0;
+    end else begin
+      if (i_start && (state_r == LD_IDLE)) begin
+        req_valid_r   <= 1'b1;
+        gen_pending_r <= 1'b1;
+      end else if (req_take && gen_pending_r && !stop) begin
+        gen_pending_r <= 1'b0;
+      end else if (req_load) begin
+        req_valid_r <= 1'b1;
+        req_left_r  <= req_left_r - SBEATS_W'(req_chunk);
+      end else if (req_take) begin
+        req_valid_r <= 1'b0;
+      end
+      if (stop) begin
+        gen_pending_r <= 1'b0;
+      end
+      if ((state_r == LD_DECIDE) && (&check_ok_r)) begin
+        req_left_r <= data_total_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start && (state_r == LD_IDLE)) begin
+      req_r.addr  <= i_job.state_in;
+      req_r.beats <= BEATS_W'(STATE_HDR_BEATS);
+    end else if (req_take && gen_pending_r) begin
+      req_r.addr  <= i_job.scratch_base;
+      req_r.beats <= BEATS_W'(1);
+    end else if (req_load) begin
+      req_r.addr  <= req_next_r;
+      req_r.beats <= req_chunk;
+    end
+    if (state_r == LD_DECIDE) begin
+      req_next_r <= i_job.state_in + DATA_OFFSET;
+    end else if (req_load) begin
+      req_next_r <= req_next_r + (ADDR_W'(1) << CMD_SHIFT);
+    end
+  end
+
+  // A stop keeps a presented request valid until it is taken, so its beats
+  // are counted and drained with the others
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      outstanding_r <= '0;
+    end else begin
+      outstanding_r <= outstanding_r + (req_take ? OUT_W'(req_r.beats) : '0) - OUT_W'(rsp_take);
+    end
+  end
+
+  assign o_rd_req_valid = req_valid_r && i_rst_n;
+  assign o_rd_req       = req_r;
+  assign o_rd_rsp_ready = i_rst_n && (outstanding_r != '0) && ((state_r != LD_DATA) || !take_full);
+
+  // ==========================================================================
+  // Header and generation word
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_count_r <= '0;
+    end else if (i_start && (state_r == LD_IDLE)) begin
+      head_count_r <= '0;
+    end else if (rsp_take && (state_r == LD_HEAD)) begin
+      head_count_r <= head_count_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rsp_take && (state_r == LD_HEAD)) begin
+      if (head_count_r == 3'(STATE_HDR_BEATS)) begin
+        gen_r <= gen_word_t'(i_rd_rsp.data);
+      end else begin
+        hdr_beats_r[head_count_r[HDR_BEAT_W-1:0]] <= i_rd_rsp.data;
+      end
+    end
+  end
+
+  // Compares of the fields, registered before they are combined
+  assign bitmap_beats = BITMAP_W'((i_job.n + CNT_W'(DATA_W - 1)) >> BITMAP_BEAT_W);
+
+  always_comb begin
+    check[0] = hdr.magic == STATE_MAGIC;
+    check[1] = hdr.version == STATE_VERSION;
+    check[2] = (hdr.kind == STATE_ELIM) || (hdr.kind == STATE_ERASURES);
+    check[3] = !((hdr.kind == STATE_ELIM) && (i_job.kind == KIND_RS));
+    check[4] = hdr.profile == i_job.profile;
+    check[5] = hdr.identity == i_identity;
+    check[6] = hdr.n == 16'(i_job.n);
+    check[7] = hdr.k == 16'(i_job.k);
+    check[8] = hdr.seg_size == i_job.seg_size;
+    check[9] = hdr.stride == i_job.stride;
+    check[10] = hdr.block_base == i_job.block_base;
+    check[11] = hdr.scratch_base == i_job.scratch_base;
+    check[12] = (hdr.trailers == i_job.flags.trailers) &&
+                (hdr.restore_parity == i_job.flags.restore_parity);
+    check[13] = (hdr.kind == STATE_ELIM) ? (hdr.body_beats <= BODY_W'(STATE_BODY_MAX)) :
+                (hdr.body_beats == '0);
+    check[14] = gen_r.generation == hdr.generation;
+    check[15] = gen_r.crc == hdr.crc;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == LD_CHECK) begin
+      check_ok_r   <= check;
+      data_total_r <= SBEATS_W'({bitmap_beats, 1'b0}) + SBEATS_W'(hdr.body_beats);
+    end
+  end
+
+  // ==========================================================================
+  // Take, CRC and parse of the bitmaps and the body
+  // ==========================================================================
+
+  assign take_push = rsp_take && (state_r == LD_DATA) && !rsp_error;
+  assign take_pop  = take_valid && parse_ready && (state_r == LD_DATA) && !stop;
+
+  pen_fifo #(
+      .WIDTH(DATA_W),
+      .DEPTH(2)
+  ) u_take (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(stop),
+      .i_push (take_push),
+      .i_data (i_rd_rsp.data),
+      .i_pop  (take_pop),
+      .o_valid(take_valid),
+      .o_data (take_data),
+      .o_empty(),
+      .o_full (take_full),
+      .o_free ()
+  );
+
+  // Each beat is given its use as it leaves the take queue
+  always_comb begin
+    if (invalid_left_r != '0) begin
+      pop_kind = BT_INVALID;
+    end else if (open_left_r != '0) begin
+      pop_kind = BT_OPEN;
+    end else if (free_pending_r) begin
+      pop_kind = BT_FREE;
+    end else if (group_left_r == '0) begin
+      pop_kind = BT_ENTRY;
+    end else begin
+      pop_kind = BT_VECTOR;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == LD_DECIDE) begin
+      pop_left_r     <= data_total_r;
+      invalid_left_r <= bitmap_beats;
+      open_left_r    <= bitmap_beats;
+      free_pending_r <= (hdr.kind == STATE_ELIM) && (hdr.body_beats != '0);
+      body_left_r    <= SBEATS_W'(hdr.body_beats);
+      group_left_r   <= '0;
+    end else if (take_pop) begin
+      pop_left_r <= pop_left_r - 1'b1;
+      unique case (pop_kind)
+        BT_INVALID: invalid_left_r <= invalid_left_r - 1'b1;
+        BT_OPEN:    open_left_r <= open_left_r - 1'b1;
+        BT_FREE: begin
+          free_pending_r <= 1'b0;
+          body_left_r    <= body_left_r - 1'b1;
+        end
+        BT_ENTRY: begin
+          body_left_r <= body_left_r - 1'b1;
+          if (body_left_r > SBEATS_W'(GROUP_ENTRIES)) begin
+            group_left_r <= GROUP_W'(GROUP_ENTRIES);
+          end else begin
+            group_left_r <= GROUP_W'(body_left_r - 1'b1);
+          end
+        end
+        default: begin
+          body_left_r  <= body_left_r - 1'b1;
+          group_left_r <= group_left_r - 1'b1;
+        end
+      endcase
+    end
+  end
+
+  // Parse stage
+  assign entry = state_entry_t'(entries_r[entry_pos_r[GROUP_W-2:0]]);
+  assign bitmap_last  = (bit_index_r[BITMAP_BEAT_W-1:0] == '1) ||
+                        (bit_index_r == (IDX_W + 1)'(i_job.n - 1'b1));
+  assign vs_take = o_vs_wr_valid && i_vs_wr_ready;
+  assign vw_take = o_vw_valid && i_vw_ready;
+
+  always_comb begin
+    unique case (parse_kind_r)
+      BT_INVALID: parse_finish = vs_take && bitmap_last;
+      BT_VECTOR:  parse_finish = (vs_sent_r || vs_take) && (vw_sent_r || vw_take);
+      default:    parse_finish = 1'b1;
+    endcase
+  end
+
+  assign parse_ready = !parse_valid_r || parse_finish;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      parse_valid_r <= 1'b0;
+      vs_sent_r     <= 1'b0;
+      vw_sent_r     <= 1'b0;
+    end else begin
+      if (stop) begin
+        parse_valid_r <= 1'b0;
+      end else if (take_pop) begin
+        parse_valid_r <= 1'b1;
+      end else if (parse_finish) begin
+        parse_valid_r <= 1'b0;
+      end
+      if (stop || parse_finish) begin
+        vs_sent_r <= 1'b0;
+        vw_sent_r <= 1'b0;
+      end else begin
+        vs_sent_r <= vs_sent_r || (vs_take && (parse_kind_r == BT_VECTOR));
+        vw_sent_r <= vw_sent_r || vw_take;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take_pop) begin
+      parse_kind_r <= pop_kind;
+      parse_data_r <= take_data;
+    end
+    if (state_r == LD_DECIDE) begin
+      bit_index_r <= '0;
+      ordinal_r   <= '0;
+    end else begin
+      if (vs_take && (parse_kind_r == BT_INVALID)) begin
+        bit_index_r <= bit_index_r + 1'b1;
+      end
+      if (parse_valid_r && parse_finish && (parse_kind_r == BT_VECTOR)) begin
+        ordinal_r <= ordinal_r + 1'b1;
+      end
+    end
+    if (parse_valid_r && (parse_kind_r == BT_ENTRY)) begin
+      entries_r   <= parse_data_r;
+      entry_pos_r <= '0;
+    end else if (parse_valid_r && parse_finish && (parse_kind_r == BT_VECTOR)) begin
+      entry_pos_r <= entry_pos_r + 1'b1;
+    end
+    if (i_start && (state_r == LD_IDLE)) begin
+      free_r <= '0;
+    end else if (parse_valid_r && (parse_kind_r == BT_FREE)) begin
+      free_r <= parse_data_r;
+    end
+  end
+
+  // Invalid bitmap bits write whole state words. An open variable is written
+  // again with its vector, after the bitmap has written its word.
+  assign invalid_bit = parse_data_r[bit_index_r[BITMAP_BEAT_W-1:0]];
+
+  always_comb begin
+    o_vs_wr_valid = 1'b0;
+    o_vs_wr_index = bit_index_r[IDX_W-1:0];
+    o_vs_wr       = '0;
+    if (parse_valid_r && (parse_kind_r == BT_INVALID)) begin
+      o_vs_wr_valid    = i_rst_n;
+      o_vs_wr.erased   = invalid_bit;
+      o_vs_wr.resolved = invalid_bit;
+      o_vs_wr.zero_vec = invalid_bit;
+    end else if (parse_valid_r && (parse_kind_r == BT_VECTOR)) begin
+      o_vs_wr_valid     = !vs_sent_r && i_rst_n;
+      o_vs_wr_index     = entry.index;
+      o_vs_wr.erased    = 1'b1;
+      o_vs_wr.ordinal   = ORD_W'(ordinal_r);
+      o_vs_wr.rec_index = REC_W'(entry.slot);
+    end
+  end
+
+  assign o_vw_valid   = parse_valid_r && (parse_kind_r == BT_VECTOR) && !vw_sent_r && i_rst_n;
+  assign o_vw_ordinal = ordinal_r;
+  assign o_vw_vec     = parse_data_r;
+
+  // ==========================================================================
+  // CRC steps
+  // ==========================================================================
+
+  // The header follows the body through the CRC, with its CRC field as zero
+  always_ff @(posedge i_clk) begin
+    if (state_r != LD_HCRC) begin
+      hcrc_beat_r <= '0;
+    end else begin
+      hcrc_beat_r <= hcrc_beat_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    hcrc_data = hdr_beats_r[hcrc_beat_r];
+    if (hcrc_beat_r == HDR_BEAT_W'(STATE_HDR_BEATS - 1)) begin
+      hcrc_data[DATA_W-1-:CRC_W] = '0;
+    end
+  end
+
+  assign o_crc_init           = (state_r == LD_DECIDE);
+  assign o_crc_step           = take_pop || (state_r == LD_HCRC);
+  assign o_crc_data           = take_pop ? take_data : hcrc_data;
+
+  // ==========================================================================
+  // Result and image fields
+  // ==========================================================================
+
+  assign o_busy               = (state_r != LD_IDLE);
+  assign o_done               = done_r;
+  assign o_res.bad            = bad_r;
+  assign o_res.bus_error      = bus_error_r;
+  assign o_res.ecc_error      = ecc_error_r;
+
+  assign o_info.kind          = hdr.kind;
+  assign o_info.generation    = hdr.generation;
+  assign o_info.erased        = CNT_W'(hdr.erased);
+  assign o_info.open_count    = CNT_W'(hdr.open_count);
+  assign o_info.inactivations = hdr.inactivations;
+  assign o_info.free_count    = hdr.free_columns;
+  assign o_info.free          = free_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  a_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_rsp_valid |-> outstanding_r != '0);
+
+  a_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
+      o_rd_req
+  ));
+
+  a_no_request_after_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == LD_DRAIN) && !o_rd_req_valid |=> !o_rd_req_valid);
+
+  a_data_after_check :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req_valid && (state_r != LD_HEAD) && (state_r != LD_DRAIN) |-> &check_ok_r);
+
+  a_writes_in_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_vs_wr_valid || o_vw_valid) |-> (state_r == LD_DATA) || (state_r == LD_HCRC)
+                                      || (state_r == LD_END));
+
+  a_bitmap_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_vs_wr_valid && (parse_kind_r == BT_INVALID) |-> bit_index_r < (IDX_W + 1)'(i_job.n));
+
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == LD_IDLE);
+
+  a_pop_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_pop |-> pop_left_r != '0);
+
+endmodule
