@@ -389,10 +389,26 @@ state-out           ``addr`` to ``addr + 86,096``
 ==================  ==========================================================
 
 The job ends with BAD_DESCRIPTOR, without running and without writing a
-bitmap, when state-out overlaps state-in, the block, either bitmap or the
-scratch area, or when state-in overlaps the block, the unrecovered bitmap or
-the scratch area. Two ranges overlap when each starts below the end of the
-other. The 86,096 bytes are the largest image (section 11.5).
+bitmap, when any of the following pairs overlaps. Two ranges overlap when
+each starts below the end of the other.
+
+* the scratch area and the block, the erasure bitmap or the unrecovered
+  bitmap;
+* for a RESUME, state-in and the block, the unrecovered bitmap or the scratch
+  area;
+* with KEEP, state-out and the block, either bitmap, the scratch area or, for
+  a RESUME, state-in.
+
+State-out takes part only with KEEP, so a RESUME without KEEP may leave that
+field at any value. The 86,096 bytes are the largest image (section 11.5).
+
+A RESUME from an ELIM image whose open set is not empty also ends with
+BAD_DESCRIPTOR, without writing a bitmap, when it gives fewer than 1 + 2E
+scratch slots, E being the erased field of state-in. Those slots hold the
+partial values of the chain (section 11.6), and the pairs above protect them
+only when the scratch area of the descriptor covers them. E is known only from
+the image, so this check follows the state load of the first attempt, once
+state-in has passed section 11.7, and comes before the job writes anything.
 
 6 Completion record
 ===================
@@ -490,6 +506,12 @@ with recovered, restored, unrecovered and CRC failures 0 and attempts 1, for
 a binary and an RS profile alike. ``inactivations`` and ``rank`` of a binary
 profile are those its structure phase found.
 
+A binary DECODE with KEEP and no capacity flag is the exception. It runs its
+data phase whenever its open set is not empty (section 11.6), so it then
+reads the segments that its data phase reads, needs the scratch slots of
+section 11.6 and can end with any outcome of a data phase, SCRATCH_TOO_SMALL
+and CRC_ERROR included.
+
 The counts of a RESUME are those of a DECODE of its erased set, with the
 changes given in section 11.4.
 
@@ -523,17 +545,19 @@ occupies ``ceil(bits / 128)`` 16-byte beats. The erasure bitmap has n bits,
 and its bits at n and above are ignored. The unrecovered bitmap has k bits,
 and the engine writes its bits at k and above as zero.
 
-The unrecovered bitmap is written for every DECODE or ENCODE that was
+The unrecovered bitmap is written for every DECODE, ENCODE or RESUME that was
 dispatched to the coding datapath, before its record. Bit i is set when source
 segment i was erased, failed its CRC or was located (section 10.3) in any
-attempt, and is not counted as
-written (section 6.2). Bit i is also set when an uncorrectable SRAM word hides
+attempt, and is not counted as written (section 6.2). For a RESUME, erased
+means in its erased set X (section 11.2). Bit i is also set when an uncorrectable SRAM word hides
 the state of source segment i from the engine. The one exception is an error
 met by the writing pass of the bitmap phase, described below, after which
 every other bit keeps the value that the check pass found. When the erasure set is not
-known, because the erasure bitmap could not be read or the structure phase
-failed or was stopped by an ABORT or the scrubber, all k bits are set. No
-bitmap is written for BAD_DESCRIPTOR, PROFILE_INVALID or a job aborted before
+known, all k bits are set. That is the case when the erasure or arrival
+bitmap could not be read, when the structure phase failed or was stopped by
+an ABORT or the scrubber, and for a RESUME when state-in could not be read,
+failed the checks of section 11.7 or had its load stopped. No bitmap is
+written for BAD_DESCRIPTOR, PROFILE_INVALID or a job aborted before
 dispatch.
 
 Every beat of the unrecovered bitmap that reaches memory holds its final
@@ -565,21 +589,23 @@ not each of its beats reached memory.
 
 The scratch area is a work area of ``scratch slots`` slots, slot j at
 ``scratch_base + j * stride``. The engine reads and writes it freely during
-the job and leaves its contents undefined. A binary job needs e + r slots, and
+the job and leaves its contents undefined, apart from the slots that a kept
+state holds (section 11.6). A binary job needs e + r slots, and
 an RS job needs e slots with TRAILERS or CHECK and none otherwise, where e is the number
 of erased segments in the attempt and r the rank of the leftover rows. A job
 has no data phase and needs no slots when its structure phase determines no
 erased segment, or when it is a DECODE without RESTORE_PARITY whose erased
-set holds no source segment (binary or RS), unless CHECK decoding runs its
-data phase (section 10.2). Such a job never ends with
+set holds no source segment (binary or RS), unless CHECK decoding (section
+10.2) or KEEP (section 11.6) runs its data phase. Such a job never ends with
 SCRATCH_TOO_SMALL. A job needing more slots than given ends with
 SCRATCH_TOO_SMALL before its data phase, having written nothing but its
-bitmap. The scratch area must not overlap the block or either bitmap.
+bitmap. The scratch area must not overlap the block or either bitmap, which
+the engine checks only for a job with KEEP and for a RESUME (section 5).
 
 A job with KEEP and every RESUME keep the first beat of scratch slot 0 for
 the generation word and count their work slots from slot 1. The slots they
-need, and the slots that a kept state holds between jobs, are given in
-section 11.6.
+need and the slots that a kept state holds between jobs are given in section
+11.6, in place of the counts above.
 
 7.4 Profile image
 -----------------
@@ -711,13 +737,14 @@ The rules below fix the outcome wherever requests meet on one resource.
 * An ABORT acts when it is fetched. A target that is queued completes with
   ABORTED without running. A target that is running stops issuing requests,
   drains its outstanding reads, lets its issued write bursts complete and
-  completes with ABORTED. A DECODE or ENCODE then writes its unrecovered
-  bitmap by the rule of section 7.2 for failed and aborted jobs, and counts
-  no segment as written. An aborted load that had started leaves its slot
+  completes with ABORTED. A DECODE, ENCODE or RESUME then writes its
+  unrecovered bitmap by the rule of section 7.2 for failed and aborted jobs,
+  and counts no segment as written. An aborted load that had started leaves its slot
   invalid, and one that had not started leaves the slot unchanged. An ABORT
   whose target has already completed, or was never fetched, ends with
-  NOT_FOUND. A DECODE or ENCODE in its bitmap phase, or one whose last
-  phase ends in the cycle the ABORT is evaluated, counts as completed.
+  NOT_FOUND. A DECODE, ENCODE or RESUME in its bitmap phase or writing its
+  state image, or one whose last phase ends in the cycle the ABORT is
+  evaluated, counts as completed.
   Because only eight contexts exist, an ABORT more than seven jobs after its
   target is fetched only once the target has completed.
 * Clearing ``CTRL.ENABLE`` while jobs run lets them finish and write their
@@ -934,9 +961,17 @@ A chain is a DECODE with KEEP followed by any number of RESUMEs, each reading
 the image that the one before wrote, so two state areas are used in turn. The
 last RESUME of a chain may run without KEEP. Jobs on other blocks may run
 between the jobs of a chain. From the DECODE until software drops the chain,
-the block, the scratch area and both state areas belong to the chain, and
-only the engine writes them, apart from the arrived segments that software
-writes into the block.
+the block, the scratch area and both state areas belong to the chain. Only
+the jobs of the chain write them, apart from the arrived segments that
+software writes into the block, and software must not give them to another
+job while the chain may still be resumed, because the partial values kept in
+the scratch area would change without the image noticing.
+
+A DECODE with KEEP whose scratch base is that of a chain is the exception. It
+drops the old chain and starts a new one in the same areas. Before it writes
+any scratch slot it clears the generation word (section 11.8), so every image
+of the old chain ends with BAD_STATE from then on, even when the DECODE
+itself fails, is aborted or meets a reset.
 
 The descriptor of a RESUME must agree with state-in on the profile slot, T,
 stride, block base, scratch base, TRAILERS and RESTORE_PARITY, or the job ends
@@ -978,7 +1013,8 @@ are ignored.
 Arrival                              Effect
 ===================================  ==============================================
 in the open set of state-in          used, taken as received
-in the invalid set, not open         used, taken as received, never read
+in the invalid set, not open         used, taken as received, and read only
+                                     from an ERASURES image (see below)
 not in the invalid set               ignored, because its segment already has a
                                      valid value
 ===================================  ==============================================
@@ -993,15 +1029,19 @@ arrivals and the values kept in the scratch area, so it reads no segment of
 the block other than the used arrivals of the open set. Under TRAILERS each
 of them is read in full in every attempt, with its trailer, whether or not it
 adds a pivot. Without TRAILERS only those that add a pivot are read. Taken in
-index order, an open arrival adds a pivot when the segments outside X and the
-open arrivals of lower index do not determine it. A RESUME from an ELIM image
-never sets a capacity flag.
+index order, a used open arrival adds a pivot when it is not determined by
+the segments outside the invalid set of state-in together with the used open
+arrivals of lower index. A RESUME from an ELIM image never reads an arrival
+that is not open, so such an arrival is never checked against its trailer,
+and it never sets a capacity flag.
 
 A RESUME from an ERASURES image is a DECODE with KEEP of the block with
 erased set X, with every rule of sections 6 to 8 and 11.6, capacity flags
 included, whether or not the RESUME has KEEP. It writes an image only with
 KEEP. It reads every segment that such a DECODE reads, also those that
-earlier jobs of the chain read or wrote.
+earlier jobs of the chain read or wrote. A used arrival that is not open is
+then a received segment like any other, read and, under TRAILERS, checked
+against its trailer wherever the DECODE reads it.
 
 Either way the RESUME writes every segment of X that it determines and
 requests (a source segment, or a parity segment with RESTORE_PARITY), and no
@@ -1031,14 +1071,15 @@ Offset  Bits    Field                Content
 0x1C    14:0    arrivals used        arrivals taken as received in the last
                                      attempt
 0x1C    29:15   newly determined     segments of the open set of state-in,
-                                     arrivals excluded, that the job
+                                     less the arrivals used, that the job
                                      determined, ELIM image only
 0x1C    30      KEPT                 a state image and its generation word
                                      were written (section 11.8)
 ======  ======  ===================  =========================================
 
 New pivots, arrivals used and newly determined are 0 unless the job ends with
-COMPLETE or PARTIAL. The other counts keep the meaning of section 6.2, with
+COMPLETE or PARTIAL. An open arrival that failed its CRC is not used, so it
+counts as newly determined when the arrivals used determine it. The other counts keep the meaning of section 6.2, with
 the erased set X in place of the erasure bitmap: ``recovered`` and
 ``restored`` count the segments that the RESUME wrote, and ``unrecovered``
 the source segments of X that it did not write. For an ELIM image,
@@ -1077,7 +1118,8 @@ Offset  Bits    Field                Content
 0x04    24      TRAILERS             flag of that job
 0x04    25      RESTORE_PARITY       flag of that job
 0x08    31:0    generation           1 for a DECODE, that of state-in plus
-                                     one (modulo 2^32) for a RESUME
+                                     one (modulo 2^32, skipping 0) for a
+                                     RESUME
 0x0C    31:0    identity             profile identity of the slot (section
                                      11.10)
 0x10    15:0    n                    segments
@@ -1093,8 +1135,8 @@ Offset  Bits    Field                Content
 0x34    15:0    invalid              bits set in the invalid bitmap
 0x34    23:16   inactivations        ELIM: inactivations of that job, and 0
                                      for ERASURES
-0x34    31:24   free columns         ELIM: inactive columns not yet
-                                     determined, and 0 for ERASURES
+0x34    31:24   free columns         ELIM: inactive columns that are not
+                                     pivot columns, and 0 for ERASURES
 0x38    15:0    body beats           length of the body
 0x3C    31:0    CRC                  CRC-32 of the image
 ======  ======  ===================  =========================================
@@ -1125,8 +1167,10 @@ resumed from it.
 ======  ======  ===================  =========================================
 Offset  Bits    Field                Content
 ======  ======  ===================  =========================================
-0x00    31:0    generation           generation of the live image
-0x04    31:0    CRC                  CRC field of the live image
+0x00    31:0    generation           generation of the live image, 0 when
+                                     none is live
+0x04    31:0    CRC                  CRC field of the live image, 0 when
+                                     none is live
 0x08    63:0    reserved             written as zero, ignored when read
 ======  ======  ===================  =========================================
 
@@ -1142,14 +1186,17 @@ valid until a later generation word replaces it.
 The scratch slots that a job needs, slot 0 included, are listed in the table
 below, with e and r the erased count and rank of the attempt (section 7.3)
 and p the new pivots. A job needing more slots than the descriptor gives ends
-with SCRATCH_TOO_SMALL before its data phase, as section 7.3 describes.
+with SCRATCH_TOO_SMALL before its data phase, as section 7.3 describes,
+except that a RESUME from an ELIM image given fewer than the 1 + 2E slots
+that its chain holds ends with BAD_DESCRIPTOR (section 5).
 
 =============================================  ============================
 Job                                            Scratch slots
 =============================================  ============================
 DECODE with KEEP, binary, no capacity flag     1 + 2 e + r
 DECODE with KEEP, RS or a capacity flag        1 + the count of section 7.3
-RESUME from an ELIM image                      1 + 2 E + 2 p
+RESUME from an ELIM image                      1 + 2 E + 2 p, or 1 when the
+                                               open set is empty
 RESUME from an ERASURES image                  as a DECODE with KEEP of X
 =============================================  ============================
 
@@ -1157,7 +1204,9 @@ A binary DECODE with KEEP and no capacity flag runs its data phase whenever
 its open set is not empty, even where section 7.3 would skip it, so that every
 open variable has its partial value in its slot. A RESUME from an ELIM image
 runs its data phase exactly when p is not 0, which is when an arrival of the
-open set is used, because the first of them always adds a pivot. A job without
+open set is used, because the first of them always adds a pivot. It needs
+1 + 2E slots even with p equal to 0, so that the scratch area of its
+descriptor covers every slot that the chain holds. A DECODE with KEEP without
 a data phase needs only slot 0. Because p never exceeds the free columns, the
 RESUMEs of an ELIM chain need at most ``1 + 2 E + 2 (inactivations − r)``
 slots, r being the rank of the job that numbered the slots.
@@ -1177,8 +1226,8 @@ anything. The job ends with BAD_STATE when any of the following holds:
   from the descriptor;
 * the body beats are not 0 for an ERASURES image, or exceed 5,121 for an
   ELIM image;
-* the generation or the CRC field of the generation word differs from the
-  header;
+* the generation of the header is 0, or the generation or the CRC field of
+  the generation word differs from the header;
 * the CRC of the image read differs from its CRC field.
 
 The header and generation word are checked before the bitmaps are read, and
@@ -1189,11 +1238,25 @@ because a bad image gives no trustworthy erasure set. Only the newest image
 of a chain passes, so a RESUME queued behind one that failed cannot continue
 from an older image whose scratch slots have since been reused.
 
+After a last attempt that ends with a CRC failure, state-in is loaded and
+checked once more, so that the bitmap can list the segments that failed. An
+error or a failed check in that load leaves the outcome CRC_ERROR, because
+that was the first failure, and the bitmap then has all k bits set, because
+the erasure set is lost.
+
 The checks catch corrupted and stale images. An image that software has
 changed and given a valid CRC is outside this specification.
 
 11.8 Writing an image
 ---------------------
+
+A DECODE with KEEP clears the generation word before anything else that it
+writes. Once the checks of section 5 have passed, and before it reads its
+erasure bitmap, it writes the beat at the scratch base with every field 0 and
+waits for the write response. No image has generation 0, so from then on no
+image whose scratch base this is passes section 11.7 until the job writes
+its own generation word. A RESUME never clears the word, because its
+state-in must stay the live image until the new one replaces it.
 
 A job with KEEP writes its image after its unrecovered bitmap has been
 written without error, and only when it is still COMPLETE or PARTIAL. The
@@ -1221,6 +1284,9 @@ holds its determined value, and the next job writes it again.
 =================================  ============================================
 Event                              Effect
 =================================  ============================================
+write error on generation clear    the DECODE completes with BUS_ERROR, all
+                                   bitmap bits set, and the word holds the old
+                                   value or 0
 state-in read error                the job drains and completes with BUS_ERROR,
                                    all bitmap bits set
 ECC error while loading state-in   the job drains and completes with
@@ -1228,6 +1294,7 @@ ECC error while loading state-in   the job drains and completes with
 CRC failure of an arrival          the arrival stays erased, and the next
                                    attempt starts again from state-in, or the
                                    job ends with CRC_ERROR at the retry limit
+                                   (section 11.7 for the load that follows)
 write error on the body or header  the job completes with BUS_ERROR and no
                                    generation word is written, so state-in
                                    stays the live image
@@ -1247,7 +1314,9 @@ A job counts as completed once its bitmap phase has started, as section 9
 states, so an ABORT that arrives while an image is being written ends with
 NOT_FOUND and the image is completed. A reset between the header and the
 generation word leaves a state-out image with a valid CRC whose generation
-the word does not hold, so only state-in can be resumed. The values q_v in
+the word does not hold, so only state-in can be resumed. An ABORT or a reset
+during the clear of a DECODE with KEEP leaves the old word or 0, and no
+scratch slot written. The values q_v in
 the scratch area carry no check of their own beyond the memory's, and a
 corrupted q_v gives wrong values with valid trailers in the segments that a
 later RESUME derives from it.

@@ -317,10 +317,11 @@ dispatch and drives on ``o_state_identity`` for the whole job.
 A RESUME is dispatched to the coding datapath as a DECODE is, with the same
 profile hazards. After the profile check, the overlap checks of interface
 section 5 run in the dispatch path: the products ``n * stride`` and
-``slots * stride`` are formed from registered partial products, and the 16
-range compares of the eight area pairs are registered before they are
-combined, so the checks take four cycles. A failure completes the job with
-BAD_DESCRIPTOR without running, as a fetch check does.
+``slots * stride`` are formed from registered partial products, and the 22
+range compares of the eleven area pairs are registered before they are
+combined, so the checks take four cycles. The pairs with state-in count only
+for a RESUME and those with state-out only with KEEP. A failure completes the
+job with BAD_DESCRIPTOR without running, as a fetch check does.
 
 A RESUME runs the phases of section 5.3 with a state load before every
 structure phase, the last one after a CRC_ERROR included.
@@ -329,7 +330,12 @@ structure phase, the last one after a CRC_ERROR included.
    ``i_state_res`` ends the job with BAD_STATE, and a bus or ECC error with
    BUS_ERROR or ECC_ERROR. Each goes to step 5 with ``unknown``.
    ``i_state_info`` then holds the kind and counts of the image for the rest
-   of the job.
+   of the job. After the load of the first attempt, an ELIM image with
+   ``open_count`` not 0 and a descriptor with fewer than
+   ``1 + 2 * i_state_info.erased`` scratch slots end the job with
+   BAD_DESCRIPTOR, and the record follows without a bitmap phase. The load
+   that follows a CRC_ERROR keeps that outcome: ``bad``, a bus error or an
+   ECC error there goes to step 5 with ``unknown`` and CRC_ERROR.
 #. Structure phase as for a DECODE. ``pen_peel`` runs the RESUME intake of
    section 8.11 and reports ``i_resume_sum`` with ``i_peel_done``. For an
    ERASURES image on an RS profile, ``pen_gfinv`` follows as for a DECODE.
@@ -344,15 +350,23 @@ structure phase, the last one after a CRC_ERROR included.
    recovered and restored 0 and the bitmap as written, as an error of the
    writing pass does. ``kept`` is set otherwise.
 
-A DECODE with KEEP runs step 5 as well, and a binary one without a capacity
-flag runs its data phase also when ``erased`` exceeds ``resolved`` in
-``i_peel_sum``, which is when its open set is not empty. A RESUME from an
+A DECODE with KEEP first clears the generation word: ``o_state_clear``,
+then a wait for ``i_state_done``, before the structure phase of its first
+attempt. A bus error ends the job with BUS_ERROR and goes to step 5 with
+``unknown``, and an ABORT stops the clear as it stops a load. The data phase, which makes the first scratch write, therefore
+always follows the response of the clear. A DECODE with KEEP runs step 5 as
+well, and a binary one without a capacity flag runs its data phase also when
+``erased`` exceeds ``resolved`` in ``i_peel_sum``, which is when its open
+set is not empty. A RESUME from an
 ERASURES image follows these rules and the slot counts of a DECODE with KEEP
-whether or not it has KEEP, and runs step 5 only with KEEP. The save command
-carries the kind (ELIM for a binary job with neither capacity flag), the
-erased count and the inactivations, taken from ``i_peel_sum`` for a DECODE
-and a RESUME from an ERASURES image, and from ``i_state_info`` for a RESUME
-from an ELIM image.
+whether or not it has KEEP, except that it never clears the generation
+word, and runs step 5 only with KEEP. The save command
+carries the kind of the new image (ELIM for a binary job with neither
+capacity flag), the erased count and the inactivations, taken from
+``i_peel_sum`` for a DECODE and a RESUME from an ERASURES image, and from
+``i_state_info`` for a RESUME from an ELIM image. It also carries the kind of
+state-in as ``source``, ``STATE_NONE`` for a DECODE, and ``pen_state``
+chooses its slot and free-column rules by it (section 14.3).
 
 ``o_abort`` is never raised in step 5, because the job is then in its bitmap
 phase or after it and counts as completed. An ABORT during the state load
@@ -370,12 +384,14 @@ The ports below are added to ``pen_jobq``.
 ==================  ====  ================  ==================================
 Port                Dir   Type              Function
 ==================  ====  ================  ==================================
+o_state_clear       out   logic             start of a generation clear
 o_state_load        out   logic             start of a state load
 o_state_save        out   logic             start of an image write
 o_state_save_cmd    out   state_save_cmd_t  kind, erased count and
-                                            inactivations of the image
+                                            inactivations of the image,
+                                            kind of state-in
 o_state_identity    out   [IDENT_W-1:0]     identity of the slot at dispatch
-i_state_done        in    logic             answer to either start
+i_state_done        in    logic             answer to any start
 i_state_res         in    state_res_t       its result
 i_state_info        in    state_info_t      fields of the image loaded last
 i_resume_sum        in    resume_sum_t      RESUME result of ``pen_peel``,
@@ -913,6 +929,11 @@ ordinal     vector address of an open variable
 rec_index   ``state_slot_t`` of an open variable
 ==========  ================================================================
 
+With ``i_job.crc_erase`` clear, every ``i_vs_wr`` write of a state load
+also clears the failed-segment word of its segment. The load writes the word
+of every segment, so the store is clear when the phase starts, and neither
+intake needs a walk of its own to clear it.
+
 For an ERASURES image the intake reads each variable state word in index
 order, beside the arrival bitmap on read port 2 and, with
 ``i_job.crc_erase``, the failed-segment store. It writes the word as the
@@ -932,9 +953,8 @@ For an ELIM image, the phase runs the steps below instead.
    with ``erased`` that did not fail its CRC in an earlier attempt of the job
    is used: ``erased`` is cleared and ``used`` counted. When it is also open
    (``resolved`` clear), ``INACT_VROW (ordinal, u)`` sends its vector to ``pen_dense`` as a row with check u, and u is
-   appended to the arrival list at record word ``arrivals``. With
-   ``i_job.crc_erase`` clear the failed-segment store is cleared first, as
-   for a DECODE.
+   appended to the arrival list at record word ``arrivals``. On the first
+   attempt the state load has already cleared the failed-segment store.
 #. Sources. Once ``i_inact_idle`` is high, the rank p is the new pivots.
    Sources 0 to p − 1 are queried for their ``src_check``. The rows entered
    in index order, so the sources are in the same order as the arrival list,
@@ -942,7 +962,8 @@ For an ELIM image, the phase runs the steps below instead.
    index, or 0x3FFF when its row added no pivot.
 #. Sweep. The variable state of segments 0 to n − 1 is read in order. Every
    variable with ``erased`` set and ``resolved`` clear, which is an open
-   variable that did not arrive, sends ``INACT_TEST (ordinal, v)``. Results return in test order. A result with ``touched`` appends v
+   variable that was not used as an arrival (it did not arrive, or it failed
+   its CRC in an earlier attempt), sends ``INACT_TEST (ordinal, v)``. Results return in test order. A result with ``touched`` appends v
    to the touched list, which follows the arrival list, with ``chk_index``
    1 when ``determined`` is set and 0 otherwise. A result with
    ``determined`` sets ``resolved`` in the word of v and is counted in
@@ -958,11 +979,12 @@ bitmap phase, ``pen_state``, which ``pen_top`` joins with ``pen_gfinv`` by
 OR on the variable state port. An uncorrectable word fails the phase with
 ECC_ERROR, and an abort stops it as section 2.5 describes.
 
-The phase costs about two cycles an arrival, two cycles a segment for the
-sweep and the reduction of the arrival rows, so about 4,500 cycles for the
-team code. A DECODE with KEEP changes nothing in ``pen_peel``. Its image is
-built by ``pen_state`` from the variable state and the vectors that the
-phase leaves.
+The ELIM phase costs two cycles a segment for the sweep, and two cycles an
+arrival, the arrival bitmap read and the reduction of the arrival rows
+besides, about 2n + 200 cycles or near 4,300 for the team code (n = 2,048).
+Clearing the failed-segment store in the phase itself would add n cycles.
+A DECODE with KEEP changes nothing in ``pen_peel``. Its image is built by
+``pen_state`` from the variable state and the vectors that the phase leaves.
 
 The ports below are added to ``pen_peel``.
 
@@ -1717,16 +1739,25 @@ is the B slot for ``QSLOT_A`` and the A slot otherwise.
    otherwise. A newly determined variable that is not written is skipped.
 #. END.
 
-A term whose value was formed fewer than 64 items earlier is taken from its
-symbol slot with a SLOT, as in section 12.3, and otherwise fetched from its
-work slot. The rank of a column among the pivots is a prefix count of
+The items of the program are numbered from 0 in program order, and an item
+is an entry that forms a value: the arrival list entries with a source, then
+the p columns, then the touched list entries that are not skipped. An arrival
+entry without a source forms nothing and is not an item, and neither is a
+skipped touched entry. Item x forms its value in symbol slot ``x mod 64``, so
+the syndrome of source i is item i and the value of column j is item
+``p + j``, their work slots less 2E. A syndrome or column value of item y
+that item x uses is taken from symbol slot ``y mod 64`` with a SLOT when
+``x − y`` is below 64, as in section 12.3, and fetched from its work slot
+otherwise. Partial values come from earlier jobs and are always fetched. The rank of a column among the pivots is a prefix count of
 ``i_pivots``, registered before use. The commit under TRAILERS copies, for
 each touched list entry flagged as newly determined and written, its other
 slot to segment v with a trailer, in list order. The bitmap phase is that of
-a DECODE. The program reads no received segment other than the arrivals, so
-for the team code near erasure probability 0.47 with eight parity arrivals
-it makes about 3,000 operations a stripe, against about 7,500 for a DECODE
-of the union.
+a DECODE. The program reads no received segment other than the arrivals.
+For the team code near erasure probability 0.47 (39 inactivations, rank 31,
+609 open variables) with eight parity arrivals, every open variable is
+touched and costs a FETCH of its partial value, about four column terms and
+a STORE. That is about 3,700 operations a stripe, or 3,400 with seven
+arrivals, against about 7,500 estimated for a DECODE of the union.
 
 The ports below are added to ``pen_sched``.
 
@@ -1978,8 +2009,12 @@ o_syn              out   gf_syn_t      syndrome of an RS job, to ``pen_gfinv``
 
 ``pen_state`` reads and writes the state images and generation words of
 interface section 11 on read port 4 and write port 2 of ``pen_axi``. It holds
-no RAM. ``pen_jobq`` starts one of two operations with a one-cycle pulse,
+no RAM. ``pen_jobq`` starts one of three operations with a one-cycle pulse,
 and ``o_done`` answers it with the result in ``o_res``.
+
+* A clear (``i_clear``) writes the generation word at ``i_job.scratch_base``
+  as one beat of zeros, for a DECODE with KEEP before its structure phase.
+  ``o_done`` follows the write response.
 
 * A load (``i_load``) reads the header of ``i_job.state_in`` and the
   generation word at ``i_job.scratch_base``, checks them, reads the bitmaps
@@ -1992,8 +2027,10 @@ and ``o_done`` answers it with the result in ``o_res``.
   generation word.
 
 ``o_info`` holds the fields of the image loaded last (``state_info_t``) from
-the load's ``o_done`` until the next load. The save of a RESUME uses them, as
-do ``pen_peel`` and ``pen_sched``.
+the load's ``o_done`` until the next load. A save takes the generation from
+them for a RESUME, and the free columns only for a RESUME from an ELIM image,
+because after a DECODE they still hold the image of an earlier job.
+``pen_peel`` and ``pen_sched`` use them as well.
 
 14.2 Load
 ---------
@@ -2044,24 +2081,40 @@ outstanding.
    ``resolved`` with v below k or RESTORE_PARITY. The walk counts the
    invalid and open segments.
 #. Open bitmap: bit v is ``erased`` and not ``resolved``.
-#. Body: beat 0 holds the free columns, ``o_free`` of ``pen_dense`` ANDed,
-   for a RESUME, with the free columns of the loaded image. For each open
-   variable v the vector at ``ordinal`` is read from ``pen_inact`` and
-   reduced by ``pen_dense``. Its entry holds v, and for a DECODE the slot
-   ``QSLOT_NONE`` for a free inactive variable (``inactive`` and
-   ``zero_vec``) and ``QSLOT_A`` with ``ordinal`` otherwise. For a RESUME the
-   entry takes the ``state_slot_t`` of ``rec_index``, with the other slot
-   when the reduce result has ``touched``. Every four variables give an entry
-   beat followed by their four vector beats, and the last group is padded
-   with zero entries.
+#. Body: beat 0 holds the free columns. For each open variable v the
+   vector at ``ordinal`` is read from ``pen_inact`` and reduced by
+   ``pen_dense``, and its entry holds v and a ``state_slot_t``. Every four
+   variables give an entry beat followed by their four vector beats, and the
+   last group is padded with zero entries.
+
+The table below gives beat 0 and the slot of each entry for each kind of
+state-in (``i_save_cmd.source``). They depend on that kind and never on the
+opcode, because a RESUME from an ERASURES image runs its structure phase and
+program as a DECODE does and leaves its variable state in the same form.
+
+==============  ===============================  ==========================================
+Source          Free columns (beat 0)            Slot of open variable v
+==============  ===============================  ==========================================
+STATE_NONE      ``o_free``                       ``QSLOT_NONE`` for a free inactive
+                                                 variable (``inactive`` and
+                                                 ``zero_vec``), ``QSLOT_A`` with
+                                                 ``ordinal`` otherwise
+STATE_ERASURES  ``o_free``                       as for ``STATE_NONE``
+STATE_ELIM      ``o_free`` AND ``o_info.free``   ``state_slot_t`` of ``rec_index``, with
+                                                 the other slot when the reduce result
+                                                 has ``touched``
+==============  ===============================  ==========================================
+
+The ``free columns`` field of the header is the number of bits set in
+beat 0.
 
 Each beat passes the CRC step as it enters a 16-beat write buffer (a
 ``pen_fifo`` of flops), and a write command is presented when a burst of up
 to 16 beats is complete and none of its beats came from an uncorrectable
 word. Once every write of step 1 has its response, the header is formed
 with the counts, ``body_beats = 1 + u + ceil(u / 4)`` (0 for ERASURES), the
-generation (1 for a DECODE, the loaded generation plus one for a RESUME) and
-the fields of ``i_job`` and ``i_save_cmd``. Its four beats pass the CRC step
+generation (1 for ``STATE_NONE``, otherwise the loaded generation plus one,
+with 1 in place of 0) and the fields of ``i_job`` and ``i_save_cmd``. Its four beats pass the CRC step
 with the CRC field zero, and are written as one burst with the CRC in
 place. Once that write has its response, the generation word is written.
 ``o_done`` follows its response.
@@ -2079,7 +2132,9 @@ in flight are drained and discarded, the writes in flight complete, and
 or ``pen_inact`` during a save stops it in the same way with ``ecc_error``,
 and the burst holding it is never presented. A save stopped in step 1 or 2
 writes no generation word. ``i_abort`` stops a load as an error does,
-without an error flag. It is never raised during a save, because a job that
+without an error flag, and a clear too: its beat is not presented if it has
+not been yet, and otherwise ``o_done`` follows its response. It is never
+raised during a save, because a job that
 saves has started its bitmap phase and counts as completed. Reset clears
 every control register, and the contents of the write buffer are not used
 after it.
@@ -2087,8 +2142,9 @@ after it.
 The assertions of the unit check that no write command is presented before
 its burst is complete, that the header write starts only after every body
 response and the generation word write only after the header response, that
-no variable state or vector write is made outside a load, and that a load
-and a save never overlap.
+no variable state or vector write is made outside a load, that a clear
+writes exactly one beat at the scratch base, and that no two operations
+overlap.
 
 14.5 Ports
 ----------
@@ -2104,11 +2160,13 @@ i_job               in    job_t             addresses, flags and shape
 i_identity          in    [IDENT_W-1:0]     ``o_state_identity`` of
                                             ``pen_jobq``
 i_abort             in    logic             section 2.5
+i_clear             in    logic             start of a clear
 i_load              in    logic             start of a load
 i_save              in    logic             start of a save
 i_save_cmd          in    state_save_cmd_t  kind, erased count and
-                                            inactivations of the image
-o_done              out   logic             end of either operation
+                                            inactivations of the image,
+                                            kind of state-in
+o_done              out   logic             end of any operation
 o_res               out   state_res_t       ``bad``, ``bus_error``,
                                             ``ecc_error``
 o_info              out   state_info_t      fields of the loaded image

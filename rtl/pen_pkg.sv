@@ -470,6 +470,7 @@ package pen_pkg;
   localparam int unsigned      SBEATS_W          = $clog2(STATE_IMAGE_MAX + 1);
   localparam int unsigned      ENTRIES_PER_BEAT  = DATA_W / 32;          // body entry words a beat
   localparam int unsigned      KEEP_GEN_SLOTS    = 1;  // scratch slot 0 holds the generation word
+  localparam logic [GEN_W-1:0] GEN_NONE          = '0;  // cleared word, never an image's generation
   // verilog_format: on
 
   // Statistics counters of RESUME jobs and kept images
@@ -561,8 +562,12 @@ package pen_pkg;
     logic ecc_error;
   } state_res_t;
 
+  // The save chooses its slot and free-column rules by source, the kind of
+  // state-in, because a RESUME from an ERASURES image leaves its variable
+  // state as a DECODE does.
   typedef struct packed {
-    state_kind_e        kind;
+    state_kind_e        kind;           // kind of the image written
+    state_kind_e        source;         // kind of state-in, STATE_NONE for a DECODE
     logic [CNT_W-1:0]   erased;
     logic [INACT_W-1:0] inactivations;
   } state_save_cmd_t;
