@@ -11,6 +11,7 @@ module pen_state
     input  job_t                          i_job,
     input  logic            [IDENT_W-1:0] i_identity,
     input  logic                          i_abort,
+    input  logic                          i_clear,
     input  logic                          i_load,
     input  logic                          i_save,
     input  state_save_cmd_t               i_save_cmd,
@@ -152,6 +153,8 @@ module pen_state
       .i_job          (i_job),
       .i_identity     (i_identity),
       .i_start        (i_save),
+      .i_clear        (i_clear),
+      .i_abort        (i_abort),
       .i_save_cmd     (i_save_cmd),
       .i_info         (o_info),
       .o_busy         (save_busy),
@@ -227,10 +230,9 @@ module pen_state
 
   a_start_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_load || i_save) |-> !load_busy && !save_busy && !(i_load && i_save));
-
-  a_no_abort_in_save :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) save_busy |-> !i_abort);
+    (i_clear || i_load || i_save) |-> !load_busy && !save_busy && $onehot(
+      {i_clear, i_load, i_save}
+  ));
 
   a_one_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(load_done && save_done));

@@ -53,9 +53,11 @@ module pen_state_load
 
   localparam int unsigned OUT_W = SBEATS_W + 1;
   localparam int unsigned BITMAP_W = $clog2(STATE_BITMAP_MAX + 1);
-  localparam int unsigned CHECKS = 16;
+  localparam int unsigned CHECKS = 17;
   localparam int unsigned CMD_SHIFT = $clog2(IMAGE_CMD_MAX * STRB_W);
   localparam logic [ADDR_W-1:0] DATA_OFFSET = ADDR_W'(STATE_HDR_BEATS * STRB_W);
+  localparam int unsigned TAKE_DEPTH = 4;
+  localparam int unsigned TAKE_CNT_W = $clog2(TAKE_DEPTH + 1);
 
   // ==========================================================================
   // Declarations
@@ -103,8 +105,11 @@ module pen_state_load
   logic                                           take_pop;
   logic                                           take_valid;
   logic         [         DATA_W-1:0]             take_data;
-  logic                                           take_full;
-  logic         [       SBEATS_W-1:0]             pop_left_r;
+  logic         [     TAKE_CNT_W-1:0]             take_free;
+  logic                                           beat_valid_r;
+  logic         [         DATA_W-1:0]             beat_r;
+  logic         [       SBEATS_W-1:0]             crc_left_r;
+  logic         [            IDX_W:0]             last_r;
   logic         [       BITMAP_W-1:0]             invalid_left_r;
   logic         [       BITMAP_W-1:0]             open_left_r;
   logic                                           free_pending_r;
@@ -175,7 +180,7 @@ module pen_state_load
         end
       end
       LD_DATA: begin
-        if (take_pop && (pop_left_r == SBEATS_W'(1))) begin
+        if (beat_valid_r && (crc_left_r == SBEATS_W'(1))) begin
           state_nxt = LD_HCRC;
         end
       end
@@ -185,7 +190,7 @@ module pen_state_load
         end
       end
       LD_END: begin
-        if (!parse_valid_r) begin
+        if (!parse_valid_r && !take_valid) begin
           state_nxt = LD_IDLE;
           finish    = 1'b1;
         end
@@ -283,8 +288,10 @@ module pen_state_load
       req_r.addr  <= req_next_r;
       req_r.beats <= req_chunk;
     end
-    if (state_r == LD_DECIDE) begin
-      req_next_r <= i_job.state_in + DATA_OFFSET;
+    if (i_start && (state_r == LD_IDLE)) begin
+      req_next_r <= i_job.state_in;
+    end else if (state_r == LD_CHECK) begin
+      req_next_r <= req_next_r + DATA_OFFSET;
     end else if (req_load) begin
       req_next_r <= req_next_r + (ADDR_W'(1) << CMD_SHIFT);
     end
@@ -301,8 +308,9 @@ module pen_state_load
   end
 
   assign o_rd_req_valid = req_valid_r && i_rst_n;
-  assign o_rd_req       = req_r;
-  assign o_rd_rsp_ready = i_rst_n && (outstanding_r != '0) && ((state_r != LD_DATA) || !take_full);
+  assign o_rd_req = req_r;
+  assign o_rd_rsp_ready = i_rst_n && (outstanding_r != '0) &&
+                          ((state_r != LD_DATA) || (take_free > TAKE_CNT_W'(beat_valid_r)));
 
   // ==========================================================================
   // Header and generation word
@@ -350,6 +358,7 @@ module pen_state_load
                 (hdr.body_beats == '0);
     check[14] = gen_r.generation == hdr.generation;
     check[15] = gen_r.crc == hdr.crc;
+    check[16] = hdr.generation != GEN_NONE;
   end
 
   always_ff @(posedge i_clk) begin
@@ -363,24 +372,42 @@ module pen_state_load
   // Take, CRC and parse of the bitmaps and the body
   // ==========================================================================
 
-  assign take_push = rsp_take && (state_r == LD_DATA) && !rsp_error;
-  assign take_pop  = take_valid && parse_ready && (state_r == LD_DATA) && !stop;
+  // A taken beat is held in a register, passes the CRC step from there and
+  // enters a four-beat queue in front of the parse stage. The CRC thus sees
+  // registered data and enable only, and the queue keeps room for the beat
+  // in the register.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_valid_r <= 1'b0;
+    end else begin
+      beat_valid_r <= rsp_take && (state_r == LD_DATA) && !rsp_error && !stop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rsp_take) begin
+      beat_r <= i_rd_rsp.data;
+    end
+  end
+
+  assign take_push = beat_valid_r && !stop;
+  assign take_pop  = take_valid && parse_ready && !stop;
 
   pen_fifo #(
       .WIDTH(DATA_W),
-      .DEPTH(2)
+      .DEPTH(TAKE_DEPTH)
   ) u_take (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(stop),
       .i_push (take_push),
-      .i_data (i_rd_rsp.data),
+      .i_data (beat_r),
       .i_pop  (take_pop),
       .o_valid(take_valid),
       .o_data (take_data),
       .o_empty(),
-      .o_full (take_full),
-      .o_free ()
+      .o_full (),
+      .o_free (take_free)
   );
 
   // Each beat is given its use as it leaves the take queue
@@ -400,14 +427,12 @@ module pen_state_load
 
   always_ff @(posedge i_clk) begin
     if (state_r == LD_DECIDE) begin
-      pop_left_r     <= data_total_r;
       invalid_left_r <= bitmap_beats;
       open_left_r    <= bitmap_beats;
       free_pending_r <= (hdr.kind == STATE_ELIM) && (hdr.body_beats != '0);
       body_left_r    <= SBEATS_W'(hdr.body_beats);
       group_left_r   <= '0;
     end else if (take_pop) begin
-      pop_left_r <= pop_left_r - 1'b1;
       unique case (pop_kind)
         BT_INVALID: invalid_left_r <= invalid_left_r - 1'b1;
         BT_OPEN:    open_left_r <= open_left_r - 1'b1;
@@ -431,10 +456,20 @@ module pen_state_load
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (i_start && (state_r == LD_IDLE)) begin
+      last_r <= (IDX_W + 1)'(i_job.n - 1'b1);
+    end
+    if (state_r == LD_DECIDE) begin
+      crc_left_r <= data_total_r;
+    end else if (beat_valid_r) begin
+      crc_left_r <= crc_left_r - 1'b1;
+    end
+  end
+
   // Parse stage
   assign entry = state_entry_t'(entries_r[entry_pos_r[GROUP_W-2:0]]);
-  assign bitmap_last  = (bit_index_r[BITMAP_BEAT_W-1:0] == '1) ||
-                        (bit_index_r == (IDX_W + 1)'(i_job.n - 1'b1));
+  assign bitmap_last = (bit_index_r[BITMAP_BEAT_W-1:0] == '1) || (bit_index_r == last_r);
   assign vs_take = o_vs_wr_valid && i_vs_wr_ready;
   assign vw_take = o_vw_valid && i_vw_ready;
 
@@ -547,8 +582,8 @@ module pen_state_load
   end
 
   assign o_crc_init           = (state_r == LD_DECIDE);
-  assign o_crc_step           = take_pop || (state_r == LD_HCRC);
-  assign o_crc_data           = take_pop ? take_data : hcrc_data;
+  assign o_crc_step           = (beat_valid_r && (state_r == LD_DATA)) || (state_r == LD_HCRC);
+  assign o_crc_data           = (state_r == LD_HCRC) ? hcrc_data : beat_r;
 
   // ==========================================================================
   // Result and image fields
@@ -596,12 +631,13 @@ module pen_state_load
 
   a_bitmap_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_vs_wr_valid && (parse_kind_r == BT_INVALID) |-> bit_index_r < (IDX_W + 1)'(i_job.n));
+    o_vs_wr_valid && (parse_kind_r == BT_INVALID) |-> bit_index_r <= last_r);
 
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == LD_IDLE);
 
-  a_pop_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_pop |-> pop_left_r != '0);
+  a_beat_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_valid_r && (state_r == LD_DATA) |-> crc_left_r != '0);
 
 endmodule

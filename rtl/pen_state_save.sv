@@ -15,6 +15,8 @@ module pen_state_save
     // verilator lint_on UNUSEDSIGNAL
     input  logic            [IDENT_W-1:0] i_identity,
     input  logic                          i_start,
+    input  logic                          i_clear,
+    input  logic                          i_abort,
     input  state_save_cmd_t               i_save_cmd,
     // verilator lint_off UNUSEDSIGNAL
     // Kind, generation and free columns of the image loaded last
@@ -81,6 +83,7 @@ module pen_state_save
   localparam int unsigned PARTS = DATA_W / PART_W;
   localparam int unsigned PART_CNT_W = $clog2(PART_W + 1);
   localparam int unsigned BEAT_SHIFT = $clog2(STRB_W);
+  localparam int unsigned HCNT_W = $clog2(STATE_HDR_BEATS + 1);
   localparam logic [ADDR_W-1:0] BODY_OFFSET = ADDR_W'(STATE_HDR_BEATS * STRB_W);
 
   // ==========================================================================
@@ -94,6 +97,11 @@ module pen_state_save
   logic                                                        stop;
   logic                                                        stopped;
   logic                                                        stop_r;
+  logic                                                        body_addr_r;
+  logic         [                     IDX_W:0]                 n_r;
+  logic         [                     IDX_W:0]                 last_r;
+  logic         [                     IDX_W:0]                 k_r;
+  logic                                                        restore_r;
   logic                                                        bus_error_r;
   logic                                                        ecc_error_r;
   logic                                                        done_r;
@@ -101,7 +109,11 @@ module pen_state_save
   // job fields held for the save
   state_kind_e                                                 kind_r;
   logic                                                        elim_r;
-  logic                                                        resume_elim_r;
+  logic                                                        elim_src_r;
+  logic                                                        clear_r;
+  logic                                                        clear_abort;
+  logic                                                        begin_op;
+  logic         [                   GEN_W-1:0]                 generation_next;
   logic                                                        rs_all_r;
   logic         [                   CNT_W-1:0]                 erased_r;
   logic         [                 INACT_W-1:0]                 inact_r;
@@ -132,6 +144,7 @@ module pen_state_save
   logic                                                        free_push;
   gf2_vec_t                                                    free_vec;
   gf2_vec_t                                                    free_vec_r;
+  logic                                                        body_start;
   logic         [                   PARTS-1:0][    PART_W-1:0] free_parts;
   logic         [                   PARTS-1:0][PART_CNT_W-1:0] free_part_r;
   logic         [                 INACT_W-1:0]                 free_count;
@@ -175,7 +188,8 @@ module pen_state_save
   // header and generation word
   state_hdr_t                                                  hdr;
   logic         [         STATE_HDR_BEATS-1:0][    DATA_W-1:0] hdr_beats;
-  logic         [              HDR_BEAT_W-1:0]                 hbeat_r;
+  logic         [                  HCNT_W-1:0]                 hcnt_r;
+  logic         [                  DATA_W-1:0]                 hdr_beat_r;
   logic         [              HDR_BEAT_W-1:0]                 hpush_r;
   logic                                                        hpush_done_r;
   logic                                                        hdr_push;
@@ -186,6 +200,8 @@ module pen_state_save
 
   // write buffer and commands
   logic                                                        buf_push;
+  logic                                                        walk_push;
+  logic         [                  DATA_W-1:0]                 walk_data;
   logic         [                  DATA_W-1:0]                 buf_data;
   logic                                                        buf_pop;
   logic         [                  DATA_W-1:0]                 buf_head;
@@ -197,6 +213,7 @@ module pen_state_save
   logic                                                        cmd_valid_r;
   logic         [                WBEATS_W-1:0]                 cmd_beats_r;
   logic         [                  ADDR_W-1:0]                 cmd_addr_r;
+  logic                                                        advance_r;
   logic                                                        cmd_present;
   logic                                                        cmd_take;
   logic         [               BUF_CNT_W-1:0]                 owed_r;
@@ -213,13 +230,15 @@ module pen_state_save
   assign var_rsp_take = i_var_rsp_valid && (var_out_r != '0);
   assign vr_rsp_take = i_vr_rsp_valid && (vr_out_r != '0);
   assign red_rsp_take = i_red_rsp_valid && (red_out_r != '0);
+  assign begin_op = (i_start || i_clear) && (state_r == SV_IDLE);
+  assign clear_abort = clear_r && i_abort && (state_r == SV_GEN);
   assign stop         = !stop_r && (state_r != SV_IDLE) &&
                         ((var_rsp_take && i_var_rsp_ecc) || (vr_rsp_take && i_vr_rsp_ecc) ||
                          (i_wr_rsp_valid && i_wr_rsp.bus_error));
   assign stopped = stop || stop_r;
 
   assign writes_clear = (buf_count == '0) && !cmd_valid_r && (owed_r == '0) && (rsp_out_r == '0);
-  assign walk_reads_done = (rsp_idx_r == (IDX_W + 1)'(i_job.n));
+  assign walk_reads_done = (rsp_idx_r == n_r);
   assign body_inputs_done = walk_reads_done && open_empty && pend_empty;
 
   always_comb begin
@@ -229,6 +248,8 @@ module pen_state_save
       SV_IDLE: begin
         if (i_start) begin
           state_nxt = SV_WALK;
+        end else if (i_clear) begin
+          state_nxt = SV_GEN;
         end
       end
       SV_WALK: begin
@@ -244,7 +265,7 @@ module pen_state_save
         end
       end
       SV_HCRC: begin
-        if (hbeat_r == HDR_BEAT_W'(STATE_HDR_BEATS - 1)) begin
+        if (hcnt_r == HCNT_W'(STATE_HDR_BEATS)) begin
           state_nxt = SV_HEADER;
         end
       end
@@ -254,7 +275,9 @@ module pen_state_save
         end
       end
       SV_GEN: begin
-        if (gen_pushed_r && writes_clear) begin
+        // An abort ends a clear at once while its command is not presented
+        if ((gen_pushed_r && writes_clear) ||
+            (clear_abort && !cmd_valid_r && (owed_r == '0) && (rsp_out_r == '0))) begin
           state_nxt = SV_IDLE;
           finish    = 1'b1;
         end
@@ -284,7 +307,7 @@ module pen_state_save
     end else begin
       state_r <= state_nxt;
       done_r  <= finish;
-      if (i_start && (state_r == SV_IDLE)) begin
+      if (begin_op) begin
         stop_r      <= 1'b0;
         bus_error_r <= 1'b0;
         ecc_error_r <= 1'b0;
@@ -296,18 +319,37 @@ module pen_state_save
     end
   end
 
-  // Job fields of the image, held from the start
+  // Job fields of the image, held from the start. The generation follows
+  // that of state-in and skips 0, which marks a cleared word.
+  assign generation_next = i_info.generation + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_r <= 1'b0;
+    end else if (begin_op) begin
+      clear_r <= i_clear;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_start && (state_r == SV_IDLE)) begin
-      kind_r        <= i_save_cmd.kind;
-      elim_r        <= (i_save_cmd.kind == STATE_ELIM);
-      resume_elim_r <= (i_job.opcode == OPC_RESUME) && (i_info.kind == STATE_ELIM);
-      erased_r      <= i_save_cmd.erased;
-      inact_r       <= i_save_cmd.inactivations;
-      generation_r  <= (i_job.opcode == OPC_RESUME) ? i_info.generation + 1'b1 : GEN_W'(1);
+      kind_r     <= i_save_cmd.kind;
+      elim_r     <= (i_save_cmd.kind == STATE_ELIM);
+      elim_src_r <= (i_save_cmd.source == STATE_ELIM);
+      erased_r   <= i_save_cmd.erased;
+      inact_r    <= i_save_cmd.inactivations;
+      if ((i_save_cmd.source == STATE_NONE) || (generation_next == GEN_NONE)) begin
+        generation_r <= GEN_W'(1);
+      end else begin
+        generation_r <= generation_next;
+      end
       // An RS table is MDS, so its erased segments are all determined exactly
       // when they are at most n - k, whether or not pen_gfinv ran
-      rs_all_r      <= (i_job.kind == KIND_RS) && (i_save_cmd.erased <= i_job.m);
+      rs_all_r  <= (i_job.kind == KIND_RS) && (i_save_cmd.erased <= i_job.m);
+      n_r       <= (IDX_W + 1)'(i_job.n);
+      last_r    <= (IDX_W + 1)'(i_job.n - 1'b1);
+      k_r       <= (IDX_W + 1)'(i_job.k);
+      restore_r <= i_job.flags.restore_parity;
     end
   end
 
@@ -318,7 +360,7 @@ module pen_state_save
   // A bitmap walk reads no further than the beat being assembled, so a
   // response never finds the assembly register full
   always_comb begin
-    var_issue_ok = (state_r == SV_WALK) && !stopped && (idx_r < (IDX_W + 1)'(i_job.n)) &&
+    var_issue_ok = (state_r == SV_WALK) && !stop_r && (idx_r < n_r) &&
                    (var_out_r < VAR_OUT_W'(VAR_READS));
     if (walk_r == WK_BODY) begin
       var_issue_ok = var_issue_ok && (VAR_OUT_W'(var_out_r) < VAR_OUT_W'(open_free));
@@ -329,14 +371,13 @@ module pen_state_save
   end
 
   assign o_var_req_valid = var_issue_ok && i_rst_n;
-  assign o_var_req = idx_r[IDX_W-1:0];
-  assign var_take = o_var_req_valid && i_var_req_ready;
+  assign o_var_req       = idx_r[IDX_W-1:0];
+  assign var_take        = o_var_req_valid && i_var_req_ready;
 
-  assign determined = i_var_rsp.resolved || rs_all_r;
-  assign written     = determined && ((rsp_idx_r < (IDX_W + 1)'(i_job.k))
-                                      || i_job.flags.restore_parity);
-  assign invalid_bit = i_var_rsp.erased && !written;
-  assign open_bit = i_var_rsp.erased && !determined;
+  assign determined      = i_var_rsp.resolved || rs_all_r;
+  assign written         = determined && ((rsp_idx_r < k_r) || restore_r);
+  assign invalid_bit     = i_var_rsp.erased && !written;
+  assign open_bit        = i_var_rsp.erased && !determined;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -379,7 +420,7 @@ module pen_state_save
   end
 
   // Bitmap beats, bits at n and above zero
-  assign asm_push = asm_full_r && (walk_r != WK_BODY) && buf_room && !stopped;
+  assign asm_push = asm_full_r && (walk_r != WK_BODY) && buf_room && !stop_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -388,7 +429,7 @@ module pen_state_save
       asm_full_r <= 1'b0;
     end else if (var_rsp_take && (walk_r != WK_BODY) &&
                  ((rsp_idx_r[BITMAP_BEAT_W-1:0] == '1) ||
-                  (rsp_idx_r == (IDX_W + 1)'(i_job.n - 1'b1)))) begin
+                  (rsp_idx_r == last_r))) begin
       asm_full_r <= 1'b1;
     end
   end
@@ -432,7 +473,7 @@ module pen_state_save
   );
 
   // Vector reads, with room held for every response
-  assign o_vr_valid   = open_valid && !stopped && !pend_full && i_rst_n &&
+  assign o_vr_valid   = open_valid && !stop_r && !pend_full && i_rst_n &&
                         (32'(vr_out_r) + VEC_DEPTH - 32'(vec_free) < VEC_DEPTH);
   assign o_vr_ordinal = open_head.ordinal;
   assign vr_take = o_vr_valid && i_vr_ready;
@@ -473,7 +514,7 @@ module pen_state_save
   );
 
   // Reductions, with room held in the group for every result
-  assign o_red_valid = vec_valid && !stopped && !emit_active_r && i_rst_n &&
+  assign o_red_valid = vec_valid && !stop_r && !emit_active_r && i_rst_n &&
                        ((GROUP_W + 1)'(red_out_r) + (GROUP_W + 1)'(fill_r) <
                         (GROUP_W + 1)'(GROUP_ENTRIES));
   assign o_red_vec = vec_head;
@@ -492,7 +533,7 @@ module pen_state_save
   // A RESUME keeps the slot pair of the image and moves to the other slot
   // when a new pivot changed the partial value
   always_comb begin
-    if (resume_elim_r) begin
+    if (elim_src_r) begin
       entry_slot = pend_head.slot;
       if (i_red_touched) begin
         entry_slot.slot = (pend_head.slot.slot == QSLOT_A) ? QSLOT_B : QSLOT_A;
@@ -510,7 +551,7 @@ module pen_state_save
   // Groups: an entry beat and then the vectors of its variables
   // ==========================================================================
 
-  assign emit_start = !emit_active_r && !stopped && (fill_r != '0) && (red_out_r == '0) &&
+  assign emit_start = !emit_active_r && !stop_r && (fill_r != '0) && (red_out_r == '0) &&
                       !free_pending_r &&
                       ((fill_r == GROUP_W'(GROUP_ENTRIES)) || body_inputs_done);
 
@@ -563,34 +604,35 @@ module pen_state_save
     end
   end
 
-  assign emit_push = emit_active_r && buf_room && !stopped;
+  assign emit_push = emit_active_r && buf_room && !stop_r;
 
   // Free columns, first beat of the body. A RESUME keeps only the free
   // columns of its image, because pen_dense registers the old pivot columns
   // as columns without a pivot.
-  assign free_vec  = resume_elim_r ? (i_free & i_info.free) : i_free;
-  assign free_push = free_pending_r && buf_room && !stopped;
+  assign free_vec = elim_src_r ? (i_free & i_info.free) : i_free;
+  assign free_push = free_pending_r && buf_room && !stop_r;
+  assign body_start = (state_r == SV_WALK) && (walk_r == WK_OPEN) && elim_r && walk_reads_done &&
+                      !asm_full_r && !stop_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_pending_r <= 1'b0;
     end else if (i_start && (state_r == SV_IDLE)) begin
       free_pending_r <= 1'b0;
-    end else if ((state_r == SV_WALK) && (walk_r == WK_OPEN) && elim_r && walk_reads_done &&
-                 !asm_full_r && !stopped) begin
+    end else if (body_start) begin
       free_pending_r <= 1'b1;
     end else if (free_push || stop) begin
       free_pending_r <= 1'b0;
     end
   end
 
-  // The count of free columns is summed in two registered stages. The free
-  // vector is fixed from its push on, which is at least n cycles before the
-  // header is formed.
+  // The free vector is registered when the body walk starts and pushed from
+  // the register. Its count is summed in two registered stages, and the
+  // header is formed at least n cycles later.
   always_ff @(posedge i_clk) begin
     if (i_start && (state_r == SV_IDLE)) begin
       free_vec_r <= '0;
-    end else if (free_push) begin
+    end else if (body_start) begin
       free_vec_r <= free_vec;
     end
     for (int part = 0; part < PARTS; part++) begin
@@ -639,15 +681,19 @@ module pen_state_save
 
   assign hdr_beats = hdr;
 
+  // Each header beat is registered before its CRC step, so that the fields
+  // taken from the job reach the CRC from a register
   always_ff @(posedge i_clk) begin
     if (state_r != SV_HCRC) begin
-      hbeat_r <= '0;
+      hcnt_r <= '0;
     end else begin
-      hbeat_r <= hbeat_r + 1'b1;
+      hcnt_r <= hcnt_r + 1'b1;
     end
+    hdr_beat_r <= hdr_beats[hcnt_r[HDR_BEAT_W-1:0]];
   end
 
-  assign hdr_push      = (state_r == SV_HEADER) && !hpush_done_r && buf_room && !stopped;
+
+  assign hdr_push      = (state_r == SV_HEADER) && !hpush_done_r && buf_room && !stop_r;
   assign hdr_push_data = hdr_beats[hpush_r];
 
   always_ff @(posedge i_clk) begin
@@ -655,7 +701,7 @@ module pen_state_save
       hpush_r      <= '0;
       hpush_done_r <= 1'b0;
       gen_pushed_r <= 1'b0;
-    end else if (state_r == SV_HCRC) begin
+    end else if ((state_r == SV_HCRC) || begin_op) begin
       hpush_r      <= '0;
       hpush_done_r <= 1'b0;
       gen_pushed_r <= 1'b0;
@@ -673,12 +719,14 @@ module pen_state_save
   end
 
   always_comb begin
-    gen_word            = '0;
-    gen_word.generation = generation_r;
-    gen_word.crc        = i_crc;
+    gen_word = '0;
+    if (!clear_r) begin
+      gen_word.generation = generation_r;
+      gen_word.crc        = i_crc;
+    end
   end
 
-  assign gen_push   = (state_r == SV_GEN) && !gen_pushed_r && buf_room && !stopped;
+  assign gen_push   = (state_r == SV_GEN) && !gen_pushed_r && buf_room && !stop_r && !clear_abort;
 
   // ==========================================================================
   // CRC steps
@@ -687,28 +735,33 @@ module pen_state_save
   // Bitmap and body beats enter the CRC as they enter the buffer. The header
   // beats pass it on their own before they are pushed with the CRC in place.
   assign o_crc_init = i_start && (state_r == SV_IDLE);
-  assign o_crc_step = (buf_push && (state_r == SV_WALK)) || (state_r == SV_HCRC);
-  assign o_crc_data = (state_r == SV_HCRC) ? hdr_beats[hbeat_r] : buf_data;
+  assign o_crc_step = walk_push || ((state_r == SV_HCRC) && (hcnt_r != '0));
+  assign o_crc_data = (state_r == SV_HCRC) ? hdr_beat_r : walk_data;
 
   // ==========================================================================
   // Write buffer and commands
   // ==========================================================================
 
+  // Beats of step 1 come from registers only, because they also feed the CRC
   always_comb begin
-    buf_push = 1'b1;
-    buf_data = '0;
+    walk_data = emit_data;
     if (asm_push) begin
-      buf_data = asm_r;
+      walk_data = asm_r;
     end else if (free_push) begin
-      buf_data = free_vec;
-    end else if (emit_push) begin
-      buf_data = emit_data;
+      walk_data = free_vec_r;
+    end
+  end
+
+  assign walk_push = asm_push || free_push || emit_push;
+  assign buf_push  = walk_push || hdr_push || gen_push;
+
+  always_comb begin
+    if (walk_push) begin
+      buf_data = walk_data;
     end else if (hdr_push) begin
       buf_data = hdr_push_data;
-    end else if (gen_push) begin
-      buf_data = gen_word;
     end else begin
-      buf_push = 1'b0;
+      buf_data = gen_word;
     end
   end
 
@@ -754,7 +807,7 @@ module pen_state_save
     endcase
   end
 
-  assign cmd_present = !cmd_valid_r && (owed_r == '0) && !stopped &&
+  assign cmd_present = !cmd_valid_r && (owed_r == '0) && !stopped && !clear_abort &&
                        ((buf_count == BUF_CNT_W'(BUF_DEPTH)) || (produced && (buf_count != '0)));
   assign cmd_take = cmd_valid_r && i_wr_req_ready;
 
@@ -778,17 +831,33 @@ module pen_state_save
     end
   end
 
+  // The body address is summed in the cycle after the start, and the next
+  // command address in the cycle after a command is taken, both from
+  // registers. No command can be presented in either cycle, before the walks
+  // have built beats or while the taken command still owes its beats.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      body_addr_r <= 1'b0;
+      advance_r   <= 1'b0;
+    end else begin
+      body_addr_r <= i_start && (state_r == SV_IDLE);
+      advance_r   <= cmd_take;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (cmd_present) begin
       cmd_beats_r <= WBEATS_W'(buf_count);
     end
     if (i_start && (state_r == SV_IDLE)) begin
-      cmd_addr_r <= i_job.state_out + BODY_OFFSET;
+      cmd_addr_r <= i_job.state_out;
     end else if (state_r == SV_HCRC) begin
       cmd_addr_r <= i_job.state_out;
-    end else if ((state_r == SV_HEADER) && (state_nxt == SV_GEN)) begin
+    end else if ((state_r == SV_GEN) && !gen_pushed_r) begin
       cmd_addr_r <= i_job.scratch_base;
-    end else if (cmd_take) begin
+    end else if (body_addr_r) begin
+      cmd_addr_r <= cmd_addr_r + BODY_OFFSET;
+    end else if (advance_r) begin
       cmd_addr_r <= cmd_addr_r + ADDR_W'({cmd_beats_r, BEAT_SHIFT'(0)});
     end
   end
@@ -814,6 +883,17 @@ module pen_state_save
   // ==========================================================================
   // Assertions
   // ==========================================================================
+
+  a_no_command_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) body_addr_r || advance_r |-> !cmd_present);
+
+  a_no_abort_in_save :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r != SV_IDLE) && !clear_r |-> !i_abort);
+
+  a_clear_one_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_req_valid && clear_r |-> (o_wr_req.beats == WBEATS_W'(1)) && (o_wr_req.addr == i_job.scratch_base)
+                                  && (buf_head == '0));
 
   a_cmd_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

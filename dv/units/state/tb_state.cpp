@@ -349,6 +349,8 @@ struct Faults {
   int reset_cycles = 2;
 };
 
+enum class Op { LOAD, SAVE, CLEAR };
+
 struct Result {
   bool done = false;
   bool bad = false;
@@ -435,6 +437,7 @@ class Bench {
     top_->i_rst_n = 0;
     top_->i_load = 0;
     top_->i_save = 0;
+    top_->i_clear = 0;
     top_->i_abort = 0;
     forget();
     for (int i = 0; i < cycles; ++i) step();
@@ -488,7 +491,7 @@ class Bench {
   void step();
 
   // Runs one operation from its start pulse to o_done, with the faults set
-  Result run(bool load, int save_kind = 0, int save_erased = 0, int save_inact = 0);
+  Result run(Op op, int save_kind = 0, int save_erased = 0, int save_inact = 0, int source = 0);
 
   Vtb_state *top() { return top_.get(); }
 
@@ -617,7 +620,8 @@ void Bench::step() {
   step_wr_req_valid_ = t->o_wr_req_valid;
   fault_now_ = (rd_take && (t->i_rd_rsp_bus_error || t->i_rd_rsp_ecc_error)) ||
                (var_rsp && t->i_var_rsp_ecc) || (vr_rsp && t->i_vr_rsp_ecc) ||
-               (wr_rsp && t->i_wr_rsp_bus_error) || (t->i_abort && !in_reset && !t->i_load);
+               (wr_rsp && t->i_wr_rsp_bus_error) ||
+               (t->i_abort && !in_reset && !t->i_load && !t->i_clear);
 
   if (!in_reset) {
     if (rd_req) {
@@ -722,7 +726,7 @@ void Bench::step() {
   wr_gap_check_ = !wr_cmds_.empty();
 }
 
-Result Bench::run(bool load, int save_kind, int save_erased, int save_inact) {
+Result Bench::run(Op op, int save_kind, int save_erased, int save_inact, int source) {
   auto *t = top_.get();
   Result res;
   reads.clear();
@@ -737,8 +741,10 @@ Result Bench::run(bool load, int save_kind, int save_erased, int save_inact) {
   t->i_save_kind = uint8_t(save_kind);
   t->i_save_erased = uint16_t(save_erased);
   t->i_save_inact = uint8_t(save_inact);
-  t->i_load = load;
-  t->i_save = !load;
+  t->i_save_source = uint8_t(source);
+  t->i_load = op == Op::LOAD;
+  t->i_save = op == Op::SAVE;
+  t->i_clear = op == Op::CLEAR;
   const uint64_t start = cycle;
   int dones = 0;
   bool fault_seen = false;
@@ -756,6 +762,7 @@ Result Bench::run(bool load, int save_kind, int save_erased, int save_inact) {
     step();
     t->i_load = 0;
     t->i_save = 0;
+    t->i_clear = 0;
 
     // after a stop only a request that was already presented may be taken
     if (!fault_seen && fault_now_) {
@@ -905,6 +912,7 @@ LoadExpect expect_load(const ImageSpec &sp) {
 struct SaveSetup {
   Job job;
   int save_kind = KIND_ELIM;
+  int source = 0;  // kind of state-in, 0 for a DECODE
   int erased = 0;  // erased count given with the save
   int inact = 0;
   std::vector<uint32_t> vstate;
@@ -926,7 +934,8 @@ ImageSpec expect_save(const SaveSetup &s) {
   h.profile = j.profile;
   h.trailers = j.trailers;
   h.restore_parity = j.restore_parity;
-  h.generation = (j.opcode == OPC_RESUME) ? s.loaded_generation + 1 : 1;
+  h.generation = s.source == 0 ? 1 : s.loaded_generation + 1;
+  if (h.generation == 0) h.generation = 1;
   h.identity = j.identity;
   h.n = j.n;
   h.k = j.k;
@@ -938,7 +947,7 @@ ImageSpec expect_save(const SaveSetup &s) {
   h.erased = elim ? s.erased : 0;
   h.inactivations = elim ? s.inact : 0;
   const bool rs_all = (j.kind == PROF_RS) && (s.erased <= j.m);
-  const bool resume_elim = (j.opcode == OPC_RESUME) && (s.loaded_kind == KIND_ELIM);
+  const bool resume_elim = s.source == KIND_ELIM;
   sp.invalid.assign(size_t(j.n), false);
   sp.open.assign(size_t(j.n), false);
   for (int v = 0; v < j.n; ++v) {
@@ -1187,7 +1196,7 @@ void load_case(Tally &tally, const std::string &name, Scenario sc, std::vector<B
   b.mem_write(sc.job.state_in, image);
   b.mem_write(sc.job.scratch_base, gen_beat(sc.spec.h.generation, sc.spec.h.crc));
   b.job = sc.job;
-  Result r = b.run(true);
+  Result r = b.run(Op::LOAD);
   if (!r.done) {
     finish_case(b, tally, name);
     return;
@@ -1300,6 +1309,18 @@ int main(int argc, char **argv) {
        KIND_ELIM},
       {"generation", [](Scenario &sc, std::vector<Beat> &) { sc.spec.h.generation += 1; }, true,
        KIND_ELIM},
+      {"generation_zero",
+       [](Scenario &sc, std::vector<Beat> &im) {
+         put_le(im.data(), 0x08, 0, 4);
+         sc.spec.h.generation = 0;
+       },
+       true, KIND_ELIM},
+      {"generation_word_cleared",
+       [](Scenario &sc, std::vector<Beat> &) {
+         sc.spec.h.generation = 0;
+         sc.spec.h.crc = 0;
+       },
+       true, KIND_ERASURES},
       {"generation_crc", [](Scenario &sc, std::vector<Beat> &) { sc.spec.h.crc ^= 0x100; }, true,
        KIND_ERASURES},
       {"crc_invalid_bitmap", [](Scenario &, std::vector<Beat> &im) { im[4][0] ^= 0x01; }, false,
@@ -1331,6 +1352,7 @@ int main(int argc, char **argv) {
       reseal(image);
       changed.spec.h.crc = uint32_t(get_le(image.data(), 0x3C, 4));
       if (std::string(causes[c].name) == "generation_crc") changed.spec.h.crc ^= 0x100;
+      if (std::string(causes[c].name) == "generation_word_cleared") changed.spec.h.crc = 0;
     }
     load_case(tally, std::string("bad_state_") + causes[c].name, changed, image, true,
               causes[c].header_only, 4000 + c);
@@ -1345,7 +1367,7 @@ int main(int argc, char **argv) {
     b.vstate_ = s.vstate;
     b.vecs_ = s.vecs;
     b.dense = s.dense;
-    Result r = b.run(false, s.save_kind, s.erased, s.inact);
+    Result r = b.run(Op::SAVE, s.save_kind, s.erased, s.inact, s.source);
     if (r.done) {
       if (r.bad || r.bus_error || r.ecc_error) b.fail("save reported an error");
       ImageSpec expect = expect_save(s);
@@ -1402,7 +1424,7 @@ int main(int argc, char **argv) {
     sc.spec = saved;
     b.rng.seed(7200 + uint64_t(i));
     b.job = sc.job;
-    Result r = b.run(true);
+    Result r = b.run(Op::LOAD);
     if (r.done && (r.bad || r.bus_error || r.ecc_error)) b.fail("saved image refused");
     if (r.done) {
       expect_reads(b, sc.job, saved.h, false);
@@ -1446,9 +1468,105 @@ int main(int argc, char **argv) {
     for (int c = 0; c < saved.h.inactivations; ++c)
       if (!next.dense.pivots.test(size_t(c)) && rng() % 2) next.dense.free.set(size_t(c));
     next.loaded_kind = KIND_ELIM;
+    next.source = KIND_ELIM;
     next.loaded_generation = saved.h.generation;
     next.loaded_free = saved.free;
     save_case("chain_resume_save_" + std::to_string(i), next, 7300 + uint64_t(i));
+  }
+
+  // ------------------------------------------------------------------------
+  // Generation after the largest one, and a RESUME from an ERASURES image
+  // ------------------------------------------------------------------------
+  for (int source = KIND_ELIM; source <= KIND_ERASURES; ++source) {
+    std::mt19937_64 rng(7500 + uint64_t(source));
+    Scenario sc = make_image(rng, 333, source, source == KIND_ELIM ? 50 : 0);
+    sc.spec.h.generation = source == KIND_ELIM ? 0xFFFFFFFFu : 0x7FFFFFFFu;
+    if (source == KIND_ERASURES) sc.job.kind = PROF_BINARY;
+    auto image = encode_image(sc.spec);
+    std::string tag = source == KIND_ELIM ? "elim_generation_wrap" : "erasures";
+    load_case(tally, "resume_" + tag + "_load", sc, image, false, false, 7510 + uint64_t(source));
+    SaveSetup next;
+    if (source == KIND_ELIM) {
+      next.job = sc.job;
+      next.save_kind = KIND_ELIM;
+      next.erased = sc.spec.h.erased;
+      next.inact = sc.spec.h.inactivations;
+      next.vstate = b.vstate_;
+      next.vecs = b.vecs_;
+      next.dense.free = sc.spec.free;
+      next.vstate.resize(SEG_MAX, 0);
+    } else {
+      // the RESUME ran as a DECODE, so its state has the form of a DECODE's
+      next = make_save(rng, 333, KIND_ELIM, OPC_RESUME, PROF_BINARY);
+      next.job = sc.job;
+      next.job.state_out = sc.job.state_out;
+    }
+    next.job.opcode = OPC_RESUME;
+    next.source = source;
+    next.loaded_kind = source;
+    next.loaded_generation = sc.spec.h.generation;
+    next.loaded_free = source == KIND_ELIM ? sc.spec.free : Vec();
+    save_case("resume_" + tag + "_save", next, 7520 + uint64_t(source));
+    ImageSpec saved = expect_save(next);
+    uint32_t want = source == KIND_ELIM ? 1u : 0x80000000u;
+    if (saved.h.generation != want) b.fail("model generation " + std::to_string(saved.h.generation));
+    finish_case(b, tally, "resume_" + tag + "_generation");
+  }
+
+  // ------------------------------------------------------------------------
+  // Generation clear of a DECODE with KEEP
+  // ------------------------------------------------------------------------
+  {
+    std::mt19937_64 rng(7600);
+    Job j;
+    j.scratch_base = 0x2000001230ull;
+    j.state_out = 0x6000000000ull;
+    j.n = 64;
+    j.k = 32;
+    const Beat old_gen = gen_beat(0x11112222u, 0x33334444u);
+    auto clear_case = [&](const std::string &name, const Faults &f, uint64_t seed) {
+      b.rng.seed(seed);
+      b.job = j;
+      b.mem_write(j.scratch_base, old_gen);
+      b.faults = f;
+      Result r = b.run(Op::CLEAR);
+      b.faults = Faults();
+      if (r.reset_hit) {
+        finish_case(b, tally, name, "reset at cycle " + std::to_string(f.reset_cycle));
+        return r;
+      }
+      bool error_expected = f.wr_error_cmd == 0;
+      if (r.done) {
+        if (r.bad || r.ecc_error) b.fail("clear reported a wrong flag");
+        if (r.bus_error != error_expected) b.fail("clear bus error flag");
+        for (const auto &w : b.writes)
+          if (w.addr != j.scratch_base || w.beats != 1) b.fail("clear wrote elsewhere");
+        if (b.writes.size() > 1) b.fail("clear wrote more than once");
+        bool written = !b.writes.empty() && !error_expected;
+        if (f.abort_cycle < 0 && b.writes.size() != 1) b.fail("clear wrote nothing");
+        if (written && b.mem_read(j.scratch_base) != Beat{}) b.fail("generation word not cleared");
+        if (b.writes.empty() && b.mem_read(j.scratch_base) != old_gen) b.fail("word changed");
+      }
+      finish_case(b, tally, name, std::to_string(r.cycles) + " cycles, " +
+                                      std::to_string(b.writes.size()) + " write");
+      return r;
+    };
+    clear_case("clear", Faults(), 7601);
+    Faults f;
+    f.wr_error_cmd = 0;
+    clear_case("clear_slverr", f, 7602);
+    for (int at = 1; at < 12; ++at) {
+      Faults a;
+      a.abort_cycle = at;
+      clear_case("clear_abort_at_" + std::to_string(at), a, 7610 + uint64_t(at));
+    }
+    for (int at = 1; at < 8; ++at) {
+      Faults r;
+      r.reset_cycle = at;
+      clear_case("clear_reset_at_" + std::to_string(at), r, 7630 + uint64_t(at));
+      b.reset(1 + at % 3);
+      clear_case("clear_first_cycle_after_reset_" + std::to_string(at), Faults(), 7640 + uint64_t(at));
+    }
   }
 
   // ------------------------------------------------------------------------
@@ -1468,7 +1586,7 @@ int main(int argc, char **argv) {
         b.faults = Faults();
         b.faults.rd_error_beat = beat;
         b.faults.rd_error_ecc = ecc;
-        Result r = b.run(true);
+        Result r = b.run(Op::LOAD);
         b.faults = Faults();
         if (r.done) {
           if (r.bad) b.fail("error beat reported as a bad image");
@@ -1494,14 +1612,14 @@ int main(int argc, char **argv) {
     b.mem_write(sc.job.scratch_base, gen_beat(sc.spec.h.generation, sc.spec.h.crc));
     b.job = sc.job;
     b.rng.seed(8401);
-    Result ref = b.run(true);
+    Result ref = b.run(Op::LOAD);
     finish_case(b, tally, "load_abort_reference", std::to_string(ref.cycles) + " cycles");
     for (int i = 0; i < 30; ++i) {
       int64_t at = i < 4 ? i : int64_t(rng() % (ref.cycles + 4));
       b.rng.seed(8410 + uint64_t(i));
       b.faults = Faults();
       b.faults.abort_cycle = at;
-      Result r = b.run(true);
+      Result r = b.run(Op::LOAD);
       b.faults = Faults();
       if (r.done && (r.bus_error || r.ecc_error || r.bad)) b.fail("aborted load reported a flag");
       finish_case(b, tally, "load_abort_at_" + std::to_string(at),
@@ -1529,7 +1647,7 @@ int main(int argc, char **argv) {
       b.vecs_ = s.vecs;
       b.dense = s.dense;
       b.faults = f;
-      Result r = b.run(false, s.save_kind, s.erased, s.inact);
+      Result r = b.run(Op::SAVE, s.save_kind, s.erased, s.inact, s.source);
       b.faults = Faults();
       if (r.done) {
         if (!r.fault_seen) b.fail("the fault was not reached");
@@ -1599,13 +1717,13 @@ int main(int argc, char **argv) {
         b.mem_write(sc.job.state_in, image);
         b.mem_write(sc.job.scratch_base, gen_beat(sc.spec.h.generation, sc.spec.h.crc));
         b.job = sc.job;
-        if (!b.run(true).reset_hit) b.fail("the load ended before the reset");
+        if (!b.run(Op::LOAD).reset_hit) b.fail("the load ended before the reset");
       } else {
         b.job = s.job;
         b.vstate_ = s.vstate;
         b.vecs_ = s.vecs;
         b.dense = s.dense;
-        if (!b.run(false, s.save_kind, s.erased, s.inact).reset_hit)
+        if (!b.run(Op::SAVE, s.save_kind, s.erased, s.inact, s.source).reset_hit)
           b.fail("the save ended before the reset");
       }
       b.faults = Faults();
@@ -1683,6 +1801,9 @@ int main(int argc, char **argv) {
   }
   b.knobs = Knobs();
 
+#if VM_COVERAGE
+  ctx->coveragep()->write("coverage.dat");
+#endif
   std::printf("%d passed, %d failed\n", tally.passed, tally.failed);
   for (const auto &f : tally.failures) std::printf("failed: %s\n", f.c_str());
   return tally.failed == 0 ? 0 : 1;

@@ -27,9 +27,11 @@ module tb_state
 
     // operations
     input  logic               i_abort,
+    input  logic               i_clear,
     input  logic               i_load,
     input  logic               i_save,
     input  logic [        7:0] i_save_kind,
+    input  logic [        7:0] i_save_source,
     input  logic [  CNT_W-1:0] i_save_erased,
     input  logic [INACT_W-1:0] i_save_inact,
     output logic               o_done,
@@ -38,13 +40,13 @@ module tb_state
     output logic               o_ecc_error,
 
     // image fields
-    output logic [        7:0] o_info_kind,
-    output logic [  GEN_W-1:0] o_info_generation,
-    output logic [  CNT_W-1:0] o_info_erased,
-    output logic [  CNT_W-1:0] o_info_open,
-    output logic [INACT_W-1:0] o_info_inact,
-    output logic [INACT_W-1:0] o_info_free_count,
-    output gf2_vec_t           o_info_free,
+    output logic     [        7:0] o_info_kind,
+    output logic     [  GEN_W-1:0] o_info_generation,
+    output logic     [  CNT_W-1:0] o_info_erased,
+    output logic     [  CNT_W-1:0] o_info_open,
+    output logic     [INACT_W-1:0] o_info_inact,
+    output logic     [INACT_W-1:0] o_info_free_count,
+    output gf2_vec_t               o_info_free,
 
     // read port
     output logic               o_rd_req_valid,
@@ -84,16 +86,16 @@ module tb_state
     input  logic             i_var_rsp_ecc,
 
     // vectors of pen_inact
-    output logic                 o_vw_valid,
-    output logic    [IORD_W-1:0] o_vw_ordinal,
-    output gf2_vec_t             o_vw_vec,
-    input  logic                 i_vw_ready,
-    output logic                 o_vr_valid,
-    output logic    [IORD_W-1:0] o_vr_ordinal,
-    input  logic                 i_vr_ready,
-    input  logic                 i_vr_rsp_valid,
-    input  gf2_vec_t             i_vr_rsp,
-    input  logic                 i_vr_rsp_ecc,
+    output logic                  o_vw_valid,
+    output logic     [IORD_W-1:0] o_vw_ordinal,
+    output gf2_vec_t              o_vw_vec,
+    input  logic                  i_vw_ready,
+    output logic                  o_vr_valid,
+    output logic     [IORD_W-1:0] o_vr_ordinal,
+    input  logic                  i_vr_ready,
+    input  logic                  i_vr_rsp_valid,
+    input  gf2_vec_t              i_vr_rsp,
+    input  logic                  i_vr_rsp_ecc,
 
     // reduction of pen_dense
     output logic     o_red_valid,
@@ -133,6 +135,7 @@ module tb_state
     job.k                    = i_k;
     job.m                    = i_m;
     save_cmd.kind            = state_kind_e'(i_save_kind);
+    save_cmd.source          = state_kind_e'(i_save_source);
     save_cmd.erased          = i_save_erased;
     save_cmd.inactivations   = i_save_inact;
     rd_rsp.data              = i_rd_rsp_data;
@@ -167,6 +170,7 @@ module tb_state
       .i_job          (job),
       .i_identity     (i_identity),
       .i_abort        (i_abort),
+      .i_clear        (i_clear),
       .i_load         (i_load),
       .i_save         (i_save),
       .i_save_cmd     (save_cmd),
