@@ -15,7 +15,7 @@ COV_TIMEOUT ?= 1800
 LCOV_FLAGS  := --branch-coverage --quiet
 
 # Every testbench that builds with Verilator
-COV_SOURCES := axi peel inact xeng edac dense gfinv regs scrub top
+COV_SOURCES := axi peel inact xeng edac dense gfinv regs scrub state top
 
 COV_FLAGS   := --coverage-line --coverage-user
 COV_DUMP    := $(COV_DIR)/pen_cov_dump.sv $(COV_DIR)/pen_cov_dump.cpp
@@ -132,6 +132,11 @@ $(COV_BUILD)/scrub/simv: $(SCRUB_DEPS)
 	$(VERILATOR) $(SCRUB_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
 	  $(addprefix $(COV_ROOT)/,$(SCRUB_RTL)) $(SCRUB_DIR)/tb_scrub.sv $(SCRUB_CPP) -o ../simv
 
+$(COV_BUILD)/state/simv: $(STATE_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(STATE_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
+	  $(addprefix $(COV_ROOT)/,$(STATE_RTL)) $(STATE_DIR)/tb_state.sv $(STATE_CPP) -o ../simv
+
 # Runs start in an empty folder, and only a passing run hands over its data
 define COV_UNIT_RUN
 	@rm -rf $(COV_BUILD)/$(1)/run
@@ -163,6 +168,9 @@ cov-scrub: $(COV_BUILD)/scrub/simv
 
 cov-dense: $(COV_BUILD)/dense/simv
 	$(call COV_UNIT_RUN,dense,$(DENSE_RUN_ARGS))
+
+cov-state: $(COV_BUILD)/state/simv
+	$(call COV_UNIT_RUN,state,$(STATE_RUN_ARGS))
 
 cov-gfinv: $(COV_BUILD)/gfinv/simv
 	$(call COV_UNIT_RUN,gfinv,$(GFINV_RUN_ARGS) +out=.)
