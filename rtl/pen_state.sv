@@ -92,23 +92,63 @@ module pen_state
   logic                    save_crc_step;
   logic       [DATA_W-1:0] save_crc_data;
   logic       [ CRC_W-1:0] crc_r;
-  logic       [ CRC_W-1:0] crc_next;
   logic       [DATA_W-1:0] crc_data;
+  logic       [DATA_W-1:0] crc_data_r;
+  logic                    step_r;
+  logic                    crc_ready;
+  logic       [ CRC_W-1:0] data_part;
+  logic       [ CRC_W-1:0] data_part_r;
+  logic                    part_valid_r;
+  logic       [ CRC_W-1:0] state_part;
   state_res_t              res_r;
 
+  // The CRC step is linear, so the share of the beat and the share of the
+  // register are formed apart. The beat is registered, its share is formed
+  // from that register and registered in turn, and the register takes it
+  // with its own share. The register is final two cycles after the last
+  // step, which crc_ready tells the blocks.
   assign crc_data = load_busy ? load_crc_data : save_crc_data;
 
-  pen_xeng_crc128 u_crc (
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_r <= 1'b0;
+    end else begin
+      step_r <= load_crc_step || save_crc_step;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    crc_data_r <= crc_data;
+  end
+
+  pen_xeng_crc128 u_crc_data (
+      .i_crc ('0),
+      .i_data(crc_data_r),
+      .o_crc (data_part)
+  );
+
+  pen_xeng_crc128 u_crc_state (
       .i_crc (crc_r),
-      .i_data(crc_data),
-      .o_crc (crc_next)
+      .i_data('0),
+      .o_crc (state_part)
   );
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      part_valid_r <= 1'b0;
+    end else begin
+      part_valid_r <= step_r;
+    end
+  end
+
+  assign crc_ready = !step_r && !part_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    data_part_r <= data_part;
     if (load_crc_init || save_crc_init) begin
       crc_r <= '1;
-    end else if (load_crc_step || save_crc_step) begin
-      crc_r <= crc_next;
+    end else if (part_valid_r) begin
+      crc_r <= state_part ^ data_part_r;
     end
   end
 
@@ -131,6 +171,7 @@ module pen_state
       .o_crc_step    (load_crc_step),
       .o_crc_data    (load_crc_data),
       .i_crc         (crc_r),
+      .i_crc_ready   (crc_ready),
       .o_rd_req_valid(o_rd_req_valid),
       .o_rd_req      (o_rd_req),
       .i_rd_req_ready(i_rd_req_ready),
@@ -164,6 +205,7 @@ module pen_state
       .o_crc_step     (save_crc_step),
       .o_crc_data     (save_crc_data),
       .i_crc          (crc_r),
+      .i_crc_ready    (crc_ready),
       .o_wr_req_valid (o_wr_req_valid),
       .o_wr_req       (o_wr_req),
       .i_wr_req_ready (i_wr_req_ready),
@@ -236,6 +278,10 @@ module pen_state
 
   a_one_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(load_done && save_done));
+
+  a_no_step_over_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (load_crc_init || save_crc_init) |-> crc_ready);
 
   a_crc_one_user :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -26,6 +26,7 @@ module pen_state_load
     output logic              o_crc_step,
     output logic [DATA_W-1:0] o_crc_data,
     input  logic [ CRC_W-1:0] i_crc,
+    input  logic              i_crc_ready,
 
     // Read port of pen_axi
     output logic    o_rd_req_valid,
@@ -58,6 +59,8 @@ module pen_state_load
   localparam logic [ADDR_W-1:0] DATA_OFFSET = ADDR_W'(STATE_HDR_BEATS * STRB_W);
   localparam int unsigned TAKE_DEPTH = 4;
   localparam int unsigned TAKE_CNT_W = $clog2(TAKE_DEPTH + 1);
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
   // ==========================================================================
   // Declarations
@@ -78,7 +81,10 @@ module pen_state_load
   logic                                           req_take;
   logic                                           gen_pending_r;
   logic         [       SBEATS_W-1:0]             req_left_r;
-  logic         [         ADDR_W-1:0]             req_next_r;
+  logic         [         ADDR_W-1:0]             data_addr_r;
+  logic         [         ADDR_W-1:0]             second_addr_r;
+  logic                                           second_r;
+  logic                                           rsp_ready;
   logic                                           req_load;
   logic         [        BEATS_W-1:0]             req_chunk;
   logic         [          OUT_W-1:0]             outstanding_r;
@@ -102,6 +108,7 @@ module pen_state_load
 
   // beat pipeline
   logic                                           take_push;
+  logic                                           draining;
   logic                                           take_pop;
   logic                                           take_valid;
   logic         [         DATA_W-1:0]             take_data;
@@ -135,6 +142,18 @@ module pen_state_load
   logic         [         IORD_W-1:0]             ordinal_r;
   logic                                           vs_sent_r;
   logic                                           vw_sent_r;
+  vs_write_t                                      vs_in;
+  vs_write_t                                      vs_out;
+  logic                                           vs_out_valid;
+  logic                                           vs_out_empty;
+  logic         [      OUT_CNT_W-1:0]             vs_free;
+  vw_write_t                                      vw_in;
+  vw_write_t                                      vw_out;
+  logic                                           vw_out_valid;
+  logic                                           vw_out_empty;
+  logic         [      OUT_CNT_W-1:0]             vw_free;
+  logic                                           vs_want;
+  logic                                           vw_want;
   logic                                           vs_take;
   logic                                           vw_take;
   gf2_vec_t                                       free_r;
@@ -151,7 +170,7 @@ module pen_state_load
 
   // A beat with an error response, or an abort, stops the load. Requests
   // already presented still complete, and every beat they bring is drained.
-  assign rsp_take = i_rd_rsp_valid && o_rd_rsp_ready;
+  assign rsp_take = i_rd_rsp_valid && rsp_ready;
   assign rsp_error = i_rd_rsp.bus_error || i_rd_rsp.ecc_error;
   assign stop      = (rsp_take && rsp_error && (state_r != LD_DRAIN)) ||
                      (i_abort && (state_r != LD_IDLE) && (state_r != LD_DRAIN));
@@ -190,7 +209,7 @@ module pen_state_load
         end
       end
       LD_END: begin
-        if (!parse_valid_r && !take_valid) begin
+        if (!parse_valid_r && !take_valid && vs_out_empty && vw_out_empty && i_crc_ready) begin
           state_nxt = LD_IDLE;
           finish    = 1'b1;
         end
@@ -285,15 +304,31 @@ module pen_state_load
       req_r.addr  <= i_job.scratch_base;
       req_r.beats <= BEATS_W'(1);
     end else if (req_load) begin
-      req_r.addr  <= req_next_r;
+      req_r.addr  <= second_r ? second_addr_r : data_addr_r;
       req_r.beats <= req_chunk;
     end
+  end
+
+  // The bitmaps and body need at most two commands. Both addresses are
+  // summed from registers while the header is checked.
+  always_ff @(posedge i_clk) begin
     if (i_start && (state_r == LD_IDLE)) begin
-      req_next_r <= i_job.state_in;
+      data_addr_r <= i_job.state_in;
     end else if (state_r == LD_CHECK) begin
-      req_next_r <= req_next_r + DATA_OFFSET;
+      data_addr_r <= data_addr_r + DATA_OFFSET;
+    end
+    if (state_r == LD_DECIDE) begin
+      second_addr_r <= data_addr_r + (ADDR_W'(1) << CMD_SHIFT);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      second_r <= 1'b0;
+    end else if (state_r == LD_DECIDE) begin
+      second_r <= 1'b0;
     end else if (req_load) begin
-      req_next_r <= req_next_r + (ADDR_W'(1) << CMD_SHIFT);
+      second_r <= 1'b1;
     end
   end
 
@@ -309,8 +344,11 @@ module pen_state_load
 
   assign o_rd_req_valid = req_valid_r && i_rst_n;
   assign o_rd_req = req_r;
-  assign o_rd_rsp_ready = i_rst_n && (outstanding_r != '0) &&
-                          ((state_r != LD_DATA) || (take_free > TAKE_CNT_W'(beat_valid_r)));
+  // Internal state takes the ready before its reset gate, because every
+  // register it steers is reset in the same cycle
+  assign rsp_ready = (outstanding_r != '0) &&
+                     ((state_r != LD_DATA) || (take_free > TAKE_CNT_W'(beat_valid_r)));
+  assign o_rd_rsp_ready = rsp_ready && i_rst_n;
 
   // ==========================================================================
   // Header and generation word
@@ -385,13 +423,15 @@ module pen_state_load
   end
 
   always_ff @(posedge i_clk) begin
-    if (rsp_take) begin
-      beat_r <= i_rd_rsp.data;
-    end
+    beat_r <= i_rd_rsp.data;
   end
 
-  assign take_push = beat_valid_r && !stop;
-  assign take_pop  = take_valid && parse_ready && !stop;
+  // The queues are flushed while the load drains, from the cycle after a
+  // stop, so that no response of a neighbour steers their wide registers.
+  // Their output valids are held low in that state.
+  assign draining  = (state_r == LD_DRAIN);
+  assign take_push = beat_valid_r && (state_r == LD_DATA);
+  assign take_pop  = take_valid && parse_ready && !draining;
 
   pen_fifo #(
       .WIDTH(DATA_W),
@@ -399,7 +439,7 @@ module pen_state_load
   ) u_take (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_flush(stop),
+      .i_flush(draining),
       .i_push (take_push),
       .i_data (beat_r),
       .i_pop  (take_pop),
@@ -470,8 +510,11 @@ module pen_state_load
   // Parse stage
   assign entry = state_entry_t'(entries_r[entry_pos_r[GROUP_W-2:0]]);
   assign bitmap_last = (bit_index_r[BITMAP_BEAT_W-1:0] == '1) || (bit_index_r == last_r);
-  assign vs_take = o_vs_wr_valid && i_vs_wr_ready;
-  assign vw_take = o_vw_valid && i_vw_ready;
+  // Variable state and vector writes leave through two-entry queues, so the
+  // parse stage sees their room in registers and not the readies of the
+  // neighbours
+  assign vs_take = vs_want && (vs_free != '0);
+  assign vw_take = vw_want && (vw_free != '0);
 
   always_comb begin
     unique case (parse_kind_r)
@@ -540,26 +583,67 @@ module pen_state_load
   assign invalid_bit = parse_data_r[bit_index_r[BITMAP_BEAT_W-1:0]];
 
   always_comb begin
-    o_vs_wr_valid = 1'b0;
-    o_vs_wr_index = bit_index_r[IDX_W-1:0];
-    o_vs_wr       = '0;
+    vs_want     = 1'b0;
+    vs_in.index = bit_index_r[IDX_W-1:0];
+    vs_in.word  = '0;
     if (parse_valid_r && (parse_kind_r == BT_INVALID)) begin
-      o_vs_wr_valid    = i_rst_n;
-      o_vs_wr.erased   = invalid_bit;
-      o_vs_wr.resolved = invalid_bit;
-      o_vs_wr.zero_vec = invalid_bit;
+      vs_want             = 1'b1;
+      vs_in.word.erased   = invalid_bit;
+      vs_in.word.resolved = invalid_bit;
+      vs_in.word.zero_vec = invalid_bit;
     end else if (parse_valid_r && (parse_kind_r == BT_VECTOR)) begin
-      o_vs_wr_valid     = !vs_sent_r && i_rst_n;
-      o_vs_wr_index     = entry.index;
-      o_vs_wr.erased    = 1'b1;
-      o_vs_wr.ordinal   = ORD_W'(ordinal_r);
-      o_vs_wr.rec_index = REC_W'(entry.slot);
+      vs_want              = !vs_sent_r;
+      vs_in.index          = entry.index;
+      vs_in.word.erased    = 1'b1;
+      vs_in.word.ordinal   = ORD_W'(ordinal_r);
+      vs_in.word.rec_index = REC_W'(entry.slot);
     end
   end
 
-  assign o_vw_valid   = parse_valid_r && (parse_kind_r == BT_VECTOR) && !vw_sent_r && i_rst_n;
-  assign o_vw_ordinal = ordinal_r;
-  assign o_vw_vec     = parse_data_r;
+  assign vw_want       = parse_valid_r && (parse_kind_r == BT_VECTOR) && !vw_sent_r;
+  assign vw_in.ordinal = ordinal_r;
+  assign vw_in.vec     = parse_data_r;
+
+  pen_fifo #(
+      .WIDTH($bits(vs_write_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_vs_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(draining),
+      .i_push (vs_take),
+      .i_data (vs_in),
+      .i_pop  (vs_out_valid && !draining && i_vs_wr_ready),
+      .o_valid(vs_out_valid),
+      .o_data (vs_out),
+      .o_empty(vs_out_empty),
+      .o_full (),
+      .o_free (vs_free)
+  );
+
+  pen_fifo #(
+      .WIDTH($bits(vw_write_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_vw_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(draining),
+      .i_push (vw_take),
+      .i_data (vw_in),
+      .i_pop  (vw_out_valid && !draining && i_vw_ready),
+      .o_valid(vw_out_valid),
+      .o_data (vw_out),
+      .o_empty(vw_out_empty),
+      .o_full (),
+      .o_free (vw_free)
+  );
+
+  assign o_vs_wr_valid = vs_out_valid && !draining && i_rst_n;
+  assign o_vs_wr_index = vs_out.index;
+  assign o_vs_wr       = vs_out.word;
+  assign o_vw_valid    = vw_out_valid && !draining && i_rst_n;
+  assign o_vw_ordinal  = vw_out.ordinal;
+  assign o_vw_vec      = vw_out.vec;
 
   // ==========================================================================
   // CRC steps
@@ -620,6 +704,10 @@ module pen_state_load
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == LD_DRAIN) && !o_rd_req_valid |=> !o_rd_req_valid);
 
+  a_two_data_commands :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    req_load && second_r |-> req_left_r <= SBEATS_W'(IMAGE_CMD_MAX));
+
   a_data_after_check :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_req_valid && (state_r != LD_HEAD) && (state_r != LD_DRAIN) |-> &check_ok_r);
@@ -631,7 +719,7 @@ module pen_state_load
 
   a_bitmap_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_vs_wr_valid && (parse_kind_r == BT_INVALID) |-> bit_index_r <= last_r);
+    vs_take && (parse_kind_r == BT_INVALID) |-> bit_index_r <= last_r);
 
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == LD_IDLE);

@@ -54,6 +54,17 @@ package pen_state_pkg;
     WK_BODY    = 2'd2
   } walk_e;
 
+  // Writes of a load to pen_peel and pen_inact
+  typedef struct packed {
+    logic [IDX_W-1:0] index;
+    vstate_t          word;
+  } vs_write_t;
+
+  typedef struct packed {
+    logic [IORD_W-1:0] ordinal;
+    gf2_vec_t          vec;
+  } vw_write_t;
+
   // Open variable on its way from the variable state to a body group
   typedef struct packed {
     logic [IDX_W-1:0]  index;

@@ -31,6 +31,7 @@ module pen_state_save
     output logic              o_crc_step,
     output logic [DATA_W-1:0] o_crc_data,
     input  logic [ CRC_W-1:0] i_crc,
+    input  logic              i_crc_ready,
 
     // Write port of pen_axi
     output logic     o_wr_req_valid,
@@ -77,7 +78,9 @@ module pen_state_save
   localparam int unsigned VEC_DEPTH = 4;
   localparam int unsigned PEND_DEPTH = 8;
   localparam int unsigned BUF_DEPTH = 16;
-  localparam int unsigned BUF_CNT_W = $clog2(BUF_DEPTH + 1);
+  localparam int unsigned BUF_FREE_W = $clog2(BUF_DEPTH + 1);
+  localparam int unsigned BUF_CNT_W = $clog2(BUF_DEPTH + 2);
+  localparam int unsigned BURST_BEATS = 16;
   localparam int unsigned OPEN_BITS = $bits(open_var_t);
   localparam int unsigned PART_W = 16;
   localparam int unsigned PARTS = DATA_W / PART_W;
@@ -201,12 +204,21 @@ module pen_state_save
   // write buffer and commands
   logic                                                        buf_push;
   logic                                                        walk_push;
+  logic                                                        vr_want;
+  logic                                                        red_want;
   logic         [                  DATA_W-1:0]                 walk_data;
   logic         [                  DATA_W-1:0]                 buf_data;
   logic                                                        buf_pop;
   logic         [                  DATA_W-1:0]                 buf_head;
   logic                                                        buf_valid;
-  logic         [               BUF_CNT_W-1:0]                 buf_free;
+  logic                                                        buf_flush;
+  logic                                                        push_valid_r;
+  logic         [                  DATA_W-1:0]                 push_data_r;
+  logic                                                        out_valid_r;
+  logic         [                  DATA_W-1:0]                 out_data_r;
+  logic                                                        beat_take;
+  logic         [                WBEATS_W-1:0]                 cmd_beats;
+  logic         [              BUF_FREE_W-1:0]                 buf_free;
   logic         [               BUF_CNT_W-1:0]                 buf_count;
   logic                                                        buf_room;
   logic                                                        produced;
@@ -237,7 +249,8 @@ module pen_state_save
                          (i_wr_rsp_valid && i_wr_rsp.bus_error));
   assign stopped = stop || stop_r;
 
-  assign writes_clear = (buf_count == '0) && !cmd_valid_r && (owed_r == '0) && (rsp_out_r == '0);
+  assign writes_clear = (buf_count == '0) && !push_valid_r && !cmd_valid_r && (owed_r == '0) &&
+                        (rsp_out_r == '0);
   assign walk_reads_done = (rsp_idx_r == n_r);
   assign body_inputs_done = walk_reads_done && open_empty && pend_empty;
 
@@ -370,9 +383,11 @@ module pen_state_save
     end
   end
 
+  // The handshakes inside the unit use the valids before their reset gate,
+  // because every register they steer is reset in the same cycle
   assign o_var_req_valid = var_issue_ok && i_rst_n;
   assign o_var_req       = idx_r[IDX_W-1:0];
-  assign var_take        = o_var_req_valid && i_var_req_ready;
+  assign var_take        = var_issue_ok && i_var_req_ready;
 
   assign determined      = i_var_rsp.resolved || rs_all_r;
   assign written         = determined && ((rsp_idx_r < k_r) || restore_r);
@@ -453,7 +468,10 @@ module pen_state_save
     open_in.slot          = state_slot_t'(i_var_rsp.rec_index);
   end
 
-  assign open_push = var_rsp_take && (walk_r == WK_BODY) && open_bit && !stopped;
+  // The three queues of the body are flushed from the cycle after a stop, so
+  // that no response steers their wide registers. What enters them in the
+  // stop cycle is flushed with the rest.
+  assign open_push = var_rsp_take && (walk_r == WK_BODY) && open_bit && !stop_r;
 
   pen_fifo #(
       .WIDTH(OPEN_BITS),
@@ -461,7 +479,7 @@ module pen_state_save
   ) u_open (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_flush(stop),
+      .i_flush(stop_r),
       .i_push (open_push),
       .i_data (open_in),
       .i_pop  (vr_take),
@@ -473,11 +491,12 @@ module pen_state_save
   );
 
   // Vector reads, with room held for every response
-  assign o_vr_valid   = open_valid && !stop_r && !pend_full && i_rst_n &&
+  assign vr_want      = open_valid && !stop_r && !pend_full &&
                         (32'(vr_out_r) + VEC_DEPTH - 32'(vec_free) < VEC_DEPTH);
+  assign o_vr_valid = vr_want && i_rst_n;
   assign o_vr_ordinal = open_head.ordinal;
-  assign vr_take = o_vr_valid && i_vr_ready;
-  assign vec_push = vr_rsp_take && !stopped;
+  assign vr_take = vr_want && i_vr_ready;
+  assign vec_push = vr_rsp_take && !stop_r;
 
   pen_fifo #(
       .WIDTH(OPEN_BITS),
@@ -485,10 +504,10 @@ module pen_state_save
   ) u_pend (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_flush(stop),
+      .i_flush(stop_r),
       .i_push (vr_take),
       .i_data (open_head),
-      .i_pop  (red_rsp_take && !stopped),
+      .i_pop  (red_rsp_take && !stop_r),
       .o_valid(pend_valid),
       .o_data (pend_head),
       .o_empty(pend_empty),
@@ -502,7 +521,7 @@ module pen_state_save
   ) u_vec (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_flush(stop),
+      .i_flush(stop_r),
       .i_push (vec_push),
       .i_data (i_vr_rsp),
       .i_pop  (red_take),
@@ -514,11 +533,12 @@ module pen_state_save
   );
 
   // Reductions, with room held in the group for every result
-  assign o_red_valid = vec_valid && !stop_r && !emit_active_r && i_rst_n &&
+  assign o_red_valid = red_want && i_rst_n;
+  assign red_want    = vec_valid && !stop_r && !emit_active_r &&
                        ((GROUP_W + 1)'(red_out_r) + (GROUP_W + 1)'(fill_r) <
                         (GROUP_W + 1)'(GROUP_ENTRIES));
   assign o_red_vec = vec_head;
-  assign red_take = o_red_valid && i_red_ready;
+  assign red_take = red_want && i_red_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -693,7 +713,7 @@ module pen_state_save
   end
 
 
-  assign hdr_push      = (state_r == SV_HEADER) && !hpush_done_r && buf_room && !stop_r;
+  assign hdr_push = (state_r == SV_HEADER) && !hpush_done_r && buf_room && !stop_r && i_crc_ready;
   assign hdr_push_data = hdr_beats[hpush_r];
 
   always_ff @(posedge i_clk) begin
@@ -726,7 +746,8 @@ module pen_state_save
     end
   end
 
-  assign gen_push   = (state_r == SV_GEN) && !gen_pushed_r && buf_room && !stop_r && !clear_abort;
+  assign gen_push   = (state_r == SV_GEN) && !gen_pushed_r && buf_room && !stop_r && !clear_abort &&
+                      i_crc_ready;
 
   // ==========================================================================
   // CRC steps
@@ -742,18 +763,34 @@ module pen_state_save
   // Write buffer and commands
   // ==========================================================================
 
-  // Beats of step 1 come from registers only, because they also feed the CRC
+  // Beats of step 1 are chosen by registers only, because they also feed the
+  // CRC. The three sources are never pending at once.
   always_comb begin
     walk_data = emit_data;
-    if (asm_push) begin
+    if (asm_full_r && (walk_r != WK_BODY)) begin
       walk_data = asm_r;
-    end else if (free_push) begin
+    end else if (free_pending_r) begin
       walk_data = free_vec_r;
     end
   end
 
   assign walk_push = asm_push || free_push || emit_push;
   assign buf_push  = walk_push || hdr_push || gen_push;
+
+  // A built beat is registered before the buffer, and the head of the
+  // buffer is registered before the port, so that neither the choice of
+  // source nor the 16-entry read reaches wide logic or the port unregistered
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_valid_r <= 1'b0;
+    end else begin
+      push_valid_r <= buf_push && !buf_flush;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    push_data_r <= buf_data;
+  end
 
   always_comb begin
     if (walk_push) begin
@@ -773,9 +810,32 @@ module pen_state_save
     end
   end
 
-  assign buf_count = BUF_CNT_W'(BUF_DEPTH) - buf_free;
-  assign buf_room  = (buf_free != '0);
-  assign buf_pop   = o_wr_beat_valid && i_wr_beat_ready;
+  // The beats held are those in the buffer and in the port register. The
+  // beat in the push register joins them in the next cycle. The buffer is
+  // kept empty while the block is idle, so no response steers its flush.
+  assign buf_flush = (state_r == SV_IDLE);
+  assign buf_count = BUF_CNT_W'(BUF_DEPTH) - BUF_CNT_W'(buf_free) + BUF_CNT_W'(out_valid_r);
+  assign buf_room  = (buf_free > BUF_FREE_W'(push_valid_r));
+  assign beat_take = out_valid_r && (owed_r != '0) && i_wr_beat_ready;
+  assign buf_pop   = buf_valid && (!out_valid_r || beat_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (buf_flush) begin
+      out_valid_r <= 1'b0;
+    end else if (buf_pop) begin
+      out_valid_r <= 1'b1;
+    end else if (beat_take) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (buf_pop) begin
+      out_data_r <= buf_head;
+    end
+  end
 
   pen_fifo #(
       .WIDTH(DATA_W),
@@ -783,9 +843,9 @@ module pen_state_save
   ) u_buf (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_flush(finish || (i_start && (state_r == SV_IDLE))),
-      .i_push (buf_push),
-      .i_data (buf_data),
+      .i_flush(buf_flush),
+      .i_push (push_valid_r),
+      .i_data (push_data_r),
       .i_pop  (buf_pop),
       .o_valid(buf_valid),
       .o_data (buf_head),
@@ -808,7 +868,10 @@ module pen_state_save
   end
 
   assign cmd_present = !cmd_valid_r && (owed_r == '0) && !stopped && !clear_abort &&
-                       ((buf_count == BUF_CNT_W'(BUF_DEPTH)) || (produced && (buf_count != '0)));
+                       ((buf_count >= BUF_CNT_W'(BURST_BEATS)) ||
+                        (produced && !push_valid_r && (buf_count != '0)));
+  assign cmd_beats   = (buf_count >= BUF_CNT_W'(BURST_BEATS)) ? WBEATS_W'(BURST_BEATS) :
+                       WBEATS_W'(buf_count);
   assign cmd_take = cmd_valid_r && i_wr_req_ready;
 
   always_ff @(posedge i_clk) begin
@@ -824,7 +887,7 @@ module pen_state_save
       end
       if (cmd_take) begin
         owed_r <= BUF_CNT_W'(cmd_beats_r);
-      end else if (buf_pop) begin
+      end else if (beat_take) begin
         owed_r <= owed_r - 1'b1;
       end
       rsp_out_r <= rsp_out_r + $bits(rsp_out_r)'(cmd_take) - $bits(rsp_out_r)'(i_wr_rsp_valid);
@@ -847,7 +910,7 @@ module pen_state_save
 
   always_ff @(posedge i_clk) begin
     if (cmd_present) begin
-      cmd_beats_r <= WBEATS_W'(buf_count);
+      cmd_beats_r <= cmd_beats;
     end
     if (i_start && (state_r == SV_IDLE)) begin
       cmd_addr_r <= i_job.state_out;
@@ -865,8 +928,8 @@ module pen_state_save
   assign o_wr_req_valid  = cmd_valid_r && i_rst_n;
   assign o_wr_req.addr   = cmd_addr_r;
   assign o_wr_req.beats  = cmd_beats_r;
-  assign o_wr_beat_valid = (owed_r != '0) && i_rst_n;
-  assign o_wr_beat.data  = buf_head;
+  assign o_wr_beat_valid = out_valid_r && (owed_r != '0) && i_rst_n;
+  assign o_wr_beat.data  = out_data_r;
   assign o_wr_beat.strb  = '1;
   assign o_wr_beat.last  = (owed_r == BUF_CNT_W'(1));
 
@@ -884,6 +947,11 @@ module pen_state_save
   // Assertions
   // ==========================================================================
 
+  a_one_beat_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {asm_full_r && (walk_r != WK_BODY), free_pending_r, emit_active_r}
+  ));
+
   a_no_command_at_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) body_addr_r || advance_r |-> !cmd_present);
 
@@ -892,8 +960,12 @@ module pen_state_save
 
   a_clear_one_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req_valid && clear_r |-> (o_wr_req.beats == WBEATS_W'(1)) && (o_wr_req.addr == i_job.scratch_base)
-                                  && (buf_head == '0));
+    o_wr_req_valid && clear_r |-> (o_wr_req.beats == WBEATS_W'(1)) &&
+                                  (o_wr_req.addr == i_job.scratch_base));
+
+  a_clear_zero_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_beat_valid && clear_r |-> o_wr_beat.data == '0);
 
   a_cmd_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -938,13 +1010,13 @@ module pen_state_save
 
   a_red_rsp_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    red_rsp_take && !stopped |-> !emit_active_r && (fill_r < GROUP_W'(GROUP_ENTRIES)));
+    red_rsp_take && !stop_r |-> !emit_active_r && (fill_r < GROUP_W'(GROUP_ENTRIES)));
 
   a_owed_beats_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_beat_valid |-> buf_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_count >= BUF_CNT_W'(owed_r));
 
   a_result_has_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) red_rsp_take && !stopped |-> pend_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) red_rsp_take && !stop_r |-> pend_valid);
 
   a_response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_rsp_valid |-> rsp_out_r != '0);
