@@ -39,6 +39,7 @@ dense    ``dv/units/dense``    ``DENSE_RUN_ARGS`` of its ``unit.mk``
 gfinv    ``dv/units/gfinv``    ``GFINV_RUN_ARGS`` of its ``unit.mk``
 regs     ``dv/units/regs``     ``REGS_RUN_ARGS`` of its ``unit.mk``
 scrub    ``dv/units/scrub``    ``SCRUB_RUN_ARGS`` of its ``unit.mk``
+state    ``dv/units/state``    ``STATE_RUN_ARGS`` of its ``unit.mk``
 top      ``dv/top``            every line of ``tests.list``
 =======  ====================  ================================================
 
@@ -91,6 +92,7 @@ pen_gfinv         ``pen_gfinv*.sv``
 pen_sched         ``pen_sched*.sv``
 pen_xeng          ``pen_xeng*.sv``
 pen_edac          ``pen_ecc_*.sv``, ``pen_ram_*.sv``, ``pen_secded_*.sv``
+pen_state         ``pen_state*.sv``
 common            ``pen_fifo.sv``, ``pen_top.sv``
 ================  ===========================================================
 

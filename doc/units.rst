@@ -2029,48 +2029,72 @@ and ``o_done`` answers it with the result in ``o_res``.
   ``pen_dense``, and writes it at ``i_job.state_out``, followed by the
   generation word.
 
+The load is made by ``pen_state_load``, and the clear and the save by
+``pen_state_save``. The two share the image CRC register in ``pen_state``,
+because no two operations overlap, and their types are in
+``pen_state_pkg``. ``o_done`` comes one cycle after the block has finished,
+and ``o_res`` holds the result from that ``o_done`` until the next one.
+``bad`` is set only by a load, and never together with an error flag.
+
 ``o_info`` holds the fields of the image loaded last (``state_info_t``) from
 the load's ``o_done`` until the next load. A save takes the generation from
 them for a RESUME, and the free columns only for a RESUME from an ELIM image,
 because after a DECODE they still hold the image of an earlier job.
-``pen_peel`` and ``pen_sched`` use them as well.
+``pen_peel`` and ``pen_sched`` use them as well. ``o_info.free`` reads as zero
+after an ERASURES image.
+
+The load and the save use the image CRC of interface section 11.5. A step is
+linear in the register and in the beat, so the two shares are formed by two
+``pen_xeng_crc128`` networks, one with the register input at zero and one with
+the beat at zero. The beat of a step is registered, its share is formed and
+registered, and the CRC register then takes the XOR of both shares. The
+register is thus final two cycles after the last step, and a block that reads
+it waits for that. The load steps the bitmap and body beats, then the four
+header beats from its header register with the CRC field at zero. The save
+steps the beats of step 1 as they are built, then the four header beats.
 
 14.2 Load
 ---------
 
 The load issues the header read (4 beats) and the generation word read
-(1 beat) together. The header is held in a ``state_hdr_t`` register. The
-checks of interface section 11.7 on the header fields and the generation
-word are made in two registered stages, the 40-bit compares in the first.
-A failure ends the load with ``bad`` and no further read. Otherwise the
-bitmaps and the body, ``2 w + body_beats`` beats, are read in commands of at
-most 4,096 beats, and each beat passes the stages below.
+(1 beat) as two commands, one after the other. The header is held in a
+``state_hdr_t`` register and the generation word in a ``gen_word_t``
+register. The checks of interface section 11.7 on the header fields and the
+generation word (17 compares, the 40-bit ones included) are registered before
+they are combined in the next cycle. A failure ends the load with ``bad`` and
+no further read. Otherwise the bitmaps and the body, ``2 w + body_beats``
+beats, are read from ``state_in + 0x40`` in at most two commands, the first of
+4,096 beats, and each beat passes the stages below.
 
 =======  ==========================================================================
 Stage    Work
 =======  ==========================================================================
-take     beat taken from the response queue of read port 4 into a register
-CRC      one 128-bit CRC step (``pen_xeng_crc128``) on the register
-parse    invalid bitmap beat: 128 variable state words, one a cycle, with
-         ``erased``, ``resolved`` and ``zero_vec`` equal to the bit; open
-         bitmap beat: none; body beat 0: the free column register; entry beat:
-         four ``state_entry_t`` registers; vector beat: one vector write to
-         ``pen_inact`` and the state word of its variable
+take     beat taken from the response queue of read port 4 into the beat
+         register
+CRC      one CRC step on the beat register, and the beat joins a four-beat
+         queue (``pen_fifo``)
+parse    invalid bitmap beat: one variable state word for each of its segments
+         below n, one a cycle, with ``erased``, ``resolved`` and ``zero_vec``
+         equal to the bit; open bitmap beat: none; body beat 0: the free column
+         register; entry beat: four ``state_entry_t`` registers; vector beat:
+         one vector write to ``pen_inact`` and the state word of its variable
 =======  ==========================================================================
 
-A beat is taken only when the parse stage can accept it, so an invalid
-bitmap beat holds the port for 128 cycles. The variable state word of an
-open variable is written when its vector beat is parsed, after the invalid
-bitmap has written the same word, with ``ordinal`` its rank in the open set
-and ``rec_index`` its ``state_slot_t``. For an ERASURES image the parse
-stage writes the invalid bitmap words only. After the last body beat the
-four header beats pass the CRC step with the CRC field replaced by zero, and
-the result is compared with the field. A mismatch ends the load with
-``bad``.
-
-The load of the team code's state near the decoding threshold (n = 2,048,
-about 600 open variables) takes about n + 5 u cycles after the header, near
-5,000 cycles.
+A beat is taken while the queue has room for it and for the beat in the beat
+register, so beats pass at one a cycle while the parse stage keeps pace, and
+the port holds them while an invalid bitmap beat is parsed for up to 128
+cycles. The use of each beat follows from its position alone. After the
+bitmaps and the free column beat, an entry beat is followed by the vector
+beats of its entries, four or the body beats that are left, whichever is
+fewer. The variable state word of an open variable is written when its
+vector beat is parsed, after the invalid bitmap has written the same word,
+with ``ordinal`` its rank in the open set and ``rec_index`` its
+``state_slot_t``. For an ERASURES image the parse stage writes the invalid
+bitmap words only. Variable state and vector writes leave through queues of
+two entries, so the parse stage sees their room in registers and not the
+ready inputs. The load ends once the header has passed the CRC, the parse
+stage and both queues are empty, and the CRC register is final. A CRC that
+differs from the header field then ends it with ``bad``.
 
 14.3 Save
 ---------
@@ -2081,14 +2105,21 @@ through the data-phase port of ``pen_peel``, with up to four reads
 outstanding.
 
 #. Invalid bitmap: bit v is ``erased`` and not written, written meaning
-   ``resolved`` with v below k or RESTORE_PARITY. The walk counts the
-   invalid and open segments.
-#. Open bitmap: bit v is ``erased`` and not ``resolved``.
+   determined with v below k or RESTORE_PARITY. The walk counts the invalid
+   and open segments.
+#. Open bitmap: bit v is ``erased`` and not determined.
 #. Body: beat 0 holds the free columns. For each open variable v the
    vector at ``ordinal`` is read from ``pen_inact`` and reduced by
    ``pen_dense``, and its entry holds v and a ``state_slot_t``. Every four
    variables give an entry beat followed by their four vector beats, and the
    last group is padded with zero entries.
+
+A segment is determined when its ``resolved`` bit is set. For an RS profile
+the variable state has no ``resolved`` bit, because ``pen_gfinv`` decides,
+and every erased segment counts as determined when ``i_save_cmd.erased`` is
+at most n − k (``i_job.m``), and none otherwise. The table of an RS profile
+is that of an MDS code (interface section 7.4), so this is what ``pen_gfinv``
+finds, and it holds also for a DECODE that did not start ``pen_gfinv``.
 
 The table below gives beat 0 and the slot of each entry for each kind of
 state-in (``i_save_cmd.source``). They depend on that kind and never on the
@@ -2109,21 +2140,49 @@ STATE_ELIM      ``o_free`` AND ``o_info.free``   ``state_slot_t`` of ``rec_index
 ==============  ===============================  ==========================================
 
 The ``free columns`` field of the header is the number of bits set in
-beat 0.
+beat 0. The free column vector is registered when the body walk starts.
 
-Each beat passes the CRC step as it enters a 16-beat write buffer (a
-``pen_fifo`` of flops), and a write command is presented when a burst of up to
-16 beats is complete and none of its beats came from an uncorrectable word.
-Once every write of step 1 has its response, the header is formed with the
-counts, ``body_beats = 1 + u + ceil(u / 4)`` (0 for ERASURES), the generation
-(1 for ``STATE_NONE``, otherwise the loaded generation plus one, with 1 in
-place of 0) and the fields of ``i_job`` and ``i_save_cmd``. Its four beats
-pass the CRC step with the CRC field zero, and are written as one burst with
-the CRC in place. Once that write has its response, the generation word is
-written. ``o_done`` follows its response.
+A bitmap walk reads no further than the beat it is building, and reads for
+the next beat wait until the full beat has been taken, a pause of a few
+cycles a beat. The body walk passes each open variable through a queue of
+four, issues its vector read only with room held for the response in a queue
+of four vectors, and issues its reduction only with room held in the group
+of four. Responses of ``pen_peel``, ``pen_inact`` and ``pen_dense`` have no
+backpressure.
 
-The three walks cost about 3n cycles and the vectors one cycle each, so the
-save of the state above takes near 7,000 cycles.
+Each beat of step 1 passes the CRC step as it is built and enters a push
+register, then a 16-beat write buffer (a ``pen_fifo`` of flops), and leaves
+through a port register. A write command of up to 16 beats is presented when
+16 beats are on chip, or when its step has built every beat, and only once
+the beats of the command before have left, so the beats of a command follow
+it without a gap and one command at a time owes beats. Step 1 starts at
+``state_out + 0x40``. Once every write of step 1 has its response, the
+header is formed with the counts, ``body_beats = 1 + u + ceil(u / 4)``
+(0 for ERASURES), the generation (1 for ``STATE_NONE``, otherwise the loaded
+generation plus one, with 1 in place of 0) and the fields of ``i_job`` and
+``i_save_cmd``. Each of its four beats is registered before its CRC step,
+with the CRC field zero, and the four are written as one burst at
+``state_out`` with the CRC in place. Once that write has its response, the
+generation word (generation, CRC and zeros) is written at the scratch base.
+``o_done`` follows its response.
+
+A clear uses the same path with one beat of zeros and one command at the
+scratch base.
+
+The figures below were measured by ``make test-state``, with the latency
+jitter and backpressure of its memory model and about 85% readiness of the
+neighbour ports. The images are random, so the open counts are those of the
+cases named.
+
+==========================  ======  =====  =========  ======
+Case                        n       u      Operation  Cycles
+==========================  ======  =====  =========  ======
+``load_elim_n2048_u279``    2,048   279    load       2,990
+``save_decode_elim_n2048``  2,048   116    save       7,440
+``load_largest_image``      16,384  4,096  load       26,180
+``save_largest_image``      16,384  4,096  save       60,656
+``clear``                   64      0      clear      10
+==========================  ======  =====  =========  ======
 
 14.4 Errors, abort and reset
 ----------------------------
@@ -2141,12 +2200,14 @@ save, because a job that saves has started its bitmap phase and counts as
 completed. Reset clears every control register, and the contents of the write
 buffer are not used after it.
 
-The assertions of the unit check that no write command is presented before
-its burst is complete, that the header write starts only after every body
-response and the generation word write only after the header response, that
-no variable state or vector write is made outside a load, that a clear
-writes exactly one beat at the scratch base, and that no two operations
-overlap.
+A request that is already presented when a stop comes stays valid until it
+is taken, as section 2.1 requires, and its beats or its response are then
+awaited. The first cause of a stop decides the flags, and later error
+responses are ignored. ``i_abort`` is taken from the cycle after the start
+pulse. While a load drains, its queues are flushed and its variable state
+and vector writes are held back. While a save drains, the queues of its body
+are flushed. ``o_done`` of a stopped operation follows the last response of
+its requests, also the variable state, vector and reduce responses of a save.
 
 14.5 Ports
 ----------
@@ -2220,6 +2281,98 @@ i_free              in    gf2_vec_t         ``o_free`` of ``pen_dense``
 ``pen_state``, by OR, as section 8.7 does for the row port, with the request
 fields taken from the unit whose phase is running. Each unit drives its
 valids low while it is not running.
+
+14.6 Storage
+------------
+
+The unit holds the flops listed below and no RAM.
+
+=========  ===============================================  ==================
+Block      Storage                                          Bits
+=========  ===============================================  ==================
+pen_state  CRC register, beat register, beat share          32 + 128 + 32
+load       header register, generation word                 512 + 128
+load       beat register, beat queue (``pen_fifo``)         128 + 4 × 128
+load       parse register, entry register, free columns     3 × 128
+load       variable state and vector queues (``pen_fifo``)  2 × 46 + 2 × 140
+save       bitmap beat, free columns, header beat           3 × 128
+save       open variable and pending queues (``pen_fifo``)  4 × 41 + 8 × 41
+save       vector queue (``pen_fifo``), group               4 × 128 + 4 × 160
+save       push register, port register                     2 × 128
+save       write buffer (``pen_fifo``)                      16 × 128
+=========  ===============================================  ==================
+
+14.7 Assertions
+---------------
+
+The concurrent assertions at the end of each module are listed below. Every
+``pen_fifo`` carries its own, and the checker of ``formal/sva`` is bound into
+each in the unit testbench.
+
+================================  ==========  ====================================================
+Assertion                         Module      Property
+================================  ==========  ====================================================
+a_one_operation                   pen_state   the load and the save are never busy together
+a_start_when_idle                 pen_state   a start comes only while both blocks are idle, one at
+                                              a time
+a_one_done                        pen_state   the blocks never finish in the same cycle
+a_no_step_over_init               pen_state   the CRC register is preset only when no step is in
+                                              flight
+a_crc_one_user                    pen_state   the blocks never step the CRC in the same cycle
+a_rsp_expected                    load        a read beat arrives only while beats are outstanding
+a_req_held                        load        a read request holds until taken, unchanged
+a_no_request_after_stop           load        no read request rises while the load drains
+a_two_data_commands               load        the bitmaps and body need at most two commands
+a_data_after_check                load        a bitmap or body read follows a header that passed
+a_writes_in_data                  load        variable state and vector writes only while the
+                                              bitmaps and body are parsed
+a_bitmap_in_range                 load        invalid bitmap words only for segments below n
+a_start_idle                      load, save  a start only while the block is idle
+a_beat_counted                    load        no CRC step past the beats of the image
+a_one_beat_source                 save        at most one source of step 1 beats is pending
+a_no_command_at_start             save        no command while an address is being summed
+a_no_abort_in_save                save        no ``i_abort`` during a save
+a_clear_one_beat                  save        a clear presents one beat at the scratch base
+a_clear_zero_beat                 save        the beat of a clear is zero
+a_cmd_complete                    save        a command is presented with all its beats on chip
+a_cmd_held                        save        a write command holds until taken, unchanged
+a_beats_follow                    save        a write beat holds until taken, unchanged
+a_header_after_body               save        the header command follows every body response
+a_gen_after_header                save        the generation word command follows the header
+                                              response
+a_step_order                      save        the walks are followed by the last body bursts
+a_no_command_after_stop           save        no command is presented after a stop
+a_var_reads_bound                 save        at most four variable state reads outstanding
+a_var_rsp_expected                save        a variable state response only for a read of the
+                                              save
+a_vr_rsp_room                     save        a vector response finds room in its queue
+a_red_rsp_room                    save        a reduce result finds room in the group
+a_owed_beats_held                 save        every beat owed to a taken command is on chip
+a_result_has_entry                save        a reduce result has its open variable
+a_response_expected               save        a write response only for a taken command
+a_buf_push_room                   save        a built beat finds room in the buffer
+================================  ==========  ====================================================
+
+14.8 Timing
+-----------
+
+``pen_state`` was built alone at full size with ``make synth-pen_state
+SYNTH_LIST=rtl/pen_state.f``, under ``syn/pen_top.sdc`` and its port budget
+of 30% of the period on each side. The results are listed below.
+
+=================================  ============
+Figure                             Value
+=================================  ============
+estimated slack at 12.5 ns         1.321 ns
+slack of the netlist               1.075 ns
+area                               583,813 µm²
+cells                              32,825
+=================================  ============
+
+The paths nearest the limit run from the response inputs of read port 4 to
+the header register, and from the walk registers of the save to the write
+buffer. The unit has not been laid out or proved equivalent, because it is
+not yet part of ``pen_top``.
 
 15 RAMs
 =======

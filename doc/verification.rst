@@ -1514,6 +1514,26 @@ Target                  Content
                         scrub read and its return, loads during the walk,
                         held ports, the interval, and reset with a write-back
                         pending
+``make test-state``     ``pen_state`` against images, bitmaps and CRCs that
+                        the harness writes from interface section 11: loads
+                        of ELIM and ERASURES images with every variable
+                        state and vector write checked, every BAD_STATE cause
+                        that the header check and the CRC detect (changed
+                        header fields with a valid CRC, flipped bitmap, body
+                        and header bits), reserved bits ignored, saves of
+                        DECODE, RS and RESUME states compared beat by beat
+                        with the model image and its generation word, the
+                        write order body, header, generation word with each
+                        step after the responses of the one before, saved
+                        images loaded back, the generation after 0xFFFFFFFF,
+                        the 5,381-beat image, the generation clear, SLVERR
+                        and uncorrectable beats at every beat of a load,
+                        uncorrectable variable state and vector words and
+                        SLVERR on every write command of a save, aborts of
+                        loads and clears at many cycles, reset in mid-load,
+                        mid-save and mid-clear with an operation in the first
+                        cycle after it, and neighbours always and seldom
+                        ready
 ``make test-model``     the reference model: record fields, structure phases
                         against the rank rule with galois, RS root and
                         systematic tables, capacity rules, and CHECK
