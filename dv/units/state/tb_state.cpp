@@ -1368,12 +1368,13 @@ int main(int argc, char **argv) {
     b.vecs_ = s.vecs;
     b.dense = s.dense;
     Result r = b.run(Op::SAVE, s.save_kind, s.erased, s.inact, s.source);
+    ImageSpec expect = expect_save(s);
     if (r.done) {
       if (r.bad || r.bus_error || r.ecc_error) b.fail("save reported an error");
-      ImageSpec expect = expect_save(s);
       check_saved(b, s, expect);
     }
-    finish_case(b, tally, name, std::to_string(r.cycles) + " cycles");
+    finish_case(b, tally, name,
+                std::to_string(r.cycles) + " cycles, " + std::to_string(expect.opens.size()) + " open");
   };
 
   for (int i = 0; i < 12; ++i) {
