@@ -15,7 +15,7 @@ COV_TIMEOUT ?= 1800
 LCOV_FLAGS  := --branch-coverage --quiet
 
 # Every testbench that builds with Verilator
-COV_SOURCES := axi peel inact xeng edac dense gfinv regs scrub sched top
+COV_SOURCES := axi peel inact xeng edac dense gfinv regs scrub sched state top
 
 COV_FLAGS   := --coverage-line --coverage-user
 COV_DUMP    := $(COV_DIR)/pen_cov_dump.sv $(COV_DIR)/pen_cov_dump.cpp
@@ -139,6 +139,11 @@ $(COV_BUILD)/sched/simv: $(SCHED_DEPS) $(COV_DUMP)
 	  $(addprefix $(COV_ROOT)/,$(SCHED_RTL)) $(SCHED_DIR)/tb_sched.sv $(COV_DUMP) $(@D)/bind.sv \
 	  $(SCHED_CPP) -o ../simv
 
+$(COV_BUILD)/state/simv: $(STATE_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(STATE_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj \
+	  $(addprefix $(COV_ROOT)/,$(STATE_RTL)) $(STATE_DIR)/tb_state.sv $(STATE_CPP) -o ../simv
+
 # Runs start in an empty folder, and only a passing run hands over its data
 define COV_UNIT_RUN
 	@rm -rf $(COV_BUILD)/$(1)/run
@@ -170,6 +175,9 @@ cov-scrub: $(COV_BUILD)/scrub/simv
 
 cov-dense: $(COV_BUILD)/dense/simv
 	$(call COV_UNIT_RUN,dense,$(DENSE_RUN_ARGS))
+
+cov-state: $(COV_BUILD)/state/simv
+	$(call COV_UNIT_RUN,state,$(STATE_RUN_ARGS))
 
 cov-gfinv: $(COV_BUILD)/gfinv/simv
 	$(call COV_UNIT_RUN,gfinv,$(GFINV_RUN_ARGS) +out=.)
