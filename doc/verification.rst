@@ -630,8 +630,12 @@ erase.
 3.4 RS CHECK decoding tests
 ---------------------------
 
-The RS CHECK tests run on the (255, 223) tables in root and systematic form,
-and one on the (40, 8) systematic table. Each test states the outcome,
+The RS CHECK tests run on RS tables in root and systematic form.
+``rscheck_one``, ``rscheck_detect``, ``rscheck_ee3``,
+``rscheck_no_erasures`` and the location tests at the end of the table
+below use the (255, 223) tables, and the others the (40, 8) tables, which
+have the same 32 checks, so every residual count is the same at a sixth of
+the data phase and location. Each test states the outcome,
 located count, last located segment, attempts and residual count that the
 rules of the interface specification (section 10.5) give for an MDS table,
 and checks before the run that the model predicts the same. With e erased
@@ -687,7 +691,7 @@ rscheck_parity_only         five parities lost without RESTORE_PARITY (EE5):
                             30 parities lost and a wrong source:
                             ERRORS_DETECTED. Every parity lost, or 33 erasures:
                             residual 0 and no read of the block
-rscheck_ee4                 trailers, T = 1,024, ten erasures: one segment
+rscheck_ee4                 trailers, T = 512, ten erasures: one segment
                             fails its CRC and a source is wrong under a valid
                             trailer, both in stripe 0. Retry limit 2: COMPLETE
                             with the first erased and the second located in

@@ -25,6 +25,10 @@ const pen::Code& rs_table(const std::string& shape, bool systematic) {
   return case_code("rs_" + shape + (systematic ? "_sys" : "_root"));
 }
 
+// The (40, 8) tables have the 32 checks of the (255, 223) ones, so every
+// residual count is the same, at a sixth of the data phase and location
+const char* const SHORT_TABLE = "40_8";
+
 uint32_t count_of(const std::vector<uint8_t>& flags) {
   return static_cast<uint32_t>(std::count(flags.begin(), flags.end(), 1));
 }
@@ -306,9 +310,10 @@ TB_TEST(rscheck_one) {
       const pen::Code& code = form ? sys : root;
       bool trailers = round % 2 == 1;
       uint32_t e = code.m - s;
-      Block& block = rs_block(host, blocks, code, 512, trailers ? 528 : 512, trailers, rs_erasures(code, e, env.rng));
+      // T = 272 keeps a second stripe, of one beat
+      Block& block = rs_block(host, blocks, code, 272, trailers ? 288 : 272, trailers, rs_erasures(code, e, env.rng));
       uint32_t segment = pick_received(code, block.erased, env.rng, round == 2 ? PARITY : SOURCE);
-      std::vector<pen::SegmentError> errors = {stripe_error(segment, 512, env.rng.below(2), env.rng)};
+      std::vector<pen::SegmentError> errors = {stripe_error(segment, 272, env.rng.below(2), env.rng)};
       Job& job = rs_check(host, static_cast<uint32_t>(form), block, errors, 2, round == 2);
       expect_rs(job, {pen::OUT_COMPLETE, 1, static_cast<int>(segment), 2, static_cast<int>(s - 1)});
       dump.add(env, "rscheck_one_s" + std::to_string(s) + (form ? "_sys" : "_root"), job, block, errors);
@@ -332,10 +337,10 @@ TB_TEST(rscheck_detect) {
     bool systematic = s != 1;
     const pen::Code& code = systematic ? sys : root;
     bool trailers = s == 1;
-    Block& block = rs_block(host, blocks, code, 256, trailers ? 272 : 256, trailers,
+    Block& block = rs_block(host, blocks, code, 32, trailers ? 48 : 32, trailers,
                             rs_erasures(code, code.m - s, env.rng));
     uint32_t segment = pick_received(code, block.erased, env.rng, SOURCE);
-    Job& job = rs_check(host, systematic, block, {stripe_error(segment, 256, 0, env.rng)}, 3, s == 0);
+    Job& job = rs_check(host, systematic, block, {stripe_error(segment, 32, 0, env.rng)}, 3, s == 0);
     expect_rs(job, {s ? pen::OUT_ERRORS_DETECTED : pen::OUT_COMPLETE, 0, -1, 1, static_cast<int>(s)});
     if (!s) checker().check(!job.wrong_allowed.empty(), "test setup: the model writes nothing wrong from the unseen error");
     tracked.push_back(track(env, job, block));
@@ -361,18 +366,18 @@ TB_TEST(rscheck_detect) {
 TB_TEST(rscheck_two_same_byte) {
   (void)args;
   noisy_memory(env);
-  const pen::Code& root = rs_table("255_223", false);
-  const pen::Code& sys = rs_table("255_223", true);
+  const pen::Code& root = rs_table(SHORT_TABLE, false);
+  const pen::Code& sys = rs_table(SHORT_TABLE, true);
   bring_up_rs(host, root, sys);
   Blocks blocks;
   std::vector<Tracked> tracked;
   int round = 0;
   for (uint32_t s : {3u, 8u, 32u}) {
     const pen::Code& code = round % 2 ? sys : root;
-    Block& block = rs_block(host, blocks, code, 512, 512, false, rs_erasures(code, code.m - s, env.rng));
+    Block& block = rs_block(host, blocks, code, 64, 64, false, rs_erasures(code, code.m - s, env.rng));
     uint32_t first = pick_received(code, block.erased, env.rng, ANY);
     uint32_t second = pick_received(code, block.erased, env.rng, ANY, {first});
-    uint32_t offset = env.rng.below(500);
+    uint32_t offset = env.rng.below(52);
     std::vector<pen::SegmentError> errors = {error_at(first, offset, random_pattern(1 + env.rng.below(12), env.rng)),
                                              error_at(second, offset, random_pattern(1 + env.rng.below(12), env.rng))};
     Job& job = rs_check(host, static_cast<uint32_t>(round % 2), block, errors, 3);
@@ -424,13 +429,13 @@ TB_TEST(rscheck_ee3) {
     }
     if (third == code.n) throw TestAbort("test setup: no wrong pair whose syndrome matches one third column");
 
-    uint32_t offset = env.rng.below(256);
+    uint32_t offset = env.rng.below(56);
     std::vector<uint8_t> tail = random_pattern(env.rng.below(8), env.rng);
     std::vector<uint8_t> first_pattern = {first_byte};
     std::vector<uint8_t> second_pattern = {second_byte};
     first_pattern.insert(first_pattern.end(), tail.begin(), tail.end());
     second_pattern.insert(second_pattern.end(), tail.begin(), tail.end());
-    Block& block = rs_block(host, blocks, code, 512, systematic ? 528 : 512, systematic, erased);
+    Block& block = rs_block(host, blocks, code, 64, systematic ? 80 : 64, systematic, erased);
     std::vector<pen::SegmentError> errors = {error_at(first, offset, first_pattern),
                                              error_at(second, offset, second_pattern)};
     uint8_t limit = static_cast<uint8_t>(1 + round % 3);
@@ -450,8 +455,8 @@ TB_TEST(rscheck_ee3) {
 // the next attempt locates the other while s stays at 3 or more
 TB_TEST(rscheck_two_bytes) {
   noisy_memory(env);
-  const pen::Code& root = rs_table("255_223", false);
-  const pen::Code& sys = rs_table("255_223", true);
+  const pen::Code& root = rs_table(SHORT_TABLE, false);
+  const pen::Code& sys = rs_table(SHORT_TABLE, true);
   bring_up_rs(host, root, sys);
   ErrorDump dump(args);
   Blocks blocks;
@@ -472,11 +477,11 @@ TB_TEST(rscheck_two_bytes) {
   for (const Round& round : rounds) {
     bool systematic = index % 2;
     const pen::Code& code = systematic ? sys : root;
-    Block& block = rs_block(host, blocks, code, 512, 512, false, rs_erasures(code, code.m - round.s, env.rng));
+    Block& block = rs_block(host, blocks, code, 64, 64, false, rs_erasures(code, code.m - round.s, env.rng));
     uint32_t first = pick_received(code, block.erased, env.rng, ANY);
     uint32_t second = pick_received(code, block.erased, env.rng, ANY, {first});
-    uint32_t offset = env.rng.below(200);
-    uint32_t later = offset + 1 + env.rng.below(200);
+    uint32_t offset = env.rng.below(24);
+    uint32_t later = offset + 1 + env.rng.below(24);
     std::vector<pen::SegmentError> errors = {error_at(first, offset, random_pattern(1, env.rng)),
                                              error_at(second, later, random_pattern(8, env.rng))};
     Intent want = round.want;
@@ -498,8 +503,8 @@ TB_TEST(rscheck_two_bytes) {
 // Stripe 3 of four, with and without trailers
 TB_TEST(rscheck_later_stripe) {
   noisy_memory(env);
-  const pen::Code& root = rs_table("255_223", false);
-  const pen::Code& sys = rs_table("255_223", true);
+  const pen::Code& root = rs_table(SHORT_TABLE, false);
+  const pen::Code& sys = rs_table(SHORT_TABLE, true);
   bring_up_rs(host, root, sys);
   ErrorDump dump(args);
   Blocks blocks;
@@ -524,8 +529,8 @@ TB_TEST(rscheck_later_stripe) {
 // RESTORE_PARITY
 TB_TEST(rscheck_parity) {
   noisy_memory(env);
-  const pen::Code& root = rs_table("255_223", false);
-  const pen::Code& sys = rs_table("255_223", true);
+  const pen::Code& root = rs_table(SHORT_TABLE, false);
+  const pen::Code& sys = rs_table(SHORT_TABLE, true);
   bring_up_rs(host, root, sys);
   ErrorDump dump(args);
   Blocks blocks;
@@ -536,9 +541,9 @@ TB_TEST(rscheck_parity) {
     const pen::Code& code = systematic ? sys : root;
     std::vector<uint8_t> erased = rs_erasures(code, 6, env.rng, SOURCE);
     erased[code.k + env.rng.below(code.m)] = 1;
-    Block& block = rs_block(host, blocks, code, 256, 256, false, erased);
+    Block& block = rs_block(host, blocks, code, 32, 32, false, erased);
     uint32_t segment = pick_received(code, erased, env.rng, PARITY);
-    std::vector<pen::SegmentError> errors = {stripe_error(segment, 256, 0, env.rng)};
+    std::vector<pen::SegmentError> errors = {stripe_error(segment, 32, 0, env.rng)};
     Job& job = rs_check(host, systematic, block, errors, 1, restore);
     expect_rs(job, {pen::OUT_COMPLETE, 1, static_cast<int>(segment), 2, 24});
     checker().check(job.expect.recovered == 6 && job.expect.restored == (restore ? 2 : 0),
@@ -565,15 +570,15 @@ TB_TEST(rscheck_no_erasures) {
   std::vector<Tracked> tracked;
   std::vector<uint8_t> none(root.n, 0);
 
-  Block& clean = rs_block(host, blocks, root, 256, 272, true, none);
+  Block& clean = rs_block(host, blocks, root, 32, 48, true, none);
   Job& job = rs_check(host, 0, clean, {}, 2);
   expect_rs(job, {pen::OUT_COMPLETE, 0, -1, 1, 32});
   tracked.push_back(track(env, job, clean));
 
   for (int parity = 0; parity < 2; parity++) {
-    Block& block = rs_block(host, blocks, sys, 256, 256, false, none);
+    Block& block = rs_block(host, blocks, sys, 32, 32, false, none);
     uint32_t segment = pick_received(sys, none, env.rng, parity ? PARITY : SOURCE);
-    std::vector<pen::SegmentError> errors = {stripe_error(segment, 256, 0, env.rng)};
+    std::vector<pen::SegmentError> errors = {stripe_error(segment, 32, 0, env.rng)};
     Job& located = rs_check(host, 1, block, errors, 1);
     expect_rs(located, {pen::OUT_COMPLETE, 1, static_cast<int>(segment), 2, 31});
     checker().check(located.expect.recovered == (parity ? 0 : 1) && located.expect.restored == 0,
@@ -588,8 +593,8 @@ TB_TEST(rscheck_no_erasures) {
 // residual check exists, and only then
 TB_TEST(rscheck_parity_only) {
   noisy_memory(env);
-  const pen::Code& root = rs_table("255_223", false);
-  const pen::Code& sys = rs_table("255_223", true);
+  const pen::Code& root = rs_table(SHORT_TABLE, false);
+  const pen::Code& sys = rs_table(SHORT_TABLE, true);
   bring_up_rs(host, root, sys);
   ErrorDump dump(args);
   Blocks blocks;
@@ -599,10 +604,10 @@ TB_TEST(rscheck_parity_only) {
   // clean, then a wrong source that is located and written
   for (int wrong = 0; wrong < 2; wrong++) {
     std::vector<uint8_t> erased = rs_erasures(sys, 5, env.rng, PARITY);
-    Block& block = rs_block(host, blocks, sys, 256, wrong ? 256 : 272, !wrong, erased);
+    Block& block = rs_block(host, blocks, sys, 32, wrong ? 32 : 48, !wrong, erased);
     std::vector<pen::SegmentError> errors;
     uint32_t segment = pick_received(sys, erased, env.rng, SOURCE);
-    if (wrong) errors.push_back(stripe_error(segment, 256, 0, env.rng));
+    if (wrong) errors.push_back(stripe_error(segment, 32, 0, env.rng));
     Job& job = rs_check(host, 1, block, errors, 1);
     expect_rs(job, {pen::OUT_COMPLETE, wrong, static_cast<int>(segment), 1 + wrong, 27 - wrong});
     c.check(job.expect.recovered == static_cast<uint16_t>(wrong), "test setup: model writes " +
@@ -613,8 +618,8 @@ TB_TEST(rscheck_parity_only) {
 
   // two residual checks left: detected, not located
   std::vector<uint8_t> most = rs_erasures(root, 30, env.rng, PARITY);
-  Block& detected = rs_block(host, blocks, root, 256, 256, false, most);
-  Job& job = rs_check(host, 0, detected, {stripe_error(pick_received(root, most, env.rng, SOURCE), 256, 0, env.rng)}, 2);
+  Block& detected = rs_block(host, blocks, root, 32, 32, false, most);
+  Job& job = rs_check(host, 0, detected, {stripe_error(pick_received(root, most, env.rng, SOURCE), 32, 0, env.rng)}, 2);
   expect_rs(job, {pen::OUT_ERRORS_DETECTED, 0, -1, 1, 2});
   tracked.push_back(track(env, job, detected));
   run_tracked(env, host, tracked);
@@ -623,12 +628,12 @@ TB_TEST(rscheck_parity_only) {
   // so the jobs run as without CHECK and read nothing
   std::vector<Tracked> quiet;
   std::vector<uint8_t> all = rs_erasures(sys, 32, env.rng, PARITY);
-  Block& lost = rs_block(host, blocks, sys, 256, 256, false, all);
+  Block& lost = rs_block(host, blocks, sys, 32, 32, false, all);
   Job& parity_job = rs_check(host, 1, lost, {}, 1);
   expect_rs(parity_job, {pen::OUT_COMPLETE, 0, -1, 1, 0});
   quiet.push_back(track(env, parity_job, lost));
   std::vector<uint8_t> over = rs_erasures(sys, 33, env.rng);
-  Block& beyond = rs_block(host, blocks, sys, 256, 256, false, over);
+  Block& beyond = rs_block(host, blocks, sys, 32, 32, false, over);
   Job& beyond_job = rs_check(host, 1, beyond, {}, 1);
   expect_rs(beyond_job, {pen::OUT_PARTIAL, 0, -1, 1, 0});
   quiet.push_back(track(env, beyond_job, beyond));
@@ -642,12 +647,12 @@ TB_TEST(rscheck_parity_only) {
 // ============================================================================
 
 // Segment a fails its CRC and segment b is wrong under a valid trailer,
-// both in stripe 0 of four (EE4). Every trailer is compared before
+// both in stripe 0 of two (EE4). Every trailer is compared before
 // location, so a is erased first and b is located in the next attempt.
 TB_TEST(rscheck_ee4) {
   noisy_memory(env);
-  const pen::Code& root = rs_table("255_223", false);
-  const pen::Code& sys = rs_table("255_223", true);
+  const pen::Code& root = rs_table(SHORT_TABLE, false);
+  const pen::Code& sys = rs_table(SHORT_TABLE, true);
   bring_up_rs(host, root, sys);
   ErrorDump dump(args);
   Blocks blocks;
@@ -657,10 +662,10 @@ TB_TEST(rscheck_ee4) {
   uint32_t failing = pick_received(sys, erased, env.rng, ANY);
   uint32_t wrong = pick_received(sys, erased, env.rng, SOURCE, {failing});
   for (uint8_t limit : {2, 1, 0}) {
-    Block& block = rs_block(host, blocks, sys, 1024, 1040, true, erased);
-    pen::SegmentError crc = stripe_error(failing, 1024, 0, env.rng);
+    Block& block = rs_block(host, blocks, sys, 512, 528, true, erased);
+    pen::SegmentError crc = stripe_error(failing, 512, 0, env.rng);
     crc.recompute_trailer = false;
-    std::vector<pen::SegmentError> errors = {crc, stripe_error(wrong, 1024, 0, env.rng)};
+    std::vector<pen::SegmentError> errors = {crc, stripe_error(wrong, 512, 0, env.rng)};
     Job& job = rs_check(host, 1, block, errors, limit);
     if (limit == 2) {
       expect_rs(job, {pen::OUT_COMPLETE, 1, static_cast<int>(wrong), 3, 20});
@@ -685,22 +690,22 @@ TB_TEST(rscheck_ee4) {
 TB_TEST(rscheck_scratch_small) {
   (void)args;
   noisy_memory(env);
-  const pen::Code& root = rs_table("255_223", false);
-  const pen::Code& sys = rs_table("255_223", true);
+  const pen::Code& root = rs_table(SHORT_TABLE, false);
+  const pen::Code& sys = rs_table(SHORT_TABLE, true);
   bring_up_rs(host, root, sys);
   Blocks blocks;
   std::vector<Tracked> tracked;
   Checker& c = checker();
 
-  Block& short_block = rs_block(host, blocks, root, 256, 256, false, rs_erasures(root, 6, env.rng));
+  Block& short_block = rs_block(host, blocks, root, 32, 32, false, rs_erasures(root, 6, env.rng));
   Job& job = rs_check(host, 0, short_block, {}, 1, false, 5);
   expect_outcome(job, pen::OUT_SCRATCH_TOO_SMALL);
   tracked.push_back(track(env, job, short_block));
 
   // e slots, then a located segment makes the next attempt need e + 1
-  Block& growing = rs_block(host, blocks, root, 256, 256, false, rs_erasures(root, 6, env.rng));
+  Block& growing = rs_block(host, blocks, root, 32, 32, false, rs_erasures(root, 6, env.rng));
   uint32_t segment = pick_received(root, growing.erased, env.rng, SOURCE);
-  Job& grown = rs_check(host, 0, growing, {stripe_error(segment, 256, 0, env.rng)}, 2, false, 6);
+  Job& grown = rs_check(host, 0, growing, {stripe_error(segment, 32, 0, env.rng)}, 2, false, 6);
   expect_outcome(grown, pen::OUT_SCRATCH_TOO_SMALL);
   c.check(grown.expect.attempts == 2 && grown.expect.located == 1,
           "test setup: model runs " + std::to_string(grown.expect.attempts) + " attempts and locates " +
@@ -708,17 +713,17 @@ TB_TEST(rscheck_scratch_small) {
 
   // parity only: no slots without CHECK, e slots with it
   std::vector<uint8_t> parity = rs_erasures(sys, 4, env.rng, PARITY);
-  Block& plain_block = rs_block(host, blocks, sys, 256, 256, false, parity);
+  Block& plain_block = rs_block(host, blocks, sys, 32, 32, false, parity);
   expect_outcome(decode(host, 1, plain_block, false, 0), pen::OUT_COMPLETE);
-  Block& check_block = rs_block(host, blocks, sys, 256, 256, false, parity);
+  Block& check_block = rs_block(host, blocks, sys, 32, 32, false, parity);
   expect_outcome(rs_check(host, 1, check_block, {}, 1, false, 3), pen::OUT_SCRATCH_TOO_SMALL);
-  Block& exact_block = rs_block(host, blocks, sys, 256, 256, false, parity);
+  Block& exact_block = rs_block(host, blocks, sys, 32, 32, false, parity);
   Job& exact = rs_check(host, 1, exact_block, {}, 1, false, 4);
   expect_rs(exact, {pen::OUT_COMPLETE, 0, -1, 1, 28});
   tracked.push_back(track(env, exact, exact_block));
 
   // no erasures needs no slot
-  Block& none_block = rs_block(host, blocks, sys, 256, 256, false, std::vector<uint8_t>(sys.n, 0));
+  Block& none_block = rs_block(host, blocks, sys, 32, 32, false, std::vector<uint8_t>(sys.n, 0));
   Job& none = rs_check(host, 1, none_block, {}, 1, false, 0);
   expect_rs(none, {pen::OUT_COMPLETE, 0, -1, 1, 32});
   tracked.push_back(track(env, none, none_block));
@@ -731,8 +736,8 @@ TB_TEST(rscheck_scratch_small) {
 // STAT_LOCATED and the record's located, last located and residual fields
 TB_TEST(rscheck_stats) {
   (void)args;
-  const pen::Code& root = rs_table("255_223", false);
-  const pen::Code& sys = rs_table("255_223", true);
+  const pen::Code& root = rs_table(SHORT_TABLE, false);
+  const pen::Code& sys = rs_table(SHORT_TABLE, true);
   bring_up_rs(host, root, sys);
   Blocks blocks;
   std::vector<Tracked> tracked;
@@ -743,12 +748,12 @@ TB_TEST(rscheck_stats) {
   std::vector<Intent> wants;
   for (int round = 0; round < 4; round++) {
     std::vector<uint8_t> pattern = round == 2 ? rs_erasures(root, 30, env.rng) : erased;
-    Block& block = rs_block(host, blocks, root, 512, 512, false, pattern);
+    Block& block = rs_block(host, blocks, root, 64, 64, false, pattern);
     std::vector<pen::SegmentError> errors;
     uint32_t first = pick_received(root, pattern, env.rng, SOURCE);
     uint32_t second = pick_received(root, pattern, env.rng, ANY, {first});
     if (round < 3) errors.push_back(error_at(first, 10, random_pattern(4, env.rng)));
-    if (round == 1) errors.push_back(error_at(second, 300, random_pattern(4, env.rng)));
+    if (round == 1) errors.push_back(error_at(second, 40, random_pattern(4, env.rng)));
     Intent want;
     if (round == 0) want = {pen::OUT_COMPLETE, 1, static_cast<int>(first), 2, 23};
     if (round == 1) want = {pen::OUT_COMPLETE, 2, static_cast<int>(second), 3, 22};
@@ -759,7 +764,7 @@ TB_TEST(rscheck_stats) {
     wants.push_back(want);
     tracked.push_back(track(env, job, block));
   }
-  Block& plain = rs_block(host, blocks, sys, 256, 256, false, erased);
+  Block& plain = rs_block(host, blocks, sys, 64, 64, false, erased);
   Job& plain_job = decode(host, 1, plain);
   expect_outcome(plain_job, pen::OUT_COMPLETE);
   run_tracked(env, host, tracked);
