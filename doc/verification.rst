@@ -561,7 +561,7 @@ check_two_mixed             two wrong segments with different values in one
                             them
 check_two_stripes           wrong segments in stripes 0 and 2, located one at a
                             time in three attempts
-check_ee4                   trailers, T = 1,024: segment 9 fails its CRC and 7
+check_ee4                   trailers, T = 512: segment 9 fails its CRC and 7
                             is wrong with a valid trailer, both in stripe 0.
                             Retry limit 2: COMPLETE with 9 erased and 7 located.
                             Retry limit 0: CRC_ERROR, and every trailer of a

@@ -258,11 +258,12 @@ void one_error_cases(Env& env, Host& host, const pen::Code& code, const std::vec
   for (int variant = 0; variant < 3; variant++) {
     bool source = variant == 0;
     bool trailers = variant != 0;
-    Block& block = blocks.add(host, code, 512, trailers ? 528 : 512, trailers, erased);
+    // T = 272 keeps a second stripe, of one beat
+    Block& block = blocks.add(host, code, 272, trailers ? 288 : 272, trailers, erased);
     uint32_t segment = pick_segment(info, env.rng, [&](uint32_t v) {
       return info.locatable[v] && (v < code.k) == source && (!wants || wants(v));
     }, source ? "source for a located error" : "parity for a located error");
-    Job& job = check_decode(host, 0, block, {stripe_error(segment, 512, env.rng.below(2), env.rng)}, 2, variant == 2);
+    Job& job = check_decode(host, 0, block, {stripe_error(segment, 272, env.rng.below(2), env.rng)}, 2, variant == 2);
     expect_check(job, outcome, 1, static_cast<int>(segment));
     checker().check(job.expect.attempts == 2, "test setup: model runs " + std::to_string(job.expect.attempts) +
                                                   " attempts, test intends 2");
@@ -355,8 +356,8 @@ TB_TEST(check_deficient_open) {
   std::vector<Tracked> tracked;
   for (int trailers = 0; trailers < 2; trailers++) {
     uint32_t segment = candidates[env.rng.below(static_cast<uint32_t>(candidates.size()))];
-    Block& block = blocks.add(host, code, 512, trailers ? 528 : 512, trailers, erased);
-    Job& job = check_decode(host, 0, block, {stripe_error(segment, 512, env.rng.below(2), env.rng)}, 2);
+    Block& block = blocks.add(host, code, 272, trailers ? 288 : 272, trailers, erased);
+    Job& job = check_decode(host, 0, block, {stripe_error(segment, 272, env.rng.below(2), env.rng)}, 2);
     checker().note("job " + std::to_string(job.seq) + ": segment " + std::to_string(segment) + " wrong, seen by " +
                    std::to_string(info.columns[segment].size()) + " residual checks, rank " + std::to_string(s.rank) +
                    " of " + std::to_string(s.inactivations) + " inactivations");
@@ -466,9 +467,9 @@ TB_TEST(check_one_byte) {
   for (int trailers = 0; trailers < 2; trailers++) {
     std::vector<uint8_t> erased = peelable_erasures(code, 16, env.rng);
     pen::ResidualInfo info = pen::residual_info(code, erased);
-    Block& block = blocks.add(host, code, 1024, trailers ? 1040 : 1024, trailers, erased);
+    Block& block = blocks.add(host, code, 64, trailers ? 80 : 64, trailers, erased);
     uint32_t segment = pick_locatable(code, info, env.rng, trailers == 0);
-    Job& job = check_decode(host, 0, block, {error_at(segment, env.rng.below(1024), random_pattern(1, env.rng))}, 1);
+    Job& job = check_decode(host, 0, block, {error_at(segment, env.rng.below(64), random_pattern(1, env.rng))}, 1);
     expect_check(job, pen::OUT_COMPLETE, 1, static_cast<int>(segment));
     tracked.push_back(track(env, job, block));
   }
@@ -534,8 +535,8 @@ TB_TEST(check_two_same) {
   std::vector<Tracked> tracked;
   for (int round = 0; round < 3; round++) {
     TwoErrors setup = two_locatable(code, env.rng);
-    Block& block = blocks.add(host, code, 512, 512, false, setup.erased);
-    pen::SegmentError error = stripe_error(setup.first, 512, 0, env.rng);
+    Block& block = blocks.add(host, code, 64, 64, false, setup.erased);
+    pen::SegmentError error = stripe_error(setup.first, 64, 0, env.rng);
     pen::SegmentError twin = error;
     twin.segment = setup.second;
     Job& job = check_decode(host, 0, block, {error, twin}, 3);
@@ -577,8 +578,8 @@ TB_TEST(check_two_mixed) {
     pen::ResidualInfo info = pen::residual_info(code, erased);
     uint32_t first = pick_segment(info, env.rng, [&](uint32_t v) { return info.detectable[v] != 0; }, "seen");
     uint32_t second = pick_segment(info, env.rng, [&](uint32_t v) { return info.detectable[v] && v != first; }, "seen");
-    Block& block = blocks.add(host, code, 256, 272, round % 2 == 1, erased);
-    Job& job = check_decode(host, 0, block, {stripe_error(first, 256, 0, env.rng), stripe_error(second, 256, 0, env.rng)},
+    Block& block = blocks.add(host, code, 64, 80, round % 2 == 1, erased);
+    Job& job = check_decode(host, 0, block, {stripe_error(first, 64, 0, env.rng), stripe_error(second, 64, 0, env.rng)},
                             static_cast<uint8_t>(1 + round));
     tracked.push_back(track(env, job, block));
   }
@@ -598,9 +599,10 @@ TB_TEST(check_two_stripes) {
   after[setup.first] = 1;
   if (!pen::residual_info(code, after).locatable[setup.second])
     throw TestAbort("test setup: the second error is not located once the first is erased");
-  Block& block = blocks.add(host, code, 1024, 1024, false, setup.erased);
-  Job& job = check_decode(host, 0, block, {stripe_error(setup.first, 1024, 0, env.rng),
-                                           stripe_error(setup.second, 1024, 2, env.rng)}, 2);
+  // stripe 2 holds one beat
+  Block& block = blocks.add(host, code, 528, 528, false, setup.erased);
+  Job& job = check_decode(host, 0, block, {stripe_error(setup.first, 528, 0, env.rng),
+                                           stripe_error(setup.second, 528, 2, env.rng)}, 2);
   expect_check(job, pen::OUT_COMPLETE, 2, static_cast<int>(setup.second));
   run_tracked(env, host, {track(env, job, block)});
 }
@@ -610,7 +612,7 @@ TB_TEST(check_two_stripes) {
 // ============================================================================
 
 // Segment 9 fails its CRC and segment 7 is wrong with a valid trailer, both
-// in stripe 0 of four. Every trailer is compared before location, so 9 is
+// in stripe 0 of two. Every trailer is compared before location, so 9 is
 // erased first and 7 is then located.
 TB_TEST(check_ee4) {
   (void)args;
@@ -632,10 +634,10 @@ TB_TEST(check_ee4) {
 
   std::vector<Tracked> tracked;
   for (uint8_t limit : {2, 0}) {
-    Block& block = blocks.add(host, code, 1024, 1040, true, erased);
-    pen::SegmentError detected = stripe_error(9, 1024, 0, env.rng);
+    Block& block = blocks.add(host, code, 512, 528, true, erased);
+    pen::SegmentError detected = stripe_error(9, 512, 0, env.rng);
     detected.recompute_trailer = false;
-    Job& job = check_decode(host, 0, block, {detected, stripe_error(7, 1024, 0, env.rng)}, limit);
+    Job& job = check_decode(host, 0, block, {detected, stripe_error(7, 512, 0, env.rng)}, limit);
     if (limit) {
       expect_check(job, pen::OUT_COMPLETE, 1, 7);
       checker().check(job.expect.crc_failures == 1 && job.expect.attempts == 3,
@@ -726,7 +728,7 @@ TB_TEST(check_no_erasures) {
                                             " residual checks with no erasures");
   std::vector<Tracked> tracked;
 
-  Block& clean = blocks.add(host, code, 256, 272, true, none);
+  Block& clean = blocks.add(host, code, 64, 80, true, none);
   Job& job = check_decode(host, 0, clean, {}, 2);
   expect_check(job, pen::OUT_COMPLETE, 0);
   checker().check(job.expect.residual == code.m, "test setup: model's residual count is not m");
@@ -737,9 +739,9 @@ TB_TEST(check_no_erasures) {
                     "segment " + std::to_string(v) + " was not read by a CHECK job without erasures");
 
   for (int parity = 0; parity < 2; parity++) {
-    Block& block = blocks.add(host, code, 256, 256, false, none);
+    Block& block = blocks.add(host, code, 64, 64, false, none);
     uint32_t segment = pick_locatable(code, info, env.rng, parity == 0);
-    Job& located = check_decode(host, 0, block, {stripe_error(segment, 256, 0, env.rng)}, 1);
+    Job& located = check_decode(host, 0, block, {stripe_error(segment, 64, 0, env.rng)}, 1);
     expect_check(located, pen::OUT_COMPLETE, 1, static_cast<int>(segment));
     tracked.push_back(track(env, located, block));
   }
@@ -1216,16 +1218,16 @@ TB_TEST(check_stats) {
 
   // located, detected at the limit, two located, clean, and without CHECK
   for (int round = 0; round < 4; round++) {
-    Block& block = blocks.add(host, code, 1024, 1024, false, erased);
+    Block& block = blocks.add(host, code, 272, 272, false, erased);
     std::vector<pen::SegmentError> errors;
     uint32_t first = pick_locatable(code, info, env.rng, true);
-    if (round < 3) errors.push_back(stripe_error(first, 1024, 0, env.rng));
+    if (round < 3) errors.push_back(stripe_error(first, 272, 0, env.rng));
     if (round == 2) {
       std::vector<uint8_t> after = erased;
       after[first] = 1;
       pen::ResidualInfo later = pen::residual_info(code, after);
       uint32_t second = pick_segment(later, env.rng, [&](uint32_t v) { return later.locatable[v] != 0; }, "second");
-      errors.push_back(stripe_error(second, 1024, 3, env.rng));
+      errors.push_back(stripe_error(second, 272, 1, env.rng));
     }
     Job& job = check_decode(host, 0, block, errors, round == 1 ? 0 : 3);
     tracked.push_back(track(env, job, block));
@@ -1234,7 +1236,7 @@ TB_TEST(check_stats) {
   expect_check(*tracked[1].job, pen::OUT_ERRORS_DETECTED, 0);
   expect_check(*tracked[2].job, pen::OUT_COMPLETE, 2);
   expect_check(*tracked[3].job, pen::OUT_COMPLETE, 0);
-  Block& plain = blocks.add(host, code, 256, 256, false, erased);
+  Block& plain = blocks.add(host, code, 64, 64, false, erased);
   expect_outcome(decode(host, 0, plain), pen::OUT_COMPLETE);
   run_tracked(env, host, tracked);
   env.run(16);
