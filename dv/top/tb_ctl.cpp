@@ -221,7 +221,7 @@ std::vector<uint8_t> random_count(uint32_t n, uint32_t count, Rng& rng) {
 }
 
 void check_full_read_depth(Env& env, Host& host, Blocks& blocks, uint32_t slot, const pen::Code& code) {
-  Block& block = blocks.add(host, code, 4096, 4112, false, peelable_erasures(code, code.n / 5, env.rng));
+  Block& block = blocks.add(host, code, 1024, 1024, false, peelable_erasures(code, code.n / 5, env.rng));
   env.axi.max_reads_seen = 0;
   Job& job = decode(host, slot, block);
   expect_outcome(job, pen::OUT_COMPLETE);

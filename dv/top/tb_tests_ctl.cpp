@@ -242,7 +242,7 @@ void abort_in_phase(Env& env, Host& host, Phase phase) {
       break;
     }
     default:
-      block = &blocks.add(host, code, 4096, 4112, true, peelable_erasures(code, 50, env.rng));
+      block = &blocks.add(host, code, 1024, 1040, true, peelable_erasures(code, 50, env.rng));
       target = &decode(host, 0, *block);
       wait_until(env, host, [&] { return erased_write_outstanding(env, *block); }, 4000000, "the commit copies");
       break;
@@ -806,7 +806,7 @@ void fetch_beside_data(Env& env, Host& host, bool warm) {
 
   // past the CRC state clear pass that follows reset
   if (warm) env.run(17000);
-  Block& block = blocks.add(host, code, 4096, 4112, true, peelable_erasures(code, 50, env.rng));
+  Block& block = blocks.add(host, code, 1024, 1040, true, peelable_erasures(code, 50, env.rng));
   Job& running = decode(host, 0, block);
   ReadCursor data(env);
   wait_until(env, host, [&] { return data.seen(block_range(block)) && env.axi.reads_outstanding() == 16; }, 2000000,

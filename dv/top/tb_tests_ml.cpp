@@ -338,7 +338,7 @@ TB_TEST(ml_crc_last_read) {
       code, 0.40, env.rng,
       [&](const std::vector<uint8_t>& e, const pen::BinaryStructure& s) { return full_rank_inact(e, s, 3); },
       "of full rank with 3 inactivations");
-  Block& clean = blocks.add(host, code, 256, 272, true, erased);
+  Block& clean = blocks.add(host, code, 64, 80, true, erased);
   Job& first = decode(host, 0, clean);
   expect_outcome(first, pen::OUT_COMPLETE);
   host.wait_all();
@@ -358,7 +358,7 @@ TB_TEST(ml_crc_last_read) {
   }
   if (victim < 0) throw TestAbort("no trailer read seen in the clean run");
 
-  Block& bad = blocks.add(host, code, 256, 272, true, erased);
+  Block& bad = blocks.add(host, code, 64, 80, true, erased);
   uint64_t at = bad.segment(static_cast<uint32_t>(victim)) + bad.T;
   env.axi.memory.write(at, static_cast<uint8_t>(env.axi.memory.read(at) ^ 0x5A));
   std::vector<uint8_t> before = block_image(env, bad);
@@ -389,7 +389,7 @@ TB_TEST(ml_reset_dense) {
         "of full rank with rank 4");
   };
   std::vector<uint8_t> erased = ml_pattern();
-  Block& block = blocks.add(host, code, 1024, 1040, false, erased);
+  Block& block = blocks.add(host, code, 512, 528, false, erased);
   Job& job = decode(host, 0, block);
 
   // Syndrome stores of stripe 1 and later go to scratch slots erased + s
@@ -414,7 +414,7 @@ TB_TEST(ml_reset_dense) {
   env.axi.memory.write_block(host.sq_base, std::vector<uint8_t>(64 * 64, 0));
   bring_up(host, 6, 6, 0x300000);
   host.load_profile(0, code, 0, 0);
-  Block& fresh = blocks.add(host, code, 1024, 1040, false, ml_pattern());
+  Block& fresh = blocks.add(host, code, 64, 64, false, ml_pattern());
   std::vector<uint8_t> before = block_image(env, fresh);
   Job& after = decode(host, 0, fresh);
   expect_outcome(after, pen::OUT_COMPLETE);

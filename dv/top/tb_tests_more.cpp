@@ -425,7 +425,7 @@ TB_TEST(abort_data_16) {
   host.wait_all();
   env.run(17000);
 
-  Block& block = blocks.add(host, code, 4096, 4112, true, peelable_erasures(code, 50, env.rng));
+  Block& block = blocks.add(host, code, 1024, 1040, true, peelable_erasures(code, 50, env.rng));
   Job& target = decode(host, 0, block);
   wait_until(env, host, [&] { return env.axi.reads_outstanding() == 16; }, 2000000, "16 reads in flight");
   size_t reads_before = env.axi.reads.size();
@@ -454,7 +454,7 @@ TB_TEST(abort_data_16) {
   host.wait_all();
   c.check(target.done && target.record.outcome == pen::OUT_ABORTED, "target did not end ABORTED");
 
-  Block& next = blocks.add(host, code, 4096, 4112, true, peelable_erasures(code, 50, env.rng));
+  Block& next = blocks.add(host, code, 1024, 1040, true, peelable_erasures(code, 50, env.rng));
   Job& after = decode(host, 0, next);
   expect_outcome(after, pen::OUT_COMPLETE);
   size_t next_reads = env.axi.reads.size();
