@@ -912,9 +912,12 @@ rs_decode            RS (255, 223), 32 erased, T = 1,024            150,000
                                                                     cycles
 ===================  =============================================  ==========
 
-``make test-top`` runs the same measurements, with ``accept_recovery`` on a
-sample of 30 patterns to keep the run short under the simulator. The sample
-checks the same 99 % rate but is not the acceptance figure.
+``make test-top`` runs the decode, encode and RS measurements in full. Its
+``accept_recovery`` runs the first two patterns only (one of them
+inactivates), which checks that the team code recovers at ε = 0.44 as the
+model predicts, and prints a ``SAMPLE`` line rather than the figure. The
+recovery figure is measured on all 1,000 patterns by ``make top-cycles``
+alone.
 
 5.1 CHECK decoding
 ------------------

@@ -900,9 +900,11 @@ TB_TEST(accept_recovery) {
     return;
   }
   double rate = seen ? static_cast<double>(complete) / seen : 0.0;
-  std::printf("MEASURE %-16s recovered=%u/%u rate=%.4f inactivated=%u inactivations=%u target=0.99 %s "
-              "(make top-cycles)\n",
-              "ira_recovery", complete, seen, rate, inactivated, inactivations, rate >= 0.99 ? "met" : "MISSED");
+  // A run of fewer patterns than the target's is a sample, not the figure
+  bool sample = patterns < 1000;
+  std::printf("%s %-16s recovered=%u/%u rate=%.4f inactivated=%u inactivations=%u target=0.99 %s (make %s)\n",
+              sample ? "SAMPLE " : "MEASURE", "ira_recovery", complete, seen, rate, inactivated, inactivations,
+              rate >= 0.99 ? "met" : "MISSED", sample ? "test-top" : "top-cycles");
   checker().check(rate >= 0.99, "whole-block recovery below 99% at erasure probability 0.44");
 }
 
