@@ -298,23 +298,25 @@ stats_sequence                  every statistics counter against the testbench t
                                 queued ABORT, only those two SEC-DED sources counting,
                                 clear by any write whatever its strobes, counting
                                 from zero after
-random_mix                      a stream of 36 steps (28 with inactivation and RS
-                                jobs) over four slots: loads and reloads, DECODE with
-                                and without RESTORE_PARITY, ENCODE, queued ABORTs, bad
+random_mix                      a stream of 36 steps (28 with inactivation and RS jobs)
+                                over four slots: loads and reloads, DECODE with and
+                                without RESTORE_PARITY, ENCODE, queued ABORTs, bad
                                 descriptors, short scratch, 0 to 5/4 of the parity
-                                count erased, T from 16 to 4,096 with random strides,
-                                trailers with CRC corruption and retry limits, SLVERR
-                                or DECERR on reads and on bitmap writes, single flips
-                                in the reorder buffer, double flips in the symbol
-                                buffer, jitter and backpressure, and one reset at a
-                                random point with transfers outstanding (with an APB
-                                write and all AXI inputs driven during it on half the
-                                seeds), an access in the first cycle after it, fresh
-                                rings and profiles and the rest of the stream. The
-                                counters are checked against the records since the
-                                reset, and the test fails unless the stream drew a
-                                read error response, a single and a double flip and an
-                                ABORT. It runs on eight seeds (section 7)
+                                count erased, T from 16 to 2,048 with random strides in
+                                blocks of at most 64 KiB, and 4,096 on 5 % of the
+                                blocks of codes of up to 64 segments, trailers with CRC
+                                corruption and retry limits, SLVERR or DECERR on reads
+                                and on bitmap writes, single flips in the reorder
+                                buffer, double flips in the symbol buffer, jitter and
+                                backpressure, and one reset at a random point with
+                                transfers outstanding (with an APB write and all AXI
+                                inputs driven during it on half the seeds), an access
+                                in the first cycle after it, fresh rings and profiles
+                                and the rest of the stream. The counters are checked
+                                against the records since the reset, and the test fails
+                                unless the stream drew a read error response, a single
+                                and a double flip and an ABORT. It runs on eight seeds
+                                (section 7)
 ml_deficient                    more erasures than parity on a (200, 100) code,
                                 rank deficient with a partly determined source set,
                                 with and without trailers and RESTORE_PARITY
@@ -1111,9 +1113,10 @@ Where the specification leaves a choice, the testbench decides as follows.
   (``+abort_running=1``). Seeds 6 to 8 add these, erasure patterns that need
   inactivation (``+ml=1``) and RS jobs (``+rs=1``), which take longer, so
   their streams are 28 steps long. ``+reset=0`` leaves out the reset, and
-  ``+jobs=N`` sets the stream length (36 steps by default, about two minutes
-  of simulation). A fault kind not yet drawn is preferred in the second half
-  of the stream.
+  ``+jobs=N`` sets the stream length (36 steps by default). A fault kind not
+  yet drawn is preferred in the second half of the stream.
+  ``random_mix_rscheck`` draws its segment sizes without the 64 KiB limit
+  on blocks, and 4,096-byte segments for codes of up to 96 segments.
 
 * CHECK tests place a job in its location phase by the ports alone: after
   its first block read, the test waits until no read or write has been

@@ -23,6 +23,8 @@ struct MixOptions {
   bool     abort_running;   // ABORT of the running job
   bool     reset;           // one reset in mid-traffic
   bool     check;           // DECODEs with CHECK, some with a wrong segment
+  uint32_t block_bytes;     // largest block, 0 for no limit
+  uint32_t long_code_n;     // largest code that draws 4 KiB segments
 };
 
 // Each slot owns a quarter of both pools, so reloads never conflict
@@ -113,7 +115,8 @@ std::vector<uint8_t> Mix::draw_erasures(const pen::Code& code, bool encode) {
 Block& Mix::make_block(const pen::Code& code, bool encode) {
   static const uint32_t sizes[] = {16, 32, 48, 64, 128, 256, 512, 1024, 2048};
   uint32_t T = sizes[want_double_flip() ? 5 + rng_.below(4) : rng_.below(9)];
-  if (code.n <= 96 && rng_.chance(0.05)) T = 4096;
+  while (options_.block_bytes && T > 256 && code.n * T > options_.block_bytes) T /= 2;
+  if (code.n <= options_.long_code_n && rng_.chance(0.05)) T = 4096;
   bool trailers = rng_.chance(0.5);
   uint32_t stride = T + (trailers ? 16 : 0) + 16 * rng_.below(4);
   if (code.kind == pen::KIND_RS) return rs_block(host_, blocks_, code, T, stride, trailers, draw_erasures(code, encode));
@@ -523,6 +526,11 @@ void run_mix(Env& env, Host& host, const TestArgs& args, bool rs_check) {
   options.abort_running = args.get("abort_running", 0) != 0;
   options.reset = args.get("reset", 1) != 0;
   options.check = rs_check || args.get("check", 0) != 0;
+  // random_mix holds its blocks to 64 KiB, apart from the rare 4 KiB
+  // segments, which it draws for codes of at most 64 segments.
+  // random_mix_rscheck keeps the sizes of the first streams.
+  options.block_bytes = rs_check ? 0 : 65536;
+  options.long_code_n = rs_check ? 96 : 64;
   Mix mix(env, host, options);
   mix.run();
 }
