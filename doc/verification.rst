@@ -317,23 +317,25 @@ stats_sequence                  every statistics counter against the testbench t
                                 queued ABORT, only those two SEC-DED sources counting,
                                 clear by any write whatever its strobes, counting
                                 from zero after
-random_mix                      a stream of 36 steps (28 with inactivation and RS
-                                jobs) over four slots: loads and reloads, DECODE with
-                                and without RESTORE_PARITY, ENCODE, queued ABORTs, bad
+random_mix                      a stream of 36 steps (28 with inactivation and RS jobs)
+                                over four slots: loads and reloads, DECODE with and
+                                without RESTORE_PARITY, ENCODE, queued ABORTs, bad
                                 descriptors, short scratch, 0 to 5/4 of the parity
-                                count erased, T from 16 to 4,096 with random strides,
-                                trailers with CRC corruption and retry limits, SLVERR
-                                or DECERR on reads and on bitmap writes, single flips
-                                in the reorder buffer, double flips in the symbol
-                                buffer, jitter and backpressure, and one reset at a
-                                random point with transfers outstanding (with an APB
-                                write and all AXI inputs driven during it on half the
-                                seeds), an access in the first cycle after it, fresh
-                                rings and profiles and the rest of the stream. The
-                                counters are checked against the records since the
-                                reset, and the test fails unless the stream drew a
-                                read error response, a single and a double flip and an
-                                ABORT. It runs on eight seeds (section 7)
+                                count erased, T from 16 to 2,048 with random strides in
+                                blocks of at most 64 KiB, and 4,096 on 5 % of the
+                                blocks of codes of up to 64 segments, trailers with CRC
+                                corruption and retry limits, SLVERR or DECERR on reads
+                                and on bitmap writes, single flips in the reorder
+                                buffer, double flips in the symbol buffer, jitter and
+                                backpressure, and one reset at a random point with
+                                transfers outstanding (with an APB write and all AXI
+                                inputs driven during it on half the seeds), an access
+                                in the first cycle after it, fresh rings and profiles
+                                and the rest of the stream. The counters are checked
+                                against the records since the reset, and the test fails
+                                unless the stream drew a read error response, a single
+                                and a double flip and an ABORT. It runs on eight seeds
+                                (section 7)
 ml_deficient                    more erasures than parity on a (200, 100) code,
                                 rank deficient with a partly determined source set,
                                 with and without trailers and RESTORE_PARITY
@@ -615,7 +617,7 @@ check_two_mixed             two wrong segments with different values in one
                             them
 check_two_stripes           wrong segments in stripes 0 and 2, located one at a
                             time in three attempts
-check_ee4                   trailers, T = 1,024: segment 9 fails its CRC and 7
+check_ee4                   trailers, T = 512: segment 9 fails its CRC and 7
                             is wrong with a valid trailer, both in stripe 0.
                             Retry limit 2: COMPLETE with 9 erased and 7 located.
                             Retry limit 0: CRC_ERROR, and every trailer of a
@@ -684,8 +686,12 @@ erase.
 3.4 RS CHECK decoding tests
 ---------------------------
 
-The RS CHECK tests run on the (255, 223) tables in root and systematic form,
-and one on the (40, 8) systematic table. Each test states the outcome,
+The RS CHECK tests run on RS tables in root and systematic form.
+``rscheck_one``, ``rscheck_detect``, ``rscheck_ee3``,
+``rscheck_no_erasures`` and the location tests at the end of the table
+below use the (255, 223) tables, and the others the (40, 8) tables, which
+have the same 32 checks, so every residual count is the same at a sixth of
+the data phase and location. Each test states the outcome,
 located count, last located segment, attempts and residual count that the
 rules of the interface specification (section 10.5) give for an MDS table,
 and checks before the run that the model predicts the same. With e erased
@@ -741,7 +747,7 @@ rscheck_parity_only         five parities lost without RESTORE_PARITY (EE5):
                             30 parities lost and a wrong source:
                             ERRORS_DETECTED. Every parity lost, or 33 erasures:
                             residual 0 and no read of the block
-rscheck_ee4                 trailers, T = 1,024, ten erasures: one segment
+rscheck_ee4                 trailers, T = 512, ten erasures: one segment
                             fails its CRC and a source is wrong under a valid
                             trailer, both in stripe 0. Retry limit 2: COMPLETE
                             with the first erased and the second located in
@@ -986,9 +992,12 @@ rs_decode            RS (255, 223), 32 erased, T = 1,024            150,000
                                                                     cycles
 ===================  =============================================  ==========
 
-``make test-top`` runs the same measurements, with ``accept_recovery`` on a
-sample of 30 patterns to keep the run short under the simulator. The sample
-checks the same 99 % rate but is not the acceptance figure.
+``make test-top`` runs the decode, encode and RS measurements in full. Its
+``accept_recovery`` runs the first two patterns only (one of them
+inactivates), which checks that the team code recovers at ε = 0.44 as the
+model predicts, and prints a ``SAMPLE`` line rather than the figure. The
+recovery figure is measured on all 1,000 patterns by ``make top-cycles``
+alone.
 
 5.1 CHECK decoding
 ------------------
@@ -1182,9 +1191,10 @@ Where the specification leaves a choice, the testbench decides as follows.
   (``+abort_running=1``). Seeds 6 to 8 add these, erasure patterns that need
   inactivation (``+ml=1``) and RS jobs (``+rs=1``), which take longer, so
   their streams are 28 steps long. ``+reset=0`` leaves out the reset, and
-  ``+jobs=N`` sets the stream length (36 steps by default, about two minutes
-  of simulation). A fault kind not yet drawn is preferred in the second half
-  of the stream.
+  ``+jobs=N`` sets the stream length (36 steps by default). A fault kind not
+  yet drawn is preferred in the second half of the stream.
+  ``random_mix_rscheck`` draws its segment sizes without the 64 KiB limit
+  on blocks, and 4,096-byte segments for codes of up to 96 segments.
 
 * CHECK tests place a job in its location phase by polling JOB_STATUS until
   it shows LOCATION of attempt 0 for the job. A reset of the team code's job
