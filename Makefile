@@ -37,6 +37,11 @@ lint-slang-%:
 # ============================================================================
 
 TEST_TARGETS :=
+
+# Extra plusargs of every unit testbench run (+first_failure stops a
+# testbench at its first failing test)
+UNIT_ARGS ?=
+
 -include $(wildcard dv/units/*/unit.mk)
 -include $(wildcard dv/model/model.mk)
 -include $(wildcard dv/top/top.mk)

@@ -10,6 +10,7 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <deque>
 #include <map>
 #include <memory>
@@ -1196,14 +1197,17 @@ int main(int argc, char** argv) {
   side_slow.side_ready = 0.125;
   tests.push_back(side_slow);
 
+  // Stop at the first failing test, for runs that only need a verdict
+  const bool first_failure = std::find(argv + 1, argv + argc, std::string("+first_failure")) != argv + argc;
   int passed = 0;
   int failed = 0;
   for (const Config& cfg : tests) {
     Bench bench(cfg, argc, argv);
-    if (bench.run()) {
-      ++passed;
-    } else {
-      ++failed;
+    const bool ok = bench.run();
+    ok ? ++passed : ++failed;
+    if (!ok && first_failure) {
+      std::printf("stopped at the first failure\n");
+      std::exit(1);
     }
   }
   std::printf("%d passed, %d failed\n", passed, failed);

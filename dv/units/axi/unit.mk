@@ -48,7 +48,7 @@ $(AXI_BUILD)/simv: $(AXI_DEPS)
 	  $(AXI_CPP) -o ../simv
 
 test-axi: $(AXI_BUILD)/simv
-	$(AXI_BUILD)/simv $(AXI_RUN_ARGS)
+	$(AXI_BUILD)/simv $(AXI_RUN_ARGS) $(UNIT_ARGS)
 
 # Same testbench under Verilator, with line and branch coverage
 $(AXI_BUILD)/vl/simv: $(AXI_DEPS)

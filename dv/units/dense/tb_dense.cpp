@@ -7,6 +7,7 @@
 #include <bitset>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <deque>
 #include <fstream>
 #include <memory>
@@ -599,8 +600,16 @@ int main(int argc, char **argv) {
   }
   bench.reset(4);
 
+  // Stop at the first failing test, for runs that only need a verdict
+  const bool first_failure = std::find(argv + 1, argv + argc, std::string("+first_failure")) != argv + argc;
   int passed = 0, failed = 0;
-  auto tally = [&](bool ok) { ok ? passed++ : failed++; };
+  auto tally = [&](bool ok) {
+    ok ? passed++ : failed++;
+    if (!ok && first_failure) {
+      std::printf("stopped at the first failure\n");
+      std::exit(1);
+    }
+  };
   auto r = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); };
 
   // Tests: half from the row space, half random

@@ -33,7 +33,7 @@ $(DENSE_BUILD)/simv: $(DENSE_DEPS)
 # ranks and determinacy on them.
 test-dense: $(DENSE_BUILD)/simv
 	@set -o pipefail; \
-	{ $(DENSE_BUILD)/simv $(abspath $(DENSE_BUILD))/systems.txt $(DENSE_RUN_ARGS) && \
+	{ $(DENSE_BUILD)/simv $(abspath $(DENSE_BUILD))/systems.txt $(DENSE_RUN_ARGS) $(UNIT_ARGS) && \
 	  $(DENSE_PYTHON) dv/check/check_dense.py $(DENSE_BUILD)/systems.txt; } 2>&1 | tee $(DENSE_BUILD)/test.log; \
 	status=$$?; \
 	awk -v status=$$status '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3 } \

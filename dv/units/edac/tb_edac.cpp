@@ -66,6 +66,7 @@ struct Dut {
 Vpen_edac_tb*  top;
 uint64_t       cycle = 0;
 long           errors = 0;
+bool           first_failure = false;
 std::mt19937_64 rng;
 
 uint64_t mask(int width) { return width >= 64 ? ~0ULL : ((1ULL << width) - 1); }
@@ -76,6 +77,12 @@ void error(const Dut& dut, const std::string& text) {
                 dut.config->name, text.c_str());
   }
   errors++;
+
+  // Stop at the first error, for runs that only need a verdict
+  if (first_failure) {
+    std::printf("stopped at the first failure\n");
+    std::exit(1);
+  }
 }
 
 // ============================================================================
@@ -310,6 +317,7 @@ int main(int argc, char** argv) {
     std::string arg = argv[i];
     if (arg.rfind("+seed=", 0) == 0) seed = std::stoull(arg.substr(6));
     if (arg.rfind("+cycles=", 0) == 0) cycles = std::stol(arg.substr(8));
+    if (arg == "+first_failure") first_failure = true;
   }
   rng.seed(seed);
 

@@ -34,7 +34,7 @@ $(EDAC_BUILD)/simv: $(EDAC_RTL) $(EDAC_CPP) $(EDAC_DIR)/pen_edac_tb.sv dv/models
 	  $(EDAC_DIR)/pen_edac_tb.sv $(EDAC_CPP) -o ../simv
 
 test-edac: $(EDAC_BUILD)/simv
-	$(EDAC_BUILD)/simv +verilator+rand+reset+2 +verilator+seed+$(EDAC_SEED) +seed=$(EDAC_SEED)
+	$(EDAC_BUILD)/simv +verilator+rand+reset+2 +verilator+seed+$(EDAC_SEED) +seed=$(EDAC_SEED) $(UNIT_ARGS)
 
 lint-edac:
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM $(EDAC_RTL) -F dv/models/models.f \

@@ -45,7 +45,7 @@ $(GFINV_BUILD)/simv: $(GFINV_DEPS)
 
 # The unit's matrices are applied to codewords and the solutions checked by galois
 test-gfinv: $(GFINV_BUILD)/simv
-	$(GFINV_BUILD)/simv $(GFINV_RUN_ARGS) +out=$(abspath $(GFINV_BUILD))
+	$(GFINV_BUILD)/simv $(GFINV_RUN_ARGS) +out=$(abspath $(GFINV_BUILD)) $(UNIT_ARGS)
 	python3 dv/check/check_galois.py --rs-only $(GFINV_BUILD) dv/tests/cases
 
 # Same testbench under Verilator, with line and branch coverage

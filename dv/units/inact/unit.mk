@@ -38,4 +38,4 @@ $(INACT_BUILD)/simv: $(INACT_DEPS)
 	  $(INACT_DIR)/tb_inact.sv $(INACT_CPP) -o ../simv
 
 test-inact: $(INACT_BUILD)/simv
-	$(INACT_BUILD)/simv $(INACT_RUN_ARGS)
+	$(INACT_BUILD)/simv $(INACT_RUN_ARGS) $(UNIT_ARGS)

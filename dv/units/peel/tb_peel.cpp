@@ -6,6 +6,7 @@
 #include <bitset>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 #include <deque>
 #include <functional>
@@ -1445,8 +1446,16 @@ int main(int argc, char **argv) {
     return 1;
   }
 
+  // Stop at the first failing test, for runs that only need a verdict
+  const bool first_failure = std::find(argv + 1, argv + argc, std::string("+first_failure")) != argv + argc;
   int passed = 0, failed = 0;
-  auto tally = [&](bool ok) { ok ? passed++ : failed++; };
+  auto tally = [&](bool ok) {
+    ok ? passed++ : failed++;
+    if (!ok && first_failure) {
+      std::printf("stopped at the first failure\n");
+      std::exit(1);
+    }
+  };
   auto r = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); };
   std::uniform_real_distribution<double> prob(0.02, 0.6);
   std::deque<Code> codes;

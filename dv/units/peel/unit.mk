@@ -61,7 +61,7 @@ $(PEEL_BUILD)/simv: $(PEEL_DEPS)
 	  $(PEEL_DIR)/tb_peel.sv $(PEEL_CPP) -o ../simv
 
 test-peel: $(PEEL_BUILD)/simv
-	$(PEEL_BUILD)/simv $(PEEL_RUN_ARGS)
+	$(PEEL_BUILD)/simv $(PEEL_RUN_ARGS) $(UNIT_ARGS)
 
 # Same testbench under Verilator, with line and branch coverage
 $(PEEL_BUILD)/vl/simv: $(PEEL_DEPS)

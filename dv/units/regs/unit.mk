@@ -29,7 +29,7 @@ $(REGS_BUILD)/simv: $(REGS_DEPS)
 	  $(REGS_CPP) -o ../simv
 
 test-regs: $(REGS_BUILD)/simv
-	$(REGS_BUILD)/simv $(REGS_RUN_ARGS)
+	$(REGS_BUILD)/simv $(REGS_RUN_ARGS) $(UNIT_ARGS)
 
 lint-regs:
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM $(REGS_RTL) $(REGS_DIR)/tb_regs.sv --top-module tb_regs

@@ -5,6 +5,7 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <deque>
 #include <memory>
 #include <random>
@@ -389,9 +390,17 @@ int main(int argc, char **argv) {
 
   Bench bench(argc, argv, seed);
   bench.reset();
+  // Stop at the first failing test, for runs that only need a verdict
+  const bool first_failure = std::find(argv + 1, argv + argc, std::string("+first_failure")) != argv + argc;
   int passed = 0;
   int failed = 0;
-  auto tally = [&](bool ok) { ok ? ++passed : ++failed; };
+  auto tally = [&](bool ok) {
+    ok ? ++passed : ++failed;
+    if (!ok && first_failure) {
+      std::printf("stopped at the first failure\n");
+      std::exit(1);
+    }
+  };
 
   // no backpressure, then stalls on the variable state port and on operations
   for (int stall : {0, 40, 75}) {

@@ -40,4 +40,4 @@ $(SCHED_BUILD)/simv: $(SCHED_DEPS)
 	  $(SCHED_CPP) -o ../simv
 
 test-sched: $(SCHED_BUILD)/simv
-	$(SCHED_BUILD)/simv $(SCHED_RUN_ARGS)
+	$(SCHED_BUILD)/simv $(SCHED_RUN_ARGS) $(UNIT_ARGS)

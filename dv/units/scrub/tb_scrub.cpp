@@ -7,9 +7,11 @@
 #include <verilated_cov.h>
 #endif
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <deque>
 #include <functional>
 #include <memory>
@@ -692,6 +694,8 @@ int main(int argc, char** argv) {
       {"reset_pending", case_reset},
   };
 
+  // Stop at the first failing test, for runs that only need a verdict
+  const bool first_failure = std::find(argv + 1, argv + argc, std::string("+first_failure")) != argv + argc;
   int passed = 0;
   int failed = 0;
   uint64_t seed = 1;
@@ -704,6 +708,10 @@ int main(int argc, char** argv) {
                 ok ? "PASS" : "FAIL", entry.first.c_str(), bench.now(), bench.reads(),
                 bench.writes(), bench.drops(), bench.lost());
     ok ? ++passed : ++failed;
+    if (!ok && first_failure) {
+      std::printf("stopped at the first failure\n");
+      std::exit(1);
+    }
     bench.write_coverage();
   }
   std::printf("%d passed, %d failed\n", passed, failed);

@@ -29,7 +29,7 @@ $(SCRUB_BUILD)/simv: $(SCRUB_DEPS)
 	  $(SCRUB_CPP) -o ../simv
 
 test-scrub: $(SCRUB_BUILD)/simv
-	$(SCRUB_BUILD)/simv $(SCRUB_RUN_ARGS)
+	$(SCRUB_BUILD)/simv $(SCRUB_RUN_ARGS) $(UNIT_ARGS)
 
 lint-scrub:
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM $(SCRUB_RTL) $(SCRUB_DIR)/tb_scrub.sv \

@@ -53,7 +53,7 @@ $(XENG_BUILD)/simv: $(XENG_DEPS)
 	  $(XENG_DIR)/tb_xeng.sv $(XENG_CPP) -o ../simv
 
 test-xeng: $(XENG_BUILD)/simv
-	$(XENG_BUILD)/simv $(XENG_RUN_ARGS) $(XENG_ARGS)
+	$(XENG_BUILD)/simv $(XENG_RUN_ARGS) $(XENG_ARGS) $(UNIT_ARGS)
 
 # Same testbench under Verilator, with line and branch coverage
 $(XENG_BUILD)/vl/simv: $(XENG_DEPS)
