@@ -13,10 +13,15 @@ work=$PWD/build/mutants
 jobs=${MUTANT_JOBS:-$(nproc)}
 
 # The copies differ from each other in one RTL file. With the compiler cache
-# of the build rooted above them, each build compiles only what the mutant
-# changed.
-export CCACHE_BASEDIR=$work
-export CCACHE_DIR=$work/ccache
+# rooted at the repository, which holds the copies, each build compiles only
+# what its mutant changed, and the unmutated build finds what the test stage
+# of the same run compiled when both share CCACHE_DIR.
+export CCACHE_BASEDIR=$PWD
+export CCACHE_DIR=${CCACHE_DIR:-$work/ccache}
+
+# Unit testbenches stop at their first failing test. The verdict is that of a
+# full run, because every test before the failure runs as it would there.
+export UNIT_ARGS=+first_failure
 
 # One mutant
 if [ "${1:-}" = "--one" ]; then
@@ -78,7 +83,20 @@ if [ -n "$top_rows" ]; then
   fi
 fi
 
-printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} "$0" --one {} | sort -n -k2 | tee "$work/summary.txt"
+# Rows that run to a cycle watchdog and the equivalence proofs take longest,
+# so they start first
+order=$(for id in "${ids[@]}"; do
+  test=$(awk -F'\t' -v i="$id" '$1 == i { print $9 }' "$table")
+  case "$test" in
+    *watchdog*) rank=0 ;;
+    equivalent) rank=1 ;;
+    top-*) rank=2 ;;
+    *) rank=3 ;;
+  esac
+  echo "$rank $id"
+done | sort -n -k1,1 -k2,2 | cut -d ' ' -f 2)
+
+printf '%s\n' $order | xargs -P "$jobs" -I{} "$0" --one {} | sort -n -k2 | tee "$work/summary.txt"
 killed=$(grep -c ': killed$\|: proved$' "$work/summary.txt")
 survived=$(grep -c ': SURVIVED$\|: line not followed$' "$work/summary.txt")
 other=$(grep -vc ': killed$\|: proved$\|: SURVIVED$\|: line not followed$' "$work/summary.txt")
