@@ -23,16 +23,43 @@ export CCACHE_DIR=${CCACHE_DIR:-$work/ccache}
 # full run, because every test before the failure runs as it would there.
 export UNIT_ARGS=+first_failure
 
+# CPU seconds of the finished children of a shell, from its times builtin
+# written to a file
+children_cpu() {
+  awk 'NR == 2 {
+    gsub(/,/, ".")
+    split($1, user, /[ms]/)
+    split($2, kernel, /[ms]/)
+    printf "%.1f\n", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2]
+  }' "$1"
+}
+
+# Build and run of a row, in CPU and wall seconds, into build/mutants/cost
+record_cost() {
+  local id=$1 build_begin=$2 run_begin=$3 end=$4 times=$5
+  local build_cpu run_cpu
+  build_cpu=$(awk -v a="$(children_cpu "$times.0")" -v b="$(children_cpu "$times.1")" 'BEGIN { print b - a }')
+  run_cpu=$(awk -v a="$(children_cpu "$times.1")" -v b="$(children_cpu "$times.2")" 'BEGIN { print b - a }')
+  mkdir -p "$work/cost"
+  echo "$id $build_cpu $run_cpu $((run_begin - build_begin)) $((end - run_begin))" > "$work/cost/$id"
+}
+
 # One mutant
 if [ "${1:-}" = "--one" ]; then
   id=$2
   IFS=$'\t' read -r _ unit class file line op old new test binary < <(awk -F'\t' -v i="$id" '$1 == i' "$table")
   if [ "$test" = "equivalent" ]; then
+    mkdir -p "$work/equiv"
+    begin=$(date +%s)
+    times > "$work/equiv/$id.times.0"
+    cp "$work/equiv/$id.times.0" "$work/equiv/$id.times.1"
     if EQUIV_WORK=$work/equiv dv/mutants/equiv/run.sh "$id" > /dev/null 2>&1; then
       echo "mutant $id ($unit $class, equivalence proof): proved"
     else
       echo "mutant $id ($unit $class, equivalence proof): SURVIVED"
     fi
+    times > "$work/equiv/$id.times.2"
+    record_cost "$id" "$begin" "$begin" "$(date +%s)" "$work/equiv/$id.times"
     exit 0
   fi
   copy=$work/$id
@@ -51,6 +78,18 @@ if [ "${1:-}" = "--one" ]; then
       exit 0
       ;;
   esac
+
+  # The binary is built first, so that build and run are timed apart. A
+  # build that fails leaves no binary, and the row's test then reports it.
+  case $test in
+    top-*) build=top-build ;;
+    *) build=$binary ;;
+  esac
+  build_begin=$(date +%s)
+  times > "$copy/times.0"
+  make -C "$copy" --no-print-directory "$build" > "$copy/build.log" 2>&1
+  times > "$copy/times.1"
+  run_begin=$(date +%s)
   if make -C "$copy" --no-print-directory $test > "$copy/run.log" 2>&1; then
     echo "mutant $id ($unit $class, $test): SURVIVED"
   elif [ ! -x "$copy/$binary" ]; then
@@ -58,10 +97,13 @@ if [ "${1:-}" = "--one" ]; then
   else
     echo "mutant $id ($unit $class, $test): killed"
   fi
+  times > "$copy/times.2"
+  record_cost "$id" "$build_begin" "$run_begin" "$(date +%s)" "$copy/times"
   exit 0
 fi
 
 mkdir -p "$work"
+rm -rf "$work/cost"
 
 ids=("$@")
 if [ ${#ids[@]} -eq 0 ]; then
@@ -76,11 +118,16 @@ if [ -n "$top_rows" ]; then
   rm -rf "$warm"
   mkdir -p "$warm"
   tar --exclude=./build --exclude=./.git -cf - . | tar -C "$warm" -xf -
+  begin=$(date +%s)
+  times > "$warm/times.0"
   if ! make -C "$warm" --no-print-directory top-build > "$warm/build.log" 2>&1; then
     tail -20 "$warm/build.log"
     echo "mutants: the unmutated design does not build"
     exit 1
   fi
+  times > "$warm/times.1"
+  echo "unmutated top-level build: CPU $(awk -v a="$(children_cpu "$warm/times.0")" \
+    -v b="$(children_cpu "$warm/times.1")" 'BEGIN { print b - a }') s, wall $(($(date +%s) - begin)) s"
 fi
 
 # Rows that run to a cycle watchdog and the equivalence proofs take longest,
@@ -100,6 +147,13 @@ printf '%s\n' $order | xargs -P "$jobs" -I{} "$0" --one {} | sort -n -k2 | tee "
 killed=$(grep -c ': killed$\|: proved$' "$work/summary.txt")
 survived=$(grep -c ': SURVIVED$\|: line not followed$' "$work/summary.txt")
 other=$(grep -vc ': killed$\|: proved$\|: SURVIVED$\|: line not followed$' "$work/summary.txt")
+
+# Cost of each row, longest first
+echo "row  build CPU s  run CPU s  build wall s  run wall s"
+cat "$work"/cost/* 2> /dev/null | sort -rn -k3 | awk '{ printf "%3d  %11.1f  %9.1f  %12d  %10d\n", $1, $2, $3, $4, $5 }'
+cat "$work"/cost/* 2> /dev/null | awk '{ build += $2; run += $3 }
+  END { printf "CPU time of the rows: build %.1f min, run %.1f min\n", build / 60, run / 60 }'
+
 echo "mutants: $killed killed or proved equivalent, $survived survived or not followed, $other not built or line gone"
 echo "$killed passed, $survived failed"
 [ "$survived" -eq 0 ]
