@@ -48,15 +48,21 @@ UNIT_ARGS ?=
 -include dv/coverage/coverage.mk
 -include formal/formal.mk
 
+# The top-level tests take longest and start first. Each target leaves its
+# log, exit code, wall seconds and CPU times in build/logs.
 .PHONY: test
 test:
 	@mkdir -p $(BUILD)/logs
-	@$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix log-,$(TEST_TARGETS)); \
+	@$(MAKE) --no-print-directory -k -j$(NPROC) \
+	  $(addprefix log-,$(filter test-top,$(TEST_TARGETS)) $(filter-out test-top,$(TEST_TARGETS))); \
 	python3 dv/tally.py $(BUILD)/logs $(TEST_TARGETS)
 
 log-%:
-	@$(MAKE) --no-print-directory $* > $(BUILD)/logs/$*.log 2>&1; \
-	echo $$? > $(BUILD)/logs/$*.rc
+	@begin=$$(date +%s); \
+	$(MAKE) --no-print-directory $* > $(BUILD)/logs/$*.log 2>&1; \
+	echo $$? > $(BUILD)/logs/$*.rc; \
+	echo $$(( $$(date +%s) - begin )) > $(BUILD)/logs/$*.wall; \
+	times > $(BUILD)/logs/$*.times
 
 # ============================================================================
 # Mutants (deliberate test bugs, applied to copies under build/mutants)
