@@ -18,14 +18,19 @@ cases=$8
 rm -rf "$run"
 mkdir -p "$run" "$data"
 
+# Each run leaves its exit code, and its wall seconds and CPU times
 run_one() {
   local name=$1 seed=$2
   shift 2
   local base="$RUN/${name}_${seed}"
+  local begin
+  begin=$(date +%s)
   timeout "$LIMIT" "$BIN" +test="$name" +seed="$seed" +verilator+rand+reset+2 \
     +verilator+seed+"$seed" +cases="$CASES" +verilator+coverage+file+"$base.dat" "$@" \
     > "$base.log" 2>&1
   echo $? > "$base.rc"
+  echo $(($(date +%s) - begin)) > "$base.wall"
+  times > "$base.times"
 }
 export -f run_one
 export BIN=$bin RUN=$run CASES=$cases LIMIT=$limit
@@ -62,6 +67,19 @@ while read -r name seed rest; do
     fi
   fi
 done < "$list"
+
+# Cost of each run, longest first
+for times in "$run"/*.times; do
+  [ -f "$times" ] || continue
+  base=$(basename "$times" .times)
+  awk -v base="$base" -v wall="$(cat "${times%.times}.wall" 2> /dev/null)" 'NR == 2 {
+    gsub(/,/, ".")
+    split($1, user, /[ms]/)
+    split($2, kernel, /[ms]/)
+    printf "%8.1f %6s %s\n", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2], wall, base
+  }' "$times"
+done | sort -rn > "$run/cost.txt"
+awk '{ cpu += $1 } END { printf "CPU time of the runs: %.1f min\n", cpu / 60 }' "$run/cost.txt"
 
 echo "$known_count known failures, no data"
 echo "$passed passed, $failed failed"

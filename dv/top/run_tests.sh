@@ -11,7 +11,7 @@ logs=$4
 jobs=${5:-4}
 cases=${6:-dv/tests/cases}
 mkdir -p "$logs"
-rm -rf "$logs"/reedsolo_*
+rm -rf "$logs"/reedsolo_* "$logs"/*.log.wall "$logs"/*.log.times
 
 [ -x "$bin" ] || { echo "missing testbench binary $bin"; echo "0 passed, 1 failed"; exit 1; }
 [ -f "$list" ] || { echo "missing test list $list"; echo "0 passed, 1 failed"; exit 1; }
@@ -26,14 +26,18 @@ log_name() {
   echo "${name}_${seed}${shard}"
 }
 
+# Each run leaves its exit code, and its wall seconds and CPU times
 run_one() {
   local name=$1 seed=$2
-  local log
+  local log begin
   log="$LOGS/$(log_name "$@").log"
   shift 2
+  begin=$(date +%s)
   timeout 3600 "$BIN" +test="$name" +seed="$seed" +verilator+rand+reset+2 \
     +verilator+seed+"$seed" +cases="$CASES" +dump="$LOGS/reedsolo_$(basename "$log" .log)" "$@" > "$log" 2>&1
   echo $? > "$log.rc"
+  echo $(($(date +%s) - begin)) > "$log.wall"
+  times > "$log.times"
 }
 export -f log_name run_one
 export BIN=$bin LOGS=$logs CASES=$cases
@@ -77,6 +81,19 @@ for dir in "$logs"/reedsolo_*; do
     grep -m 5 'FAIL' "$dir/check.log" | sed 's/^/      /'
   fi
 done
+
+# Cost of each run, longest first
+for times in "$logs"/*.log.times; do
+  [ -f "$times" ] || continue
+  base=$(basename "$times" .log.times)
+  awk -v base="$base" -v wall="$(cat "${times%.times}.wall" 2> /dev/null)" 'NR == 2 {
+    gsub(/,/, ".")
+    split($1, user, /[ms]/)
+    split($2, kernel, /[ms]/)
+    printf "%8.1f %6s %s\n", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2], wall, base
+  }' "$times"
+done | sort -rn > "$logs/cost.txt"
+awk '{ cpu += $1 } END { printf "CPU time of the runs: %.1f min\n", cpu / 60 }' "$logs/cost.txt"
 
 echo "$known_count known failures, not counted"
 echo "$passed passed, $failed failed"
