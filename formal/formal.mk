@@ -26,6 +26,13 @@ FORMAL_PROOFS := \
 
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_PROOFS)))
 
+# Tasks that took over 20 CPU-seconds start first, so that the longest does
+# not start last
+FORMAL_LONG  := $(filter $(FORMAL_PROOFS),sched.bmc axi_rd.cover secded.w128 secded.w129 \
+  axi_rd.bmc axi_rd_issue.cover xeng_fence.d4_bmc sched.gen jobq.c8)
+FORMAL_ORDER := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_LONG) \
+  $(filter-out $(FORMAL_LONG),$(FORMAL_PROOFS))))
+
 # The RTL is read with its assertion section cut off, because the proof
 # tools take no implication. The checkers of formal/sva stay in.
 FORMAL_RTL    := $(wildcard $(ROOT)/rtl/*.sv)
@@ -38,7 +45,7 @@ formal:
 	@rm -f $(FORMAL_RESULTS)
 	@$(MAKE) --no-print-directory -f $(FORMAL_MK) ROOT=$(ROOT) BUILD=$(BUILD) formal-src
 	@$(MAKE) --no-print-directory -k -j$(NPROC) -f $(FORMAL_MK) ROOT=$(ROOT) BUILD=$(BUILD) \
-	  $(FORMAL_RESULTS) || true
+	  $(FORMAL_ORDER) || true
 	@passed=0; failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  result=$$(cat $(FORMAL_BUILD)/$$proof.result 2> /dev/null || echo "NO RESULT"); \
