@@ -10,12 +10,13 @@ COV_DATA    := $(COV_BUILD)/data
 COV_STATUS  := $(COV_BUILD)/status
 COV_LOGS    := $(COV_BUILD)/logs
 COV_MIN     ?= 90
-COV_JOBS    ?= 8
+COV_JOBS    ?= $(shell nproc)
 COV_TIMEOUT ?= 1800
 LCOV_FLAGS  := --branch-coverage --quiet
 
-# Every testbench that builds with Verilator
-COV_SOURCES := axi peel inact xeng edac dense gfinv regs scrub top
+# Every testbench that builds with Verilator. The top level takes longest
+# and starts first.
+COV_SOURCES := top axi peel inact xeng edac dense gfinv regs scrub
 
 COV_FLAGS   := --coverage-line --coverage-user
 COV_DUMP    := $(COV_DIR)/pen_cov_dump.sv $(COV_DIR)/pen_cov_dump.cpp
@@ -26,12 +27,13 @@ COV_DUMP    := $(COV_DIR)/pen_cov_dump.sv $(COV_DIR)/pen_cov_dump.cpp
 # Merge and report
 # ============================================================================
 
-# Sources run in parallel. A source that fails to build or run leaves its
-# exit code in status/ and is reported as failed, so the target fails.
+# Up to COV_JOBS sources build and run at once. A source that fails to
+# build or run leaves its exit code in status/ and is reported as failed, so
+# the target fails.
 coverage:
 	@rm -rf $(COV_DATA) $(COV_STATUS) $(COV_LOGS) $(COV_BUILD)/report
 	@mkdir -p $(COV_DATA) $(COV_STATUS) $(COV_LOGS) $(COV_BUILD)/report
-	@$(COV_MAKE) -k -j$(words $(COV_SOURCES)) \
+	@$(COV_MAKE) -k -j$(COV_JOBS) \
 	  $(addprefix cov-status-,$(COV_SOURCES)); true
 	@$(COV_MAKE) cov-report
 
@@ -182,7 +184,7 @@ cov-top:
 	@{ echo 'bind pen_top pen_cov_dump u_cov_dump ();'; \
 	  echo 'bind pen_top pen_cover u_cover (.*);'; } > $(COV_BUILD)/top/bind.sv
 	$(MAKE) --no-print-directory -f $(COV_ROOT)/dv/top/top.mk top-build TOP_TOOL=verilator \
-	  TOP_BUILD=$(COV_BUILD)/top TOP_VERILATE_EXTRA="$(COV_FLAGS)" \
+	  TOP_BUILD=$(COV_BUILD)/top TOP_BUILD_JOBS=$(COV_JOBS) TOP_VERILATE_EXTRA="$(COV_FLAGS)" \
 	  TOP_RTL_DEPS="$(wildcard $(COV_ROOT)/rtl/*.sv $(COV_ROOT)/rtl/*.f $(COV_ROOT)/dv/models/*.sv) \
 	  $(COV_DIR)/pen_cover.sv $(COV_DIR)/pen_cov_dump.sv" \
 	  TOP_RTL="-F $(COV_ROOT)/rtl/pen_top.f -F $(COV_ROOT)/dv/models/models.f \

@@ -28,8 +28,8 @@ TOP_HDR       := $(wildcard $(TOP_ROOT)/dv/top/*.h $(TOP_ROOT)/dv/model/*.h \
 TOP_INC       := -I$(TOP_ROOT)/dv/top -I$(TOP_ROOT)/dv/model -I$(TOP_ROOT)/dv/models -I$(TOP_ROOT)/sw
 TOP_LIST      ?= $(TOP_ROOT)/dv/top/tests.list
 TOP_KNOWN     ?= $(TOP_ROOT)/dv/top/known_failures.list
-TOP_JOBS      ?= 4
-TOP_BUILD_JOBS ?= 8
+TOP_JOBS      ?= $(shell nproc)
+TOP_BUILD_JOBS ?= $(shell nproc)
 
 ifeq ($(TOP_TOOL),verilator)
 TOP_VERILATE  := $(VERILATOR)
