@@ -19,6 +19,9 @@ jobs=${MUTANT_JOBS:-$(nproc)}
 export CCACHE_BASEDIR=$PWD
 export CCACHE_DIR=${CCACHE_DIR:-$work/ccache}
 
+# An equivalence proof runs beside other rows, with two partitions at a time
+export EQUIV_JOBS=${EQUIV_JOBS:-2}
+
 # Unit testbenches stop at their first failing test. The verdict is that of a
 # full run, because every test before the failure runs as it would there.
 export UNIT_ARGS=+first_failure
