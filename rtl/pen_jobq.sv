@@ -112,6 +112,7 @@ module pen_jobq
   logic        [CYCLE_HALF-1:0]              cycles_high_r;
   logic                                      cycles_carry_r;
   logic        [   CYCLE_W-1:0]              now;
+  logic        [   CYCLE_W-1:0]              head_stamp_r;
 
   // ==========================================================================
   // Submodule nets
@@ -512,6 +513,13 @@ module pen_jobq
   // Completion records
   // ==========================================================================
 
+  // The start time of the oldest job is registered, selected by the next
+  // completion pointer, so the record subtracts it from the count without
+  // the context select in front.
+  always_ff @(posedge i_clk) begin
+    head_stamp_r <= ctx_stamp_nxt[cpl_nxt[CTX_W-1:0]];
+  end
+
   always_comb begin
     rec         = '0;
     rec.seq     = cpl_r;
@@ -519,7 +527,7 @@ module pen_jobq
     rec.opcode  = ctx_desc_r[cpl_idx].opcode;
     rec.outcome = ctx_outcome_r[cpl_idx];
     rec.irq     = ctx_desc_r[cpl_idx].flags.irq;
-    rec.cycles  = now - ctx_stamp_r[cpl_idx];
+    rec.cycles  = now - head_stamp_r;
     if (ctx_coded_r[cpl_idx]) begin
       rec.res = exec_res;
     end
@@ -693,6 +701,10 @@ module pen_jobq
   a_load_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load_active |-> (ctx_state_r[load_ctx_r] == CTX_RUN));
+
+  a_head_stamp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_valid |-> head_stamp_r == ctx_stamp_r[cpl_idx]);
 
   a_record_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

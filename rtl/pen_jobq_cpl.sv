@@ -30,6 +30,8 @@ module pen_jobq_cpl
 );
 
   localparam int unsigned BEAT_LOG2 = $clog2(STRB_W);
+  localparam int unsigned OFFSET_W = RING_W + REC_LOG2;
+  localparam int unsigned HIGH_W = ADDR_W - OFFSET_W;
 
   cpl_state_e              state_r;
   cpl_state_e              state_nxt;
@@ -77,13 +79,34 @@ module pen_jobq_cpl
   // Record sequence
   // ==========================================================================
 
-  // Each beat address is one two-input add from the ring base, because a
-  // three-input add for beat 1 was the slowest path of the block.
-  logic [ADDR_W-1:0] beat0_offset;
-  logic [ADDR_W-1:0] beat1_offset;
+  // Beat addresses. Only the bits below the largest ring offset are summed
+  // at the start of a record. The carry of that sum selects the upper base
+  // bits or their increment, which is registered a cycle ahead, so no carry
+  // chain spans the address. The ring base changes only together with a
+  // ring reset (the ring registers are locked while the queue runs), and no
+  // record starts in that cycle, so the increment is always of the current
+  // base.
+  logic [OFFSET_W-1:0] beat0_offset;
+  logic [OFFSET_W-1:0] beat1_offset;
+  logic [  OFFSET_W:0] beat0_low;
+  logic [  OFFSET_W:0] beat1_low;
+  logic [  HIGH_W-1:0] base_high;
+  logic [  HIGH_W-1:0] base_high_inc_r;
+  logic [  ADDR_W-1:0] beat0_addr;
+  logic [  ADDR_W-1:0] beat1_addr;
 
-  assign beat0_offset = ADDR_W'(head_r) << REC_LOG2;
-  assign beat1_offset = beat0_offset | (ADDR_W'(1) << BEAT_LOG2);
+  assign beat0_offset = OFFSET_W'(head_r) << REC_LOG2;
+  assign beat1_offset = beat0_offset | (OFFSET_W'(1) << BEAT_LOG2);
+  assign beat0_low = (OFFSET_W + 1)'(i_cfg.cq_base[OFFSET_W-1:0]) + (OFFSET_W + 1)'(beat0_offset);
+  assign beat1_low = (OFFSET_W + 1)'(i_cfg.cq_base[OFFSET_W-1:0]) + (OFFSET_W + 1)'(beat1_offset);
+  assign base_high = i_cfg.cq_base[ADDR_W-1:OFFSET_W];
+
+  always_ff @(posedge i_clk) begin
+    base_high_inc_r <= base_high + 1'b1;
+  end
+
+  assign beat0_addr = {beat0_low[OFFSET_W] ? base_high_inc_r : base_high, beat0_low[OFFSET_W-1:0]};
+  assign beat1_addr = {beat1_low[OFFSET_W] ? base_high_inc_r : base_high, beat1_low[OFFSET_W-1:0]};
 
   always_comb begin
     state_nxt     = state_r;
@@ -102,8 +125,8 @@ module pen_jobq_cpl
       CP_IDLE: begin
         if (start) begin
           rec_nxt       = i_rec;
-          addr_nxt      = i_cfg.cq_base + beat0_offset;
-          addr1_nxt     = i_cfg.cq_base + beat1_offset;
+          addr_nxt      = beat0_addr;
+          addr1_nxt     = beat1_addr;
           req_pend_nxt  = 1'b1;
           beat_pend_nxt = 1'b1;
           state_nxt     = CP_BEAT0;
@@ -283,6 +306,16 @@ module pen_jobq_cpl
 
   a_located_with_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_evt.located != '0) |-> o_evt.done);
+
+  // The split beat addresses against whole sums
+  a_base_high_inc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start |-> base_high_inc_r == base_high + 1'b1);
+
+  a_addr_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start |-> (beat0_addr == i_cfg.cq_base + (ADDR_W'(head_r) << REC_LOG2)) &&
+      (beat1_addr == i_cfg.cq_base + (ADDR_W'(head_r) << REC_LOG2) + (ADDR_W'(1) << BEAT_LOG2)));
 
   a_beat1_after_rsp0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -26,6 +26,9 @@ module pen_jobq_fetch
     output outcome_e                 o_fill_outcome
 );
 
+  localparam int unsigned OFFSET_W = RING_W + DESC_LOG2;
+  localparam int unsigned HIGH_W = ADDR_W - OFFSET_W;
+
   // ==========================================================================
   // Request
   // ==========================================================================
@@ -84,6 +87,26 @@ module pen_jobq_fetch
   assign issue = !req_valid_r && i_cfg.enable && !i_halt && !i_cfg.sq_reset && ring_count_ok_r &&
       (ring_count_r != '0) && (i_free != '0);
 
+  // Request address. The bits below the largest ring offset are summed at
+  // the issue, and their carry selects the upper base bits or their
+  // increment, registered a cycle ahead. The ring base changes only together
+  // with a ring reset, and no request issues in that cycle, so the increment
+  // is always of the current base.
+  logic [OFFSET_W-1:0] next_offset;
+  logic [  OFFSET_W:0] next_low;
+  logic [  HIGH_W-1:0] base_high;
+  logic [  HIGH_W-1:0] base_high_inc_r;
+  logic [  ADDR_W-1:0] next_addr;
+
+  assign next_offset = OFFSET_W'(next_r) << DESC_LOG2;
+  assign next_low = (OFFSET_W + 1)'(i_cfg.sq_base[OFFSET_W-1:0]) + (OFFSET_W + 1)'(next_offset);
+  assign base_high = i_cfg.sq_base[ADDR_W-1:OFFSET_W];
+  assign next_addr = {next_low[OFFSET_W] ? base_high_inc_r : base_high, next_low[OFFSET_W-1:0]};
+
+  always_ff @(posedge i_clk) begin
+    base_high_inc_r <= base_high + 1'b1;
+  end
+
   always_comb begin
     next_nxt      = next_r;
     req_valid_nxt = req_valid_r;
@@ -92,7 +115,7 @@ module pen_jobq_fetch
 
     if (issue) begin
       req_valid_nxt = 1'b1;
-      req_addr_nxt  = i_cfg.sq_base + (ADDR_W'(next_r) << DESC_LOG2);
+      req_addr_nxt  = next_addr;
       req_count_nxt = count;
       next_nxt      = (next_r + RING_W'(count)) & mask;
     end else if (req_valid_r && i_rd_req_ready) begin
@@ -321,6 +344,15 @@ module pen_jobq_fetch
   a_req_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> (count != '0) && (count <= i_free) && (RING_W'(count) <= posted));
+
+  // The split request address against the whole sum
+  a_base_high_inc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue |-> base_high_inc_r == base_high + 1'b1);
+
+  a_addr_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue |-> next_addr == i_cfg.sq_base + (ADDR_W'(next_r) << DESC_LOG2));
 
   a_ring_count_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> (ring_count_r <= ring_count));
