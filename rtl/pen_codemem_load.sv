@@ -58,6 +58,28 @@ module pen_codemem_load
     input  logic              i_row_gnt
 );
 
+  // Rows left after some levels of 3:2 compressors, and the levels that
+  // leave two
+  function automatic int unsigned rows_left(input int unsigned rows, input int unsigned levels);
+    int unsigned count;
+    count = rows;
+    for (int unsigned level = 0; level < levels; level++) begin
+      count = count / 3 * 2 + count % 3;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned tree_levels(input int unsigned rows);
+    int unsigned levels;
+    levels = 0;
+    for (int unsigned level = 0; level < rows; level++) begin
+      if (rows_left(rows, level) > 2) begin
+        levels = level + 1;
+      end
+    end
+    return levels;
+  endfunction
+
   localparam int unsigned CHUNK_BEATS = 256;
   localparam int unsigned HEADER_BEATS = 2;
   localparam int unsigned OFFSET_W = BEATS_W + 4;
@@ -72,9 +94,7 @@ module pen_codemem_load
   localparam int unsigned SUM_ROW1 = 2;
   localparam int unsigned SUM_ROW2 = 3;
   localparam int unsigned FACTOR_W = 17;
-  localparam int unsigned SPLIT_W = 9;
-  localparam int unsigned PART_LOW_W = FACTOR_W + SPLIT_W;
-  localparam int unsigned PART_HIGH_W = 2 * FACTOR_W - SPLIT_W;
+  localparam int unsigned TREE_LEVELS = tree_levels(FACTOR_W);
   localparam int unsigned N_BIN_MIN = 32;
   localparam int unsigned N_BIN_MAX = 16384;
   localparam int unsigned M_BIN_MAX = 16384;
@@ -129,9 +149,11 @@ module pen_codemem_load
 
   logic                       req_valid_r;
   logic [         ADDR_W-1:0] req_addr_r;
-  logic [         ADDR_W-1:0] next_addr_r;
   logic [         OFFSET_W:0] next_low;
-  logic [ADDR_W-OFFSET_W-1:0] next_high;
+  logic [       OFFSET_W-1:0] next_low_r;
+  logic                       next_carry_r;
+  logic [ADDR_W-OFFSET_W-1:0] next_high_inc_r;
+  logic [         ADDR_W-1:0] next_addr;
   logic [        BEATS_W-1:0] req_beats_r;
   logic [               17:0] beats_left_r;
   logic [               17:0] beats_asked_r;
@@ -180,25 +202,29 @@ module pen_codemem_load
       req_addr_r  <= i_load.image_addr;
       req_beats_r <= BEATS_W'(HEADER_BEATS);
     end else if (chunk_issue) begin
-      req_addr_r  <= next_addr_r;
+      req_addr_r  <= next_addr;
       req_beats_r <= chunk_beats;
     end
   end
 
   // Next chunk address, summed while the request waits, because a request is
-  // valid for at least one cycle before the next can issue. The bits above
-  // the request length take their increment by the carry of the bits below,
-  // which keeps a 40-bit carry chain out of the sum.
+  // valid for at least one cycle before the next can issue. The bits below
+  // the request length, their carry and the increment of the bits above are
+  // registered apart, and the carry selects the upper bits at the issue.
+  // With the increment behind the carry in one cycle, synthesis built the
+  // two as one carry chain.
   assign next_low = (OFFSET_W + 1)'(req_addr_r[OFFSET_W-1:0]) +
       (OFFSET_W + 1)'({req_beats_r, 4'b0});
-  assign next_high = next_low[OFFSET_W] ? req_addr_r[ADDR_W-1:OFFSET_W] + (ADDR_W - OFFSET_W)'(1) :
-      req_addr_r[ADDR_W-1:OFFSET_W];
 
   always_ff @(posedge i_clk) begin
     if (req_valid_r) begin
-      next_addr_r <= {next_high, next_low[OFFSET_W-1:0]};
+      next_low_r      <= next_low[OFFSET_W-1:0];
+      next_carry_r    <= next_low[OFFSET_W];
+      next_high_inc_r <= req_addr_r[ADDR_W-1:OFFSET_W] + (ADDR_W - OFFSET_W)'(1);
     end
   end
+
+  assign next_addr = {next_carry_r ? next_high_inc_r : req_addr_r[ADDR_W-1:OFFSET_W], next_low_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -295,24 +321,48 @@ module pen_codemem_load
   // Reserved ranges of the other slots
   // ==========================================================================
 
-  logic [PROFILES-1:0] overlap;
+  // The range ends of the other slots are registered. A slot shape is
+  // written only when this loader starts a body, many cycles before the
+  // check of its next load, so the registered ends are current at every
+  // check.
+  logic [PROFILES-1:0][17:0] other_edge_end;
+  logic [PROFILES-1:0][17:0] other_ptr_end;
+  logic [PROFILES-1:0][16:0] other_ptr_words;
+  logic [PROFILES-1:0]       other_ptr_any;
+  logic [PROFILES-1:0][17:0] other_edge_end_r;
+  logic [PROFILES-1:0][17:0] other_ptr_end_r;
+  logic [PROFILES-1:0]       other_ptr_any_r;
+  logic [PROFILES-1:0]       overlap;
 
   always_comb begin
     for (int unsigned slot = 0; slot < PROFILES; slot++) begin
-      logic [17:0] other_edge_end;
-      logic [17:0] other_ptr_end;
-      logic [16:0] other_ptr_words;
-      logic        reserved;
-      other_ptr_words = (i_prof[slot].kind == KIND_BINARY) ?
+      other_ptr_words[slot] = (i_prof[slot].kind == KIND_BINARY) ?
           17'(i_prof[slot].n) + 17'(i_prof[slot].m) + 17'd2 : '0;
-      other_edge_end = 18'(i_prof[slot].edge_base) + 18'(i_prof[slot].edges);
-      other_ptr_end = 18'(i_prof[slot].ptr_base) + 18'(other_ptr_words);
+      other_edge_end[slot] = 18'(i_prof[slot].edge_base) + 18'(i_prof[slot].edges);
+      other_ptr_end[slot] = 18'(i_prof[slot].ptr_base) + 18'(other_ptr_words[slot]);
+      other_ptr_any[slot] = (other_ptr_words[slot] != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned slot = 0; slot < PROFILES; slot++) begin
+      other_edge_end_r[slot] <= other_edge_end[slot];
+      other_ptr_end_r[slot]  <= other_ptr_end[slot];
+      other_ptr_any_r[slot]  <= other_ptr_any[slot];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < PROFILES; slot++) begin
+      logic reserved;
       reserved = (i_prof[slot].valid || i_slot_busy[slot]) && (PROF_W'(slot) != slot_r);
       overlap[slot] = reserved && (
           ((edge_words_r != '0) && (i_prof[slot].edges != '0) &&
-           (18'(edge_base_r) < other_edge_end) && (18'(i_prof[slot].edge_base) < edge_end_r)) ||
-          ((ptr_words_r != '0) && (other_ptr_words != '0) &&
-           (18'(ptr_base_r) < other_ptr_end) && (18'(i_prof[slot].ptr_base) < ptr_end_r)));
+           (18'(edge_base_r) < other_edge_end_r[slot]) &&
+           (18'(i_prof[slot].edge_base) < edge_end_r)) ||
+          ((ptr_words_r != '0) && other_ptr_any_r[slot] &&
+           (18'(ptr_base_r) < other_ptr_end_r[slot]) &&
+           (18'(i_prof[slot].ptr_base) < ptr_end_r)));
     end
   end
 
@@ -545,28 +595,28 @@ module pen_codemem_load
   // Edge sums of both orders
   // ==========================================================================
 
-  logic                               pair_valid_r;
-  logic                               pair_row_r;
-  logic [           15:0]             pair_var_r;
-  logic [           16:0]             pair_chk_r;
-  logic [   FACTOR_W-1:0]             pair_var_inc_r;
-  logic [   FACTOR_W-1:0]             pair_chk_inc_r;
-  logic                               part_valid_r;
-  logic                               part_row_r;
-  logic [      SUM_W-1:0]             part_term1_r;
-  logic [ PART_LOW_W-1:0]             part_low_r;
-  logic [PART_HIGH_W-1:0]             part_high_r;
-  logic                               term_valid_r;
-  logic                               term_row_r;
-  logic [      SUM_W-1:0]             term1_r;
-  logic [      SUM_W-1:0]             term2_r;
-  logic                               carry_valid_r;
-  logic [       SUMS-1:0][ SUM_W-1:0] sum_add;
-  logic [       SUMS-1:0][HALF_W-1:0] sum_low_r;
-  logic [       SUMS-1:0][HALF_W-1:0] sum_high_r;
-  logic [       SUMS-1:0]             sum_carry_r;
-  logic                               sums_busy;
-  logic                               sums_differ;
+  logic                            pair_valid_r;
+  logic                            pair_row_r;
+  logic [        15:0]             pair_var_r;
+  logic [        16:0]             pair_chk_r;
+  logic [FACTOR_W-1:0]             pair_var_inc_r;
+  logic [FACTOR_W-1:0]             pair_chk_inc_r;
+  logic                            part_valid_r;
+  logic                            part_row_r;
+  logic [   SUM_W-1:0]             part_term1_r;
+  logic [   SUM_W-1:0]             part_sum_r;
+  logic [   SUM_W-1:0]             part_carry_r;
+  logic                            term_valid_r;
+  logic                            term_row_r;
+  logic [   SUM_W-1:0]             term1_r;
+  logic [   SUM_W-1:0]             term2_r;
+  logic                            carry_valid_r;
+  logic [    SUMS-1:0][ SUM_W-1:0] sum_add;
+  logic [    SUMS-1:0][HALF_W-1:0] sum_low_r;
+  logic [    SUMS-1:0][HALF_W-1:0] sum_high_r;
+  logic [    SUMS-1:0]             sum_carry_r;
+  logic                            sums_busy;
+  logic                            sums_differ;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -582,8 +632,42 @@ module pen_codemem_load
     end
   end
 
-  // The product of the second term is taken over two stages, as the partial
-  // products of the low and high bits of the check factor
+  // The product of the second term is taken over two stages. The first
+  // reduces the rows of the product to a sum and a carry word by 3:2
+  // compressors, with no carry chain, and the second adds the two words.
+  // A multiply in one stage was built by synthesis as a slow array that
+  // kept too little margin.
+
+  // Rows past those left at a level are tied to zero and never read
+  // verilator lint_off UNUSEDSIGNAL
+  logic [TREE_LEVELS:0][FACTOR_W-1:0][SUM_W-1:0] tree;
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar r = 0; r < FACTOR_W; r++) begin : g_row
+    assign tree[0][r] = (SUM_W'(pair_var_inc_r) << r) & {SUM_W{pair_chk_inc_r[r]}};
+  end
+
+  for (genvar l = 0; l < TREE_LEVELS; l++) begin : g_level
+    localparam int unsigned IN = rows_left(FACTOR_W, l);
+    localparam int unsigned OUT = rows_left(FACTOR_W, l + 1);
+    localparam int unsigned GROUPS = IN / 3;
+
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      assign tree[l+1][2*g] = tree[l][3*g] ^ tree[l][3*g+1] ^ tree[l][3*g+2];
+      assign tree[l+1][2*g+1] = ((tree[l][3*g] & tree[l][3*g+1])
+                                 | (tree[l][3*g] & tree[l][3*g+2])
+                                 | (tree[l][3*g+1] & tree[l][3*g+2])) << 1;
+    end
+
+    for (genvar p = 3 * GROUPS; p < IN; p++) begin : g_pass
+      assign tree[l+1][p-GROUPS] = tree[l][p];
+    end
+
+    for (genvar z = OUT; z < FACTOR_W; z++) begin : g_zero
+      assign tree[l+1][z] = '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     pair_row_r <= (section_r == SEC_ROW_ENT);
     pair_var_r <= 16'((section_r == SEC_ROW_ENT) ? 17'(entry) : cursor_r);
@@ -593,12 +677,12 @@ module pen_codemem_load
 
     part_row_r <= pair_row_r;
     part_term1_r <= {pair_var_r, 16'b0} + SUM_W'(pair_chk_r);
-    part_low_r <= PART_LOW_W'(pair_var_inc_r) * PART_LOW_W'(pair_chk_inc_r[SPLIT_W-1:0]);
-    part_high_r <= PART_HIGH_W'(pair_var_inc_r) * PART_HIGH_W'(pair_chk_inc_r[FACTOR_W-1:SPLIT_W]);
+    part_sum_r <= tree[TREE_LEVELS][0];
+    part_carry_r <= tree[TREE_LEVELS][1];
 
     term_row_r <= part_row_r;
     term1_r <= part_term1_r;
-    term2_r <= SUM_W'(part_low_r) + SUM_W'({part_high_r, SPLIT_W'(0)});
+    term2_r <= part_sum_r + part_carry_r;
   end
 
   always_comb begin
@@ -771,12 +855,17 @@ module pen_codemem_load
 
   a_next_addr_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      chunk_issue |-> (next_addr_r == req_addr_r + ADDR_W'({req_beats_r, 4'b0})));
+      chunk_issue |-> (next_addr == req_addr_r + ADDR_W'({req_beats_r, 4'b0})));
 
   a_check_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == ST_CHECK) |-> (header_bad_r == header_bad) && (range_bad_r == range_bad) &&
       (body_beats_r == body_beats) && (edge_end_r == edge_end) && (ptr_end_r == ptr_end));
+
+  a_other_ends_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_CHECK) |-> (other_edge_end_r == other_edge_end) &&
+      (other_ptr_end_r == other_ptr_end) && (other_ptr_any_r == other_ptr_any));
 
   a_last_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -792,6 +881,17 @@ module pen_codemem_load
   a_bound_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       bound_live_r[1] |-> (bound_count_r < (BOUND_PTR + 1)'(BOUNDS)) || bound_flush);
+
+  // The compressed product against the whole one
+  logic [SUM_W-1:0] product_whole;
+
+  assign product_whole = SUM_W'(SUM_W'(pair_var_inc_r) * SUM_W'(pair_chk_inc_r));
+
+  a_term2_product :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pair_valid_r |=> (part_sum_r + part_carry_r) == $past(
+      product_whole
+  ));
 
   a_sums_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

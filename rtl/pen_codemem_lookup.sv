@@ -82,6 +82,10 @@ module pen_codemem_lookup
   assign accept = i_req_valid && o_req_ready;
   assign issue = stage_valid_r && i_ptr_gnt;
 
+  // List bases and their sums with the index, one a slot
+  logic [PROFILES-1:0][PTR_W-1:0] slot_base;
+  logic [PROFILES-1:0][PTR_W-1:0] slot_addr;
+
   // The row list bases follow the profile table one cycle late. The shape of
   // a slot is written when its load starts the body, and the slot takes no
   // lookup before that load completes.
@@ -94,10 +98,20 @@ module pen_codemem_lookup
       end
     end
 
-    assign list_base = row_base_r[i_req.slot];
+    assign slot_base = row_base_r;
   end else begin : g_col_base
-    assign list_base = i_prof[i_req.slot].ptr_base;
+    for (genvar slot = 0; slot < PROFILES; slot++) begin : g_slot
+      assign slot_base[slot] = i_prof[slot].ptr_base;
+    end
   end
+
+  // The index is added to the base of every slot, and the slot selects the
+  // sum, which keeps the slot select of the request out of the carry chain
+  for (genvar slot = 0; slot < PROFILES; slot++) begin : g_slot_addr
+    assign slot_addr[slot] = slot_base[slot] + PTR_W'(i_req.index);
+  end
+
+  assign list_base = slot_base[i_req.slot];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -119,7 +133,7 @@ module pen_codemem_lookup
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      stage_addr_r <= list_base + PTR_W'(i_req.index);
+      stage_addr_r <= slot_addr[i_req.slot];
       stage_slot_r <= i_req.slot;
     end
   end
@@ -331,6 +345,10 @@ module pen_codemem_lookup
         accept |-> (list_base ==
         i_prof[i_req.slot].ptr_base + PTR_W'(i_prof[i_req.slot].n) + PTR_W'(1)));
   end
+
+  a_stage_addr_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept |-> (slot_addr[i_req.slot] == list_base + PTR_W'(i_req.index)));
 
   a_out_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

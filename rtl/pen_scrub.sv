@@ -66,17 +66,20 @@ module pen_scrub
   // Pace
   // ==========================================================================
 
-  logic [INTERVAL_W-1:0] count_r;
-  logic                  due;
-  logic                  read_gnt;
+  // The count runs from one, a step ahead of the cycles since the last read,
+  // so the interval is compared as it is, without a decrement in front of
+  // the compare. The count wraps from 2**INTERVAL_W to one.
+  logic [INTERVAL_W:0] tick_r;
+  logic                due;
+  logic                read_gnt;
 
-  assign due = (i_interval != '0) && (count_r >= (i_interval - INTERVAL_W'(1)));
+  assign due = (i_interval != '0) && (tick_r >= (INTERVAL_W + 1)'(i_interval));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || read_gnt) begin
-      count_r <= '0;
+      tick_r <= (INTERVAL_W + 1)'(1);
     end else if (!due) begin
-      count_r <= count_r + INTERVAL_W'(1);
+      tick_r <= tick_r[INTERVAL_W] ? (INTERVAL_W + 1)'(1) : tick_r + 1'b1;
     end
   end
 
@@ -287,6 +290,22 @@ module pen_scrub
 
   a_paced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_gnt |=> !read_gnt);
+
+  // The count from one against a count of the cycles since the last read
+  logic [INTERVAL_W-1:0] cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || read_gnt) begin
+      cycles_r <= '0;
+    end else if (!due) begin
+      cycles_r <= cycles_r + 1'b1;
+    end
+  end
+
+  a_tick_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (tick_r == (INTERVAL_W + 1)'(cycles_r) + 1'b1) &&
+      (due == ((i_interval != '0) && (cycles_r >= i_interval - 1'b1))));
   // verilator coverage_on
 `endif
 
