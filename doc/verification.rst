@@ -238,6 +238,8 @@ commit_fence                    one erased segment, T = 256, trailers, 600-cycle
 judge_selfcheck                 one read of a received segment is silently corrupted,
                                 and the write checks must report the wrong segment
 cq_cross_4k                     completion ring at 0x10, records crossing 4 KiB
+ring_base_carry                 both rings just below a 4 GiB boundary, so that the
+                                ring offset carries into the upper base bits
 ecc_single_*                    single-bit flips in profile, peel and symbol-engine
                                 RAMs: result unchanged, STAT_ECC_CE and its interrupt
 ecc_double_*                    double-bit flips: ECC_ERROR, STAT_ECC_UE, profile slot

@@ -288,6 +288,27 @@ TB_TEST(cq_cross_4k) {
   host.wait_all();
 }
 
+// Both rings cross a 4 GiB boundary, where the ring offset carries into
+// the upper base bits of every descriptor and record address
+TB_TEST(ring_base_carry) {
+  (void)args;
+  noisy_memory(env);
+  host.configure(0x12FFFFF800ull, 6, 0x34FFFFFC00ull, 6);
+  host.enable(true);
+  Blocks blocks;
+  host.load_profile(0, small_ldpc(), 0, 0);
+  Block& block = blocks.add(host, small_ldpc(), 16, 16, false, std::vector<uint8_t>(64, 0));
+  for (int i = 0; i < 150; i++) {
+    decode(host, 0, block, false, 4);
+    while (host.jobs.size() - host.records_seen >= 40) {
+      env.tick();
+      host.service();
+    }
+  }
+  host.wait_all();
+  checker().check(host.records_seen == 151, "record count " + std::to_string(host.records_seen));
+}
+
 // ============================================================================
 // Reset in traffic and aborts
 // ============================================================================
