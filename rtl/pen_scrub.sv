@@ -68,7 +68,8 @@ module pen_scrub
 
   // The count runs from one, a step ahead of the cycles since the last read,
   // so the interval is compared as it is, without a decrement in front of
-  // the compare. The count wraps from 2**INTERVAL_W to one.
+  // the compare. Its top bit is set only at 2**INTERVAL_W, where the low bits
+  // are zero, so dropping that bit before the increment wraps it to one.
   logic [INTERVAL_W:0] tick_r;
   logic                due;
   logic                read_gnt;
@@ -79,7 +80,7 @@ module pen_scrub
     if (!i_rst_n || read_gnt) begin
       tick_r <= (INTERVAL_W + 1)'(1);
     end else if (!due) begin
-      tick_r <= tick_r[INTERVAL_W] ? (INTERVAL_W + 1)'(1) : tick_r + 1'b1;
+      tick_r <= (INTERVAL_W + 1)'(tick_r[INTERVAL_W-1:0]) + 1'b1;
     end
   end
 

@@ -657,6 +657,23 @@ void case_interval(Bench& bench) {
   if (bench.reads() == 0) bench.fail("no reads");
 }
 
+// The pace count runs on while the scrubber is stopped and wraps after 2**24
+// cycles, so a later interval counts from the wrapped value
+void case_interval_wrap(Bench& bench) {
+  const long start = bench.now();
+  fill_four(bench);
+  bench.set_interval(0);
+  bench.run((1L << 24) + 300);
+  if (bench.reads() != 0) bench.fail("reads with the scrubber stopped");
+  const long wrapped = (bench.now() - start) % (1L << 24);
+  const long interval = 4000;
+  bench.set_interval(interval);
+  bench.run(interval - 1 - wrapped - 10);
+  if (bench.reads() != 0) bench.fail("read before the wrapped count reached the interval");
+  bench.run(100);
+  if (bench.reads() == 0) bench.fail("no read once the wrapped count reached the interval");
+}
+
 // Reset with a write-back pending, then a clean walk
 void case_reset(Bench& bench) {
   bench.set_interval(1);
@@ -689,6 +706,7 @@ int main(int argc, char** argv) {
       {"loads", case_loads},
       {"held_ports", case_held_ports},
       {"interval", case_interval},
+      {"interval_wrap", case_interval_wrap},
       {"reset_pending", case_reset},
   };
 
