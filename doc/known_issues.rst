@@ -97,9 +97,6 @@ this release.
 * The first read of a segment's last stripe fetches the trailer beat as a
   burst of its own after the payload burst, so a stream of 17-beat last
   stripes runs at about 0.88 beat a cycle (``make test-xeng``).
-* A corrected stripe-claim word is written back only when its read claims
-  the stripe, so a single-bit flip in it can be counted again by each later
-  read of that stripe until the word is rewritten.
 * ``pen_peel`` resolves an IRA staircase at about 15 cycles an edge, because
   each link waits for the previous one (check read, push, variable read and
   column lookup in series). The structure phase of the team code's encode
@@ -193,17 +190,21 @@ this release.
 * Mutant 62 of ``pen_sched`` is killed only by the unit testbench ``make
   test-sched``, because the top level never stalls the variable-state port
   in an RS data phase. That testbench covers RS DECODE data phases without
-  TRAILERS or CHECK, commits, resets or aborts, and is not in the coverage
-  build. Mutant 65 is proved equivalent under ``p_load_earlier_coding`` of
-  the job queue checker, and the claim that the loader reads the slot busy
-  vector only in its check state is argued, not proved.
+  TRAILERS or CHECK, commits, resets or aborts. Mutant 65 is proved
+  equivalent under ``p_load_earlier_coding`` of the job queue checker. That
+  the loader samples the slot busy vector only while the job queue waits for
+  its load is an assertion of ``formal/sva/pen_jobq_load_sva.sv``, proved in
+  the job queue tasks and bound into every top-level simulation. Its proof
+  assumes that the loader's check state lies between the accepted request
+  and its done, which the same checker asserts on the real loader in
+  simulation only.
 * ``abort_data_16`` posts its ABORT while data reads are outstanding. The
   ABORT's own descriptor read takes one of the 16 read IDs, so the test
   checks that at least two data reads are still out when the ABORT is
   fetched, not that 16 are.
-* Attempts are not visible at the ports, so the harness judges a second read
-  of a trailer beat within one attempt only until the job's first failing
-  trailer has been read. After that, only the number of reads of each beat
+* The harness does not poll JOB_STATUS while it judges trailer reads, so it
+  judges a second read of a trailer beat within one attempt only until the
+  job's first failing trailer has been read. After that, only the number of reads of each beat
   against the record's ``attempts`` is checked.
 * A flip that lands between the bitmap check pass and the writing pass is
   not tested, because no port marks the moment. The check pass itself is
@@ -239,11 +240,6 @@ this release.
   is long, and no other test checks which later stripes are read. With
   trailers, ``check_ee4`` checks that every trailer of a segment the attempt
   reads is read.
-* The location phase is not visible at the ports. ``check_abort_location``,
-  ``check_reset_location`` and the label flips place themselves in it by a
-  quiet period after the first data phase (``doc/verification.rst`` section
-  7), and only the cover points ``c_abort_location`` and
-  ``c_reset_location`` of ``make coverage`` confirm the placement.
 * ``check_two_mixed`` and ``random_mix`` with ``+check=1`` hold jobs with two
   wrong segments of different values in one stripe to the model's bounds
   only. For three of the four jobs of ``check_two_mixed`` the model's search
@@ -261,20 +257,6 @@ this release.
   1,800 seconds, and on the final RTL all 43 tasks passed, ``sched.bmc`` in
   279 seconds (``doc/formal.rst`` section 2). A machine loaded far more than
   that run could still reach the limit.
-* ``halt_in_phase`` means to halt a binary job in its structure phase, but
-  its job ends that phase before the record write error arrives, so the halt
-  at the end of a structure phase is reached by no test (``doc/coverage.rst``
-  section 4).
-* ``random_mix_rscheck`` puts CHECK on about half of the DECODEs of its RS
-  slot, which holds the systematic (40, 8) table only, and requires only
-  that one of them carries a wrong segment. With seed 13 the stream drew
-  six RS CHECK decodes, two of which ended SCRATCH_TOO_SMALL and two
-  BUS_ERROR, so the streams add little RS location beyond the directed
-  tests of ``doc/verification.rst`` section 3.4.
-* RS location is not visible at the ports either. ``rscheck_abort_location``,
-  ``rscheck_reset_location`` and the recovery-matrix flips time themselves by
-  a run of the same job on memory without jitter, and check afterwards that
-  the stopped job made every first read and started no second attempt.
 
 6 Limits of errors-and-erasures decoding
 ========================================
@@ -304,3 +286,30 @@ and are not faults of the design.
 * Location reads the whole label RAM (binary, about 16,300 cycles for the
   team code at ε = 0.40) or every residual column of the recovery matrix (RS,
   1,490 cycles for RS (255, 223) with 10 erasures, ``make test-gfinv``).
+
+7 Type-II hybrid ARQ
+====================
+
+Type-II hybrid ARQ (interface specification section 11, units specification
+section 14) is specified but not yet built into the engine, so it is not a
+feature of this RTL.
+
+* The engine still takes only opcodes 1 to 4. A RESUME (opcode 5) ends with
+  BAD_DESCRIPTOR without running, and the KEEP flag is ignored, so a DECODE
+  with KEEP writes no state image. The counters STAT_OUT_BAD_STATE,
+  STAT_RESUME and STAT_KEPT are not mapped yet and read as unmapped
+  addresses, and VERSION is unchanged.
+* The reference model predicts KEEP and RESUME, and its self-test in
+  ``make test-model`` checks chains, images and every BAD_STATE cause
+  against galois and a second CRC. The harness checks of the feature are
+  exercised only by the monitor self-test ``harq_monitor`` on synthetic
+  writes, and no top-level test of the feature exists.
+* The state image unit ``pen_state`` is built and passes its own testbench
+  (``make test-state``) against models of its neighbours. It is not yet
+  instantiated in ``pen_top``, so it is linted, elaborated and covered as a
+  unit of its own, and it was synthesized alone but not laid out.
+* The tests that the review rows HQ1 to HQ18 of ``doc/design_review.rst``
+  name are planned, not written.
+* Once built, the partial values that a kept state leaves in the scratch
+  area carry no check beyond the memory's own ECC, so a corrupted value gives
+  wrong segments with valid trailers (review row HQ4).
