@@ -18,7 +18,9 @@ with the standard tools:
 * ``verilator_coverage --write`` merges the data files of all sources, and
   separately those of the top-level tests;
 * ``verilator_coverage --annotate`` writes annotated sources;
-* ``verilator_coverage --write-info`` writes the merged data in lcov format;
+* ``report.py flatten`` drops the hierarchy of every point, and
+  ``verilator_coverage --write`` sums the points of one source position;
+* ``verilator_coverage --write-info`` writes those sums in lcov format;
 * ``lcov --extract`` keeps the files under ``rtl/``, and ``genhtml`` renders
   them;
 * ``lcov --summary`` gives the line and branch figures of the whole RTL;
@@ -63,11 +65,16 @@ A line counts as reached when any coverage point on it was hit in any
 instance. lcov counts as branches the points that ``verilator_coverage``
 lists for a line with more than one point. These are the arms of ``if``,
 ``case`` and conditional operators and the statement blocks that share a
-line, and they are listed separately for each parameter set of a module.
-The branch figure is therefore a count of points, not of source arms, and a
-module built with several parameter sets (``pen_fifo``, ``pen_ecc_sp``) has
-many. ``report.py`` counts each record as lcov does, so its total equals the
-``lcov --summary`` figure.
+line. Verilator writes each point once for every hierarchy that holds it,
+so an instance, a parameter set and a testbench each have their own copy.
+The figures count each source position once, as hit when any copy was hit,
+because the hierarchy field is dropped before the copies are summed. A
+unit testbench therefore adds to its unit's figures and never lowers them.
+The branch figure is still a count of Verilator's points, not of the arms
+that a language reference would count. ``report.py`` counts each record as
+lcov does, so its total equals the ``lcov --summary`` figure. Figures
+measured before this rule counted every copy of a point separately, so their
+branch counts and totals are not comparable with later ones.
 
 Only files under ``rtl/`` are counted. Packages have no statements. Code in a
 generate branch that no build elaborates has no points and is not counted,

@@ -231,8 +231,8 @@ this release.
   nets between units rather than inside the unit ("determined variable
   depending on a free inactive one", "reset in the dense step"), as
   ``doc/coverage.rst`` says. The lcov branch figure counts Verilator's
-  coverage points per line and per parameter set of a module, not source
-  branch arms.
+  coverage points, merged by source position over instances, parameter sets
+  and testbenches, not source branch arms.
 * A CHECK job without trailers ends its attempt after the first failing
   stripe, but ``pen_sched`` may finish the stripe it is issuing first, and
   the interface specification does not say so. ``check_early_end_reads``

@@ -50,7 +50,9 @@ cov-report:
 	verilator_coverage --write $(COV_REPORT)/merged.dat $(COV_DATA)/*.dat
 	verilator_coverage --annotate $(COV_REPORT)/annotate --annotate-min 1 \
 	  $(COV_REPORT)/merged.dat > $(COV_REPORT)/annotate.txt
-	verilator_coverage --write-info $(COV_REPORT)/all.info $(COV_REPORT)/merged.dat
+	python3 $(COV_DIR)/report.py flatten $(COV_REPORT)/merged.dat $(COV_REPORT)/sources.dat
+	verilator_coverage --write $(COV_REPORT)/by_source.dat $(COV_REPORT)/sources.dat
+	verilator_coverage --write-info $(COV_REPORT)/all.info $(COV_REPORT)/by_source.dat
 	@! grep '^SF:rtl/' $(COV_REPORT)/all.info || \
 	  { echo "coverage: RTL named by a relative path would be left out"; exit 1; }
 	lcov $(LCOV_FLAGS) --extract $(COV_REPORT)/all.info '$(COV_ROOT)/rtl/*' \

@@ -4,6 +4,7 @@
 # ============================================================================
 # usage: report.py units RTL_INFO TOP_INFO UNITS_TSV MINIMUM
 #        report.py covers MERGED_DAT COVER_POINTS_TSV
+#        report.py flatten MERGED_DAT OUT_DAT
 # The figures are sums of the lcov records (DA and BRDA lines) of each file,
 # the same counts that lcov --summary gives for the whole RTL.
 import fnmatch
@@ -119,6 +120,22 @@ def units(rtl_info, top_info, units_tsv, minimum):
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 
 
+# A point is written once for each hierarchy that holds it: each instance,
+# parameter set and testbench. Dropping the hierarchy field lets
+# verilator_coverage sum the points of one source position, so a line or
+# branch of the RTL counts once, as hit when any testbench hit it.
+def flatten(merged, out_path):
+    with open(out_path, "w", errors="surrogateescape") as out:
+        for line in open(merged, errors="surrogateescape"):
+            match = RECORD.match(line.rstrip("\n"))
+            if not match:
+                out.write(line)
+                continue
+            items = [item for item in match.group(1).split("\x01") if not item.startswith("h\x02")]
+            out.write("C '%s' %s\n" % ("\x01".join(items), match.group(2)))
+    return 0
+
+
 def covers(merged, points_tsv):
     counts = {}
     for line in open(merged, errors="replace"):
@@ -164,7 +181,9 @@ def main():
         sys.exit(units(sys.argv[2], sys.argv[3], sys.argv[4], float(sys.argv[5])))
     if len(sys.argv) == 4 and sys.argv[1] == "covers":
         sys.exit(covers(sys.argv[2], sys.argv[3]))
-    print(__doc__ or "usage: report.py units|covers ...")
+    if len(sys.argv) == 4 and sys.argv[1] == "flatten":
+        sys.exit(flatten(sys.argv[2], sys.argv[3]))
+    print(__doc__ or "usage: report.py units|covers|flatten ...")
     sys.exit(2)
 
 

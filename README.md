@@ -57,7 +57,8 @@ macros.
 Built and tested at the top level:
 
 * APB4 register map, interrupt, statistics per outcome and per SEC-DED
-  source, and error counters.
+  source, error counters, and a status register (JOB_STATUS) with the
+  sequence number, phase and attempt of the running coding job.
 * Submission and completion rings with phase bit, full-ring stall, ring
   wrap, record visibility ordering and ring-error halt and recovery.
 * Descriptor checks, in-order dispatch to the coding datapath and to the
