@@ -429,13 +429,13 @@ TB_TEST(rscheck_ee3) {
     }
     if (third == code.n) throw TestAbort("test setup: no wrong pair whose syndrome matches one third column");
 
-    uint32_t offset = env.rng.below(56);
+    uint32_t offset = env.rng.below(256);
     std::vector<uint8_t> tail = random_pattern(env.rng.below(8), env.rng);
     std::vector<uint8_t> first_pattern = {first_byte};
     std::vector<uint8_t> second_pattern = {second_byte};
     first_pattern.insert(first_pattern.end(), tail.begin(), tail.end());
     second_pattern.insert(second_pattern.end(), tail.begin(), tail.end());
-    Block& block = rs_block(host, blocks, code, 64, systematic ? 80 : 64, systematic, erased);
+    Block& block = rs_block(host, blocks, code, 512, systematic ? 528 : 512, systematic, erased);
     std::vector<pen::SegmentError> errors = {error_at(first, offset, first_pattern),
                                              error_at(second, offset, second_pattern)};
     uint8_t limit = static_cast<uint8_t>(1 + round % 3);
