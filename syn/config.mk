@@ -53,6 +53,13 @@ export CORE_UTILIZATION  ?= 55
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 20
 export MACRO_PLACE_HALO   = 25 25
+
+# The wider job port of pen_peel moved the macro placer's arrangement, and
+# the 38 um strip between a queue RAM tile and a variable RAM tile could not
+# route. A 30 um halo keeps the tiles apart.
+ifeq ($(DESIGN_NAME),pen_peel)
+export MACRO_PLACE_HALO   = 30 30
+endif
 export PDN_TCL            = $(SYN_DIR)/pen_pdn.tcl
 export TAPCELL_TCL        = $(SYN_DIR)/pen_tapcell.tcl
 
