@@ -41,27 +41,39 @@ reference model gives the same table with more patterns (``make model-cer``).
 ==========
 
 Every sign-off step of the requirements passes on the release RTL
-(``syn/README.rst`` sections 3 and 4). On the RTL with errors-and-erasures
-decoding, every unit that the feature or its timing changes touched was
-synthesized, laid out and proved again, and the netlist of ``pen_top`` was
-built, proved and simulated at gate level (``syn/README.rst`` section 5).
+(``syn/README.rst`` sections 3 and 4). On the RTL of this branch, every unit
+whose RTL or ports changed since the release was synthesized, laid out and
+proved again, and the netlist of ``pen_top`` was built, proved and simulated
+at gate level (``syn/README.rst`` sections 5.8 and 5.9).
 The points below fall short of an aim of the project, not of a requirement,
 or were not run.
 
-* The netlists for layout keep less than the 1 ns of slack that section 1.1
-  of ``syn/README.rst`` aims at in ``pen_top`` (0.080 ns, the 40-bit
-  completion queue address of ``pen_jobq_cpl``, with 13 endpoints below
-  1 ns) and ``pen_jobq`` (0.861 ns), measured on the RTL with
-  errors-and-erasures decoding by ``make synth-layout`` and ``make
-  synth-layout-pen_jobq``, and in ``pen_codemem`` (0.539 ns, measured on the
-  RTL with binary CHECK decoding). None has negative slack. Wide adders and
-  multiplies are built by synthesis just inside its own estimate. Builds of
-  ``pen_top`` on earlier commits of this RTL missed 12.5 ns by 0.584, 0.305
-  and 0.003 ns before the changes of ``syn/README.rst`` section 5.6, and a
-  margin of 0.080 ns can be lost again to the next change anywhere in the
-  block.
-* ``pen_codemem`` and ``pen_scrub``, which errors-and-erasures decoding does
-  not change, were not synthesized or laid out again on its RTL.
+* The netlist of ``pen_top`` for layout keeps less than the 1 ns of slack
+  that section 1.1 of ``syn/README.rst`` aims at: 0.383 ns on the RTL of
+  this branch, with 26 endpoints below 1 ns, the worst in the record cycle
+  count of ``pen_jobq`` (``make synth-layout``). It has no negative slack.
+  The wide adders of ``pen_jobq_cpl``, ``pen_jobq_fetch`` and
+  ``pen_codemem_load`` that limited it before were rebuilt, and their paths
+  now keep more than 1 ns, so ``pen_jobq`` (1.480 ns) and ``pen_codemem``
+  (1.193 ns) meet the aim in their unit builds. Two attempts on ``pen_top``
+  gave 0.568 and 0.180 ns, and the final RTL gave 0.383 ns, with the
+  limiting endpoints in logic that did not change between the builds
+  (``syn/README.rst`` sections 5.8 and 5.9). Synthesis builds each adder only
+  as fast as its own estimate asks, so the slack of the whole block moves by
+  tenths of a nanosecond with any change. ``pen_peel`` keeps 0.911 ns
+  (``make synth-layout-pen_peel``), down from 1.284 ns, since its job port
+  grew by the fields of type-II hybrid ARQ.
+* The beat-FIFO-to-CRC path of ``pen_xeng_crc`` was not changed, because it
+  keeps 2.282 ns in the unit build and 2.595 ns in ``pen_top``.
+* The layout of ``pen_peel`` stopped at global routing on the RTL of this
+  branch, because its wider job port moved the macro placer's arrangement.
+  ``syn/config.mk`` raises its macro halo to 30 µm, with which it passed
+  every check (``syn/README.rst`` section 5.9).
+* ``pen_axi``, ``pen_inact`` and ``pen_dense``, whose RTL this branch does
+  not change, were not synthesized or laid out again on it.
+* ``xeng_claim_flip_once`` cannot run on the netlist, because it finds the
+  stripe-claim RAM model by its RTL instance name, so the claim-word
+  write-back is not exercised at gate level.
 * The block is laid out unit by unit, because a layout of the whole block
   (about 650,000 cells and 85 macros) stopped after 46 minutes at the clock
   tree, with a die of 9.7 mm a side and hold repair at the flow's buffer

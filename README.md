@@ -104,18 +104,22 @@ Built and tested at the top level:
   one, and STAT_LOCATED counts them. The limits of the method are listed in
   [doc/known_issues.rst](doc/known_issues.rst) section 6.
 
-Release 1.0 and errors-and-erasures decoding are on this branch. Every
-feature of the first release is built and tested, and every acceptance
+Release 1.0 and errors-and-erasures decoding are on this branch, with the
+JOB_STATUS register, wider margins in the ring address and profile loader
+adders, and a continuous-integration run sized from the cores it finds.
+Every feature of the first release is built and tested, and every acceptance
 target of the requirements is met. On the release 1.0 RTL every sign-off
 step passed: lint, the tests, elaboration, coverage, formal proofs and
 mutants, synthesis, the netlist checks and the layout of each unit. The RTL
-with errors-and-erasures decoding passes the six stages of `.ci/run`, the
-mutants in a second clean clone of the same RTL (below). Every
-unit that the feature or its timing changes touched was synthesized, laid
-out and proved again on it, and its netlist of `pen_top` meets 12.5 ns, is
-proved equal to its RTL and passes the gate-level checks
-([syn/README.rst](syn/README.rst) section 5). The layout table below keeps
-the release figures.
+of this branch passes the six stages of `.ci/run` (below). Every unit whose
+RTL or ports changed since the release was synthesized, laid out and proved
+again on it, and the netlist of `pen_top` meets 12.5 ns, is proved equal to
+its RTL and passes the gate-level checks ([syn/README.rst](syn/README.rst)
+sections 5.8 and 5.9). Type-II hybrid ARQ (KEEP and RESUME) is specified in
+[doc/interface.rst](doc/interface.rst) section 11, and its reference model
+and its state image unit `pen_state` are built and tested on their own, but
+the engine does not run it yet: a RESUME ends BAD_DESCRIPTOR and KEEP is
+ignored ([doc/known_issues.rst](doc/known_issues.rst) section 7).
 [doc/known_issues.rst](doc/known_issues.rst) lists what was not run, the aims
 of the project that are not met, the limits of the design and the limits of
 verification.
@@ -189,13 +193,13 @@ with errors-and-erasures decoding, built with `TOP_TOOL=verilator`, with the
 | peeling rate, team code at ε = 0.40 | 1.81 cycles a peeled edge | one edge every two cycles | `make test-peel` |
 | location phase of CHECK decoding, team code at ε = 0.40, ideal lookup ports | 16,311 and 16,240 cycles (two patterns) | none set | `make test-peel` |
 | sustained read rate, 16 reads, 150-cycle latency | 1.000 beat a cycle | at least 0.95 | `make test-axi` |
-| tests, RTL with errors-and-erasures decoding | 3,547 passed, 0 failed, no known failure (2,037 on the release RTL) | every test | `make test` |
-| line and branch coverage, RTL with errors-and-erasures decoding | 98.6% of lines and 98.4% of branches, every unit at least 94.4%, 87 of 87 cover points hit | at least 90% | `make coverage` |
+| tests, RTL of this branch | 8,435 passed, 0 failed, no known failure (3,547 on the RTL with errors-and-erasures decoding, 2,037 on the release RTL) | every test | `make test` |
+| line and branch coverage, RTL of this branch | 98.9% of lines and 98.4% of branches, every unit at least 96.8%, 93 of 93 cover points hit ([doc/coverage.rst](doc/coverage.rst) section 1.1 gives the count of branches) | at least 90% | `make coverage` |
 | formal proofs, RTL with errors-and-erasures decoding | 43 of 43 tasks proved | every task | `make formal` |
 | mutants, RTL with errors-and-erasures decoding | 58 live rows of 66 killed or proved equivalent, none survived, none waived, 8 with their lines gone ([doc/verification.rst](doc/verification.rst) section 13) | every row killed or proved, at most two waived | `make mutants` |
-| netlist of `pen_top` for layout, slack at 12.5 ns as written | 0.038 ns on the release RTL, 0.080 ns on the RTL with errors-and-erasures decoding | no negative slack | `make synth-layout` |
-| netlist of `pen_top` equal to its RTL | equivalent, on both RTLs | proved | `make eq-synth` |
-| netlist of `pen_top` from unknown values, and one top-level test on it | control outputs known after reset, `inactivation` passed, on both RTLs, and `rs_15_11` and `rscheck_one` on the second by `make gls-test GLS_TEST=NAME` | pass | `make gls` |
+| netlist of `pen_top` for layout, slack at 12.5 ns as written | 0.038 ns on the release RTL, 0.080 ns on the RTL with errors-and-erasures decoding, 0.383 ns on the RTL of this branch | no negative slack | `make synth-layout` |
+| netlist of `pen_top` equal to its RTL | equivalent, on all three RTLs | proved | `make eq-synth` |
+| netlist of `pen_top` from unknown values, and one top-level test on it | control outputs known after reset, `inactivation` passed, on all three RTLs, `rs_15_11` and `rscheck_one` on the second and `ring_base_carry` and `status_phases` on the third by `make gls-test GLS_TEST=NAME` | pass | `make gls` |
 
 The figures of CHECK decoding below were measured by
 `make top-check-cycles` on the same build, with the 150-cycle memory model
@@ -272,6 +276,26 @@ table below gives the worst slacks in ns as `make pnr` printed them;
 | `pen_gfinv` | 196,112 | 4 | 1.433 | 0.436 | 0.107 | 0 | 0 | merged | equivalent |
 | `pen_sched` | 39,810 | 0 | 2.319 | 0.367 | 0.154 | 0 | 0 | merged | equivalent |
 | `pen_xeng` | 205,821 | 31 | 0.813 | 0.771 | 0.229 | 0 | 0 | merged | equivalent |
+
+On the RTL of this branch `make pnr` was run again for every unit whose
+RTL or ports changed since the release, with the results in the table below
+([syn/README.rst](syn/README.rst) sections 5.8 and 5.9). Every layout routes
+every net with no router DRC violation and no negative slack, has its GDS
+merged and its routed netlist proved equal to its RTL. `pen_codemem` was
+laid out on commit `70da918`, whose RTL of that unit is the final one.
+`pen_peel` needed a macro halo of 30 µm, which `syn/config.mk` now sets,
+because its wider job port moved the placement of its RAM tiles. Its figures
+are of that run, with the halo given on the command line.
+
+| Unit | Cells | Setup slow | Hold slow | Hold fast |
+|---|---|---|---|---|
+| `pen_regs` | 11,880 | 1.560 | 0.361 | 0.165 |
+| `pen_jobq` | 28,842 | 2.991 | 0.323 | 0.146 |
+| `pen_codemem` | 38,530 | 0.295 | 1.550 | 0.582 |
+| `pen_peel` | 48,264 | 0.754 | 0.363 | 0.128 |
+| `pen_gfinv` | 206,931 | 1.516 | 0.504 | 0.139 |
+| `pen_sched` | 42,976 | 2.719 | 0.390 | 0.178 |
+| `pen_xeng` | 211,234 | 0.815 | 0.968 | 0.214 |
 
 The kit's DRC and LVS decks, gate-level simulation of the routed netlists
 and a layout of the whole block were not run.
