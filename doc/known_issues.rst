@@ -67,8 +67,8 @@ or were not run.
   keeps 2.282 ns in the unit build and 2.595 ns in ``pen_top``.
 * The layout of ``pen_peel`` stopped at global routing on the RTL of this
   branch, because its wider job port moved the macro placer's arrangement.
-  ``syn/config.mk`` raises its macro halo to 30 µm, with which it passed
-  every check (``syn/README.rst`` section 5.9).
+  ``syn/config.mk`` raises its macro halo to 30 µm, with which ``make pnr``
+  passed every check (``syn/README.rst`` section 5.9).
 * ``pen_axi``, ``pen_inact`` and ``pen_dense``, whose RTL this branch does
   not change, were not synthesized or laid out again on it.
 * ``xeng_claim_flip_once`` cannot run on the netlist, because it finds the

@@ -284,8 +284,8 @@ every net with no router DRC violation and no negative slack, has its GDS
 merged and its routed netlist proved equal to its RTL. `pen_codemem` was
 laid out on commit `70da918`, whose RTL of that unit is the final one.
 `pen_peel` needed a macro halo of 30 µm, which `syn/config.mk` now sets,
-because its wider job port moved the placement of its RAM tiles. Its figures
-are of that run, with the halo given on the command line.
+because its wider job port moved the placement of its RAM tiles, and its
+figures are of `make pnr PNR_LAYOUTS=pen_peel` with that setting.
 
 | Unit | Cells | Setup slow | Hold slow | Hold fast |
 |---|---|---|---|---|
