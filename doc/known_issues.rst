@@ -18,9 +18,9 @@ the ``.ci/run`` of a clean clone of commit ``df9fc92``.
 2 Targets
 =========
 
-The acceptance figures below were measured on the RTL with
-errors-and-erasures decoding with ``make top-cycles``, built with
-``TOP_TOOL=verilator``, and are the same as on the release RTL. The recovery measurement
+The acceptance figures below were measured on the RTL of this branch with
+``make top-cycles``, built with ``TOP_TOOL=verilator``, and are the same as
+on the release RTL. The recovery measurement
 runs its 1,000 patterns as eight shards, which the target sums. Every target
 of the requirements is met.
 
@@ -155,21 +155,23 @@ this release.
 5 Verification
 ==============
 
-* In a clean clone of the final RTL with errors-and-erasures decoding,
-  ``make test`` took 83 minutes in ``.ci/run``, far above the aim of ten
-  minutes for lint, test and elab, and ``make mutants`` took 46 minutes in a
-  second clone beside it. The top-level CHECK tests are long, and run four
-  at a time beside coverage. ``.ci/run`` now starts formal and mutants
-  beside the tests, an order not yet run whole, and should end in about
-  90 minutes, within the 120 minutes CI allows but three times the aim.
-* ``.ci/run`` took 46 minutes end to end in a clean clone of the RTL with
-  binary CHECK decoding (test 36, coverage 21 and mutants 10 minutes).
-* ``.ci/run`` took 62 minutes end to end in a clean clone of the release RTL
-  with an empty ``HOME``, 32 minutes above the aim of half an hour, while
-  layouts, synthesis and the acceptance runs used the same eight cores.
-  ``make test`` alone took 44 minutes there, most of it in the top-level
-  tests and the reference model's cross-checks, and ``make coverage`` and
-  ``make mutants`` took 16 and 17 minutes.
+* ``.ci/run`` took 79 minutes of wall time and 176 CPU-minutes in a clean
+  clone of commit ``b1fcd63`` on the 8-core machine (README), while layouts,
+  equivalence proofs and a second CI run loaded the machine two to eight
+  times over. Its wall time on an unloaded 8-core machine, against the aim of
+  30 minutes, and on a 2-core machine, against the CI limit of 120 minutes,
+  was not measured. The top-level tests cost 84 of the 90 CPU-minutes of the
+  test stage, because the simulator runs the whole block about twenty times
+  slower than the Verilator build of the coverage stage.
+* In that run the coverage stage failed on the branch figure of
+  ``pen_sched`` (83.3 %), counted before the rule that counts each source
+  position once. The rule was checked by ``make cov-report`` on the data of
+  that run, not by a whole ``make coverage``.
+* ``sched.bmc`` took 1,614 s of its 1,800 s limit in that run, under that
+  load (279 s on an idle machine).
+* The acceptance measurements, the sample of 30 recovery patterns among
+  them, run only in ``make top-cycles``, and ``.ci/run`` keeps a sample of
+  two patterns.
 * The formal proofs of the ``pen_axi`` read path and write order are bounded
   (11 and 10 cycles), ``pen_xeng_fence`` is proved in full only at a depth
   of 2, and no proof shows that every job is eventually recorded. Properties

@@ -155,32 +155,42 @@ The checks are listed below. `.ci/run` runs the first six of them.
 packages of `.ci/debian-packages`, among them `lcov` and `ccache`, and
 galois and reedsolo from PyPI in a virtual environment under `build/`),
 checks that the open tools are present, and runs lint, elab, test and
-coverage side by side, then formal and mutants. It gives itself a fresh home
-folder when `HOME` is unset or empty. The table below gives the wall time of
-each stage in a clean clone of the RTL with errors-and-erasures decoding
-(commit `df9fc92`) with an empty `HOME`, on the 8-core machine, with formal
-and mutants run after the tests as `.ci/run` then did. The test stage took
-83 minutes, far above the aim of ten, because the top-level tests of CHECK
-decoding are long and run four at a time. `.ci/run` now starts formal and
-mutants as soon as lint, elab and coverage end, beside the tests, which
-leaves eight cores busy for longer. That order has not yet been run whole.
-The mutant figure is of `make mutants MUTANT_JOBS=4` in a second clean clone
-of the same RTL (commit `c559d92`), started beside the last 17 minutes of
-the tests and the formal stage.
+coverage side by side, then formal and mutants. It sizes every job count
+from the cores that `nproc` reports, and prints each stage's wall and CPU
+minutes (user and system time of the stage's processes). It gives itself a
+fresh home folder when `HOME` is unset or empty. The table below gives the
+figures of a whole `.ci/run` in a clean clone of commit `b1fcd63` with an
+empty `HOME` on the 8-core machine. That commit has the RTL of this branch.
+Later commits change documents, the coverage report, the bind of one
+checker and the segment size of one test. The machine was loaded two to
+eight times over by layouts, equivalence proofs and a second CI run during
+it, so its wall times are long and its CPU times are the figures to compare.
+The coverage stage failed there on the branch figure of `pen_sched` alone
+(83.3%), because each copy of a coverage point was counted separately and
+the `pen_sched` testbench, new in that stage, added copies. With each
+source position counted once ([doc/coverage.rst](doc/coverage.rst) section
+1.1), `make cov-report` on the same data passed with the figures below.
 
-| Stage | Result | Minutes |
-|---|---|---|
-| lint | pass | 1.5 |
-| elab | pass | 0.1 |
-| test | pass | 83.4 |
-| coverage | pass | 23.3 |
-| formal | pass | 15.3 |
-| mutants | pass | 46 |
+| Stage | Result | Wall minutes | CPU minutes | Make target |
+|---|---|---|---|---|
+| setup | pass | 0.2 | 0.2 | packages, `make check-tools` |
+| lint | pass | 1.1 | 0.3 | `make lint` |
+| elab | pass | 0.1 | 0.0 | `make elab` |
+| test | pass | 59.0 | 90.2 | `make test` |
+| coverage | pass after the count by source position | 47.1 | 31.1 | `make coverage` |
+| formal | pass | 26.9 | 9.0 | `make formal` |
+| mutants | pass | 31.9 | 45.2 | `make mutants` |
+| total | | 79.2 | 176.0 | `.ci/run` |
+
+The acceptance measurements run in full only in `make top-cycles`, outside
+`.ci/run`, which keeps a two-pattern sample of the recovery measurement
+at 16-byte segments. `make top-cycles` was run on the RTL of this branch
+(below).
 
 ## Measured results
 
 The acceptance figures below were measured by `make top-cycles` on the RTL
-with errors-and-erasures decoding, built with `TOP_TOOL=verilator`, with the
+of this branch, built with `TOP_TOOL=verilator`, with the
 150-cycle memory model, on the team's (2,048, 1,024) IRA code and on RS (255,
 223). The other rows are of the release RTL unless the row says otherwise.
 
