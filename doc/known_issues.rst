@@ -169,9 +169,9 @@ this release.
   that run, not by a whole ``make coverage``.
 * ``sched.bmc`` took 1,614 s of its 1,800 s limit in that run, under that
   load (279 s on an idle machine).
-* The acceptance measurements, the sample of 30 recovery patterns among
-  them, run only in ``make top-cycles``, and ``.ci/run`` keeps a sample of
-  two patterns.
+* The recovery measurement runs its 1,000 patterns only in ``make
+  top-cycles``, and ``.ci/run`` keeps a sample of two patterns where it
+  used to keep 30.
 * The formal proofs of the ``pen_axi`` read path and write order are bounded
   (11 and 10 cycles), ``pen_xeng_fence`` is proved in full only at a depth
   of 2, and no proof shows that every job is eventually recorded. Properties

@@ -111,7 +111,8 @@ Every feature of the first release is built and tested, and every acceptance
 target of the requirements is met. On the release 1.0 RTL every sign-off
 step passed: lint, the tests, elaboration, coverage, formal proofs and
 mutants, synthesis, the netlist checks and the layout of each unit. The RTL
-of this branch passes the six stages of `.ci/run` (below). Every unit whose
+of this branch passes the six stages of `.ci/run`, the coverage stage once
+its count by source position was in place (below). Every unit whose
 RTL or ports changed since the release was synthesized, laid out and proved
 again on it, and the netlist of `pen_top` meets 12.5 ns, is proved equal to
 its RTL and passes the gate-level checks ([syn/README.rst](syn/README.rst)
