@@ -317,7 +317,8 @@ feature of this RTL.
   ``make test-model`` checks chains, images and every BAD_STATE cause
   against galois and a second CRC. The harness checks of the feature are
   exercised only by the monitor self-test ``harq_monitor`` on synthetic
-  writes, and no top-level test of the feature exists.
+  writes, which is not in ``dv/top/tests.list``, and no top-level test of
+  the feature exists.
 * The state image unit ``pen_state`` is built and passes its own testbench
   (``make test-state``) against models of its neighbours. It is not yet
   instantiated in ``pen_top``, so it is linted, elaborated and covered as a
