@@ -160,9 +160,12 @@ this release.
   equivalence proofs and a second CI run loaded the machine two to eight
   times over. Its wall time on an unloaded 8-core machine, against the aim of
   30 minutes, and on a 2-core machine, against the CI limit of 120 minutes,
-  was not measured. The top-level tests cost 84 of the 90 CPU-minutes of the
-  test stage, because the simulator runs the whole block about twenty times
-  slower than the Verilator build of the coverage stage.
+  was not measured. Its 176 CPU-minutes need at least 22 minutes on eight
+  cores and 88 on two. The top-level tests cost 84 of the 90 CPU-minutes of
+  the test stage, because the simulator runs the whole list about five times
+  slower than the Verilator coverage build (``cost.txt`` of each run), and
+  single tests up to about twenty times slower than the plain Verilator
+  build.
 * In that run the coverage stage failed on the branch figure of
   ``pen_sched`` (83.3 %), counted before the rule that counts each source
   position once. The rule was checked by ``make cov-report`` on the data of
