@@ -2162,10 +2162,17 @@ outstanding.
 
 A segment is determined when its ``resolved`` bit is set. For an RS profile
 the variable state has no ``resolved`` bit, because ``pen_gfinv`` decides,
-and every erased segment counts as determined when ``i_save_cmd.erased`` is
-at most n − k (``i_job.m``), and none otherwise. The table of an RS profile
-is that of an MDS code (interface section 7.4), so this is what ``pen_gfinv``
-finds, and it holds also for a DECODE that did not start ``pen_gfinv``.
+and every erased segment counts as determined exactly when the inversion of
+the last attempt ended with ``o_res.ok``, which is when it found a pivot in
+every erased column. No erased segment counts as determined otherwise, also
+when the last attempt did not start ``pen_gfinv`` (no segment erased, or only
+parity segments erased without RESTORE_PARITY). ``pen_state`` follows this
+with ``rs_solved``, a flag cleared by ``i_peel_start`` and loaded with
+``i_gfinv_ok`` by ``i_gfinv_done``, because ``o_res`` of ``pen_gfinv`` holds
+the result of an earlier job when the inversion does not run. The erased
+count is not used, because a table that is not MDS can leave a column without
+a pivot with fewer than n − k erasures, and ``pen_gfinv`` then ends the
+inversion, so the job writes no erased segment.
 
 The table below gives beat 0 and the slot of each entry for each kind of
 state-in (``i_save_cmd.source``). They depend on that kind and never on the
@@ -2275,6 +2282,10 @@ i_save              in    logic             start of a save
 i_save_cmd          in    state_save_cmd_t  kind, erased count and
                                             inactivations of the image,
                                             kind of state-in
+i_peel_start        in    logic             ``o_peel_start`` of ``pen_jobq``,
+                                            start of every structure phase
+i_gfinv_done        in    logic             ``o_done`` and ``o_res.ok`` of
+i_gfinv_ok          in    logic             ``pen_gfinv``
 o_done              out   logic             end of any operation
 o_res               out   state_res_t       ``bad``, ``bus_error``,
                                             ``ecc_error``
@@ -2365,6 +2376,8 @@ a_one_done                        pen_state   the blocks never finish in the sam
 a_no_step_over_init               pen_state   the CRC register is preset only when no step is in
                                               flight
 a_crc_one_user                    pen_state   the blocks never step the CRC in the same cycle
+a_rs_result_apart                 pen_state   a structure phase start or an inversion result
+                                              never meets a save or the other
 a_rsp_expected                    load        a read beat arrives only while beats are outstanding
 a_req_held                        load        a read request holds until taken, unchanged
 a_no_request_after_stop           load        no read request rises while the load drains

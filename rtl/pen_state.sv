@@ -15,6 +15,9 @@ module pen_state
     input  logic                          i_load,
     input  logic                          i_save,
     input  state_save_cmd_t               i_save_cmd,
+    input  logic                          i_peel_start,
+    input  logic                          i_gfinv_done,
+    input  logic                          i_gfinv_ok,
     output logic                          o_done,
     output state_res_t                    o_res,
     output state_info_t                   o_info,
@@ -101,6 +104,7 @@ module pen_state
   logic                    part_valid_r;
   logic       [ CRC_W-1:0] state_part;
   state_res_t              res_r;
+  logic                    rs_solved_r;
 
   // The CRC step is linear, so the share of the beat and the share of the
   // register are formed apart. The beat is registered, its share is formed
@@ -153,6 +157,24 @@ module pen_state
   end
 
   // ==========================================================================
+  // RS inversion of the last attempt
+  // ==========================================================================
+
+  // The result of pen_gfinv holds until its next start, so a job that does
+  // not invert would see that of an earlier job. Every structure phase
+  // therefore clears the flag, and only an inversion of the same attempt
+  // that found a pivot in every erased column sets it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rs_solved_r <= 1'b0;
+    end else if (i_peel_start) begin
+      rs_solved_r <= 1'b0;
+    end else if (i_gfinv_done) begin
+      rs_solved_r <= i_gfinv_ok;
+    end
+  end
+
+  // ==========================================================================
   // Load and save
   // ==========================================================================
 
@@ -197,6 +219,7 @@ module pen_state
       .i_clear        (i_clear),
       .i_abort        (i_abort),
       .i_save_cmd     (i_save_cmd),
+      .i_rs_solved    (rs_solved_r),
       .i_info         (o_info),
       .o_busy         (save_busy),
       .o_done         (save_done),
@@ -282,6 +305,10 @@ module pen_state
   a_no_step_over_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (load_crc_init || save_crc_init) |-> crc_ready);
+
+  a_rs_result_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_peel_start || i_gfinv_done) |-> !save_busy && !(i_peel_start && i_gfinv_done));
 
   a_crc_one_user :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

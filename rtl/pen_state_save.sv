@@ -18,6 +18,7 @@ module pen_state_save
     input  logic                          i_clear,
     input  logic                          i_abort,
     input  state_save_cmd_t               i_save_cmd,
+    input  logic                          i_rs_solved,
     // verilator lint_off UNUSEDSIGNAL
     // Kind, generation and free columns of the image loaded last
     input  state_info_t                   i_info,
@@ -356,9 +357,10 @@ module pen_state_save
       end else begin
         generation_r <= generation_next;
       end
-      // An RS table is MDS, so its erased segments are all determined exactly
-      // when they are at most n - k, whether or not pen_gfinv ran
-      rs_all_r  <= (i_job.kind == KIND_RS) && (i_save_cmd.erased <= i_job.m);
+      // The erased segments of an RS job are determined together, exactly
+      // when the inversion of the last attempt found every pivot. The erased
+      // count says nothing about a table that is not MDS.
+      rs_all_r  <= (i_job.kind == KIND_RS) && i_rs_solved;
       n_r       <= (IDX_W + 1)'(i_job.n);
       last_r    <= (IDX_W + 1)'(i_job.n - 1'b1);
       k_r       <= (IDX_W + 1)'(i_job.k);

@@ -52,6 +52,75 @@ constexpr uint64_t WATCHDOG = 400000;
 using Beat = std::array<uint8_t, 16>;
 using Vec = std::bitset<COLS>;
 
+// ============================================================================
+// GF(2^8) with polynomial 0x11D, for the RS tables of the save cases
+// ============================================================================
+
+uint8_t gf_mul(uint8_t a, uint8_t b) {
+  unsigned product = 0;
+  unsigned x = a;
+  for (int bit = 0; bit < 8; ++bit) {
+    if ((b >> bit) & 1u) product ^= x;
+    x <<= 1;
+    if (x & 0x100u) x ^= 0x11Du;
+  }
+  return uint8_t(product);
+}
+
+uint8_t gf_inv(uint8_t a) {
+  for (unsigned x = 1; x < 256; ++x)
+    if (gf_mul(a, uint8_t(x)) == 1) return uint8_t(x);
+  return 0;
+}
+
+using RsTable = std::vector<std::vector<uint8_t>>;  // r rows of n bytes
+
+// Table of an MDS code: H[i][j] = a^(i j) with a = 2, a Vandermonde matrix
+// on the n distinct points a^j, so every r columns are independent
+RsTable mds_table(int n, int r) {
+  RsTable h(size_t(r), std::vector<uint8_t>(size_t(n), 0));
+  for (int j = 0; j < n; ++j) {
+    uint8_t point = 1;
+    for (int e = 0; e < j; ++e) point = gf_mul(point, 2);
+    uint8_t x = 1;
+    for (int i = 0; i < r; ++i) {
+      h[size_t(i)][size_t(j)] = x;
+      x = gf_mul(x, point);
+    }
+  }
+  return h;
+}
+
+// Rank of the columns of h named in cols, by Gauss-Jordan elimination
+int gf_rank(const RsTable &h, const std::vector<int> &cols) {
+  std::vector<std::vector<uint8_t>> a;
+  for (const auto &row : h) {
+    std::vector<uint8_t> sub;
+    for (int c : cols) sub.push_back(row[size_t(c)]);
+    a.push_back(sub);
+  }
+  int rank = 0;
+  for (size_t c = 0; c < cols.size() && rank < int(a.size()); ++c) {
+    int pivot = -1;
+    for (int i = rank; i < int(a.size()); ++i)
+      if (a[size_t(i)][c]) {
+        pivot = i;
+        break;
+      }
+    if (pivot < 0) continue;
+    std::swap(a[size_t(pivot)], a[size_t(rank)]);
+    uint8_t inv = gf_inv(a[size_t(rank)][c]);
+    for (auto &x : a[size_t(rank)]) x = gf_mul(x, inv);
+    for (int i = 0; i < int(a.size()); ++i) {
+      if (i == rank || !a[size_t(i)][c]) continue;
+      uint8_t f = a[size_t(i)][c];
+      for (size_t k = 0; k < cols.size(); ++k) a[size_t(i)][k] ^= gf_mul(f, a[size_t(rank)][k]);
+    }
+    ++rank;
+  }
+  return rank;
+}
+
 // CRC-32 of the segment trailers: generator 0x00A00805, register preset to
 // all ones, bits most significant first within each byte, no final inversion
 uint32_t crc_update(uint32_t crc, const uint8_t *bytes, size_t len) {
@@ -400,6 +469,11 @@ class Bench {
   int rd_beat_count = 0;
   int wr_cmd_count = 0;
 
+  // RS inversion presented before a save
+  bool rs_ran = false;
+  bool rs_ok = false;
+  bool rs_stale_ok = false;
+
   void fail(const std::string &what) {
     if (errors.size() < 12) errors.push_back(what);
   }
@@ -435,6 +509,9 @@ class Bench {
 
   void reset(int cycles) {
     top_->i_rst_n = 0;
+    top_->i_peel_start = 0;
+    top_->i_gfinv_done = 0;
+    top_->i_gfinv_ok = 0;
     top_->i_load = 0;
     top_->i_save = 0;
     top_->i_clear = 0;
@@ -738,6 +815,28 @@ Result Bench::run(Op op, int save_kind, int save_erased, int save_inact, int sou
   rd_beat_count = 0;
   wr_cmd_count = 0;
   drive_job();
+
+  // an inversion of an earlier job, the structure phase of this one and its
+  // inversion, if it has one
+  if (op == Op::SAVE) {
+    t->i_gfinv_done = 1;
+    t->i_gfinv_ok = rs_stale_ok;
+    step();
+    t->i_gfinv_done = 0;
+    t->i_gfinv_ok = 0;
+    t->i_peel_start = 1;
+    step();
+    t->i_peel_start = 0;
+    step();
+    if (rs_ran) {
+      t->i_gfinv_done = 1;
+      t->i_gfinv_ok = rs_ok;
+      step();
+      t->i_gfinv_done = 0;
+      t->i_gfinv_ok = 0;
+    }
+    step();
+  }
   t->i_save_kind = uint8_t(save_kind);
   t->i_save_erased = uint16_t(save_erased);
   t->i_save_inact = uint8_t(save_inact);
@@ -918,6 +1017,12 @@ struct SaveSetup {
   std::vector<uint32_t> vstate;
   std::vector<Vec> vecs;
   Dense dense;
+  // RS inversion of the last attempt, as pen_gfinv reports it: whether it
+  // ran, whether every erased column found a pivot, and the result left by
+  // an earlier job
+  bool rs_ran = false;
+  bool rs_ok = false;
+  bool rs_stale_ok = false;
   // image loaded before a RESUME
   int loaded_kind = 0;
   uint32_t loaded_generation = 0;
@@ -946,7 +1051,9 @@ ImageSpec expect_save(const SaveSetup &s) {
   const bool elim = s.save_kind == KIND_ELIM;
   h.erased = elim ? s.erased : 0;
   h.inactivations = elim ? s.inact : 0;
-  const bool rs_all = (j.kind == PROF_RS) && (s.erased <= j.m);
+  // An RS job determines its erased segments together, exactly when the
+  // inversion of its last attempt ran and found every pivot
+  const bool rs_all = (j.kind == PROF_RS) && s.rs_ran && s.rs_ok;
   const bool resume_elim = s.source == KIND_ELIM;
   sp.invalid.assign(size_t(j.n), false);
   sp.open.assign(size_t(j.n), false);
@@ -1363,6 +1470,9 @@ int main(int argc, char **argv) {
   // ------------------------------------------------------------------------
   auto save_case = [&](const std::string &name, SaveSetup s, uint64_t seed) {
     b.rng.seed(seed);
+    b.rs_ran = s.rs_ran;
+    b.rs_ok = s.rs_ok;
+    b.rs_stale_ok = s.rs_stale_ok;
     b.job = s.job;
     b.vstate_ = s.vstate;
     b.vecs_ = s.vecs;
@@ -1373,8 +1483,15 @@ int main(int argc, char **argv) {
       if (r.bad || r.bus_error || r.ecc_error) b.fail("save reported an error");
       check_saved(b, s, expect);
     }
+    int invalid = 0;
+    int open = 0;
+    for (int v = 0; v < s.job.n; ++v) {
+      invalid += expect.invalid[size_t(v)];
+      open += expect.open[size_t(v)];
+    }
     finish_case(b, tally, name,
-                std::to_string(r.cycles) + " cycles, " + std::to_string(expect.opens.size()) + " open");
+                std::to_string(r.cycles) + " cycles, " + std::to_string(invalid) + " invalid, " +
+                    std::to_string(open) + " open");
   };
 
   for (int i = 0; i < 12; ++i) {
@@ -1386,23 +1503,82 @@ int main(int argc, char **argv) {
                   std::to_string(n),
               s, 6000 + uint64_t(i));
   }
+  // RS saves: the erased set is given, and the inversion result that the
+  // model presents as pen_gfinv comes from the rank of the erased columns
+  auto rs_save = [&](std::mt19937_64 &rng, int n, int k, bool restore, const RsTable &table,
+                     const std::vector<int> &erased) {
+    SaveSetup s = make_save(rng, n, KIND_ERASURES, OPC_DECODE, PROF_RS);
+    s.job.k = k;
+    s.job.m = n - k;
+    s.job.restore_parity = restore;
+    bool source_lost = false;
+    for (int v = 0; v < n; ++v) {
+      VState w = VState::unpack(s.vstate[size_t(v)]);
+      w.erased = false;
+      s.vstate[size_t(v)] = w.pack();
+    }
+    for (size_t e = 0; e < erased.size(); ++e) {
+      VState w = VState::unpack(s.vstate[size_t(erased[e])]);
+      w.erased = true;
+      w.resolved = false;
+      w.ordinal = uint32_t(e);
+      s.vstate[size_t(erased[e])] = w.pack();
+      source_lost = source_lost || erased[e] < k;
+    }
+    s.erased = int(erased.size());
+    s.rs_ran = !erased.empty() && (source_lost || restore);
+    s.rs_ok = s.rs_ran && int(erased.size()) <= n - k &&
+              gf_rank(table, erased) == int(erased.size());
+    s.rs_stale_ok = rng() & 1;
+    return s;
+  };
+
   for (int i = 0; i < 4; ++i) {
     std::mt19937_64 rng(5100 + uint64_t(i));
     int n = 20 + int(rng() % 236);
-    SaveSetup s = make_save(rng, n, KIND_ERASURES, OPC_DECODE, PROF_RS);
+    int r = 1 + int(rng() % uint64_t(std::min(32, n - 1)));
     // erased counts on both sides of n - k
-    if (i % 2) {
-      int e = 0;
-      for (int v = 0; v < n; ++v) {
-        VState w = VState::unpack(s.vstate[size_t(v)]);
-        w.erased = (e < s.job.m) && (rng() % 2);
-        if (w.erased) w.ordinal = uint32_t(e++);
-        s.vstate[size_t(v)] = w.pack();
-      }
-      s.erased = e;
-    }
-    save_case("save_rs_n" + std::to_string(n) + (i % 2 ? "_determined" : "_open"), s,
+    std::vector<int> erased;
+    for (int v = 0; v < n; ++v)
+      if ((i % 2 == 0 || int(erased.size()) < r) && rng() % 3 == 0) erased.push_back(v);
+    SaveSetup s = rs_save(rng, n, n - r, rng() & 1, mds_table(n, r), erased);
+    save_case("save_rs_n" + std::to_string(n) + (s.rs_ok ? "_determined" : "_open"), s,
               6100 + uint64_t(i));
+  }
+
+  // A table that is not MDS: n - k = 2 and column 7 a multiple of column 3,
+  // so the minor on columns 3 and 7 is singular, as is the one on the two
+  // parity columns after the second change
+  {
+    const int n = 40;
+    const int k = 38;
+    RsTable table = mds_table(n, 2);
+    for (int i = 0; i < 2; ++i) table[size_t(i)][7] = gf_mul(0x53, table[size_t(i)][3]);
+    RsTable parity_table = table;
+    for (int i = 0; i < 2; ++i) parity_table[size_t(i)][39] = gf_mul(0x1D, parity_table[size_t(i)][38]);
+    struct RsCase {
+      const char *name;
+      const RsTable *table;
+      bool restore;
+      std::vector<int> erased;
+    };
+    const std::vector<RsCase> cases = {
+        {"save_rs_singular_minor", &table, false, {3, 7}},
+        {"save_rs_singular_minor_restore", &table, true, {3, 7}},
+        {"save_rs_independent_pair", &table, false, {3, 11}},
+        {"save_rs_independent_pair_restore", &table, true, {7, 39}},
+        {"save_rs_one_of_the_pair", &table, false, {7}},
+        {"save_rs_singular_parity_restore", &parity_table, true, {38, 39}},
+        {"save_rs_parity_only", &parity_table, false, {38, 39}},
+        {"save_rs_nothing_erased", &table, false, {}},
+    };
+    for (size_t i = 0; i < cases.size(); ++i) {
+      std::mt19937_64 rng(5200 + uint64_t(i));
+      SaveSetup s = rs_save(rng, n, k, cases[i].restore, *cases[i].table, cases[i].erased);
+      // the result of an earlier job must not leak into one without an inversion
+      s.rs_stale_ok = !s.rs_ran;
+      save_case(cases[i].name, s, 6200 + uint64_t(i));
+    }
   }
 
   // ------------------------------------------------------------------------
