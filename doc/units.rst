@@ -2337,7 +2337,14 @@ i_free              in    gf2_vec_t         ``o_free`` of ``pen_dense``
 ``pen_gfinv`` and ``pen_state``, and the vector reads of ``pen_sched`` and
 ``pen_state``, by OR, as section 8.7 does for the row port, with the request
 fields taken from the unit whose phase is running. Each unit drives its
-valids low while it is not running.
+valids low while it is not running. Two registers record that phase:
+``gfinv_owns`` is set by ``o_gfinv_start`` and ``state_owns`` by
+``o_state_save`` of ``pen_jobq``, and each start of ``pen_peel``,
+``pen_gfinv``, ``pen_sched`` or an image write clears the other, or both for
+``pen_peel`` and ``pen_sched``. The fields of ``pen_state`` are taken while
+``state_owns`` is set, those of ``pen_gfinv`` while ``gfinv_owns`` is set,
+and those of ``pen_sched`` otherwise. Every unit issues its first request at
+least one cycle after its start, so the registers have changed by then.
 
 14.6 Storage
 ------------

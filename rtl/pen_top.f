@@ -3,6 +3,7 @@ pen_peel_pkg.sv
 pen_sched_pkg.sv
 pen_jobq_pkg.sv
 pen_gfinv_pkg.sv
+pen_state_pkg.sv
 pen_fifo.sv
 pen_secded_enc.sv
 pen_secded_dec.sv
@@ -53,4 +54,7 @@ pen_xeng_fence.sv
 pen_xeng_gather.sv
 pen_xeng_exec.sv
 pen_xeng.sv
+pen_state_load.sv
+pen_state_save.sv
+pen_state.sv
 pen_top.sv

@@ -236,6 +236,66 @@ module pen_top
   logic       [ECC_SRCS-1:0][ECC_CNT_W-1:0] ecc_ce;
   logic       [ECC_SRCS-1:0][ECC_CNT_W-1:0] ecc_ue;
 
+  // state images
+  logic                                   state_clear;
+  logic                                   state_load;
+  logic                                   state_save;
+  state_save_cmd_t                        state_save_cmd;
+  logic       [IDENT_W-1:0]               state_identity;
+  logic                                   state_done;
+  state_res_t                             state_res;
+  state_info_t                            state_info;
+  resume_sum_t                            resume_sum;
+  logic                                   state_vs_wr_valid;
+  logic       [IDX_W-1:0]                 state_vs_wr_index;
+  vstate_t                                state_vs_wr;
+  logic                                   state_vs_wr_ready;
+  logic                                   state_var_req_valid;
+  logic       [IDX_W-1:0]                 state_var_req;
+  logic                                   state_vw_valid;
+  logic       [IORD_W-1:0]                state_vw_ordinal;
+  gf2_vec_t                               state_vw_vec;
+  logic                                   state_vw_ready;
+  logic                                   gfinv_owns_r;
+  logic                                   state_owns_r;
+
+  // vector reads of the RESUME data phase and the image write
+  logic                                   vr_valid;
+  logic       [IORD_W-1:0]                vr_ordinal;
+  logic                                   vr_ready;
+  logic                                   vr_rsp_valid;
+  gf2_vec_t                               vr_rsp;
+  logic                                   vr_rsp_ecc;
+  logic                                   sched_vr_valid;
+  logic       [IORD_W-1:0]                sched_vr_ordinal;
+  logic                                   state_vr_valid;
+  logic       [IORD_W-1:0]                state_vr_ordinal;
+
+  // reduction and columns of pen_dense
+  logic                                   red_valid;
+  gf2_vec_t                               red_vec;
+  logic                                   red_ready;
+  logic                                   red_rsp_valid;
+  gf2_vec_t                               red_rsp;
+  logic                                   red_touched;
+  gf2_vec_t                               dense_pivots;
+  gf2_vec_t                               dense_free;
+
+  // read port 4 and write port 2 of pen_axi
+  logic                                   state_rd_req_valid;
+  rd_req_t                                state_rd_req;
+  logic                                   state_rd_req_ready;
+  logic                                   state_rd_rsp_valid;
+  rd_rsp_t                                state_rd_rsp;
+  logic                                   state_rd_rsp_ready;
+  logic                                   state_wr_req_valid;
+  wr_req_t                                state_wr_req;
+  logic                                   state_wr_req_ready;
+  logic                                   state_wr_beat_valid;
+  wr_beat_t                               state_wr_beat;
+  logic                                   state_wr_beat_ready;
+  logic                                   state_wr_rsp_valid;
+
 
   for (genvar slot = 0; slot < PROFILES; slot++) begin : g_prof_valid
     assign prof_valid[slot] = prof[slot].valid;
@@ -531,11 +591,38 @@ module pen_top
   // RS inversion
   // ==========================================================================
 
-  // pen_gfinv and pen_sched share the variable state port and never run at
-  // the same time. Responses go to both, and each takes only those of the
-  // reads it has out.
-  assign var_req_valid = sched_var_req_valid || gfinv_var_req_valid;
-  assign var_req       = gfinv_var_req_valid ? gfinv_var_req : sched_var_req;
+  // pen_gfinv, pen_sched and the image write of pen_state share the variable
+  // state port and never run at the same time. Responses go to all three,
+  // and each takes only those of the reads it has out. The index comes from
+  // the unit whose phase was started last, held in registers, because the
+  // valids are gated with i_rst_n.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gfinv_owns_r <= 1'b0;
+      state_owns_r <= 1'b0;
+    end else if (gfinv_start) begin
+      gfinv_owns_r <= 1'b1;
+      state_owns_r <= 1'b0;
+    end else if (state_save) begin
+      gfinv_owns_r <= 1'b0;
+      state_owns_r <= 1'b1;
+    end else if (sched_start || peel_start) begin
+      gfinv_owns_r <= 1'b0;
+      state_owns_r <= 1'b0;
+    end
+  end
+
+  assign var_req_valid = sched_var_req_valid || gfinv_var_req_valid || state_var_req_valid;
+
+  always_comb begin
+    if (state_owns_r) begin
+      var_req = state_var_req;
+    end else if (gfinv_owns_r) begin
+      var_req = gfinv_var_req;
+    end else begin
+      var_req = sched_var_req;
+    end
+  end
 
   pen_gfinv u_gfinv (
     .i_clk           (i_clk),
@@ -726,6 +813,128 @@ module pen_top
   assign crc_fail_seg   = gfinv_mark_valid ? gfinv_mark_seg : xeng_crc_fail_seg;
 
   // ==========================================================================
+  // State images
+  // ==========================================================================
+
+  // Vector reads of pen_sched and pen_state are joined as the variable state
+  // requests are, with the ordinal of the unit that owns the port
+  assign vr_valid   = sched_vr_valid || state_vr_valid;
+  assign vr_ordinal = state_owns_r ? state_vr_ordinal : sched_vr_ordinal;
+
+  pen_state u_state (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_job           (job),
+    .i_identity      (state_identity),
+    .i_abort         (datapath_abort),
+    .i_clear         (state_clear),
+    .i_load          (state_load),
+    .i_save          (state_save),
+    .i_save_cmd      (state_save_cmd),
+    .i_peel_start    (peel_start),
+    .i_gfinv_done    (gfinv_done),
+    .i_gfinv_ok      (gfinv_res.ok),
+    .o_done          (state_done),
+    .o_res           (state_res),
+    .o_info          (state_info),
+    .o_rd_req_valid  (state_rd_req_valid),
+    .o_rd_req        (state_rd_req),
+    .i_rd_req_ready  (state_rd_req_ready),
+    .i_rd_rsp_valid  (state_rd_rsp_valid),
+    .i_rd_rsp        (state_rd_rsp),
+    .o_rd_rsp_ready  (state_rd_rsp_ready),
+    .o_wr_req_valid  (state_wr_req_valid),
+    .o_wr_req        (state_wr_req),
+    .i_wr_req_ready  (state_wr_req_ready),
+    .o_wr_beat_valid (state_wr_beat_valid),
+    .o_wr_beat       (state_wr_beat),
+    .i_wr_beat_ready (state_wr_beat_ready),
+    .i_wr_rsp_valid  (state_wr_rsp_valid),
+    .i_wr_rsp        (wr_rsp),
+    .o_vs_wr_valid   (state_vs_wr_valid),
+    .o_vs_wr_index   (state_vs_wr_index),
+    .o_vs_wr         (state_vs_wr),
+    .i_vs_wr_ready   (state_vs_wr_ready),
+    .o_var_req_valid (state_var_req_valid),
+    .o_var_req       (state_var_req),
+    .i_var_req_ready (var_req_ready),
+    .i_var_rsp_valid (var_rsp_valid),
+    .i_var_rsp       (var_rsp),
+    .i_var_rsp_ecc   (var_rsp_ecc),
+    .o_vw_valid      (state_vw_valid),
+    .o_vw_ordinal    (state_vw_ordinal),
+    .o_vw_vec        (state_vw_vec),
+    .i_vw_ready      (state_vw_ready),
+    .o_vr_valid      (state_vr_valid),
+    .o_vr_ordinal    (state_vr_ordinal),
+    .i_vr_ready      (vr_ready),
+    .i_vr_rsp_valid  (vr_rsp_valid),
+    .i_vr_rsp        (vr_rsp),
+    .i_vr_rsp_ecc    (vr_rsp_ecc),
+    .o_red_valid     (red_valid),
+    .o_red_vec       (red_vec),
+    .i_red_ready     (red_ready),
+    .i_red_rsp_valid (red_rsp_valid),
+    .i_red_rsp       (red_rsp),
+    .i_red_touched   (red_touched),
+    .i_free          (dense_free)
+  );
+
+  // ==========================================================================
+  // Stand-ins for ports that the units do not have yet
+  // ==========================================================================
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_state_ports;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign unused_state_ports = ^{state_info, resume_sum, state_done, state_res,
+                                state_vs_wr_valid, state_vs_wr_index, state_vs_wr,
+                                state_vw_valid, state_vw_ordinal, state_vw_vec,
+                                vr_valid, vr_ordinal, red_valid, red_vec, dense_pivots,
+                                state_rd_req_valid, state_rd_req, state_rd_rsp_ready,
+                                state_wr_req_valid, state_wr_req, state_wr_beat_valid,
+                                state_wr_beat};
+
+  // pen_jobq
+  assign state_clear    = 1'b0;
+  assign state_load     = 1'b0;
+  assign state_save     = 1'b0;
+  assign state_save_cmd = '0;
+  assign state_identity = '0;
+
+  // pen_peel
+  assign state_vs_wr_ready = 1'b0;
+  assign resume_sum        = '0;
+
+  // pen_inact
+  assign state_vw_ready = 1'b0;
+  assign vr_ready       = 1'b0;
+  assign vr_rsp_valid   = 1'b0;
+  assign vr_rsp         = '0;
+  assign vr_rsp_ecc     = 1'b0;
+
+  // pen_dense
+  assign red_ready     = 1'b0;
+  assign red_rsp_valid = 1'b0;
+  assign red_rsp       = '0;
+  assign red_touched   = 1'b0;
+  assign dense_pivots  = '0;
+  assign dense_free    = '0;
+
+  // pen_sched
+  assign sched_vr_valid   = 1'b0;
+  assign sched_vr_ordinal = '0;
+
+  // pen_axi
+  assign state_rd_req_ready  = 1'b0;
+  assign state_rd_rsp_valid  = 1'b0;
+  assign state_rd_rsp        = '0;
+  assign state_wr_req_ready  = 1'b0;
+  assign state_wr_beat_ready = 1'b0;
+  assign state_wr_rsp_valid  = 1'b0;
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
@@ -739,7 +948,23 @@ module pen_top
 
   a_var_port_one_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(sched_var_req_valid && gfinv_var_req_valid));
+    $onehot0({sched_var_req_valid, gfinv_var_req_valid, state_var_req_valid}));
+
+  a_var_req_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_owns_r || !state_var_req_valid) && (gfinv_owns_r || !gfinv_var_req_valid) &&
+    (!(state_owns_r || gfinv_owns_r) || !sched_var_req_valid));
+
+  a_vr_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_owns_r || !state_vr_valid) && (!state_owns_r || !sched_vr_valid));
+
+  a_port_owners_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(state_owns_r && gfinv_owns_r));
+
+  a_phase_starts_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({peel_start, gfinv_start, sched_start, state_save}));
 
   a_locate_check_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -45,8 +45,7 @@ test-state: $(STATE_BUILD)/simv
 # Lint and elaboration of the unit on its own
 # ============================================================================
 
-# pen_state is not yet part of pen_top, so the checks of the shipped build do
-# not reach it. Both join the lint and elab targets until it is.
+# The unit alone, beside the shipped build that holds it
 STATE_F := $(abspath rtl/pen_state.f)
 
 .PHONY: lint-state elab-state
@@ -59,5 +58,3 @@ elab-state:
 	@mkdir -p $(abspath build/elab/pen_state)
 	$(call ELAB_LINT,pen_state,$(STATE_F),$(abspath build/elab/pen_state))
 
-lint: lint-state
-elab: elab-state
