@@ -107,4 +107,8 @@ module pen_axi_rd_issue_fv
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       u_dut.held_r[RDP_DESC] == 3'(RD_SIDE_IDS) && u_dut.held_r[RDP_LOAD] == 3'(RD_SIDE_IDS));
 
+  c_state_cap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_dut.held_r[RDP_STATE] == 3'(RD_SIDE_IDS) && u_dut.held_r[RDP_DATA] != '0);
+
 endmodule

@@ -218,4 +218,8 @@ module pen_axi_wr_fv
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       wr_rsp_valid[1] && wr_rsp.bus_error && u_sva.cmd_open_r[1] == 4'd1);
 
+  c_state_error_response :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_rsp_valid[WRP_STATE] && wr_rsp.bus_error && u_sva.cmd_open_r[WRP_DATA] != '0);
+
 endmodule

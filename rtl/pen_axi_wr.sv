@@ -133,7 +133,22 @@ module pen_axi_wr
     end
   end
 
-  assign aw_req = cmd_busy_r & rq_room;
+  // The grant stays on a port until the last burst of its command, so the
+  // two bursts of a command split at 4 KiB take consecutive AW slots and
+  // their beats follow each other on W.
+  logic                lock_r;
+  logic [  PORT_W-1:0] lock_port_r;
+  logic [WR_PORTS-1:0] lock_mask;
+
+  always_comb begin
+    lock_mask = '1;
+    if (lock_r) begin
+      lock_mask = '0;
+      lock_mask[lock_port_r] = 1'b1;
+    end
+  end
+
+  assign aw_req = cmd_busy_r & rq_room & lock_mask;
   assign aw_take = !o_awvalid && (|id_free_r) && (wq_count_r < (QUEUE_W + 1)'(QUEUE_DEPTH))
                 && (|aw_req);
 
@@ -151,6 +166,16 @@ module pen_axi_wr
     if (aw_take) begin
       id_port_r[id_pick] <= aw_port;
       id_slot_r[id_pick] <= rq_wr_r[aw_port];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lock_r      <= 1'b0;
+      lock_port_r <= '0;
+    end else if (aw_take) begin
+      lock_r      <= !burst_last[aw_port];
+      lock_port_r <= aw_port;
     end
   end
 
@@ -500,6 +525,39 @@ module pen_axi_wr
     aw_take && !burst_last[aw_port]
     |-> cmd_addr_r[aw_port] + BEAT_ADDR_W'(burst_beats[aw_port])
         == {cmd_addr_r[aw_port][BEAT_ADDR_W-1:PAGE_W] + 1'b1, PAGE_W'(0)});
+
+  a_lock_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !lock_r || cmd_busy_r[lock_port_r]);
+
+  a_grant_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aw_take && lock_r |-> aw_port == lock_port_r);
+
+  // Commands passed over while a port waits with room for a burst
+  logic [WR_PORTS-1:0]           aw_waiting;
+  logic [WR_PORTS-1:0][PORT_W:0] passed_r;
+
+  assign aw_waiting = cmd_busy_r & rq_room;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      passed_r <= '0;
+    end else begin
+      for (int p = 0; p < WR_PORTS; p++) begin
+        if (!aw_waiting[p] || (aw_take && aw_port == PORT_W'(p))) begin
+          passed_r[p] <= '0;
+        end else if (aw_take && !lock_r) begin
+          passed_r[p] <= passed_r[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < WR_PORTS; p++) begin : g_fair
+    a_round_robin :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      passed_r[p] <= (PORT_W + 1)'(WR_PORTS - 1));
+  end
 
   a_rsp_has_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !rsp_take || rq_count_r[rsp_port] != '0);

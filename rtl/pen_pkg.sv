@@ -71,15 +71,17 @@ package pen_pkg;
   // Memory port numbering
   // ==========================================================================
 
-  localparam int unsigned RD_PORTS = 4;
-  localparam int unsigned RDP_DESC = 0;
-  localparam int unsigned RDP_LOAD = 1;
-  localparam int unsigned RDP_ERAS = 2;
-  localparam int unsigned RDP_DATA = 3;
+  localparam int unsigned RD_PORTS  = 5;
+  localparam int unsigned RDP_DESC  = 0;
+  localparam int unsigned RDP_LOAD  = 1;
+  localparam int unsigned RDP_ERAS  = 2;
+  localparam int unsigned RDP_DATA  = 3;
+  localparam int unsigned RDP_STATE = 4;
 
-  localparam int unsigned WR_PORTS = 2;
-  localparam int unsigned WRP_CPL  = 0;
-  localparam int unsigned WRP_DATA = 1;
+  localparam int unsigned WR_PORTS  = 3;
+  localparam int unsigned WRP_CPL   = 0;
+  localparam int unsigned WRP_DATA  = 1;
+  localparam int unsigned WRP_STATE = 2;
 
   // Units that report SEC-DED events to the register file
   localparam int unsigned ECC_SRCS     = 7;

@@ -27,10 +27,15 @@ namespace {
 // Interface constants and packed layouts
 // ============================================================================
 
-constexpr int RD_PORTS     = 4;
+constexpr int RD_PORTS     = 5;
+constexpr int RDP_DESC     = 0;
 constexpr int RDP_LOAD     = 1;
 constexpr int RDP_DATA     = 3;
-constexpr int WR_PORTS     = 2;
+constexpr int RDP_STATE    = 4;
+constexpr int RD_SIDE_IDS  = 4;
+constexpr int RESPONSE_QUEUE = 4;
+constexpr int WR_PORTS     = 3;
+constexpr int WRP_STATE    = 2;
 constexpr int RD_IDS       = 16;
 constexpr int WR_IDS       = 8;
 constexpr int RD_BURST_MAX = 16;
@@ -44,7 +49,8 @@ constexpr int RD_RSP_W  = 128 + 3;        // data, bus_error, ecc_error, last
 constexpr int WR_REQ_W  = 40 + 7;         // addr, beats
 constexpr int WR_BEAT_W = 128 + 16 + 1;   // data, strb, last
 
-constexpr uint64_t READ_SPAN  = 1ull << 34;
+constexpr uint64_t READ_SPAN  = 1ull << 34;  // each read port has its own span
+constexpr uint64_t READ_USE   = READ_SPAN - 32 * PAGE;
 constexpr uint64_t WRITE_BASE = 1ull << 39;
 constexpr uint64_t WRITE_SPAN = 1ull << 32;
 
@@ -127,8 +133,8 @@ class Rng {
 struct Config {
   std::string name;
   uint64_t seed = 1;
-  unsigned rd_mask = 0xF;
-  unsigned wr_mask = 0x3;
+  unsigned rd_mask = 0x1F;
+  unsigned wr_mask = 0x7;
   int rd_cmds = 30;
   int wr_cmds = 60;
   int rd_beats_max = RD_CMD_MAX;
@@ -144,6 +150,9 @@ struct Config {
   double w_ready = 0.8;
   double rd_err = 0.01;
   double wr_err = 0.05;
+  // error rates of the state ports alone, negative to use the rates above
+  double state_rd_err = -1.0;
+  double state_wr_err = -1.0;
   double rsp_ready = 0.9;
   double cmd_gap = 0.3;
   int resets = 0;
@@ -156,6 +165,9 @@ struct Config {
   bool side_hold = false;  // ready low until the data path has all its beats
   bool need_rd_full = false;
   bool need_wr_full = false;
+  bool need_side_cap = false;  // the side requester must reach its ID cap
+  bool b_in_order = false;     // write responses in AW order
+  bool need_rotation = false;  // every write port must be granted under contention
   long max_cycles = 4000000;
 };
 
@@ -254,14 +266,20 @@ class Bench {
     return Beat{mix(addr ^ salt_), mix((addr * 7) ^ ~salt_)};
   }
   Beat fillData(uint64_t addr) const { return Beat{mix(addr + 11), mix(addr + 13)}; }
+  static int readPort(uint64_t addr) { return static_cast<int>(addr / READ_SPAN); }
+  static int writePort(uint64_t addr) { return static_cast<int>((addr - WRITE_BASE) / WRITE_SPAN); }
   int readResp(uint64_t addr) const {
     const uint64_t h = mix(addr ^ (salt_ * 3));
-    if ((h % 100000) < static_cast<uint64_t>(cfg_.rd_err * 100000)) return (h >> 40) & 1 ? 3 : 2;
+    const double rate =
+        (readPort(addr) == RDP_STATE && cfg_.state_rd_err >= 0) ? cfg_.state_rd_err : cfg_.rd_err;
+    if ((h % 100000) < static_cast<uint64_t>(rate * 100000)) return (h >> 40) & 1 ? 3 : 2;
     return ((h >> 20) % 16 == 0) ? 1 : 0;
   }
   int writeResp(uint64_t addr) const {
     const uint64_t h = mix(addr ^ (salt_ * 5));
-    if ((h % 100000) < static_cast<uint64_t>(cfg_.wr_err * 100000)) return (h >> 40) & 1 ? 3 : 2;
+    const double rate =
+        (writePort(addr) == WRP_STATE && cfg_.state_wr_err >= 0) ? cfg_.state_wr_err : cfg_.wr_err;
+    if ((h % 100000) < static_cast<uint64_t>(rate * 100000)) return (h >> 40) & 1 ? 3 : 2;
     return ((h >> 20) % 16 == 0) ? 1 : 0;
   }
   static bool isError(int resp) { return resp >= 2; }
@@ -300,6 +318,8 @@ class Bench {
   void resetModels();
   void checkQuiet();
   bool flipSafe(uint64_t addr) const;
+  void checkHeld(int port);
+  void observeGrant(uint64_t addr, uint64_t end);
   bool workPending() const;
   void fail(const std::string& what);
 
@@ -355,6 +375,22 @@ class Bench {
 
   int max_rd_out_ = 0;
   int max_wr_out_ = 0;
+
+  // bursts of each read port from AR to the delivery of their last beat
+  std::deque<int> rd_held_[RD_PORTS];
+  int max_held_[RD_PORTS] = {};
+  long rd_err_beats_[RD_PORTS] = {};
+  long wr_err_rsp_[WR_PORTS] = {};
+
+  // write grants: the next AW of a split command, and other commands'
+  // first bursts seen while each port waited for its own first burst
+  bool aw_follow_ = false;
+  uint64_t aw_follow_addr_ = 0;
+  int aw_waiting_[WR_PORTS] = {};
+  int aw_pending_[WR_PORTS] = {};
+  int max_aw_wait_ = 0;
+  long wr_grants_[WR_PORTS] = {};
+  long contended_grants_ = 0;
   long err_expected_ = 0;
   long err_seen_ = 0;
 
@@ -435,7 +471,11 @@ void Bench::plan() {
   for (int p = 0; p < RD_PORTS; ++p) {
     if (!((cfg_.rd_mask >> p) & 1)) continue;
     const int cmds = p == cfg_.side_port ? cfg_.side_cmds : cfg_.rd_cmds;
-    for (int i = 0; i < cmds; ++i) rd_[p].planned.push_back(makeRdCmd());
+    for (int i = 0; i < cmds; ++i) {
+      RdCmd cmd = makeRdCmd();
+      cmd.addr = cmd.addr % READ_USE + static_cast<uint64_t>(p) * READ_SPAN;
+      rd_[p].planned.push_back(cmd);
+    }
   }
   for (int q = 0; q < WR_PORTS; ++q) {
     wr_next_.push_back(WRITE_BASE + WRITE_SPAN * static_cast<uint64_t>(q));
@@ -466,6 +506,10 @@ void Bench::resetModels() {
     port.inflight.clear();
   }
   rbursts_.clear();
+  for (auto& held : rd_held_) held.clear();
+  aw_follow_ = false;
+  std::fill(std::begin(aw_waiting_), std::end(aw_waiting_), 0);
+  std::fill(std::begin(aw_pending_), std::end(aw_pending_), 0);
   std::fill(std::begin(rd_busy_), std::end(rd_busy_), false);
   r_hold_ = false;
   wpending_.clear();
@@ -515,6 +559,60 @@ bool Bench::workPending() const {
     if (!port.planned.empty() || port.presenting || !port.inflight.empty()) return true;
   }
   return false;
+}
+
+// ============================================================================
+// Side requester IDs and write grants
+// ============================================================================
+
+// An ID is released when its last beat leaves the buffer, and up to four
+// beats then wait in the port's response queue. Bursts whose remaining beats
+// all fit in that queue may already be released, so they are not counted.
+void Bench::checkHeld(int port) {
+  int queued = 0;
+  std::size_t skip = 0;
+  for (int left : rd_held_[port]) {
+    if (queued + left > RESPONSE_QUEUE) break;
+    queued += left;
+    ++skip;
+  }
+  const int held = static_cast<int>(rd_held_[port].size() - skip);
+  max_held_[port] = std::max(max_held_[port], held);
+  if (port != RDP_DATA && held > RD_SIDE_IDS) {
+    fail("side requester " + std::to_string(port) + " holds " + std::to_string(held) + " IDs");
+  }
+}
+
+// The second burst of a command split at 4 KiB must follow the first on AW.
+// A waiting port may see one grant more than the other ports, the one
+// already in the AW register when its command was taken. A command taken
+// before the previous one's last AW handshake counts from that handshake.
+void Bench::observeGrant(uint64_t addr, uint64_t end) {
+  const int port = writePort(addr);
+  if (port < 0 || port >= WR_PORTS) return;
+  if (aw_follow_ && addr != aw_follow_addr_) fail("AW of another command between two bursts of one");
+  aw_follow_ = false;
+  auto it = wr_ranges_.find(addr);
+  const bool first = it != wr_ranges_.end();
+  if (first && end < it->second) {
+    aw_follow_ = true;
+    aw_follow_addr_ = end;
+  }
+  if (!first) return;
+  ++wr_grants_[port];
+  if (aw_pending_[port] > 0) --aw_pending_[port];
+  aw_waiting_[port] = 0;
+  bool contended = false;
+  for (int q = 0; q < WR_PORTS; ++q) {
+    if (q == port || !aw_pending_[q]) continue;
+    contended = true;
+    max_aw_wait_ = std::max(max_aw_wait_, ++aw_waiting_[q]);
+    if (cfg_.need_rotation && aw_waiting_[q] > WR_PORTS) {
+      fail("write port " + std::to_string(q) + " passed over " + std::to_string(aw_waiting_[q]) +
+           " times");
+    }
+  }
+  if (contended) ++contended_grants_;
 }
 
 // ============================================================================
@@ -620,8 +718,9 @@ void Bench::drive() {
     for (int i = 0; i < static_cast<int>(bpend_.size()); ++i) {
       if (bpend_[i].ready <= now_) ready.push_back(i);
     }
+    if (cfg_.b_in_order && !ready.empty() && ready.front() != 0) ready.clear();
     if (!ready.empty() && !rng_.chance(cfg_.b_gap)) {
-      b_index_ = ready[rng_.below(ready.size())];
+      b_index_ = cfg_.b_in_order ? 0 : ready[rng_.below(ready.size())];
     }
   }
   if (b_index_ >= 0) {
@@ -735,6 +834,12 @@ void Bench::observe() {
     }
     if (flipped != 2 && ecc_error) fail("ecc_error on a word with at most one flipped bit");
     if (last != exp.last) fail("port " + std::to_string(p) + " last flag wrong");
+    if (bus_error) ++rd_err_beats_[p];
+    if (rd_held_[p].empty()) {
+      fail("port " + std::to_string(p) + " beat with no burst issued for it");
+    } else if (--rd_held_[p].front() == 0) {
+      rd_held_[p].pop_front();
+    }
     if (port.first_beat < 0) port.first_beat = now_;
     port.last_beat = now_;
     if (p == cfg_.side_port) side_beats_.push_back(now_);
@@ -755,6 +860,7 @@ void Bench::observe() {
       }
       wr_ranges_[cmd.addr] = cmd.addr + static_cast<uint64_t>(cmd.beats) * BEAT_BYTES;
       port.inflight.push_back(cmd);
+      if (aw_pending_[q]++ == 0) aw_waiting_[q] = 0;
       port.presenting = false;
       ++accepted_;
       last_progress_ = now_;
@@ -766,7 +872,7 @@ void Bench::observe() {
 
   // write responses to requesters
   const unsigned wr_rsp = t.o_wr_rsp_valid;
-  if (wr_rsp & (wr_rsp - 1)) fail("write response on both ports");
+  if (wr_rsp & (wr_rsp - 1)) fail("write responses on two ports in one cycle");
   for (int q = 0; q < WR_PORTS; ++q) {
     if (!((wr_rsp >> q) & 1)) continue;
     WrPort& port = wr_[q];
@@ -782,6 +888,7 @@ void Bench::observe() {
       exp_err = exp_err || isError(writeResp(boundary));
     }
     if ((t.o_wr_rsp & 1) != exp_err) fail("write response bus_error wrong");
+    if (exp_err) ++wr_err_rsp_[q];
     for (uint64_t addr = cmd.addr; addr < end; addr += BEAT_BYTES) {
       if (memRead(addr) != shadowRead(addr)) {
         char text[120];
@@ -816,6 +923,13 @@ void Bench::observe() {
     }
     if (rd_busy_[id]) fail("AR reuses an outstanding ID");
     rd_busy_[id] = true;
+    const int port = readPort(addr);
+    if (port >= RD_PORTS) {
+      fail("AR outside every read port's span");
+    } else {
+      rd_held_[port].push_back(len);
+      checkHeld(port);
+    }
     const int span = cfg_.lat_max - cfg_.lat_min;
     rbursts_.push_back(RBurst{id, addr, len, 0, now_ + cfg_.lat_min + rng_.range(0, span), false});
     max_rd_out_ = std::max(max_rd_out_, static_cast<int>(rbursts_.size()));
@@ -879,6 +993,7 @@ void Bench::observe() {
       }
     }
     if (id < WR_IDS) wr_busy_[id] = true;
+    observeGrant(addr, end);
     wpending_.push_back(WBurst{id, addr, len, 0});
     ++wr_out_;
     max_wr_out_ = std::max(max_wr_out_, wr_out_);
@@ -1029,6 +1144,22 @@ bool Bench::run() {
     }
     if (cfg_.need_rd_full && max_rd_out_ != RD_IDS) {
       fail("only " + std::to_string(max_rd_out_) + " reads were outstanding at most");
+    }
+    if (cfg_.need_side_cap && max_held_[cfg_.side_port] != RD_SIDE_IDS) {
+      fail("side requester held " + std::to_string(max_held_[cfg_.side_port]) +
+           " IDs at most, not its cap");
+    }
+    if (cfg_.need_rotation) {
+      std::printf("  %s: write grants %ld %ld %ld, %ld under contention, at most %d passed over\n",
+                  cfg_.name.c_str(), wr_grants_[0], wr_grants_[1], wr_grants_[2],
+                  contended_grants_, max_aw_wait_);
+      if (contended_grants_ < cfg_.wr_cmds) fail("write ports hardly contended");
+    }
+    if (cfg_.state_rd_err > 0 && rd_err_beats_[RDP_STATE] == 0) {
+      fail("no error beat reached the state port");
+    }
+    if (cfg_.state_wr_err > 0 && wr_err_rsp_[WRP_STATE] == 0) {
+      fail("no error response reached the state port");
     }
     if (cfg_.need_wr_full && max_wr_out_ != WR_IDS) {
       fail("only " + std::to_string(max_wr_out_) + " writes were outstanding at most");
@@ -1196,6 +1327,71 @@ int main(int argc, char** argv) {
   side_slow.side_hold = false;
   side_slow.side_ready = 0.125;
   tests.push_back(side_slow);
+
+  // The state requester stalled with four IDs while the data path streams
+  Config state_hold = side_hold;
+  state_hold.name = "rd_state_stalled";
+  state_hold.seed = 74;
+  state_hold.rd_mask = (1u << RDP_STATE) | (1u << RDP_DATA);
+  state_hold.side_port = RDP_STATE;
+  state_hold.need_side_cap = true;
+  tests.push_back(state_hold);
+
+  Config state_slow = side_slow;
+  state_slow.name = "rd_state_throttled";
+  state_slow.seed = 75;
+  state_slow.rd_mask = (1u << RDP_STATE) | (1u << RDP_DATA);
+  state_slow.side_port = RDP_STATE;
+  tests.push_back(state_slow);
+
+  // Every requester at once, the state port throttled but never stalled
+  for (uint64_t seed : {81, 82}) {
+    Config test = base;
+    test.name = "state_interleave_" + std::to_string(seed);
+    test.seed = seed;
+    test.side_port = RDP_STATE;
+    test.side_cmds = 40;
+    test.side_ready = 0.5;
+    test.rd_beats_max = 600;
+    tests.push_back(test);
+  }
+
+  // Three write ports that always present a command
+  for (uint64_t seed : {91, 92}) {
+    Config test = base;
+    test.name = "wr_round_robin_" + std::to_string(seed);
+    test.seed = seed;
+    test.rd_mask = 0;
+    test.wr_cmds = 100;
+    test.cmd_gap = 0;
+    test.blat_min = 20;
+    test.blat_max = 40;
+    test.b_in_order = true;
+    test.need_rotation = true;
+    tests.push_back(test);
+  }
+
+  // Error responses on the state ports, the other ports error free
+  Config state_err = base;
+  state_err.name = "state_errors";
+  state_err.seed = 101;
+  state_err.rd_err = 0;
+  state_err.wr_err = 0;
+  state_err.state_rd_err = 0.2;
+  state_err.state_wr_err = 0.3;
+  state_err.rd_beats_max = 600;
+  tests.push_back(state_err);
+
+  Config state_reset = base;
+  state_reset.name = "state_reset_mid_traffic";
+  state_reset.seed = 111;
+  state_reset.rd_mask = (1u << RDP_STATE) | (1u << RDP_DATA) | (1u << RDP_DESC);
+  state_reset.wr_mask = 0x7;
+  state_reset.resets = 6;
+  state_reset.state_rd_err = 0.05;
+  state_reset.state_wr_err = 0.1;
+  state_reset.rd_beats_max = 600;
+  tests.push_back(state_reset);
 
   // Stop at the first failing test, for runs that only need a verdict
   const bool first_failure = std::find(argv + 1, argv + argc, std::string("+first_failure")) != argv + argc;
