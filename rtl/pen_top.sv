@@ -327,6 +327,15 @@ module pen_top
   // AXI master
   // ==========================================================================
 
+  // State image ports idle
+  assign rd_req_valid[RDP_STATE]  = 1'b0;
+  assign rd_req[RDP_STATE]        = '0;
+  assign rd_rsp_ready[RDP_STATE]  = 1'b1;
+  assign wr_req_valid[WRP_STATE]  = 1'b0;
+  assign wr_req[WRP_STATE]        = '0;
+  assign wr_beat_valid[WRP_STATE] = 1'b0;
+  assign wr_beat[WRP_STATE]       = '0;
+
   pen_axi u_axi (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
