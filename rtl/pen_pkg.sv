@@ -184,6 +184,8 @@ package pen_pkg;
     logic [15:0]    crc_failures;
     logic [7:0]     attempts;
     logic [LOC_W-1:0] located;
+    logic           resume;      // record of a RESUME
+    logic           kept;        // record with KEPT set
     logic           bus_error;
     logic           ring_error;
   } jq_evt_t;

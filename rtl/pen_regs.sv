@@ -71,7 +71,7 @@ module pen_regs
   // verilog_format: on
 
   // verilog_format: off
-  localparam int unsigned OUTCOMES     = 12;
+  localparam int unsigned OUTCOMES     = 13;
   localparam int unsigned STAT_W       = 32;
   localparam int unsigned STAT_INC_W   = 17;
   localparam int unsigned STAT_HIGH_W  = STAT_W - STAT_INC_W;
@@ -89,13 +89,16 @@ module pen_regs
   localparam int unsigned ST_RESTORED  = ST_SOURCE + 1;
   localparam int unsigned ST_RETRIES   = ST_SOURCE + 2;
   localparam int unsigned ST_LOCATED   = ST_SOURCE + 3;
-  localparam int unsigned ST_ECC_SRC   = ST_SOURCE + 4;
+  localparam int unsigned ST_RESUME    = ST_SOURCE + 4;
+  localparam int unsigned ST_KEPT      = ST_SOURCE + 5;
+  localparam int unsigned ST_ECC_SRC   = ST_SOURCE + 6;
   localparam int unsigned STATS        = ST_ECC_SRC + 2 * ECC_SRCS;
   // verilog_format: on
 
   // Counter offsets: the first eight, one a record outcome, then source
-  // segments, restored segments, retries and located segments, then a
-  // corrected and an uncorrectable counter for each SEC-DED source
+  // segments, restored segments, retries, located segments, RESUME records
+  // and kept images, then a corrected and an uncorrectable counter for each
+  // SEC-DED source
   // called with constant arguments only, folded at elaboration
   // verilator coverage_off
   function automatic logic [11:0] stat_addr(input int unsigned stat);
@@ -127,6 +130,16 @@ module pen_regs
     end
     return value;
   endfunction
+
+  // The package names the offsets of the hybrid ARQ counters
+  // verilog_format: off
+  localparam logic [11:0] RESUME_ADDR = stat_addr(ST_RESUME);
+  localparam logic [11:0] KEPT_ADDR   = stat_addr(ST_KEPT);
+  // verilog_format: on
+
+  if (RESUME_ADDR != STAT_RESUME_OFS || KEPT_ADDR != STAT_KEPT_OFS) begin : g_bad_map
+    $error("STAT_RESUME or STAT_KEPT off its package offset");
+  end
 
   // ==========================================================================
   // Registers
@@ -445,6 +458,8 @@ module pen_regs
       stat_inc[ST_RESTORED]  = STAT_INC_W'(i_jq_evt.restored);
       stat_inc[ST_RETRIES]   = STAT_INC_W'(evt_retries);
       stat_inc[ST_LOCATED]   = STAT_INC_W'(i_jq_evt.located);
+      stat_inc[ST_RESUME]    = STAT_INC_W'(i_jq_evt.resume);
+      stat_inc[ST_KEPT]      = STAT_INC_W'(i_jq_evt.kept);
       for (int code = 0; code < OUTCOMES; code++) begin
         if (i_jq_evt.outcome == outcome_e'(code)) begin
           stat_inc[ST_OUTCOME+code] = STAT_INC_W'(1);

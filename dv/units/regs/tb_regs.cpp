@@ -26,11 +26,12 @@ namespace {
 // ============================================================================
 
 constexpr int      SOURCES  = 7;
-constexpr int      OUTCOMES = 12;
+constexpr int      OUTCOMES = 13;
 constexpr uint32_t FULL     = 0xFFFFFFFFu;
 
-constexpr int OUT_COMPLETE = 0x00;
-constexpr int OUT_PARTIAL  = 0x01;
+constexpr int OUT_COMPLETE  = 0x00;
+constexpr int OUT_PARTIAL   = 0x01;
+constexpr int OUT_BAD_STATE = 0x0C;
 
 // Inputs of one cycle
 struct Event {
@@ -42,6 +43,8 @@ struct Event {
   uint32_t crc_failures = 0;
   uint32_t attempts     = 0;
   uint32_t located      = 0;
+  bool     resume       = false;
+  bool     kept         = false;
   bool     irq          = false;
   uint32_t bus_err      = 0;
   std::array<uint32_t, SOURCES> ce{};
@@ -84,6 +87,8 @@ std::vector<Counter> counters() {
                     return e.done && e.attempts > 1 ? e.attempts - 1 : 0;
                   }});
   list.push_back({0x0EC, "STAT_LOCATED", [](const Event& e) { return e.done ? e.located : 0; }});
+  list.push_back({0x0F0, "STAT_RESUME", [](const Event& e) { return e.done && e.resume ? 1 : 0; }});
+  list.push_back({0x0F4, "STAT_KEPT", [](const Event& e) { return e.done && e.kept ? 1 : 0; }});
   for (int source = 0; source < SOURCES; ++source) {
     list.push_back({uint32_t(0x100 + 8 * source), "STAT_CE_" + std::to_string(source),
                     [source](const Event& e) { return uint64_t(e.ce[source]); }});
@@ -94,8 +99,8 @@ std::vector<Counter> counters() {
 }
 
 // Addresses between and after the counters, not mapped
-const std::vector<uint32_t> UNMAPPED = {0x064, 0x07C, 0x0D0, 0x0D4, 0x0D8, 0x0DC, 0x0F0, 0x0F4,
-                                        0x0F8, 0x0FC, 0x138, 0x13C, 0x140, 0x200, 0xFFC};
+const std::vector<uint32_t> UNMAPPED = {0x064, 0x07C, 0x0D4, 0x0D8, 0x0DC, 0x0F8,
+                                        0x0FC, 0x138, 0x13C, 0x140, 0x200, 0xFFC};
 
 // ============================================================================
 // Random numbers
@@ -324,6 +329,8 @@ class Bench {
     top_->i_crc_failures = event.crc_failures;
     top_->i_attempts = event.attempts;
     top_->i_located = event.located;
+    top_->i_resume = event.resume;
+    top_->i_kept = event.kept;
     top_->i_bus_err_cnt = event.bus_err;
     uint32_t ce = 0;
     uint32_t ue = 0;
@@ -380,6 +387,12 @@ Event event_for(const Counter& counter, uint32_t amount) {
   } else if (n == "STAT_LOCATED") {
     e.done = true;
     e.located = a & 0xFF;
+  } else if (n == "STAT_RESUME") {
+    e.done = true;
+    e.resume = true;
+  } else if (n == "STAT_KEPT") {
+    e.done = true;
+    e.kept = true;
   } else if (n == "STAT_BUS_ERR") {
     e.bus_err = a & 3;
   } else if (n == "STAT_ECC_CE") {
@@ -417,6 +430,9 @@ Event random_event(Rng& rng, double p_done, double p_ecc) {
     e.attempts = rng.chance(0.3) ? 0xFF - rng.below(3) : rng.below(4);
     e.located = rng.chance(0.3) ? 0xFF - rng.below(3) : rng.below(4);
   }
+  // the flags also come without a record, where they must not count
+  e.resume = rng.chance(0.4);
+  e.kept = rng.chance(0.4);
   e.bus_err = rng.chance(0.2) ? rng.below(4) : 0;
   for (int source = 0; source < SOURCES; ++source) {
     if (rng.chance(p_ecc)) e.ce[source] = rng.below(8);
@@ -435,6 +451,8 @@ Event largest_event() {
   e.crc_failures = 0xFFFF;
   e.attempts = 0xFF;
   e.located = 0xFF;
+  e.resume = true;
+  e.kept = true;
   e.bus_err = 3;
   e.ce.fill(7);
   e.ue.fill(7);
@@ -649,6 +667,59 @@ void case_register_map(Bench& bench, Rng& rng) {
   bench.check_all("after the register map");
 }
 
+// Records of RESUME jobs and kept images beside the other counters: a
+// RESUME that keeps its image, one without KEEP, a DECODE with KEEP and a
+// RESUME that ends BAD_STATE
+void case_arq_records(Bench& bench, Rng&) {
+  struct Record {
+    int  outcome;
+    bool resume;
+    bool kept;
+  };
+  const std::vector<Record> records = {
+      {OUT_COMPLETE, true, true},   {OUT_PARTIAL, true, false}, {OUT_PARTIAL, false, true},
+      {OUT_BAD_STATE, true, false}, {OUT_COMPLETE, false, false},
+  };
+  for (const Record& record : records) {
+    Event e;
+    e.done = true;
+    e.outcome = record.outcome;
+    e.resume = record.resume;
+    e.kept = record.kept;
+    e.attempts = 1;
+    bench.idle(e);
+  }
+  Event flags_alone;
+  flags_alone.resume = true;
+  flags_alone.kept = true;
+  bench.idle(flags_alone);
+  bench.check_all("after the hybrid ARQ records");
+
+  // expected counts written out, apart from the model's counter functions
+  const std::vector<std::pair<uint32_t, uint32_t>> expected = {
+      {0x080, 5}, {0x084, 1}, {0x0A0, 2}, {0x0A4, 2}, {0x0D0, 1}, {0x0F0, 3}, {0x0F4, 2},
+  };
+  for (const auto& [addr, count] : expected) {
+    const uint32_t got = bench.read(addr);
+    if (got != count) {
+      char text[120];
+      std::snprintf(text, sizeof text, "0x%03x reads %u after the records, expected %u", addr, got, count);
+      bench.fail(text);
+    }
+  }
+
+  // write-to-clear of both counters, with another RESUME record in the cycle
+  Event again;
+  again.done = true;
+  again.resume = true;
+  again.kept = true;
+  if (bench.write(0x0F0, 0, 0x0, Event{}, again)) bench.fail("STAT_RESUME write with PSLVERR");
+  if (bench.write(0x0F4, 0, 0xF)) bench.fail("STAT_KEPT write with PSLVERR");
+  if (bench.read(0x0F0) != 1) bench.fail("STAT_RESUME does not keep the record beside its clear");
+  if (bench.read(0x0F4) != 0) bench.fail("STAT_KEPT not cleared by a write");
+  bench.check_all("after the clears of the hybrid ARQ counters");
+}
+
 // Reset with counters at full and in use clears them all
 void case_reset_mid(Bench& bench, Rng& rng) {
   for (const Counter& counter : bench.list()) bench.preload(counter.addr, FULL - rng.below(3));
@@ -675,6 +746,7 @@ int main(int argc, char** argv) {
       {"random_stream", case_random},
       {"reset_full", case_reset_mid},
       {"register_map", case_register_map},
+      {"arq_records", case_arq_records},
   };
 
   Bench bench(argc, argv);

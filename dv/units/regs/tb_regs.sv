@@ -25,6 +25,8 @@ module tb_regs
   input  logic     [        15:0]                i_crc_failures,
   input  logic     [         7:0]                i_attempts,
   input  logic     [         7:0]                i_located,
+  input  logic                                   i_resume,
+  input  logic                                   i_kept,
   input  logic     [ECC_SRCS-1:0][ECC_CNT_W-1:0] i_ecc_ce,
   input  logic     [ECC_SRCS-1:0][ECC_CNT_W-1:0] i_ecc_ue,
   input  logic     [         1:0]                i_bus_err_cnt,
@@ -53,6 +55,8 @@ module tb_regs
     evt.crc_failures = i_crc_failures;
     evt.attempts     = i_attempts;
     evt.located      = i_located;
+    evt.resume       = i_resume;
+    evt.kept         = i_kept;
   end
 
   pen_regs u_regs (
