@@ -281,20 +281,6 @@ module pen_top
   gf2_vec_t                               dense_pivots;
   gf2_vec_t                               dense_free;
 
-  // read port 4 and write port 2 of pen_axi
-  logic                                   state_rd_req_valid;
-  rd_req_t                                state_rd_req;
-  logic                                   state_rd_req_ready;
-  logic                                   state_rd_rsp_valid;
-  rd_rsp_t                                state_rd_rsp;
-  logic                                   state_rd_rsp_ready;
-  logic                                   state_wr_req_valid;
-  wr_req_t                                state_wr_req;
-  logic                                   state_wr_req_ready;
-  logic                                   state_wr_beat_valid;
-  wr_beat_t                               state_wr_beat;
-  logic                                   state_wr_beat_ready;
-  logic                                   state_wr_rsp_valid;
 
 
   for (genvar slot = 0; slot < PROFILES; slot++) begin : g_prof_valid
@@ -386,15 +372,6 @@ module pen_top
   // ==========================================================================
   // AXI master
   // ==========================================================================
-
-  // State image ports idle
-  assign rd_req_valid[RDP_STATE]  = 1'b0;
-  assign rd_req[RDP_STATE]        = '0;
-  assign rd_rsp_ready[RDP_STATE]  = 1'b1;
-  assign wr_req_valid[WRP_STATE]  = 1'b0;
-  assign wr_req[WRP_STATE]        = '0;
-  assign wr_beat_valid[WRP_STATE] = 1'b0;
-  assign wr_beat[WRP_STATE]       = '0;
 
   pen_axi u_axi (
     .i_clk           (i_clk),
@@ -846,19 +823,19 @@ module pen_top
     .o_done          (state_done),
     .o_res           (state_res),
     .o_info          (state_info),
-    .o_rd_req_valid  (state_rd_req_valid),
-    .o_rd_req        (state_rd_req),
-    .i_rd_req_ready  (state_rd_req_ready),
-    .i_rd_rsp_valid  (state_rd_rsp_valid),
-    .i_rd_rsp        (state_rd_rsp),
-    .o_rd_rsp_ready  (state_rd_rsp_ready),
-    .o_wr_req_valid  (state_wr_req_valid),
-    .o_wr_req        (state_wr_req),
-    .i_wr_req_ready  (state_wr_req_ready),
-    .o_wr_beat_valid (state_wr_beat_valid),
-    .o_wr_beat       (state_wr_beat),
-    .i_wr_beat_ready (state_wr_beat_ready),
-    .i_wr_rsp_valid  (state_wr_rsp_valid),
+    .o_rd_req_valid  (rd_req_valid[RDP_STATE]),
+    .o_rd_req        (rd_req[RDP_STATE]),
+    .i_rd_req_ready  (rd_req_ready[RDP_STATE]),
+    .i_rd_rsp_valid  (rd_rsp_valid[RDP_STATE]),
+    .i_rd_rsp        (rd_rsp[RDP_STATE]),
+    .o_rd_rsp_ready  (rd_rsp_ready[RDP_STATE]),
+    .o_wr_req_valid  (wr_req_valid[WRP_STATE]),
+    .o_wr_req        (wr_req[WRP_STATE]),
+    .i_wr_req_ready  (wr_req_ready[WRP_STATE]),
+    .o_wr_beat_valid (wr_beat_valid[WRP_STATE]),
+    .o_wr_beat       (wr_beat[WRP_STATE]),
+    .i_wr_beat_ready (wr_beat_ready[WRP_STATE]),
+    .i_wr_rsp_valid  (wr_rsp_valid[WRP_STATE]),
     .i_wr_rsp        (wr_rsp),
     .o_vs_wr_valid   (state_vs_wr_valid),
     .o_vs_wr_index   (state_vs_wr_index),
@@ -900,10 +877,7 @@ module pen_top
   assign unused_state_ports = ^{state_info, resume_sum, state_done, state_res,
                                 state_vs_wr_valid, state_vs_wr_index, state_vs_wr,
                                 state_vw_valid, state_vw_ordinal, state_vw_vec,
-                                vr_valid, vr_ordinal, red_valid, red_vec, dense_pivots,
-                                state_rd_req_valid, state_rd_req, state_rd_rsp_ready,
-                                state_wr_req_valid, state_wr_req, state_wr_beat_valid,
-                                state_wr_beat};
+                                vr_valid, vr_ordinal, red_valid, red_vec, dense_pivots};
 
   // pen_jobq
   assign state_clear    = 1'b0;
@@ -934,14 +908,6 @@ module pen_top
   // pen_sched
   assign sched_vr_valid   = 1'b0;
   assign sched_vr_ordinal = '0;
-
-  // pen_axi
-  assign state_rd_req_ready  = 1'b0;
-  assign state_rd_rsp_valid  = 1'b0;
-  assign state_rd_rsp        = '0;
-  assign state_wr_req_ready  = 1'b0;
-  assign state_wr_beat_ready = 1'b0;
-  assign state_wr_rsp_valid  = 1'b0;
 
   // ==========================================================================
   // Assertions
