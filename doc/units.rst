@@ -1261,10 +1261,16 @@ that r_v has a bit on a new pivot column, which is exactly when its partial
 value changes.
 
 The image write reduces each open vector through a reduce port. A reduce is
-taken as a test is, one a cycle and not while a row waits, and its result,
-the reduced vector with ``touched``, leaves in order one cycle after it is
-taken, without backpressure. The reduced vector is zero on every pivot
-column.
+taken as a test is, one a cycle and not while a row waits, and a test offered
+in the same cycle goes first. Its result, the reduced vector with
+``touched``, leaves in order two cycles after it is taken, without
+backpressure. The reduced vector is zero on every pivot column, and
+``touched`` is set when it differs from the vector taken.
+
+A reduce passes through the test pipeline and its reduction network, so the
+unit holds one such network. The vector is registered on entry, the network
+result is registered, and that register drives ``o_red_vec``. No port input
+or output is therefore on a path through the network.
 
 ==================  ====  ===============  ====================================
 Port                Dir   Type             Function

@@ -30,9 +30,19 @@ module pen_dense
     output logic                    o_test_valid,
     output dense_test_t             o_test,
 
+    // reductions for the image write of pen_state
+    input  logic     i_red_valid,
+    input  gf2_vec_t i_red_vec,
+    output logic     o_red_ready,
+    output logic     o_red_valid,
+    output gf2_vec_t o_red_vec,
+    output logic     o_red_touched,
+
     // status
-    output logic [INACT_W-1:0] o_rank,
-    output logic               o_idle,
+    output logic     [INACT_W-1:0] o_rank,
+    output gf2_vec_t               o_pivots,
+    output gf2_vec_t               o_free,
+    output logic                   o_idle,
 
     // label array entries of pen_inact
     input logic               i_lab_valid,
@@ -57,6 +67,9 @@ module pen_dense
   logic        [INACT_W-1:0]              cols_nxt;
   logic        [   COLS-1:0][  IDX_W-1:0] col_var_r;
   gf2_vec_t                               col_mask;
+  gf2_vec_t                               col_unit;
+  gf2_vec_t                               free_r;
+  gf2_vec_t                               free_nxt;
 
   // pivot rows, transforms and sources
   logic        [   COLS-1:0]              pivot_r;
@@ -93,14 +106,18 @@ module pen_dense
   logic        [   COLS-1:0]              hit;
   logic                                   insert;
 
-  // test pipeline
+  // test pipeline, shared with the reductions
   logic                                   test_take;
+  logic                                   reduce_take;
   logic                                   test_in_valid_r;
+  logic                                   test_in_reduce_r;
   gf2_vec_t                               test_in_r;
   logic        [  IDX_W-1:0]              test_in_tag_r;
   logic                                   test_red_valid_r;
   gf2_vec_t                               test_red_r;
   logic        [  IDX_W-1:0]              test_red_tag_r;
+  logic                                   test_red_touched_r;
+  logic                                   reduce_out_valid_r;
   logic                                   test_out_valid_r;
   dense_test_t                            test_out_r;
 
@@ -138,18 +155,32 @@ module pen_dense
     end
   end
 
+  // Free columns are kept in their own register so that o_free leaves a flop.
+  // A column is registered before any row uses it, so it never turns pivot in
+  // the cycle it is added.
+  always_comb begin
+    for (int c = 0; c < COLS; c++) begin
+      col_unit[c] = i_col_valid && (INACT_W'(c) == (i_start ? '0 : cols_r));
+    end
+  end
+
+  assign free_nxt = (i_start ? '0 : (free_r & ~lowest)) | col_unit;
+
   // ==========================================================================
   // Row and test intake
   // ==========================================================================
 
   // The tree belongs to a held test first. A test is not taken while a row
   // waits for the tree, and a row being inserted is written before the test
-  // reads, so a test sees every row taken in an earlier cycle.
+  // reads, so a test sees every row taken in an earlier cycle. A reduction
+  // enters the test pipeline on the same terms, after a test offered with it.
   assign row_reduce = row_in_valid_r && !red_valid_r && !test_in_valid_r;
   assign o_row_ready = i_rst_n && (!row_in_valid_r || row_reduce);
   assign row_take = i_row_valid && o_row_ready;
   assign o_test_ready = i_rst_n && !row_in_valid_r;
   assign test_take = i_test_valid && o_test_ready;
+  assign o_red_ready = i_rst_n && !row_in_valid_r && !i_test_valid;
+  assign reduce_take = i_red_valid && o_red_ready;
 
   always_ff @(posedge i_clk) begin
     if (row_take) begin
@@ -159,6 +190,8 @@ module pen_dense
     if (test_take) begin
       test_in_r     <= i_test_vec;
       test_in_tag_r <= i_test_tag;
+    end else if (reduce_take) begin
+      test_in_r <= i_red_vec;
     end
   end
 
@@ -196,8 +229,9 @@ module pen_dense
       red_check_r <= row_in_check_r;
     end
     if (test_in_valid_r) begin
-      test_red_r     <= tree_row;
-      test_red_tag_r <= test_in_tag_r;
+      test_red_r         <= tree_row;
+      test_red_tag_r     <= test_in_tag_r;
+      test_red_touched_r <= (test_in_r & pivot_r) != '0;
     end
   end
 
@@ -247,27 +281,33 @@ module pen_dense
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cols_r           <= '0;
-      pivot_r          <= '0;
-      rank_r           <= '0;
-      row_in_valid_r   <= 1'b0;
-      red_valid_r      <= 1'b0;
-      test_in_valid_r  <= 1'b0;
-      test_red_valid_r <= 1'b0;
-      test_out_valid_r <= 1'b0;
-      lab_valid_r      <= 1'b0;
-      dq_valid_r       <= 1'b0;
+      cols_r             <= '0;
+      free_r             <= '0;
+      pivot_r            <= '0;
+      rank_r             <= '0;
+      row_in_valid_r     <= 1'b0;
+      red_valid_r        <= 1'b0;
+      test_in_valid_r    <= 1'b0;
+      test_in_reduce_r   <= 1'b0;
+      test_red_valid_r   <= 1'b0;
+      reduce_out_valid_r <= 1'b0;
+      test_out_valid_r   <= 1'b0;
+      lab_valid_r        <= 1'b0;
+      dq_valid_r         <= 1'b0;
     end else begin
-      cols_r           <= cols_nxt;
-      pivot_r          <= pivot_nxt;
-      rank_r           <= rank_nxt;
-      row_in_valid_r   <= row_take || (row_in_valid_r && !row_reduce);
-      red_valid_r      <= row_reduce;
-      test_in_valid_r  <= test_take;
-      test_red_valid_r <= test_in_valid_r;
-      test_out_valid_r <= test_red_valid_r;
-      lab_valid_r      <= i_lab_valid;
-      dq_valid_r       <= i_dq_valid;
+      cols_r             <= cols_nxt;
+      free_r             <= free_nxt;
+      pivot_r            <= pivot_nxt;
+      rank_r             <= rank_nxt;
+      row_in_valid_r     <= row_take || (row_in_valid_r && !row_reduce);
+      red_valid_r        <= row_reduce;
+      test_in_valid_r    <= test_take || reduce_take;
+      test_in_reduce_r   <= reduce_take && !test_take;
+      test_red_valid_r   <= test_in_valid_r && !test_in_reduce_r;
+      reduce_out_valid_r <= test_in_valid_r && test_in_reduce_r;
+      test_out_valid_r   <= test_red_valid_r;
+      lab_valid_r        <= i_lab_valid;
+      dq_valid_r         <= i_dq_valid;
     end
   end
 
@@ -279,14 +319,27 @@ module pen_dense
     if (test_red_valid_r) begin
       test_out_r.tag        <= test_red_tag_r;
       test_out_r.determined <= (test_red_r == '0);
+      test_out_r.touched    <= test_red_touched_r;
     end
   end
 
   assign o_test_valid = test_out_valid_r;
   assign o_test = test_out_r;
   assign o_rank = rank_r;
-  assign o_idle       = !row_in_valid_r && !red_valid_r && !test_in_valid_r
-                        && !test_red_valid_r && !test_out_valid_r && !lab_valid_r;
+  assign o_pivots = pivot_r;
+  assign o_free = free_r;
+  assign o_idle       = !row_in_valid_r && !red_valid_r && !test_in_valid_r && !test_red_valid_r
+                        && !reduce_out_valid_r && !test_out_valid_r && !lab_valid_r;
+
+  // ==========================================================================
+  // Reduction results
+  // ==========================================================================
+
+  // The reduced vector is the tree result of the test pipeline, so a result
+  // leaves two cycles after its vector is taken.
+  assign o_red_valid = reduce_out_valid_r;
+  assign o_red_vec = test_red_r;
+  assign o_red_touched = test_red_touched_r;
 
   // ==========================================================================
   // Source labels
@@ -431,7 +484,39 @@ module pen_dense
     lab_valid_r |-> (lab_trans_r & ~below_rank) == '0);
 
   a_idle_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> !insert && !o_test_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_idle |-> !insert && !o_test_valid && !o_red_valid);
+
+  // reductions: one result for each, in order, never beside a waiting row
+  a_red_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_red_valid && !o_red_ready |=> i_red_valid && $stable(
+      i_red_vec
+  ));
+
+  a_red_not_beside_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reduce_take |-> !row_in_valid_r);
+
+  a_red_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reduce_take |=> ##1 o_red_valid);
+
+  a_red_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_red_valid |-> $past(reduce_take, 2));
+
+  a_red_one_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_red_valid && test_red_valid_r));
+
+  a_red_zero_on_pivots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_red_valid |-> (o_red_vec & pivot_r) == '0);
+
+  a_red_touched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_red_valid |-> o_red_touched == ((o_red_vec ^ $past(
+      test_in_r
+  )) != '0));
+
+  a_free_columns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_r == (col_mask & ~pivot_r));
   // verilator coverage_on
 `endif
 

@@ -349,6 +349,7 @@ package pen_pkg;
   typedef struct packed {
     logic [IDX_W-1:0] tag;
     logic             determined;
+    logic             touched;     // the vector has a bit on a pivot column
   } dense_test_t;
 
   // Elimination result of column and pivot source index

@@ -134,6 +134,7 @@ struct Knobs {
   int col_pct = 100;
   int row_pct = 100;
   int test_pct = 100;
+  int red_pct = 100;
   int query_pct = 100;
   int label_pct = 100;
 };
@@ -154,8 +155,11 @@ struct Phase {
   int cols = COLS;
   std::vector<Vec> rows;
   std::vector<Vec> tests;
+  std::vector<Vec> reduces;
   TestTiming timing = TESTS_AFTER_IDLE;
+  TestTiming reduce_timing = TESTS_AFTER_IDLE;
   bool start = true;
+  bool resume = false;    // columns registered with variable 0, checked empty
   int reset_after = -1;   // cycles after the first row offer
   int expect_rank = -1;   // the case is only meaningful at this model rank
   bool expect_deficient = false;
@@ -168,7 +172,39 @@ struct TestEvent {
   int prefix;   // rows taken before the test
   Vec vec;
   bool determined;
+  bool touched;
 };
+
+struct ReduceEvent {
+  int prefix;
+  Vec vec;
+  Vec expect;
+  Vec pivots;   // pivot columns when it was taken
+  bool touched;
+  uint64_t due;
+};
+
+// Reduction by the bench's own Gauss-Jordan pass over the model's pivot rows,
+// lowest pivot column first. Each pivot row is one at its own pivot column and
+// zero at the others, so the result is zero on every pivot column.
+Vec gf2_reduce(const DenseElim &model, Vec v) {
+  for (uint32_t c = 0; c < model.columns(); ++c)
+    if (model.pivot(c) && v.test(c)) v ^= model.pivot_row(c);
+  return v;
+}
+
+Vec pivot_vec(const DenseElim &model) {
+  Vec v;
+  for (uint32_t c = 0; c < model.columns(); ++c)
+    if (model.pivot(c)) v.set(c);
+  return v;
+}
+
+Vec column_mask(int cols) {
+  Vec v;
+  for (int c = 0; c < cols; ++c) v.set(c);
+  return v;
+}
 
 class Bench {
  public:
@@ -202,6 +238,9 @@ class Bench {
   std::vector<Vec> sources_;
   std::deque<TestEvent> pending_tests_;
   std::vector<TestEvent> test_log_;
+  std::deque<ReduceEvent> pending_reduces_;
+  std::vector<ReduceEvent> reduce_log_;
+  int cols_done_ = 0;   // columns registered by the last edge
   int rank_seen_ = 0;
   bool reset_fault_ = false;
   Labels lambda_{};
@@ -219,6 +258,7 @@ class Bench {
     top_->i_col_valid = 0;
     top_->i_row_valid = 0;
     top_->i_test_valid = 0;
+    top_->i_red_valid = 0;
     top_->i_dq_valid = 0;
     top_->i_lab_valid = 0;
   }
@@ -234,6 +274,7 @@ class Bench {
   }
 
   void check_outputs_before_edge();
+  void check_vectors(const std::string &where);
   void check_query(int index, bool pivot, bool determined, uint32_t var, const Vec &transform,
                    uint32_t src_check, uint32_t src_label);
   bool query_all(const Phase &phase);
@@ -248,8 +289,8 @@ void Bench::reset(int cycles) {
     idle_inputs();
     top_->eval();
     // ready outputs follow the reset at once, registered valids one cycle later
-    if (top_->o_row_ready || top_->o_test_ready) reset_fault_ = true;
-    if (i > 0 && (top_->o_test_valid || top_->o_dq_rsp_valid)) reset_fault_ = true;
+    if (top_->o_row_ready || top_->o_test_ready || top_->o_red_ready) reset_fault_ = true;
+    if (i > 0 && (top_->o_test_valid || top_->o_red_valid || top_->o_dq_rsp_valid)) reset_fault_ = true;
     edge();
   }
   top_->i_rst_n = 1;
@@ -257,6 +298,8 @@ void Bench::reset(int cycles) {
   taken_rows_.clear();
   sources_.clear();
   pending_tests_.clear();
+  pending_reduces_.clear();
+  cols_done_ = 0;
   rank_seen_ = 0;
   lambda_.fill(0);
   expect_labels_.fill(0);
@@ -273,13 +316,49 @@ void Bench::check_outputs_before_edge() {
       if (top_->o_test_determined != ev.determined)
         fail("test " + std::to_string(test_log_.size()) + " determined " +
              std::to_string(top_->o_test_determined) + ", model " + std::to_string(ev.determined));
+      if (top_->o_test_touched != ev.touched)
+        fail("test " + std::to_string(test_log_.size()) + " touched " + std::to_string(top_->o_test_touched) +
+             ", expected " + std::to_string(ev.touched));
       test_log_.push_back(ev);
     }
+  }
+
+  // Reduction results two cycles after the vector was taken, in order
+  if (top_->o_red_valid) {
+    if (pending_reduces_.empty()) {
+      fail("reduction result without a reduction");
+    } else {
+      ReduceEvent ev = pending_reduces_.front();
+      pending_reduces_.pop_front();
+      const std::string tag = "reduction " + std::to_string(reduce_log_.size()) + ": ";
+      const Vec got = get_vec(top_->o_red_vec);
+      if (ev.due != cycle_) fail(tag + "result " + std::to_string(int64_t(cycle_) - int64_t(ev.due)) + " cycles late");
+      if (got != ev.expect) fail(tag + "vector " + hex(got) + ", expected " + hex(ev.expect));
+      if ((got & ev.pivots).any()) fail(tag + "bit set on a pivot column");
+      if (!model_.determined(got ^ ev.vec)) fail(tag + "result differs from its vector outside the row space");
+      if (top_->o_red_touched != ev.touched)
+        fail(tag + "touched " + std::to_string(top_->o_red_touched) + ", expected " + std::to_string(ev.touched));
+      ev.vec ^= got;
+      reduce_log_.push_back(ev);
+    }
+  } else if (!pending_reduces_.empty() && pending_reduces_.front().due <= cycle_) {
+    fail("reduction result missing");
+    pending_reduces_.pop_front();
   }
   int rank = top_->o_rank;
   if (rank < rank_seen_) fail("rank fell from " + std::to_string(rank_seen_) + " to " + std::to_string(rank));
   if (rank > COLS) fail("rank above 128");
   rank_seen_ = rank;
+}
+
+// Pivot and free columns, compared once every taken row has been inserted
+void Bench::check_vectors(const std::string &where) {
+  const Vec pivots = get_vec(top_->o_pivots);
+  const Vec free = get_vec(top_->o_free);
+  const Vec want_pivots = pivot_vec(model_);
+  const Vec want_free = column_mask(cols_done_) & ~want_pivots;
+  if (pivots != want_pivots) fail(where + ": pivots " + hex(pivots) + ", expected " + hex(want_pivots));
+  if (free != want_free) fail(where + ": free columns " + hex(free) + ", expected " + hex(want_free));
 }
 
 void Bench::check_query(int index, bool pivot, bool determined, uint32_t var, const Vec &transform,
@@ -412,6 +491,9 @@ void Bench::dump_phase(const Phase &phase) {
   dump_ << "case " << phase.name << " " << phase.cols << "\n";
   for (const Vec &r : taken_rows_) dump_ << "r " << hex(r) << "\n";
   for (const TestEvent &t : test_log_) dump_ << "t " << t.prefix << " " << hex(t.vec) << " " << t.determined << "\n";
+  // A reduction is dumped as the difference of its vector and its result,
+  // which must lie in the span of the rows taken before it
+  for (const ReduceEvent &e : reduce_log_) dump_ << "t " << e.prefix << " " << hex(e.vec) << " 1\n";
   dump_ << "rank " << model_.rank() << "\ndetermined";
   for (uint32_t c = 0; c < model_.columns(); ++c)
     if (model_.column_determined(c)) dump_ << " " << c;
@@ -421,12 +503,14 @@ void Bench::dump_phase(const Phase &phase) {
 bool Bench::run(const Phase &phase) {
   errors_.clear();
   test_log_.clear();
+  reduce_log_.clear();
   reset_fault_ = false;
   label_entries_ = 0;
   labels_defined_ = phase.start;
   const Knobs &kn = phase.knobs;
   const uint64_t begin = cycle_;
-  const uint64_t limit = begin + 200 + 12ull * (phase.cols + phase.rows.size() + phase.tests.size());
+  const uint64_t limit =
+      begin + 200 + 12ull * (phase.cols + phase.rows.size() + phase.tests.size() + phase.reduces.size());
 
   // start
   if (phase.start) {
@@ -439,6 +523,7 @@ bool Bench::run(const Phase &phase) {
     model_.start();
     taken_rows_.clear();
     sources_.clear();
+    cols_done_ = 0;
     rank_seen_ = 0;
     lambda_.fill(0);
     expect_labels_.fill(0);
@@ -450,7 +535,7 @@ bool Bench::run(const Phase &phase) {
   while (col < phase.cols && cycle_ < limit) {
     idle_inputs();
     if (pct(kn.col_pct)) {
-      uint32_t var = var_pick(rng_);
+      uint32_t var = phase.resume ? 0 : var_pick(rng_);
       top_->i_col_valid = 1;
       top_->i_col = col;
       top_->i_col_var = var;
@@ -460,14 +545,27 @@ bool Bench::run(const Phase &phase) {
     top_->eval();
     check_outputs_before_edge();
     edge();
+    cols_done_ = col;
+  }
+
+  // A RESUME phase starts with every registered column free and no pivot
+  if (phase.resume) {
+    idle_inputs();
+    top_->eval();
+    if (top_->o_rank != 0) fail("rank " + std::to_string(top_->o_rank) + " after a RESUME start");
+    if (get_vec(top_->o_pivots).any()) fail("pivots left after a RESUME start");
+    if (get_vec(top_->o_free) != column_mask(phase.cols)) fail("registered columns not all free after a RESUME start");
   }
 
   // rows and tests
-  size_t row_next = 0, test_next = 0;
-  bool row_on = false, test_on = false;
+  size_t row_next = 0, test_next = 0, red_next = 0;
+  bool row_on = false, test_on = false, red_on = false;
   uint32_t row_check = 0, test_tag = 0;
   size_t tests_from = phase.timing == TESTS_WITH_ROWS ? 0 : phase.timing == TESTS_MIDWAY ? phase.rows.size() / 2 : phase.rows.size();
-  uint64_t first_row = 0, last_row = 0, first_test = 0, last_test = 0;
+  size_t reduces_from = phase.reduce_timing == TESTS_WITH_ROWS ? 0
+                        : phase.reduce_timing == TESTS_MIDWAY ? phase.rows.size() / 2
+                                                              : phase.rows.size();
+  uint64_t first_row = 0, last_row = 0, first_test = 0, last_test = 0, first_red = 0, last_red = 0;
   uint64_t offer_start = cycle_;
   std::uniform_int_distribution<uint32_t> check_pick(0, (1u << 14) - 1);
   bool idle_seen = false;
@@ -494,22 +592,43 @@ bool Bench::run(const Phase &phase) {
       put_vec(top_->i_row, phase.rows[row_next]);
       top_->i_row_check = row_check;
     }
+    bool reduces_open = row_next >= reduces_from && (phase.reduce_timing != TESTS_AFTER_IDLE || idle_seen);
+    if (!red_on && red_next < phase.reduces.size() && reduces_open && pct(kn.red_pct)) red_on = true;
     top_->i_test_valid = test_on;
     if (test_on) {
       put_vec(top_->i_test_vec, phase.tests[test_next]);
       top_->i_test_tag = test_tag;
     }
+    top_->i_red_valid = red_on;
+    if (red_on) put_vec(top_->i_red_vec, phase.reduces[red_next]);
     top_->eval();
     bool row_fire = row_on && top_->o_row_ready;
     bool test_fire = test_on && top_->o_test_ready;
+    bool red_fire = red_on && top_->o_red_ready;
     bool was_idle = top_->o_idle;
+    if (test_fire && red_fire) fail("test and reduction taken in one cycle");
+    if (red_on && test_on && !test_fire && red_fire) fail("reduction taken ahead of an offered test");
     check_outputs_before_edge();
+    if (was_idle && pending_tests_.empty() && pending_reduces_.empty()) check_vectors("idle");
+    const uint64_t fire_cycle = cycle_;
     edge();
+
+    // A reduction sees the same rows as a test taken in its cycle
+    if (red_fire) {
+      const Vec &v = phase.reduces[red_next++];
+      const Vec pivots = pivot_vec(model_);
+      pending_reduces_.push_back(
+          {static_cast<int>(taken_rows_.size()), v, gf2_reduce(model_, v), pivots, (v & pivots).any(), fire_cycle + 2});
+      if (!first_red) first_red = cycle_;
+      last_red = cycle_;
+      red_on = false;
+    }
 
     // A test sees every row taken in an earlier cycle
     if (test_fire) {
       const Vec &v = phase.tests[test_next++];
-      pending_tests_.push_back({static_cast<int>(taken_rows_.size()), v, model_.determined(v)});
+      pending_tests_.push_back(
+          {static_cast<int>(taken_rows_.size()), v, model_.determined(v), (v & pivot_vec(model_)).any()});
       if (!first_test) first_test = cycle_;
       last_test = cycle_;
       test_on = false;
@@ -523,15 +642,17 @@ bool Bench::run(const Phase &phase) {
       row_on = false;
     }
     top_->eval();
-    if ((row_fire || test_fire) && top_->o_idle) fail("idle with a row or test taken");
+    if ((row_fire || test_fire || red_fire) && top_->o_idle) fail("idle with a row, test or reduction taken");
     idle_seen = idle_seen || (row_next == phase.rows.size() && was_idle && !row_fire);
-    if (row_next == phase.rows.size() && test_next == phase.tests.size() && pending_tests_.empty() && top_->o_idle)
+    if (row_next == phase.rows.size() && test_next == phase.tests.size() && red_next == phase.reduces.size() &&
+        pending_tests_.empty() && pending_reduces_.empty() && top_->o_idle)
       break;
   }
   bool watchdog = cycle_ >= limit;
   if (watchdog) {
     fail("watchdog: rows " + std::to_string(row_next) + " of " + std::to_string(phase.rows.size()) +
          ", tests " + std::to_string(test_next) + " of " + std::to_string(phase.tests.size()) +
+         ", reductions " + std::to_string(red_next) + " of " + std::to_string(phase.reduces.size()) +
          ", idle " + std::to_string(top_->o_idle));
   }
 
@@ -544,6 +665,9 @@ bool Bench::run(const Phase &phase) {
            std::to_string(phase.expect_rank));
     if (phase.expect_deficient && model_.rank() >= static_cast<uint32_t>(phase.cols))
       fail("case not reached: the rows have full rank");
+    idle_inputs();
+    top_->eval();
+    check_vectors("end of rows");
     send_labels(phase);
     expect_source_labels(phase);
     if (!query_all(phase)) fail("query watchdog");
@@ -558,6 +682,12 @@ bool Bench::run(const Phase &phase) {
                 phase.name.c_str(), per_row, phase.rows.size(), per_test, phase.tests.size());
     if (per_row > 2.0) fail("rows slower than one every two cycles");
     if (per_test > 1.0) fail("tests slower than one a cycle");
+    if (phase.reduces.size() > 1) {
+      double per_red = double(last_red - first_red) / double(phase.reduces.size() - 1);
+      std::printf("     %s: %.2f cycles a reduction over %zu reductions\n", phase.name.c_str(), per_red,
+                  phase.reduces.size());
+      if (per_red > 1.0) fail("reductions slower than one a cycle");
+    }
   }
 
   if (!errors_.empty()) {
@@ -565,9 +695,9 @@ bool Bench::run(const Phase &phase) {
     for (const auto &e : errors_) std::printf("       %s\n", e.c_str());
     return false;
   }
-  std::printf("pass %s: %d columns, %zu rows, rank %u, %zu tests, %d label entries, %llu cycles\n",
-              phase.name.c_str(), phase.cols, taken_rows_.size(), model_.rank(), test_log_.size(), label_entries_,
-              static_cast<unsigned long long>(cycle_ - begin));
+  std::printf("pass %s: %d columns, %zu rows, rank %u, %zu tests, %zu reductions, %d label entries, %llu cycles\n",
+              phase.name.c_str(), phase.cols, taken_rows_.size(), model_.rank(), test_log_.size(), reduce_log_.size(),
+              label_entries_, static_cast<unsigned long long>(cycle_ - begin));
   return true;
 }
 
@@ -577,6 +707,7 @@ Knobs random_knobs(std::mt19937_64 &rng) {
   k.col_pct = r(30, 100);
   k.row_pct = r(20, 100);
   k.test_pct = r(20, 100);
+  k.red_pct = r(20, 100);
   k.query_pct = r(30, 100);
   k.label_pct = r(20, 100);
   return k;
@@ -801,6 +932,108 @@ int main(int argc, char **argv) {
     p.knobs = Knobs();
     p.measure = true;
     tally(bench.run(p));
+  }
+
+  // Vectors to reduce: sparse like open vectors, dense, and from the row space
+  auto add_reduces = [&](Phase &p, int count) {
+    for (int i = 0; i < count; ++i) {
+      if (i % 3 == 0 && !p.rows.empty()) {
+        Vec v;
+        for (int k = r(1, 3); k > 0; --k) v ^= p.rows[r(0, static_cast<int>(p.rows.size()) - 1)];
+        p.reduces.push_back(v);
+      } else {
+        p.reduces.push_back(i % 3 == 1 ? sparse_vec(rng, p.cols, r(1, 10)) : random_vec(rng, p.cols, 0.5));
+      }
+    }
+  };
+
+  // Rows with bits on columns that are still free, as the arrival rows of a
+  // RESUME have, each raising the rank, with a few zero rows between them
+  auto free_column_rows = [&](int cols, int count) {
+    DenseElim scratch;
+    scratch.start();
+    for (int c = 0; c < cols; ++c) scratch.add_column(0);
+    std::vector<Vec> rows;
+    for (int i = 0; i < count; ++i) {
+      std::vector<int> open;
+      for (int c = 0; c < cols; ++c)
+        if (!scratch.pivot(c)) open.push_back(c);
+      Vec v;
+      if (!open.empty() && r(0, 7) != 0) {
+        for (int k = r(1, 5); k > 0; --k) v.flip(open[r(0, static_cast<int>(open.size()) - 1)]);
+      }
+      scratch.add_row(v, 0);
+      rows.push_back(v);
+    }
+    return rows;
+  };
+
+  // RESUME start: empty, every column registered with variable 0, then the
+  // arrival rows, the sweep tests of the old vectors and the image reductions
+  {
+    Phase e;
+    e.name = "resume_empty";
+    e.cols = 39;
+    e.resume = true;
+    add_tests(e, 24);
+    add_reduces(e, 24);
+    e.expect_rank = 0;
+    tally(bench.run(e));
+    for (int i = 0; i < 6; ++i) {
+      Phase p;
+      p.name = "resume_arrivals_" + std::to_string(i);
+      p.cols = i == 0 ? 39 : i == 1 ? COLS : r(2, COLS);
+      p.resume = true;
+      p.rows = free_column_rows(p.cols, i == 0 ? 8 : r(1, p.cols + 4));
+      for (int k = 0; k < 48; ++k) p.tests.push_back(sparse_vec(rng, p.cols, r(1, 12)));
+      add_reduces(p, 48);
+      p.knobs = i < 2 ? Knobs() : random_knobs(rng);
+      p.labels.streams = i % 2;
+      tally(bench.run(p));
+    }
+  }
+
+  // Reductions after the rows as an image write makes them, then beside rows
+  // and tests, then all three offered at full rate
+  for (int i = 0; i < 4; ++i) {
+    Phase p = i % 2 == 0 ? dense_phase("reduce_after_rows_" + std::to_string(i), i == 0 ? COLS : r(1, COLS), 100, 0.3)
+                         : deficient_phase("reduce_after_rows_" + std::to_string(i), COLS, r(1, 100), 120);
+    add_reduces(p, 96);
+    p.knobs.red_pct = r(20, 90);
+    if (i < 2) p.knobs = Knobs();
+    p.measure = i < 2;
+    tally(bench.run(p));
+  }
+  for (int i = 0; i < 4; ++i) {
+    Phase p = deficient_phase("reduce_with_rows_" + std::to_string(i), COLS, r(20, 127), r(40, 200));
+    add_reduces(p, 96);
+    p.timing = static_cast<TestTiming>(i % 3);
+    p.reduce_timing = i % 2 == 0 ? TESTS_WITH_ROWS : TESTS_MIDWAY;
+    p.expect_deficient = false;
+    tally(bench.run(p));
+  }
+  for (int i = 0; i < 2; ++i) {
+    Phase p = dense_phase("reduce_contention_" + std::to_string(i), COLS, r(60, 160), 0.2);
+    add_tests(p, 64);
+    add_reduces(p, 128);
+    p.timing = TESTS_WITH_ROWS;
+    p.reduce_timing = TESTS_WITH_ROWS;
+    p.knobs = Knobs();
+    tally(bench.run(p));
+  }
+
+  // reset with reductions in flight
+  for (int i = 0; i < 3; ++i) {
+    Phase p = dense_phase("reduce_reset_mid_" + std::to_string(i), COLS, 60, 0.4);
+    add_reduces(p, 100);
+    p.reduce_timing = TESTS_WITH_ROWS;
+    p.knobs = Knobs();
+    p.reset_after = r(2, 90);
+    bool ok = bench.run(p);
+    Phase next = dense_phase("reduce_after_reset_" + std::to_string(i), r(1, COLS), 40, 0.3);
+    add_reduces(next, 32);
+    ok = bench.run(next) && ok;
+    tally(ok);
   }
 
   bench.write_coverage();

@@ -28,10 +28,21 @@ module tb_dense
     output logic                 o_test_valid,
     output logic     [IDX_W-1:0] o_test_tag,
     output logic                 o_test_determined,
+    output logic                 o_test_touched,
+
+    // reductions
+    input  logic     i_red_valid,
+    input  gf2_vec_t i_red_vec,
+    output logic     o_red_ready,
+    output logic     o_red_valid,
+    output gf2_vec_t o_red_vec,
+    output logic     o_red_touched,
 
     // status
-    output logic [INACT_W-1:0] o_rank,
-    output logic               o_idle,
+    output logic     [INACT_W-1:0] o_rank,
+    output gf2_vec_t               o_pivots,
+    output gf2_vec_t               o_free,
+    output logic                   o_idle,
 
     // label stream
     input logic               i_lab_valid,
@@ -70,7 +81,15 @@ module tb_dense
       .o_test_ready  (o_test_ready),
       .o_test_valid  (o_test_valid),
       .o_test        (test),
+      .i_red_valid   (i_red_valid),
+      .i_red_vec     (i_red_vec),
+      .o_red_ready   (o_red_ready),
+      .o_red_valid   (o_red_valid),
+      .o_red_vec     (o_red_vec),
+      .o_red_touched (o_red_touched),
       .o_rank        (o_rank),
+      .o_pivots      (o_pivots),
+      .o_free        (o_free),
       .o_idle        (o_idle),
       .i_lab_valid   (i_lab_valid),
       .i_lab_col     (i_lab_col),
@@ -83,6 +102,7 @@ module tb_dense
 
   assign o_test_tag        = test.tag;
   assign o_test_determined = test.determined;
+  assign o_test_touched    = test.touched;
   assign o_dq_pivot        = info.pivot;
   assign o_dq_determined   = info.determined;
   assign o_dq_var          = info.var_index;
