@@ -83,6 +83,9 @@ module pen_sched_fv
       .i_abort        (i_abort),
       .i_rs_ok        (i_rs_ok),
       .i_peel_sum     (i_peel_sum),
+      .i_state_info   ('0),
+      .i_resume_sum   ('0),
+      .i_pivots       ('0),
       .o_rec_req_valid(rec_req_valid),
       .o_rec_req      (),
       .i_rec_req_ready(i_rec_req_ready),
@@ -105,6 +108,12 @@ module pen_sched_fv
       .i_row_rsp_valid(i_row_rsp_valid),
       .i_row_rsp      (i_row_rsp),
       .o_row_rsp_ready(row_rsp_ready),
+      .o_vr_valid     (),
+      .o_vr_ordinal   (),
+      .i_vr_ready     (1'b0),
+      .i_vr_rsp_valid (1'b0),
+      .i_vr_rsp       ('0),
+      .i_vr_rsp_ecc   (1'b0),
       .o_m_req_valid  (m_req_valid),
       .o_m_req        (m_req),
       .i_m_rsp_valid  (i_m_rsp_valid),
@@ -173,6 +182,7 @@ module pen_sched_fv
 
       // a binary CHECK job whose scratch area passed the job queue's check
       assume (i_job.flags.check && (i_job.kind != KIND_RS) && (i_job.opcode == OPC_DECODE));
+      assume (!i_job.flags.keep);  // the descriptor checks refuse CHECK with KEEP
       assume ((i_job.seg_size[3:0] == '0) && (i_job.seg_size != '0));
       assume (i_job.seg_size <= SIZE_W'(MAX_SIZE));
       assume ((i_job.stride[3:0] == '0) && (STRIDE_W'(i_job.seg_size) <= i_job.stride));

@@ -25,6 +25,14 @@ module pen_sched
     input  peel_sum_t                 i_peel_sum,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Loaded image and RESUME result, of which the kind, erased count and
+    // list lengths are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  state_info_t i_state_info,
+    input  resume_sum_t i_resume_sum,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  gf2_vec_t    i_pivots,
+
     // Record reads
     output logic             o_rec_req_valid,
     output logic [REC_W-1:0] o_rec_req,
@@ -54,6 +62,14 @@ module pen_sched
     input  logic    i_row_rsp_valid,
     input  lk_rsp_t i_row_rsp,
     output logic    o_row_rsp_ready,
+
+    // Vector reads
+    output logic              o_vr_valid,
+    output logic [IORD_W-1:0] o_vr_ordinal,
+    input  logic              i_vr_ready,
+    input  logic              i_vr_rsp_valid,
+    input  gf2_vec_t          i_vr_rsp,
+    input  logic              i_vr_rsp_ecc,
 
     // Recovery matrix reads
     output logic     o_m_req_valid,
@@ -86,7 +102,7 @@ module pen_sched
   logic         [ BEATS_W-1:0] last_beats_r;
   logic         [ BEATS_W-1:0] seg_beats_r;
   logic         [     REC_W:0] rec_first_r;
-  logic         [   IDX_W-1:0] erased_r;
+  logic         [   IDX_W-1:0] synd_base_r;
   logic                        dense_r;
   logic                        err_r;
   logic                        err_nxt;
@@ -156,6 +172,29 @@ module pen_sched
   logic                        var_full;
   logic                        var_pop;
 
+  // work slots of KEEP and RESUME
+  logic                        keep_slots;
+  logic         [  ADDR_W-1:0] work_base_r;
+  job_t                        work_job;
+
+  // RESUME program of an ELIM image
+  logic                        resume_elim;
+  logic                        resume_start;
+  logic                        resume_prog;
+  logic                        resume_idle;
+  logic                        res_rec_req_valid;
+  logic         [   REC_W-1:0] res_rec_req;
+  logic                        walk_rec_req_valid;
+  logic         [   REC_W-1:0] walk_rec_req;
+  logic                        res_var_req_valid;
+  logic         [   IDX_W-1:0] res_var_req;
+  logic                        res_dq_valid;
+  logic         [   COL_W-1:0] res_dq_index;
+  logic                        walk_dq_valid;
+  logic         [   COL_W-1:0] walk_dq_index;
+  logic                        res_op_valid;
+  xop_t                        res_op;
+
   // RS program
   logic                        rs_prog;
   logic                        var_rsp_own;
@@ -223,7 +262,8 @@ module pen_sched
   always_comb begin
     err_nxt = err_r;
     if ((i_rec_rsp_valid && i_rec_rsp_ecc) || (var_rsp_own && !rs_prog && i_var_rsp_ecc)
-        || (i_row_rsp_valid && o_row_rsp_ready && i_row_rsp.ecc_error)) begin
+        || (i_row_rsp_valid && o_row_rsp_ready && i_row_rsp.ecc_error)
+        || (i_vr_rsp_valid && i_vr_rsp_ecc && resume_prog && (state_r == SCHED_RUN))) begin
       err_nxt = 1'b1;
     end
     if (i_start) begin
@@ -242,7 +282,7 @@ module pen_sched
       last_beats_r  <= '0;
       seg_beats_r   <= '0;
       rec_first_r   <= '0;
-      erased_r      <= '0;
+      synd_base_r   <= '0;
       dense_r       <= 1'b0;
       err_r         <= 1'b0;
       abort_r       <= 1'b0;
@@ -259,8 +299,10 @@ module pen_sched
         failed_r      <= i_failed;
         unknown_r     <= i_unknown;
         rec_first_r   <= i_peel_sum.rec_first;
-        // syndrome slots are used only within capacity, with at most 4,096 erased
-        erased_r      <= IDX_W'(i_peel_sum.erased);
+        // Syndrome slots are used only within capacity, with at most 4,096
+        // erased. With KEEP they follow the two slots of every erased
+        // variable.
+        synd_base_r   <= keep_slots ? IDX_W'({i_peel_sum.erased, 1'b0}) : IDX_W'(i_peel_sum.erased);
         dense_r       <= (i_peel_sum.inactivations != '0) && !i_peel_sum.cap_inact;
         last_stripe_r <= STRIPE_W'(job_beats_less >> STRIPE_BEAT_W);
         last_beats_r  <= BEATS_W'(job_beats_less[STRIPE_BEAT_W-1:0]) + BEATS_W'(1);
@@ -297,6 +339,30 @@ module pen_sched
   assign o_res = res_r;
 
   // ==========================================================================
+  // Work slots
+  // ==========================================================================
+
+  // A job with KEEP and every RESUME keep scratch slot 0 for the generation
+  // word. The programs form work slot j at the scratch base of work_job,
+  // which is one stride above that of the job. The sum is registered, and the
+  // job is held for the whole phase, so it is ready before the first
+  // address.
+  assign keep_slots = i_job.flags.keep || (i_job.opcode == OPC_RESUME);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      work_base_r <= '0;
+    end else begin
+      work_base_r <= i_job.scratch_base + (keep_slots ? ADDR_W'(i_job.stride) : '0);
+    end
+  end
+
+  always_comb begin
+    work_job              = i_job;
+    work_job.scratch_base = work_base_r;
+  end
+
+  // ==========================================================================
   // Failed residual checks
   // ==========================================================================
 
@@ -310,9 +376,9 @@ module pen_sched
   pen_sched_walk u_walk (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_job          (i_job),
+      .i_job          (work_job),
       .i_peel_sum     (i_peel_sum),
-      .i_start        (i_start && !rs_start),
+      .i_start        (i_start && !rs_start && !resume_start),
       .i_phase        (walk_phase),
       .i_walk_record  (walk_record),
       .i_stop         (stop),
@@ -320,15 +386,15 @@ module pen_sched
       .i_halt         (halt),
       .i_keep_valid   (keep_valid),
       .i_keep_stripe  (keep_stripe),
-      .o_rec_req_valid(o_rec_req_valid),
-      .o_rec_req      (o_rec_req),
-      .i_rec_req_ready(i_rec_req_ready),
-      .i_rec_rsp_valid(i_rec_rsp_valid),
+      .o_rec_req_valid(walk_rec_req_valid),
+      .o_rec_req      (walk_rec_req),
+      .i_rec_req_ready(i_rec_req_ready && !resume_prog),
+      .i_rec_rsp_valid(i_rec_rsp_valid && !resume_prog),
       .i_rec_rsp      (i_rec_rsp),
       .i_rec_rsp_ecc  (i_rec_rsp_ecc),
-      .o_dq_valid     (o_dq_valid),
-      .o_dq_index     (o_dq_index),
-      .i_dq_rsp_valid (i_dq_rsp_valid),
+      .o_dq_valid     (walk_dq_valid),
+      .o_dq_index     (walk_dq_index),
+      .i_dq_rsp_valid (i_dq_rsp_valid && !resume_prog),
       .i_dq_rsp       (i_dq_rsp),
       .o_row_req_valid(o_row_req_valid),
       .o_row_req      (o_row_req),
@@ -514,8 +580,18 @@ module pen_sched
     end
   end
 
-  assign o_var_req_valid = rs_prog ? rs_var_req_valid : (var_req_valid_r && i_rst_n);
-  assign o_var_req       = rs_prog ? rs_var_req : var_req_r;
+  always_comb begin
+    if (rs_prog) begin
+      o_var_req_valid = rs_var_req_valid;
+      o_var_req       = rs_var_req;
+    end else if (resume_prog) begin
+      o_var_req_valid = res_var_req_valid;
+      o_var_req       = res_var_req;
+    end else begin
+      o_var_req_valid = var_req_valid_r && i_rst_n;
+      o_var_req       = var_req_r;
+    end
+  end
 
   pen_fifo #(
       .WIDTH($bits(token_t)),
@@ -550,7 +626,7 @@ module pen_sched
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(1'b0),
-      .i_push (var_rsp_own && !rs_prog),
+      .i_push (var_rsp_own && !rs_prog && !resume_prog),
       .i_data (var_fifo_in),
       .i_pop  (var_pop),
       .o_valid(var_valid),
@@ -567,7 +643,7 @@ module pen_sched
   pen_sched_gen u_gen (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_job         (i_job),
+      .i_job         (work_job),
       .i_start       (i_start),
       .i_phase       (phase_r),
       .i_check       (check_r),
@@ -578,7 +654,7 @@ module pen_sched
       .i_last_beats  (last_beats_r),
       .i_seg_beats   (seg_beats_r),
       .i_rec_first   (rec_first_r),
-      .i_erased      (erased_r),
+      .i_erased      (synd_base_r),
       .i_dense       (dense_r),
       .i_check_failed(check_failed && !rs_prog),
       .o_halt        (halt),
@@ -592,7 +668,7 @@ module pen_sched
       .o_var_pop     (var_pop),
       .o_op_valid    (gen_op_valid),
       .o_op          (gen_op),
-      .i_op_ready    (op_ready && !rs_prog),
+      .i_op_ready    (op_ready && !rs_prog && !resume_prog),
       .o_recovered   (gen_recovered),
       .o_restored    (gen_restored),
       .o_unrecovered (gen_unrecovered),
@@ -615,7 +691,7 @@ module pen_sched
   pen_sched_rs u_rs (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_job          (i_job),
+      .i_job          (work_job),
       .i_abort        (abort_r),
       .i_start        (rs_start),
       .i_phase        (walk_phase),
@@ -640,8 +716,76 @@ module pen_sched
       .i_op_ready     (i_op_ready && rs_prog)
   );
 
-  assign op_valid   = rs_prog ? rs_op_valid : gen_op_valid;
-  assign op         = rs_prog ? rs_op : gen_op;
+  // ==========================================================================
+  // RESUME program of an ELIM image
+  // ==========================================================================
+
+  // Its data and commit phases come from pen_sched_resume, which then owns
+  // the record, variable state, query and operation ports. Its bitmap phase
+  // is that of a DECODE.
+  assign resume_elim  = (i_job.opcode == OPC_RESUME) && (i_state_info.kind == STATE_ELIM) && !rs_job;
+  assign resume_start = i_start && resume_elim && (walk_phase != PH_BITMAP);
+  assign resume_prog  = resume_elim && (phase_r != PH_BITMAP);
+
+  pen_sched_resume u_resume (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_job          (work_job),
+      .i_resume_sum   (i_resume_sum),
+      .i_start        (resume_start),
+      .i_phase        (walk_phase),
+      .i_stop         (stop),
+      .i_last_stripe  (last_stripe_r),
+      .i_last_beats   (last_beats_r),
+      .i_seg_beats    (seg_beats_r),
+      .i_erased       (IDX_W'(i_state_info.erased)),
+      .i_pivots       (i_pivots),
+      .o_rec_req_valid(res_rec_req_valid),
+      .o_rec_req      (res_rec_req),
+      .i_rec_req_ready(i_rec_req_ready && resume_prog),
+      .i_rec_rsp_valid(i_rec_rsp_valid && resume_prog),
+      .i_rec_rsp      (i_rec_rsp),
+      .i_rec_rsp_ecc  (i_rec_rsp_ecc),
+      .o_var_req_valid(res_var_req_valid),
+      .o_var_req      (res_var_req),
+      .i_var_req_ready(i_var_req_ready && resume_prog),
+      .i_var_rsp_valid(var_rsp_own && resume_prog),
+      .i_var_rsp      (i_var_rsp),
+      .i_var_rsp_ecc  (i_var_rsp_ecc),
+      .o_dq_valid     (res_dq_valid),
+      .o_dq_index     (res_dq_index),
+      .i_dq_rsp_valid (i_dq_rsp_valid && resume_prog),
+      .i_dq_rsp       (i_dq_rsp),
+      .o_vr_valid     (o_vr_valid),
+      .o_vr_ordinal   (o_vr_ordinal),
+      .i_vr_ready     (i_vr_ready && resume_prog),
+      .i_vr_rsp_valid (i_vr_rsp_valid && resume_prog && (state_r == SCHED_RUN)),
+      .i_vr_rsp       (i_vr_rsp),
+      .i_vr_rsp_ecc   (i_vr_rsp_ecc),
+      .o_op_valid     (res_op_valid),
+      .o_op           (res_op),
+      .i_op_ready     (i_op_ready && resume_prog),
+      .o_idle         (resume_idle)
+  );
+
+  assign o_rec_req_valid = resume_prog ? res_rec_req_valid : walk_rec_req_valid;
+  assign o_rec_req       = resume_prog ? res_rec_req : walk_rec_req;
+  assign o_dq_valid      = resume_prog ? res_dq_valid : walk_dq_valid;
+  assign o_dq_index      = resume_prog ? res_dq_index : walk_dq_index;
+
+  always_comb begin
+    if (rs_prog) begin
+      op_valid = rs_op_valid;
+      op       = rs_op;
+    end else if (resume_prog) begin
+      op_valid = res_op_valid;
+      op       = res_op;
+    end else begin
+      op_valid = gen_op_valid;
+      op       = gen_op;
+    end
+  end
+
   assign o_op_valid = op_valid && !check_r;
   assign o_op       = op;
 
@@ -680,7 +824,7 @@ module pen_sched
   logic              row_list_end;
   logic              var_hold;
 
-  assign var_accept   = o_var_req_valid && i_var_req_ready && !rs_prog;
+  assign var_accept   = o_var_req_valid && i_var_req_ready && !rs_prog && !resume_prog;
   assign row_accept   = o_row_req_valid && i_row_req_ready;
   assign var_hold     = o_var_req_valid && !i_var_req_ready;
   assign row_list_end = row_take && (i_row_rsp.last || i_row_rsp.empty);
@@ -691,7 +835,7 @@ module pen_sched
       row_lists_r       <= '0;
     end else begin
       var_outstanding_r <= var_outstanding_r + (CREDIT_W + 1)'(var_accept)
-                           - (CREDIT_W + 1)'(var_rsp_own && !rs_prog);
+                           - (CREDIT_W + 1)'(var_rsp_own && !rs_prog && !resume_prog);
       row_lists_r <= row_lists_r + (CREDIT_W + 1)'(row_accept) - (CREDIT_W + 1)'(row_list_end);
     end
   end
@@ -721,7 +865,7 @@ module pen_sched
 
   a_var_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    var_rsp_own && !rs_prog |-> var_outstanding_r != '0);
+    var_rsp_own && !rs_prog && !resume_prog |-> var_outstanding_r != '0);
 
   a_row_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) row_take |-> row_lists_r != '0);
@@ -734,10 +878,16 @@ module pen_sched
   a_drained_at_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     end_accept |-> walk_idle && var_inflight_r == '0 && row_lists_r == '0
-                   && !tk_members_r && !tk_bits_r && !tok_valid && !var_valid);
+                   && !tk_members_r && !tk_bits_r && !tok_valid && !var_valid
+                   && (!resume_prog || (!res_rec_req_valid && !res_var_req_valid && !o_vr_valid)));
+
+  a_resume_idle_after_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == SCHED_WAIT) && resume_prog |-> resume_idle);
 
   a_var_fifo_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) var_rsp_own && !rs_prog |-> !var_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    var_rsp_own && !rs_prog && !resume_prog |-> !var_full);
 
   a_no_read_after_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -749,6 +899,13 @@ module pen_sched
 
   a_check_bitmap_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r |-> phase_r == PH_BITMAP);
+
+  a_vr_resume_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vr_valid |-> resume_prog);
+
+  a_resume_walk_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    resume_prog |-> !walk_rec_req_valid && !walk_dq_valid && !o_row_req_valid && !gen_op_valid);
 
   a_no_query_after_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stop |=> !o_dq_valid);

@@ -243,4 +243,58 @@ package pen_sched_pkg;
     RS_END   = 4'd8
   } rs_state_e;
 
+  // ==========================================================================
+  // RESUME program of an ELIM image
+  // ==========================================================================
+
+  localparam int unsigned RES_DEPTH = 4;  // entries between the record read and the generator
+  localparam int unsigned RES_CREDIT_W = $clog2(RES_DEPTH + 1);
+  localparam int unsigned RANK_LANES = 8;  // prefix counts formed a cycle
+  localparam int unsigned RANK_STEPS = INACT_MAX / RANK_LANES;
+  localparam int unsigned RANK_STEP_W = $clog2(RANK_STEPS + 1);
+
+  typedef enum logic [1:0] {
+    RW_SYND  = 2'd0,  // arrival list entries
+    RW_COL   = 2'd1,  // new pivot columns in column order
+    RW_TOUCH = 2'd2,  // touched list entries
+    RW_END   = 2'd3
+  } res_walk_e;
+
+  // Entry in program order, as issued
+  typedef struct packed {
+    res_walk_e           walk;
+    logic                first;   // first entry of its stripe
+    logic [STRIPE_W-1:0] stripe;
+    logic [INACT_W-1:0]  rank;    // rank of a column among the new pivots
+  } res_tag_t;
+
+  // Entry with its record word
+  typedef struct packed {
+    res_tag_t tag;
+    logic     read;  // a variable state read was made for it
+    logic     ecc;
+    rec_t     rec;
+  } res_entry_t;
+
+  // Entry with the slot of its variable
+  typedef struct packed {
+    res_entry_t  entry;
+    logic        vread;  // a vector read was made for it
+    logic        var_ecc;
+    state_slot_t slot;
+  } res_item_t;
+
+  typedef struct packed {
+    logic     ecc;
+    gf2_vec_t vec;
+  } res_vec_t;
+
+  typedef enum logic [2:0] {
+    RG_FIRST = 3'd0,  // first operation of an entry
+    RG_PART  = 3'd1,  // partial value of an arrival
+    RG_BITS  = 3'd2,  // syndromes of a column or column values of a variable
+    RG_CLEAR = 3'd3,  // slot of an entry without a term
+    RG_STORE = 3'd4
+  } res_gen_e;
+
 endpackage
