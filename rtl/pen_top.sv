@@ -630,6 +630,12 @@ module pen_top
   // Data phase scheduler
   // ==========================================================================
 
+  // Vector reads of a RESUME, idle until pen_inact serves them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              sched_vr_valid;
+  logic [IORD_W-1:0] sched_vr_ordinal;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   pen_sched u_sched (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
@@ -644,6 +650,9 @@ module pen_top
     .i_rs_residual   (gfinv_res.residual),
     .i_abort         (datapath_abort),
     .i_peel_sum      (peel_sum),
+    .i_state_info    ('0),
+    .i_resume_sum    ('0),
+    .i_pivots        ('0),
     .o_rec_req_valid (rec_req_valid),
     .o_rec_req       (rec_req),
     .i_rec_req_ready (rec_req_ready),
@@ -666,6 +675,12 @@ module pen_top
     .i_row_rsp_valid (row_rsp_valid),
     .i_row_rsp       (row_rsp),
     .o_row_rsp_ready (sched_row_rsp_ready),
+    .o_vr_valid      (sched_vr_valid),
+    .o_vr_ordinal    (sched_vr_ordinal),
+    .i_vr_ready      (1'b0),
+    .i_vr_rsp_valid  (1'b0),
+    .i_vr_rsp        ('0),
+    .i_vr_rsp_ecc    (1'b0),
     .o_m_req_valid   (m_req_valid),
     .o_m_req         (m_req),
     .i_m_rsp_valid   (m_rsp_valid),
