@@ -688,7 +688,15 @@ module pen_top
     .o_test_ready   (dense_test_ready),
     .o_test_valid   (dense_res_valid),
     .o_test         (dense_res),
+    .i_red_valid    (red_valid),
+    .i_red_vec      (red_vec),
+    .o_red_ready    (red_ready),
+    .o_red_valid    (red_rsp_valid),
+    .o_red_vec      (red_rsp),
+    .o_red_touched  (red_touched),
     .o_rank         (dense_rank),
+    .o_pivots       (dense_pivots),
+    .o_free         (dense_free),
     .o_idle         (dense_idle),
     .i_lab_valid    (label_valid),
     .i_lab_col      (label_col),
@@ -702,12 +710,6 @@ module pen_top
   // ==========================================================================
   // Data phase scheduler
   // ==========================================================================
-
-  // Vector reads of a RESUME, idle until pen_inact serves them
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic              sched_vr_valid;
-  logic [IORD_W-1:0] sched_vr_ordinal;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   pen_sched u_sched (
     .i_clk           (i_clk),
@@ -723,9 +725,9 @@ module pen_top
     .i_rs_residual   (gfinv_res.residual),
     .i_abort         (datapath_abort),
     .i_peel_sum      (peel_sum),
-    .i_state_info    ('0),
-    .i_resume_sum    ('0),
-    .i_pivots        ('0),
+    .i_state_info    (state_info),
+    .i_resume_sum    (resume_sum),
+    .i_pivots        (dense_pivots),
     .o_rec_req_valid (rec_req_valid),
     .o_rec_req       (rec_req),
     .i_rec_req_ready (rec_req_ready),
@@ -750,10 +752,10 @@ module pen_top
     .o_row_rsp_ready (sched_row_rsp_ready),
     .o_vr_valid      (sched_vr_valid),
     .o_vr_ordinal    (sched_vr_ordinal),
-    .i_vr_ready      (1'b0),
-    .i_vr_rsp_valid  (1'b0),
-    .i_vr_rsp        ('0),
-    .i_vr_rsp_ecc    (1'b0),
+    .i_vr_ready      (vr_ready),
+    .i_vr_rsp_valid  (vr_rsp_valid),
+    .i_vr_rsp        (vr_rsp),
+    .i_vr_rsp_ecc    (vr_rsp_ecc),
     .o_m_req_valid   (m_req_valid),
     .o_m_req         (m_req),
     .i_m_rsp_valid   (m_rsp_valid),
@@ -892,7 +894,7 @@ module pen_top
   assign unused_state_ports = ^{state_info, resume_sum, state_done, state_res,
                                 state_vs_wr_valid, state_vs_wr_index, state_vs_wr,
                                 state_vw_valid, state_vw_ordinal, state_vw_vec,
-                                vr_valid, vr_ordinal, red_valid, red_vec, dense_pivots};
+                                vr_valid, vr_ordinal};
 
   // pen_jobq
   assign state_clear    = 1'b0;
@@ -911,18 +913,6 @@ module pen_top
   assign vr_rsp_valid   = 1'b0;
   assign vr_rsp         = '0;
   assign vr_rsp_ecc     = 1'b0;
-
-  // pen_dense
-  assign red_ready     = 1'b0;
-  assign red_rsp_valid = 1'b0;
-  assign red_rsp       = '0;
-  assign red_touched   = 1'b0;
-  assign dense_pivots  = '0;
-  assign dense_free    = '0;
-
-  // pen_sched
-  assign sched_vr_valid   = 1'b0;
-  assign sched_vr_ordinal = '0;
 
   // ==========================================================================
   // Assertions
