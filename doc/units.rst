@@ -1129,16 +1129,23 @@ o_lab               out   [LABEL_W-1:0]    its value
 
 A state load writes the vector of each open variable of an ELIM image at its
 rank in the open set, through a write port that ``pen_state`` drives while
-``pen_inact`` holds no command. The data phase of a RESUME and the image
-write read vectors through a read port that ``pen_top`` shares between
-``pen_sched`` and ``pen_state``, which never run at the same time. A read is
-answered two cycles later with the corrected vector, in request order,
-without backpressure, and ``o_vr_rsp_ecc`` marks an uncorrectable word. A
-port read is taken only in a cycle without a command access to the RAM.
+``pen_inact`` holds no command. A write is taken only in a cycle in which no
+command is offered and no read, row, test or label entry of an earlier
+command is still held. The data phase of a RESUME and the image write read
+vectors through a read port that ``pen_top`` shares between ``pen_sched`` and
+``pen_state``, which never run at the same time. A read is answered two
+cycles later with the corrected vector, in request order, without
+backpressure, and ``o_vr_rsp_ecc`` marks an uncorrectable word. A port read
+is taken only in a cycle without a command access to the RAM or a write, and
+it never sets ``o_err``.
 
 One command is added. ``INACT_VROW`` sends the vector of ``ordinal`` to
 ``pen_dense`` as a row of check ``tag``, without the accumulator, and waits
-as a ROW does. A RESUME phase sends only VROW and TEST, so every vector it
+as a ROW does. The vector is read into the row register, so a VROW is taken
+only while that register is empty and no other VROW read is in flight, and
+a ROW or LSEND waits for a VROW read in flight. Rows of VROWs therefore leave
+at most one every four cycles. An uncorrectable vector sets ``o_err`` and no
+row is sent. A RESUME phase sends only VROW and TEST, so every vector it
 reads was written by the state load of the same job.
 
 ==================  ====  ===============  ====================================

@@ -33,6 +33,20 @@ module pen_inact
     output logic [  COL_W-1:0] o_lab_col,
     output logic [LABEL_W-1:0] o_lab,
 
+    // vector writes of a state load
+    input  logic                  i_vw_valid,
+    input  logic     [IORD_W-1:0] i_vw_ordinal,
+    input  gf2_vec_t              i_vw_vec,
+    output logic                  o_vw_ready,
+
+    // vector reads of pen_sched and pen_state
+    input  logic                  i_vr_valid,
+    input  logic     [IORD_W-1:0] i_vr_ordinal,
+    output logic                  o_vr_ready,
+    output logic                  o_vr_rsp_valid,
+    output gf2_vec_t              o_vr_rsp,
+    output logic                  o_vr_rsp_ecc,
+
     input  logic i_dense_idle,
     output logic o_idle,
     output logic o_err,
@@ -57,6 +71,13 @@ module pen_inact
   logic                                   test_issue;
   logic                                   label_issue;
   logic                                   lsend_issue;
+  logic                                   vrow_issue;
+  logic                                   vrow_busy;
+  logic                                   row_free;
+  logic                                   cmd_ram;
+  logic                                   cmd_quiet;
+  logic                                   vw_take;
+  logic                                   vr_take;
   logic     [           1:0]              pend_r;
   logic     [           1:0]              pend_nxt;
   logic     [TEST_CNT_W-1:0]              test_pend_r;
@@ -71,6 +92,10 @@ module pen_inact
   logic     [     IDX_W-1:0]              s2_tag_r;
   logic                                   s1_label_r;
   logic                                   s2_label_r;
+  logic                                   s1_vrow_r;
+  logic                                   s2_vrow_r;
+  logic                                   s1_vr_r;
+  logic                                   s2_vr_r;
   logic     [   LABEL_W-1:0]              s1_label_value_r;
   logic     [   LABEL_W-1:0]              s2_label_value_r;
 
@@ -116,6 +141,11 @@ module pen_inact
   // LABEL reads are counted with the TERMs, so an LSEND also waits for them.
   assign reads_clear = (pend_r == '0);
 
+  // A VROW loads the row register when its read returns, so no other row is
+  // let in while it is in flight.
+  assign vrow_busy = s1_vrow_r || s2_vrow_r;
+  assign row_free = !row_valid_r && !vrow_busy && !send_active_r;
+
   always_comb begin
     o_cmd_ready = 1'b0;
     if (i_rst_n && i_cmd_valid) begin
@@ -123,26 +153,51 @@ module pen_inact
         INACT_UNIT:  o_cmd_ready = 1'b1;
         INACT_TERM:  o_cmd_ready = 1'b1;
         INACT_STORE: o_cmd_ready = reads_clear;
-        INACT_ROW:   o_cmd_ready = reads_clear && !row_valid_r && !send_active_r;
+        INACT_ROW:   o_cmd_ready = reads_clear && row_free;
+        INACT_VROW:  o_cmd_ready = row_free;
         INACT_TEST:  o_cmd_ready = (test_free > test_pend_r);
         INACT_LABEL: o_cmd_ready = !send_active_r;
-        INACT_LSEND: o_cmd_ready = reads_clear && !send_active_r && !row_valid_r && i_dense_idle;
+        INACT_LSEND: o_cmd_ready = reads_clear && row_free && i_dense_idle;
         default:     o_cmd_ready = 1'b1;
       endcase
     end
   end
 
-  assign exec        = i_cmd_valid && o_cmd_ready;
-  assign term_issue  = exec && (i_cmd.op == INACT_TERM);
-  assign test_issue  = exec && (i_cmd.op == INACT_TEST);
+  assign exec = i_cmd_valid && o_cmd_ready;
+  assign term_issue = exec && (i_cmd.op == INACT_TERM);
+  assign test_issue = exec && (i_cmd.op == INACT_TEST);
   assign label_issue = exec && (i_cmd.op == INACT_LABEL);
   assign lsend_issue = exec && (i_cmd.op == INACT_LSEND);
+  assign vrow_issue = exec && (i_cmd.op == INACT_VROW);
+  assign cmd_ram = exec && (i_cmd.op != INACT_ROW) && (i_cmd.op != INACT_LSEND);
+
+  // ==========================================================================
+  // Vector port
+  // ==========================================================================
+
+  // Writes wait for a unit with no command offered or in progress. Reads use
+  // any cycle that neither a command nor a write takes the RAM in.
+  assign cmd_quiet = (pend_r == '0) && (test_pend_r == '0) && !vrow_busy && !row_valid_r
+                     && !test_valid && !send_active_r && !lab_valid_r;
+  assign o_vw_ready = i_rst_n && !i_cmd_valid && cmd_quiet;
+  assign vw_take = i_vw_valid && o_vw_ready;
+  assign o_vr_ready = i_rst_n && !cmd_ram && !vw_take;
+  assign vr_take = i_vr_valid && o_vr_ready;
 
   always_comb begin
     ram_req   = 1'b0;
     ram_we    = 1'b0;
     ram_addr  = VEC_AW'(i_cmd.ordinal);
     ram_wdata = '0;
+    if (vw_take) begin
+      ram_req   = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = VEC_AW'(i_vw_ordinal);
+      ram_wdata = i_vw_vec;
+    end else if (vr_take) begin
+      ram_req  = 1'b1;
+      ram_addr = VEC_AW'(i_vr_ordinal);
+    end
     if (exec) begin
       unique case (i_cmd.op)
         INACT_UNIT: begin
@@ -155,7 +210,7 @@ module pen_inact
           ram_we    = 1'b1;
           ram_wdata = acc_r;
         end
-        INACT_TERM, INACT_TEST, INACT_LABEL: begin
+        INACT_TERM, INACT_TEST, INACT_LABEL, INACT_VROW: begin
           ram_req = 1'b1;
         end
         default: begin
@@ -192,18 +247,26 @@ module pen_inact
       s1_term_r   <= 1'b0;
       s1_test_r   <= 1'b0;
       s1_label_r  <= 1'b0;
+      s1_vrow_r   <= 1'b0;
+      s1_vr_r     <= 1'b0;
       s2_term_r   <= 1'b0;
       s2_test_r   <= 1'b0;
       s2_label_r  <= 1'b0;
+      s2_vrow_r   <= 1'b0;
+      s2_vr_r     <= 1'b0;
       pend_r      <= '0;
       test_pend_r <= '0;
     end else begin
       s1_term_r   <= term_issue;
       s1_test_r   <= test_issue;
       s1_label_r  <= label_issue;
+      s1_vrow_r   <= vrow_issue;
+      s1_vr_r     <= vr_take;
       s2_term_r   <= s1_term_r;
       s2_test_r   <= s1_test_r;
       s2_label_r  <= s1_label_r;
+      s2_vrow_r   <= s1_vrow_r;
+      s2_vr_r     <= s1_vr_r;
       pend_r      <= pend_nxt;
       test_pend_r <= test_pend_nxt;
     end
@@ -234,6 +297,9 @@ module pen_inact
       acc_nxt       = '0;
       row_valid_nxt = 1'b1;
     end
+    if (s2_vrow_r && !ram_ue) begin
+      row_valid_nxt = 1'b1;
+    end
     if (i_start) begin
       acc_nxt       = '0;
       row_valid_nxt = 1'b0;
@@ -250,7 +316,7 @@ module pen_inact
       row_valid_r <= row_valid_nxt;
       if (i_start) begin
         err_r <= 1'b0;
-      end else if (ram_rvalid && ram_ue) begin
+      end else if (ram_rvalid && ram_ue && !s2_vr_r) begin
         err_r <= 1'b1;
       end
     end
@@ -260,18 +326,30 @@ module pen_inact
     if (exec && (i_cmd.op == INACT_ROW)) begin
       row_r       <= acc_r;
       row_check_r <= i_cmd.tag;
+    end else if (s2_vrow_r) begin
+      row_r       <= ram_rdata;
+      row_check_r <= s2_tag_r;
     end
   end
 
-  assign o_row_valid = row_valid_r && i_rst_n;
-  assign o_row       = row_r;
-  assign o_row_check = row_check_r;
+  assign o_row_valid    = row_valid_r && i_rst_n;
+  assign o_row          = row_r;
+  assign o_row_check    = row_check_r;
+
+  // ==========================================================================
+  // Vector read responses
+  // ==========================================================================
+
+  // Port reads do not set o_err. The reader gets the flag with its vector.
+  assign o_vr_rsp_valid = s2_vr_r && i_rst_n;
+  assign o_vr_rsp       = ram_rdata;
+  assign o_vr_rsp_ecc   = s2_vr_r && ram_ue;
 
   // ==========================================================================
   // Vectors to test
   // ==========================================================================
 
-  assign test_push   = s2_test_r && !ram_ue;
+  assign test_push      = s2_test_r && !ram_ue;
 
   pen_fifo #(
       .WIDTH(TEST_BITS),
@@ -350,8 +428,7 @@ module pen_inact
   // Status and SEC-DED events
   // ==========================================================================
 
-  assign o_idle = !i_cmd_valid && (pend_r == '0) && (test_pend_r == '0) && !row_valid_r
-                  && !test_valid && !send_active_r && !lab_valid_r && i_dense_idle;
+  assign o_idle = !i_cmd_valid && cmd_quiet && i_dense_idle;
   assign o_err = err_r;
   assign o_ecc_ce = ECC_CNT_W'(ram_rvalid && ram_ce);
   assign o_ecc_ue = ECC_CNT_W'(ram_rvalid && ram_ue);
@@ -368,7 +445,7 @@ module pen_inact
 
   a_read_returns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s2_term_r || s2_test_r || s2_label_r |-> ram_rvalid);
+    s2_term_r || s2_test_r || s2_label_r || s2_vrow_r || s2_vr_r |-> ram_rvalid);
 
   a_term_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_r <= 2'd2);
@@ -406,5 +483,49 @@ module pen_inact
 
   a_lsend_no_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lab_valid |-> !o_row_valid);
+
+  // VROW: one row in flight, the row register free when its read returns
+  a_vrow_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s1_vrow_r && s2_vrow_r));
+
+  a_vrow_row_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_vrow_r |-> !row_valid_r);
+
+  // vector port: one RAM user a cycle, writes only while idle, no read
+  // beside a command access, responses in order two cycles after the read
+  a_ram_one_user :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({cmd_ram, vw_take, vr_take}));
+
+  a_vw_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    vw_take |-> !i_cmd_valid && (pend_r == '0) && (test_pend_r == '0) && !vrow_busy
+      && !row_valid_r && !test_valid && !send_active_r);
+
+  a_vr_no_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vr_take |-> !cmd_ram && !ram_we);
+
+  a_vr_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vr_take |=> ##1 o_vr_rsp_valid);
+
+  a_vr_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vr_rsp_valid |-> $past(vr_take, 2));
+
+  a_vr_rsp_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_vr_rsp_valid |-> !s2_term_r && !s2_test_r && !s2_label_r && !s2_vrow_r);
+
+  a_vw_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_vw_valid && !o_vw_ready |=> i_vw_valid && $stable(
+      i_vw_ordinal
+  ) && $stable(
+      i_vw_vec
+  ));
+
+  a_vr_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_vr_valid && !o_vr_ready |=> i_vr_valid && $stable(
+      i_vr_ordinal
+  ));
 
 endmodule

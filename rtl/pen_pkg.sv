@@ -332,7 +332,8 @@ package pen_pkg;
     INACT_ROW   = 3'd3,  // accumulator to pen_dense as the row of check tag
     INACT_TEST  = 3'd4,  // vector of ordinal to the determinacy test, with tag
     INACT_LABEL = 3'd5,  // label array ^= label on every column set in vector of ordinal
-    INACT_LSEND = 3'd6   // label array entries 0 to 127 to pen_dense
+    INACT_LSEND = 3'd6,  // label array entries 0 to 127 to pen_dense
+    INACT_VROW  = 3'd7   // vector of ordinal to pen_dense as the row of check tag
   } inact_op_e;
 
   typedef logic [INACT_MAX-1:0] gf2_vec_t;
@@ -341,7 +342,7 @@ package pen_pkg;
     inact_op_e         op;
     logic [IORD_W-1:0] ordinal;
     logic [COL_W-1:0]  column;   // INACT_UNIT
-    logic [IDX_W-1:0]  tag;      // INACT_ROW: check, INACT_TEST: variable
+    logic [IDX_W-1:0]  tag;      // INACT_ROW, INACT_VROW: check, INACT_TEST: variable
     logic [LABEL_W-1:0] label;   // INACT_LABEL
   } inact_cmd_t;
 

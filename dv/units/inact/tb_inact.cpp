@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_inact.cpp : pen_inact testbench for the label array and its stream
+// tb_inact.cpp : pen_inact testbench for commands and the vector port
 // ============================================================================
 
 #include <algorithm>
@@ -29,7 +29,7 @@ constexpr int ORDINALS = 4096;
 using Vec = std::bitset<COLS>;
 using Labels = std::array<uint32_t, COLS>;
 
-enum Op { UNIT = 0, TERM = 1, STORE = 2, ROW = 3, TEST = 4, LABEL = 5, LSEND = 6 };
+enum Op { UNIT = 0, TERM = 1, STORE = 2, ROW = 3, TEST = 4, LABEL = 5, LSEND = 6, VROW = 7 };
 
 struct Cmd {
   Op op = UNIT;
@@ -38,6 +38,16 @@ struct Cmd {
   uint32_t tag = 0;
   uint32_t label = 0;
 };
+
+template <typename W>
+void put_vec(W &wide, const Vec &v) {
+  for (int w = 0; w < COLS / 32; ++w) {
+    uint32_t word = 0;
+    for (int b = 0; b < 32; ++b)
+      if (v.test(32 * w + b)) word |= 1u << b;
+    wide[w] = word;
+  }
+}
 
 template <typename W>
 Vec get_vec(const W &wide) {
@@ -114,7 +124,27 @@ class Model {
       case LSEND:
         for (int c = 0; c < COLS; ++c) entries.push_back({c, labels_[c], seq_});
         break;
+      case VROW:
+        if (read(cmd.ordinal)) rows.push_back({vec_[cmd.ordinal], cmd.tag, seq_});
+        break;
     }
+  }
+
+  // Vector port of a state load and of the data phase. A port read reports an
+  // uncorrectable word with its response and leaves the error flag alone.
+  void port_write(int ordinal, const Vec &v) {
+    vec_[ordinal] = v;
+    written_[ordinal] = true;
+    corrupt_[ordinal] = 0;
+  }
+  bool port_read(int ordinal, Vec *v) {
+    *v = vec_[ordinal];
+    if (corrupt_[ordinal] >= 2) {
+      ++ue;
+      return true;
+    }
+    if (corrupt_[ordinal] == 1) ++ce;
+    return false;
   }
 
   bool quiet() const { return rows.empty() && tests.empty() && entries.empty(); }
@@ -155,6 +185,15 @@ struct Knobs {
   int row_pct = 100;
   int test_pct = 100;
   int busy_pct = 0;  // chance that pen_dense stays busy one more cycle
+  int vw_pct = 100;  // offer rate of queued vector writes and reads
+  int vr_pct = 100;
+};
+
+struct PortRead {
+  int ordinal;
+  uint64_t due;
+  Vec vec;
+  bool ecc;
 };
 
 class Bench {
@@ -178,6 +217,10 @@ class Bench {
     knobs_ = knobs;
     errors_.clear();
     entries_seen_ = 0;
+    reads_seen_ = 0;
+    writes_taken_ = 0;
+    writes_held_ = 0;
+    reads_beside_cmds_ = 0;
     ce_seen_ = 0;
     ue_seen_ = 0;
     model_.ce = 0;
@@ -207,6 +250,16 @@ class Bench {
   // Reset in the middle of a label stream
   void reset_in_stream(int after);
 
+  // Vector port traffic, offered from queues beside the commands
+  void queue_write(int ordinal, const Vec &v) { vw_queue_.push_back({ordinal, v}); }
+  void queue_read(int ordinal) { vr_queue_.push_back(ordinal); }
+  bool port_quiet() const { return vw_queue_.empty() && vr_queue_.empty() && vr_due_.empty() && !vw_on_ && !vr_on_; }
+  int reads_seen() const { return reads_seen_; }
+  int writes_taken() const { return writes_taken_; }
+  int writes_held() const { return writes_held_; }
+  int reads_beside_cmds() const { return reads_beside_cmds_; }
+  void set_knobs(const Knobs &knobs) { knobs_ = knobs; }
+
   const Model &model() const { return model_; }
   bool err() const { return top_->o_err; }
   int entries_seen() const { return entries_seen_; }
@@ -233,10 +286,22 @@ class Bench {
   int entries_seen_ = 0;
   std::vector<std::pair<int, uint32_t>> stream_log_;
 
+  std::deque<std::pair<int, Vec>> vw_queue_;
+  std::deque<int> vr_queue_;
+  std::deque<PortRead> vr_due_;
+  bool vw_on_ = false;
+  bool vr_on_ = false;
+  int reads_seen_ = 0;
+  int writes_taken_ = 0;
+  int writes_held_ = 0;        // cycles a write was offered and held back
+  int reads_beside_cmds_ = 0;  // reads taken in a cycle with a non-RAM command
+  void drive_port();
+
   // pen_dense as seen by the unit: a taken row holds it busy for two
   // cycles, a test for three, a label entry for one
   int row_busy_ = 0;
   int other_busy_ = 0;
+  int pend_outputs_ = 0;  // cycles in which a taken command may still read the RAM
 
   bool pct(int p) { return std::uniform_int_distribution<int>(0, 99)(rng_) < p; }
   void edge() {
@@ -260,14 +325,27 @@ void Bench::reset(int cycles) {
     top_->i_row_ready = 1;
     top_->i_test_ready = 1;
     top_->i_dense_idle = 1;
+    top_->i_vw_valid = vw_on_;
+    top_->i_vr_valid = vr_on_;
     top_->eval();
     if (top_->o_cmd_ready || top_->o_row_valid || top_->o_test_valid || top_->o_lab_valid)
       fail("ready or valid high in reset");
+    if (top_->o_vw_ready || top_->o_vr_ready) fail("vector port ready in reset");
+    if (i > 0 && top_->o_vr_rsp_valid) fail("vector read response in reset");
     edge();
   }
   top_->i_rst_n = 1;
   row_busy_ = 0;
   other_busy_ = 0;
+  pend_outputs_ = 0;
+  // offered port requests are withdrawn, and reads in flight are lost
+  vw_on_ = false;
+  vr_on_ = false;
+  top_->i_vw_valid = 0;
+  top_->i_vr_valid = 0;
+  vw_queue_.clear();
+  vr_queue_.clear();
+  vr_due_.clear();
   const uint64_t ce = model_.ce, ue = model_.ue;
   model_ = Model();
   model_.start();
@@ -277,6 +355,8 @@ void Bench::reset(int cycles) {
 
 void Bench::start() {
   drive_cmd(nullptr);
+  top_->i_vw_valid = 0;
+  top_->i_vr_valid = 0;
   top_->i_start = 1;
   top_->i_row_ready = 0;
   top_->i_test_ready = 0;
@@ -304,9 +384,23 @@ void Bench::drive_cmd(const Cmd *cmd) {
   }
 }
 
+// A queued request is offered at the knob's rate and then held until taken
+void Bench::drive_port() {
+  if (!vw_on_ && !vw_queue_.empty() && pct(knobs_.vw_pct)) vw_on_ = true;
+  if (!vr_on_ && !vr_queue_.empty() && pct(knobs_.vr_pct)) vr_on_ = true;
+  top_->i_vw_valid = vw_on_;
+  if (vw_on_) {
+    top_->i_vw_ordinal = vw_queue_.front().first;
+    put_vec(top_->i_vw_vec, vw_queue_.front().second);
+  }
+  top_->i_vr_valid = vr_on_;
+  if (vr_on_) top_->i_vr_ordinal = vr_queue_.front();
+}
+
 // One clock cycle. Returns true when the offered command was taken.
 bool Bench::cycle(const Cmd *cmd) {
   drive_cmd(cmd);
+  drive_port();
   top_->i_start = 0;
   top_->i_row_ready = pct(knobs_.row_pct);
   top_->i_test_ready = pct(knobs_.test_pct);
@@ -317,6 +411,38 @@ bool Bench::cycle(const Cmd *cmd) {
   const bool cmd_fire = cmd && top_->o_cmd_ready;
   const bool row_fire = top_->o_row_valid && top_->i_row_ready;
   const bool test_fire = top_->o_test_valid && top_->i_test_ready;
+  const bool vw_fire = vw_on_ && top_->o_vw_ready;
+  const bool vr_fire = vr_on_ && top_->o_vr_ready;
+
+  // Writes only into a unit that holds no command, reads only in a cycle
+  // whose command does not use the RAM, and never both
+  const bool cmd_uses_ram = cmd_fire && cmd->op != ROW && cmd->op != LSEND;
+  if (vw_fire && (cmd || !model_.quiet() || pend_outputs_ > 0)) fail("vector write taken while a command is held");
+  if (vw_on_ && !vw_fire) writes_held_++;
+  if (vr_fire && cmd_uses_ram) fail("vector read taken beside a command access");
+  if (vr_fire && vw_fire) fail("vector read and write taken together");
+  if (vr_on_ && !vr_fire && !cmd_uses_ram && !vw_fire) fail("vector read refused in a free cycle");
+  if (vr_fire && cmd_fire) reads_beside_cmds_++;
+
+  // Read responses in request order, two cycles after the request
+  if (top_->o_vr_rsp_valid) {
+    if (vr_due_.empty()) {
+      fail("vector read response without a read");
+    } else {
+      const PortRead want = vr_due_.front();
+      vr_due_.pop_front();
+      reads_seen_++;
+      if (want.due != cycle_) fail("vector read response of ordinal " + std::to_string(want.ordinal) + " out of time");
+      if (static_cast<bool>(top_->o_vr_rsp_ecc) != want.ecc)
+        fail("vector read of ordinal " + std::to_string(want.ordinal) + " uncorrectable flag " +
+             std::to_string(top_->o_vr_rsp_ecc));
+      else if (!want.ecc && get_vec(top_->o_vr_rsp) != want.vec)
+        fail("vector read of ordinal " + std::to_string(want.ordinal) + " differs from the model");
+    }
+  } else if (!vr_due_.empty() && vr_due_.front().due <= cycle_) {
+    fail("vector read response missing");
+    vr_due_.pop_front();
+  }
 
   // Outputs are compared in command order
   if (row_fire) {
@@ -373,6 +499,21 @@ bool Bench::cycle(const Cmd *cmd) {
   }
 
   if (cmd_fire) model_.apply(*cmd);
+  if (vw_fire) {
+    model_.port_write(vw_queue_.front().first, vw_queue_.front().second);
+    vw_queue_.pop_front();
+    vw_on_ = false;
+    writes_taken_++;
+  }
+  if (vr_fire) {
+    PortRead read{vr_queue_.front(), cycle_ + 2, Vec(), false};
+    read.ecc = model_.port_read(read.ordinal, &read.vec);
+    vr_due_.push_back(read);
+    vr_queue_.pop_front();
+    vr_on_ = false;
+  }
+  // Reads of a command return within three cycles of it
+  pend_outputs_ = cmd_fire ? 2 : std::max(0, pend_outputs_ - 1);
   const bool lab_entry = top_->o_lab_valid;
   edge();
 
@@ -399,7 +540,7 @@ void Bench::issue(const Cmd &cmd) {
 bool Bench::drain(int limit) {
   for (int i = 0; i < limit; ++i) {
     top_->eval();
-    if (top_->o_idle && model_.quiet() && row_busy_ == 0 && other_busy_ == 0) return true;
+    if (top_->o_idle && model_.quiet() && row_busy_ == 0 && other_busy_ == 0 && port_quiet()) return true;
     cycle(nullptr);
   }
   fail("watchdog: not idle after " + std::to_string(limit) + " cycles");
@@ -447,8 +588,9 @@ Cmd make_cmd(Op op, int ordinal, int column = 0, uint32_t tag = 0, uint32_t labe
 
 // A structure phase in the manner of pen_peel: unit vectors of the inactive
 // columns, TERM and STORE groups, leftover ROWs and TESTs, then LABELs and
-// LSENDs, with the kinds interleaved at random
-std::vector<Cmd> random_program(std::mt19937_64 &rng, int columns, int length, int lsends) {
+// LSENDs, with the kinds interleaved at random. With vrows, a part of the
+// ROWs become VROWs of written vectors.
+std::vector<Cmd> random_program(std::mt19937_64 &rng, int columns, int length, int lsends, bool vrows = false) {
   auto r = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); };
   std::uniform_int_distribution<uint32_t> word;
   std::vector<int> written;
@@ -480,8 +622,12 @@ std::vector<Cmd> random_program(std::mt19937_64 &rng, int columns, int length, i
       if (std::find(written.begin(), written.end(), ordinal) == written.end()) written.push_back(ordinal);
       terms = 0;
     } else if (pick < 62) {
-      program.push_back(make_cmd(ROW, 0, 0, word(rng) & 0x3FFF));
-      terms = 0;
+      if (vrows && r(0, 1)) {
+        program.push_back(make_cmd(VROW, any_written(), 0, word(rng) & 0x3FFF));
+      } else {
+        program.push_back(make_cmd(ROW, 0, 0, word(rng) & 0x3FFF));
+        terms = 0;
+      }
     } else if (pick < 72) {
       program.push_back(make_cmd(TEST, any_written(), 0, word(rng) & 0x3FFF));
     } else if (pick < 97) {
@@ -503,6 +649,26 @@ Knobs random_knobs(std::mt19937_64 &rng) {
   k.test_pct = r(10, 100);
   k.busy_pct = r(0, 60);
   return k;
+}
+
+Vec random_vec(std::mt19937_64 &rng) {
+  Vec v;
+  std::uniform_int_distribution<uint32_t> word;
+  for (int w = 0; w < COLS / 32; ++w) {
+    uint32_t bits = word(rng);
+    for (int b = 0; b < 32; ++b)
+      if ((bits >> b) & 1u) v.set(32 * w + b);
+  }
+  return v;
+}
+
+// Distinct ordinals spread over the whole RAM
+std::vector<int> pick_ordinals(std::mt19937_64 &rng, int count) {
+  std::vector<int> all(ORDINALS);
+  for (int i = 0; i < ORDINALS; ++i) all[i] = i;
+  std::shuffle(all.begin(), all.end(), rng);
+  all.resize(count);
+  return all;
 }
 
 // Label of column c in the last 128 entries of the stream
@@ -611,6 +777,172 @@ int main(int argc, char **argv) {
     bench.begin("random_" + std::to_string(i), k);
     bench.start();
     run(random_program(rng, columns, std::uniform_int_distribution<int>(100, 600)(rng), i % 3));
+    tally(bench.end());
+  }
+
+  // Vector writes of a state load, then reads of every vector in random
+  // order at full rate and with gaps, among them the lowest and highest
+  // ordinals
+  {
+    bench.begin("vector_write_read", Knobs());
+    bench.start();
+    std::vector<int> ordinals = pick_ordinals(rng, 300);
+    ordinals[0] = 0;
+    ordinals[1] = ORDINALS - 1;
+    for (int o : ordinals) bench.queue_write(o, random_vec(rng));
+    bench.drain();
+    std::shuffle(ordinals.begin(), ordinals.end(), rng);
+    for (int o : ordinals) bench.queue_read(o);
+    bench.drain();
+    Knobs gaps;
+    gaps.vw_pct = 30;
+    gaps.vr_pct = 40;
+    bench.set_knobs(gaps);
+    for (int i = 0; i < 100; ++i) bench.queue_write(ordinals[i], random_vec(rng));
+    for (int i = 0; i < 300; ++i) bench.queue_read(ordinals[i]);
+    bench.drain();
+    if (bench.reads_seen() != 600) bench.fail("expected 600 read responses, saw " + std::to_string(bench.reads_seen()));
+    tally(bench.end());
+  }
+
+  // A single flipped bit is corrected, a double flip is flagged with the
+  // response and leaves the error flag clear. A rewrite clears both.
+  {
+    bench.begin("vector_read_flips", Knobs());
+    bench.start();
+    std::vector<int> ordinals = pick_ordinals(rng, 12);
+    for (int o : ordinals) bench.queue_write(o, random_vec(rng));
+    bench.drain();
+    for (int i = 0; i < 12; ++i)
+      if (i % 3) bench.flip(ordinals[i], i % 3);
+    for (int o : ordinals) bench.queue_read(o);
+    bench.drain();
+    if (bench.err()) bench.fail("error flag raised by a port read");
+    for (int o : ordinals) bench.queue_write(o, random_vec(rng));
+    for (int o : ordinals) bench.queue_read(o);
+    bench.drain();
+    tally(bench.end());
+  }
+
+  // A write offered while commands run waits until the unit holds none
+  {
+    Knobs k;
+    k.row_pct = 20;
+    k.busy_pct = 40;
+    bench.begin("vector_write_waits", k);
+    bench.start();
+    std::vector<int> ordinals = pick_ordinals(rng, 40);
+    std::vector<Cmd> program;
+    for (int i = 0; i < 8; ++i) program.push_back(make_cmd(UNIT, ordinals[i], i));
+    for (int i = 0; i < 8; ++i) program.push_back(make_cmd(TERM, ordinals[i]));
+    program.push_back(make_cmd(ROW, 0, 0, 5));
+    program.push_back(make_cmd(TEST, ordinals[3], 0, 6));
+    for (int i = 8; i < 40; ++i) bench.queue_write(ordinals[i], random_vec(rng));
+    run(program);
+    for (int o : ordinals) bench.queue_read(o);
+    bench.drain();
+    if (bench.writes_held() == 0) bench.fail("case not reached: no write was held back by a command");
+    std::printf("     vector_write_waits: %d cycles of writes held\n", bench.writes_held());
+    tally(bench.end());
+  }
+
+  // VROW rows against the written vectors, a corrected one among them, and an
+  // uncorrectable one that is dropped and raises the error flag
+  {
+    Knobs k;
+    k.row_pct = 30;
+    k.busy_pct = 30;
+    bench.begin("vrow_rows", k);
+    bench.start();
+    std::vector<int> ordinals = pick_ordinals(rng, 24);
+    for (int o : ordinals) bench.queue_write(o, random_vec(rng));
+    bench.drain();
+    bench.flip(ordinals[5], 1);
+    std::vector<Cmd> program;
+    for (int i = 0; i < 24; ++i) program.push_back(make_cmd(VROW, ordinals[i], 0, 0x100 + i));
+    run(program);
+    if (bench.err()) bench.fail("error flag raised by a corrected vector");
+    bench.flip(ordinals[7], 2);
+    run({make_cmd(VROW, ordinals[6], 0, 1), make_cmd(VROW, ordinals[7], 0, 2), make_cmd(VROW, ordinals[8], 0, 3)});
+    if (!bench.err()) bench.fail("error flag not raised by an uncorrectable VROW");
+    tally(bench.end());
+  }
+
+  // VROWs beside ROWs built from TERMs, TESTs and LSENDs, at full rate and
+  // with a slow pen_dense
+  for (int i = 0; i < 2; ++i) {
+    Knobs k;
+    if (i) {
+      k.row_pct = 15;
+      k.busy_pct = 50;
+    }
+    bench.begin("vrow_mixed_" + std::to_string(i), k);
+    bench.start();
+    std::vector<int> ordinals = pick_ordinals(rng, 16);
+    for (int o : ordinals) bench.queue_write(o, random_vec(rng));
+    bench.drain();
+    std::vector<Cmd> program;
+    for (int n = 0; n < 60; ++n) {
+      int o = ordinals[n % 16];
+      switch (n % 6) {
+        case 0: program.push_back(make_cmd(TERM, o)); break;
+        case 1: program.push_back(make_cmd(VROW, o, 0, n)); break;
+        case 2: program.push_back(make_cmd(ROW, 0, 0, n)); break;
+        case 3: program.push_back(make_cmd(VROW, o, 0, n)); break;
+        case 4: program.push_back(make_cmd(TEST, o, 0, n)); break;
+        default: program.push_back(n % 12 == 5 ? make_cmd(LSEND, 0) : make_cmd(LABEL, o, 0, 0, 1u << (n % 32))); break;
+      }
+    }
+    run(program);
+    tally(bench.end());
+  }
+
+  // Reads interleaved with random programs that carry VROWs: every read is
+  // taken in a cycle without a command access, and returns the vector as the
+  // commands before it left it
+  for (int i = 0; i < 8; ++i) {
+    Knobs k = i % 4 == 0 ? Knobs() : random_knobs(rng);
+    k.vr_pct = i % 2 ? 100 : std::uniform_int_distribution<int>(20, 90)(rng);
+    bench.begin("reads_with_commands_" + std::to_string(i), k);
+    bench.start();
+    std::vector<int> ordinals = pick_ordinals(rng, 64);
+    for (int o : ordinals) bench.queue_write(o, random_vec(rng));
+    bench.drain();
+    std::vector<Cmd> program = random_program(rng, std::uniform_int_distribution<int>(8, COLS)(rng), 300, 1, true);
+    std::vector<Cmd> with_reads;
+    for (const Cmd &c : program) {
+      with_reads.push_back(c);
+      // a VROW may name a loaded vector in place of one written by the program
+      if (with_reads.back().op == VROW && std::uniform_int_distribution<int>(0, 1)(rng))
+        with_reads.back().ordinal = ordinals[std::uniform_int_distribution<int>(0, 63)(rng)];
+    }
+    for (int n = 0; n < 500; ++n) bench.queue_read(ordinals[n % 64]);
+    for (const Cmd &c : with_reads) bench.issue(c);
+    bench.drain(6000);
+    if (k.vr_pct == 100 && bench.reads_beside_cmds() == 0)
+      bench.fail("case not reached: no read beside a ROW or LSEND");
+    std::printf("     reads_with_commands_%d: %d reads, %d beside a ROW or LSEND\n", i, bench.reads_seen(),
+                bench.reads_beside_cmds());
+    tally(bench.end());
+  }
+
+  // Reset with reads in flight and a write offered, then a write and a read
+  // in the first cycle after the reset
+  for (int after : {0, 1, 2, 7}) {
+    bench.begin("vector_reset_" + std::to_string(after), Knobs());
+    bench.start();
+    std::vector<int> ordinals = pick_ordinals(rng, 20);
+    for (int o : ordinals) bench.queue_write(o, random_vec(rng));
+    bench.drain();
+    for (int o : ordinals) bench.queue_read(o);
+    bench.queue_write(ordinals[0], random_vec(rng));
+    bench.idle_cycles(after);
+    bench.reset(2);
+    bench.queue_write(ordinals[1], random_vec(rng));
+    bench.queue_read(ordinals[1]);
+    bench.drain();
+    if (bench.reads_seen() < after - 2 || bench.reads_seen() > after + 1)
+      bench.fail("reads answered before the reset: " + std::to_string(bench.reads_seen()));
     tally(bench.end());
   }
 
