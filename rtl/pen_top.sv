@@ -591,6 +591,19 @@ module pen_top
     .o_lab_valid  (label_valid),
     .o_lab_col    (label_col),
     .o_lab        (label_value),
+    // verilator lint_off PINCONNECTEMPTY
+    // State vector ports held idle until pen_state is connected
+    .i_vw_valid     (1'b0),
+    .i_vw_ordinal   ('0),
+    .i_vw_vec       ('0),
+    .o_vw_ready     (),
+    .i_vr_valid     (1'b0),
+    .i_vr_ordinal   ('0),
+    .o_vr_ready     (),
+    .o_vr_rsp_valid (),
+    .o_vr_rsp       (),
+    .o_vr_rsp_ecc   (),
+    // verilator lint_on PINCONNECTEMPTY
     .i_dense_idle (dense_idle),
     .o_idle       (inact_idle),
     .o_err        (inact_err),
@@ -615,6 +628,17 @@ module pen_top
     .o_test_ready   (dense_test_ready),
     .o_test_valid   (dense_res_valid),
     .o_test         (dense_res),
+    // verilator lint_off PINCONNECTEMPTY
+    // Reduce port and column vectors held idle until pen_state is connected
+    .i_red_valid    (1'b0),
+    .i_red_vec      ('0),
+    .o_red_ready    (),
+    .o_red_valid    (),
+    .o_red_vec      (),
+    .o_red_touched  (),
+    .o_pivots       (),
+    .o_free         (),
+    // verilator lint_on PINCONNECTEMPTY
     .o_rank         (dense_rank),
     .o_idle         (dense_idle),
     .i_lab_valid    (label_valid),
