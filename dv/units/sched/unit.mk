@@ -1,5 +1,5 @@
 # ============================================================================
-# unit.mk : pen_sched unit testbench of the RS data phase
+# unit.mk : pen_sched unit testbench of the RS, KEEP and RESUME programs
 # ============================================================================
 
 SCHED_DIR   := dv/units/sched
