@@ -1800,6 +1800,25 @@ partial value, about four column terms and a STORE. That is about 3,700
 operations a stripe, or 3,400 with seven arrivals, against about 7,500
 estimated for a DECODE of the union.
 
+The work slots are formed from a base one stride above the scratch base,
+registered once a cycle from the job, so the index of the address
+arithmetic is the work slot itself. The program of a RESUME from an ELIM
+image sits in ``pen_sched_resume``. It reads up to four list entries ahead
+of the operation it makes, each through a record read, a variable state
+read and, for a touched entry, a vector read, in that order. A touched
+entry that is newly determined and not written is skipped without a vector
+read. The item number ``p + j`` of every column is held in a table of 128
+entries that is filled eight columns a cycle in the 16 cycles after the
+start, and a touched entry waits until it is full. The lowest column or
+source left in a vector or transform is picked one cycle ahead of its
+operation, so an entry costs one cycle more than its operations. The commit
+reads the variable state of every touched entry for its slot. An ECC error
+on a record, variable state or vector read drops the rest of the program,
+drains the reads in flight and ends with END, and ``o_res.ecc_error`` is
+set. The unit testbench (``make test-sched``) runs the program on a
+symbolic model of the segments and slots and compares every value it
+leaves with q'_v and the column values formed from their definitions.
+
 The ports below are added to ``pen_sched``.
 
 =================  ====  ============  ==========================================
