@@ -6,6 +6,7 @@
 
 #include <algorithm>
 
+#include "pen_model_int.h"
 #include "tb_tests.h"
 
 namespace tb {
@@ -89,15 +90,18 @@ void check_state(Env& env, const Job& job) {
     c.fail(who(job) + ": " + error);
 }
 
-ResumeSnapshot snapshot(Env& env, const Job& job, const Block& block) {
+ResumeSnapshot snapshot(Env& env, const pen::Descriptor& desc, const Block& block) {
   ResumeSnapshot s;
   s.block = block_image(env, block);
-  s.state_in = read(env, job.desc.state_in, pen::STATE_AREA_BYTES);
-  s.word = read(env, job.desc.scratch_base, pen::BEAT_BYTES);
+  s.state_in = read(env, desc.state_in, pen::STATE_AREA_BYTES);
+  s.word = read(env, desc.scratch_base, pen::BEAT_BYTES);
   return s;
 }
 
-void check_resume_writes(Env& env, const Job& job, const Block& block, const ResumeSnapshot& before) {
+ResumeSnapshot snapshot(Env& env, const Job& job, const Block& block) { return snapshot(env, job.desc, block); }
+
+void check_resume_writes(Env& env, const Job& job, const Block& block, const ResumeSnapshot& before,
+                         const std::map<uint32_t, std::vector<uint8_t>>& altered) {
   Checker& c = checker();
   if (!job.done) {
     c.fail(who(job) + " has no record, so its writes cannot be checked");
@@ -118,13 +122,21 @@ void check_resume_writes(Env& env, const Job& job, const Block& block, const Res
     for (const pen::WriteChunk& chunk : pred.writes)
       permitted |= chunk.kind == pen::W_PAYLOAD && chunk.segment == v;
     std::vector<uint8_t> value = segment_value(block, v);
+    auto changed = altered.find(v);
+    if (changed != altered.end()) {
+      std::copy(changed->second.begin(), changed->second.end(), value.begin());
+      if (block.trailers) {
+        uint32_t crc = pen::crc32(changed->second.data(), block.T);
+        for (uint32_t b = 0; b < 4; b++) value[block.T + b] = static_cast<uint8_t>(crc >> (24 - 8 * b));
+      }
+    }
     const uint8_t* got = now.data() + static_cast<size_t>(v) * block.stride;
     const uint8_t* prior = before.block.data() + static_cast<size_t>(v) * block.stride;
     bool seg_ok = true;
     for (uint32_t b = 0; b < block.stride; b++) {
       uint8_t model = 0;
       bool in_span = b < span;
-      if (in_span && (write || permitted)) {
+      if (in_span && (write || permitted) && changed == altered.end()) {
         seg_ok &= pred.expected(block.segment(v) + b, model) && model == value[b];
       }
       if (ok && write && in_span)
@@ -230,6 +242,163 @@ void check_harq_counters(Env& env, const Host& host) {
     uint32_t value = env.apb_read(counter.offset);
     checker().check(value == counter.expected, std::string(counter.name) + " is " + std::to_string(value) +
                                                    ", expected " + std::to_string(counter.expected));
+  }
+}
+
+// ============================================================================
+// Chains
+// ============================================================================
+
+bool KeepPattern::free_inactive(uint32_t v) const {
+  return std::find(inactive.begin(), inactive.end(), v) != inactive.end() &&
+         structure.ml_state[v] != pen::VS_DETERMINED;
+}
+
+KeepPattern keep_pattern(const pen::Code& code, Rng& rng, double p,
+                         const std::function<bool(const KeepPattern&)>& wants, const std::string& what) {
+  for (int attempt = 0; attempt < 20000; attempt++) {
+    KeepPattern pattern;
+    pattern.erased = random_erasures(code.n, p, rng);
+    pattern.structure = pen::binary_structure(code, pattern.erased);
+    if (pattern.structure.cap_erasures || pattern.structure.cap_inact) continue;
+    pattern.inactive = pen::peel(code, pattern.erased, true).inactive;
+    for (uint32_t v = 0; v < code.n; v++)
+      if (pattern.erased[v] && pattern.structure.ml_state[v] != pen::VS_DETERMINED) pattern.open.push_back(v);
+    if (wants(pattern)) return pattern;
+  }
+  throw TestAbort("test setup: no erasure pattern " + what);
+}
+
+std::vector<uint32_t> members(const std::vector<uint8_t>& flags) {
+  std::vector<uint32_t> list;
+  for (uint32_t v = 0; v < flags.size(); v++)
+    if (flags[v]) list.push_back(v);
+  return list;
+}
+
+KeepPattern open_pattern(const pen::Code& code, Rng& rng, double p) {
+  return keep_pattern(
+      code, rng, p,
+      [&](const KeepPattern& pattern) {
+        bool source = false, parity = false;
+        for (uint32_t v : pattern.open) (v < code.k ? source : parity) = true;
+        return source && parity && pattern.open.size() >= 4;
+      },
+      "with open sources and parity");
+}
+
+uint16_t wide_slots(const pen::Code& code) {
+  return static_cast<uint16_t>(std::min<uint32_t>(1 + 2 * code.n + 2 * pen::INACT_MAX, 0xFFFF));
+}
+
+std::vector<uint32_t> parity_first(const pen::Code& code, const pen::StateImage& image) {
+  std::vector<uint32_t> order;
+  for (uint32_t v = code.k; v < code.n; v++)
+    if (image.open[v]) order.push_back(v);
+  for (uint32_t v = 0; v < code.k; v++)
+    if (image.open[v]) order.push_back(v);
+  return order;
+}
+
+std::vector<uint8_t> kept_invalid(const pen::Code& code, const KeepPattern& pattern, bool restore) {
+  std::vector<uint8_t> invalid = pattern.erased;
+  for (uint32_t v = 0; v < code.n; v++)
+    if (pattern.structure.ml_state[v] == pen::VS_DETERMINED && (v < code.k || restore)) invalid[v] = 0;
+  return invalid;
+}
+
+std::vector<uint32_t> completing(const pen::Code& code, const std::vector<uint8_t>& invalid,
+                                 const std::vector<uint32_t>& candidates, bool restore) {
+  std::vector<uint8_t> erased = invalid;
+  std::vector<uint32_t> taken;
+  for (uint32_t u : candidates) {
+    erased[u] = 0;
+    taken.push_back(u);
+    pen::BinaryStructure s = pen::binary_structure(code, erased);
+    bool all = true;
+    for (uint32_t v = 0; v < code.n && all; v++)
+      all = !erased[v] || (v >= code.k && !restore) || s.ml_state[v] == pen::VS_DETERMINED;
+    if (all) return taken;
+  }
+  throw TestAbort("test setup: the arrivals never complete the block");
+}
+
+HarqChain::HarqChain(Host& host_in, HarqMonitor& monitor_in, const Block& block_in)
+    : host(host_in), monitor(monitor_in), block(block_in) {
+  area[0] = state_area(host);
+  area[1] = state_area(host);
+  live = area[1];
+}
+
+Job& HarqChain::start(uint32_t slot, uint16_t slots, bool restore) {
+  Job& job = host.post(keep_descriptor(host, slot, block, slots, other(), restore), true, &block);
+  monitor.watch(job);
+  host.wait_all();
+  settle(job);
+  return job;
+}
+
+const pen::StateImage& HarqChain::image() const {
+  if (!head) throw TestAbort("the chain has no live image, so no job of it has KEPT set");
+  return head->pred.state.image;
+}
+
+pen::Descriptor HarqChain::next(const std::vector<uint32_t>& arrivals, bool keep) {
+  image();
+  return resume_descriptor(host, *head, block, arrivals, live, other(), keep);
+}
+
+Job& HarqChain::post(const pen::Descriptor& desc, bool doorbell) {
+  ResumeSnapshot s = snapshot(host.env, desc, block);
+  Job& job = host.post(desc, doorbell, &block);
+  before[job.seq] = std::move(s);
+  monitor.watch(job);
+  return job;
+}
+
+void HarqChain::settle(Job& job, const std::map<uint32_t, std::vector<uint8_t>>& altered) {
+  if (job.desc.opcode == pen::OP_RESUME) {
+    auto it = before.find(job.seq);
+    if (it == before.end()) throw TestAbort("test setup: RESUME posted without a snapshot");
+    check_resume_writes(host.env, job, block, it->second, altered);
+  }
+  check_state(host.env, job);
+  if (!job.done || !clean(job.record.outcome)) return;
+  steps.push_back(&job);
+  if (job.record.kept) {
+    head = &job;
+    live = job.desc.state_out;
+  }
+}
+
+Job& HarqChain::resume(const std::vector<uint32_t>& arrivals, bool keep,
+                       const std::function<void(pen::Descriptor&)>& edit) {
+  pen::Descriptor desc = next(arrivals, keep);
+  if (edit) edit(desc);
+  Job& job = post(desc);
+  host.wait_all();
+  settle(job);
+  return job;
+}
+
+void HarqChain::check_end() { check_chain(host.env, block, steps); }
+
+void HarqChain::adopt(const HarqChain& from, std::deque<Job>& store) {
+  area[0] = from.area[0];
+  area[1] = from.area[1];
+  live = from.live;
+  steps.clear();
+  head = nullptr;
+  for (const Job* job : from.steps) {
+    store.push_back(*job);
+    store.back().on_done = nullptr;
+    steps.push_back(&store.back());
+    if (job == from.head) head = &store.back();
+  }
+  if (from.head && !head) {
+    store.push_back(*from.head);
+    store.back().on_done = nullptr;
+    head = &store.back();
   }
 }
 

@@ -6,6 +6,8 @@
 #define TB_HARQ_H
 
 #include <cstdint>
+#include <deque>
+#include <functional>
 #include <map>
 #include <string>
 #include <vector>
@@ -55,7 +57,11 @@ ResumeSnapshot snapshot(Env& env, const Job& job, const Block& block);
 // state-in are as before, and a failed job leaves the generation word as it
 // was. Writes outside the permitted regions are judged as they happen by
 // the host.
-void check_resume_writes(Env& env, const Job& job, const Block& block, const ResumeSnapshot& before);
+// Segments in altered are expected with the given payload and its trailer
+// instead of the codeword, as after a corrupted partial value.
+ResumeSnapshot snapshot(Env& env, const pen::Descriptor& desc, const Block& block);
+void check_resume_writes(Env& env, const Job& job, const Block& block, const ResumeSnapshot& before,
+                         const std::map<uint32_t, std::vector<uint8_t>>& altered = {});
 
 // Second invariant after a chain: the segments with a valid value are those
 // that a decode of everything received determines (a chain of ELIM images),
@@ -129,6 +135,72 @@ class HarqMonitor : public WriteJudge {
   Watched* owner(uint64_t addr, uint32_t beats, uint8_t& region);
   void fail(Watched& w, const std::string& message);
   void finish(Watched& w);
+};
+
+// ============================================================================
+// Chains
+// ============================================================================
+
+// Erased set of a binary code whose DECODE with KEEP keeps an ELIM image
+struct KeepPattern {
+  std::vector<uint8_t>  erased;
+  pen::BinaryStructure  structure;
+  std::vector<uint32_t> inactive;   // in inactivation order
+  std::vector<uint32_t> open;       // erased and not determined
+  bool free_inactive(uint32_t v) const;
+};
+KeepPattern keep_pattern(const pen::Code& code, Rng& rng, double p,
+                         const std::function<bool(const KeepPattern&)>& wants, const std::string& what);
+
+std::vector<uint32_t> members(const std::vector<uint8_t>& flags);
+
+// At least four open segments, sources and parity among them
+KeepPattern open_pattern(const pen::Code& code, Rng& rng, double p = 0.5);
+
+// Work slots for every DECODE with KEEP and RESUME of a code up to 32,000 segments
+uint16_t wide_slots(const pen::Code& code);
+
+// Open parity, then open sources, each in index order
+std::vector<uint32_t> parity_first(const pen::Code& code, const pen::StateImage& image);
+
+// Candidates taken in order until the erased set left determines every
+// requested segment; throws when they never do
+std::vector<uint32_t> completing(const pen::Code& code, const std::vector<uint8_t>& invalid,
+                                 const std::vector<uint32_t>& candidates, bool restore);
+
+// Invalid set of the image that a DECODE with KEEP of the pattern writes
+std::vector<uint8_t> kept_invalid(const pen::Code& code, const KeepPattern& pattern, bool restore);
+
+// The jobs of one chain, two state areas in turn. A job is posted with its
+// snapshot and watched, and settled once its record is read: its writes and
+// image are checked and, with KEPT, its image becomes the live one.
+class HarqChain {
+ public:
+  HarqChain(Host& host, HarqMonitor& monitor, const Block& block);
+
+  Host&        host;
+  HarqMonitor& monitor;
+  const Block& block;
+  uint64_t     area[2];
+  uint64_t     live = 0;              // area of the live image
+  Job*         head = nullptr;        // job that wrote it
+  std::vector<const Job*> steps;      // COMPLETE or PARTIAL jobs, in order
+  std::map<uint16_t, ResumeSnapshot> before;
+
+  uint64_t other() const { return live == area[0] ? area[1] : area[0]; }
+  const pen::StateImage& image() const;
+
+  Job& start(uint32_t slot, uint16_t slots, bool restore = false);
+  pen::Descriptor next(const std::vector<uint32_t>& arrivals, bool keep = true);
+  Job& post(const pen::Descriptor& desc, bool doorbell = true);
+  void settle(Job& job, const std::map<uint32_t, std::vector<uint8_t>>& altered = {});
+  Job& resume(const std::vector<uint32_t>& arrivals, bool keep = true,
+              const std::function<void(pen::Descriptor&)>& edit = {});
+  void check_end();
+
+  // Takes over the chain of another, whose jobs are copied into store, so
+  // that the chain outlives a reset that drops the host's jobs
+  void adopt(const HarqChain& from, std::deque<Job>& store);
 };
 
 }  // namespace tb
