@@ -1261,10 +1261,16 @@ that r_v has a bit on a new pivot column, which is exactly when its partial
 value changes.
 
 The image write reduces each open vector through a reduce port. A reduce is
-taken as a test is, one a cycle and not while a row waits, and its result,
-the reduced vector with ``touched``, leaves in order one cycle after it is
-taken, without backpressure. The reduced vector is zero on every pivot
-column.
+taken as a test is, one a cycle and not while a row waits, and a test offered
+in the same cycle goes first. Its result, the reduced vector with
+``touched``, leaves in order two cycles after it is taken, without
+backpressure. The reduced vector is zero on every pivot column, and
+``touched`` is set when it differs from the vector taken.
+
+A reduce passes through the test pipeline and its reduction network, so the
+unit holds one such network. The vector is registered on entry, the network
+result is registered, and that register drives ``o_red_vec``. No port input
+or output is therefore on a path through the network.
 
 ==================  ====  ===============  ====================================
 Port                Dir   Type             Function
@@ -2162,10 +2168,17 @@ outstanding.
 
 A segment is determined when its ``resolved`` bit is set. For an RS profile
 the variable state has no ``resolved`` bit, because ``pen_gfinv`` decides,
-and every erased segment counts as determined when ``i_save_cmd.erased`` is
-at most n − k (``i_job.m``), and none otherwise. The table of an RS profile
-is that of an MDS code (interface section 7.4), so this is what ``pen_gfinv``
-finds, and it holds also for a DECODE that did not start ``pen_gfinv``.
+and every erased segment counts as determined exactly when the inversion of
+the last attempt ended with ``o_res.ok``, which is when it found a pivot in
+every erased column. No erased segment counts as determined otherwise, also
+when the last attempt did not start ``pen_gfinv`` (no segment erased, or only
+parity segments erased without RESTORE_PARITY). ``pen_state`` follows this
+with ``rs_solved``, a flag cleared by ``i_peel_start`` and loaded with
+``i_gfinv_ok`` by ``i_gfinv_done``, because ``o_res`` of ``pen_gfinv`` holds
+the result of an earlier job when the inversion does not run. The erased
+count is not used, because a table that is not MDS can leave a column without
+a pivot with fewer than n − k erasures, and ``pen_gfinv`` then ends the
+inversion, so the job writes no erased segment.
 
 The table below gives beat 0 and the slot of each entry for each kind of
 state-in (``i_save_cmd.source``). They depend on that kind and never on the
@@ -2275,6 +2288,10 @@ i_save              in    logic             start of a save
 i_save_cmd          in    state_save_cmd_t  kind, erased count and
                                             inactivations of the image,
                                             kind of state-in
+i_peel_start        in    logic             ``o_peel_start`` of ``pen_jobq``,
+                                            start of every structure phase
+i_gfinv_done        in    logic             ``o_done`` and ``o_res.ok`` of
+i_gfinv_ok          in    logic             ``pen_gfinv``
 o_done              out   logic             end of any operation
 o_res               out   state_res_t       ``bad``, ``bus_error``,
                                             ``ecc_error``
@@ -2326,7 +2343,14 @@ i_free              in    gf2_vec_t         ``o_free`` of ``pen_dense``
 ``pen_gfinv`` and ``pen_state``, and the vector reads of ``pen_sched`` and
 ``pen_state``, by OR, as section 8.7 does for the row port, with the request
 fields taken from the unit whose phase is running. Each unit drives its
-valids low while it is not running.
+valids low while it is not running. Two registers record that phase:
+``gfinv_owns`` is set by ``o_gfinv_start`` and ``state_owns`` by
+``o_state_save`` of ``pen_jobq``, and each start of ``pen_peel``,
+``pen_gfinv``, ``pen_sched`` or an image write clears the other, or both for
+``pen_peel`` and ``pen_sched``. The fields of ``pen_state`` are taken while
+``state_owns`` is set, those of ``pen_gfinv`` while ``gfinv_owns`` is set,
+and those of ``pen_sched`` otherwise. Every unit issues its first request at
+least one cycle after its start, so the registers have changed by then.
 
 14.6 Storage
 ------------
@@ -2365,6 +2389,8 @@ a_one_done                        pen_state   the blocks never finish in the sam
 a_no_step_over_init               pen_state   the CRC register is preset only when no step is in
                                               flight
 a_crc_one_user                    pen_state   the blocks never step the CRC in the same cycle
+a_rs_result_apart                 pen_state   a structure phase start or an inversion result
+                                              never meets a save or the other
 a_rsp_expected                    load        a read beat arrives only while beats are outstanding
 a_req_held                        load        a read request holds until taken, unchanged
 a_no_request_after_stop           load        no read request rises while the load drains

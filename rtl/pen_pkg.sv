@@ -71,15 +71,17 @@ package pen_pkg;
   // Memory port numbering
   // ==========================================================================
 
-  localparam int unsigned RD_PORTS = 4;
-  localparam int unsigned RDP_DESC = 0;
-  localparam int unsigned RDP_LOAD = 1;
-  localparam int unsigned RDP_ERAS = 2;
-  localparam int unsigned RDP_DATA = 3;
+  localparam int unsigned RD_PORTS  = 5;
+  localparam int unsigned RDP_DESC  = 0;
+  localparam int unsigned RDP_LOAD  = 1;
+  localparam int unsigned RDP_ERAS  = 2;
+  localparam int unsigned RDP_DATA  = 3;
+  localparam int unsigned RDP_STATE = 4;
 
-  localparam int unsigned WR_PORTS = 2;
-  localparam int unsigned WRP_CPL  = 0;
-  localparam int unsigned WRP_DATA = 1;
+  localparam int unsigned WR_PORTS  = 3;
+  localparam int unsigned WRP_CPL   = 0;
+  localparam int unsigned WRP_DATA  = 1;
+  localparam int unsigned WRP_STATE = 2;
 
   // Units that report SEC-DED events to the register file
   localparam int unsigned ECC_SRCS     = 7;
@@ -182,6 +184,8 @@ package pen_pkg;
     logic [15:0]    crc_failures;
     logic [7:0]     attempts;
     logic [LOC_W-1:0] located;
+    logic           resume;      // record of a RESUME
+    logic           kept;        // record with KEPT set
     logic           bus_error;
     logic           ring_error;
   } jq_evt_t;
@@ -349,6 +353,7 @@ package pen_pkg;
   typedef struct packed {
     logic [IDX_W-1:0] tag;
     logic             determined;
+    logic             touched;     // the vector has a bit on a pivot column
   } dense_test_t;
 
   // Elimination result of column and pivot source index
