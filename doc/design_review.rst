@@ -537,9 +537,9 @@ its generation word) was reviewed the same way, by a reviewer who had no part
 in it and read the requirements and the whole plan, and who worked its cases
 against the released specification. The cases HQ1 to HQ7 are faults of the
 plan, and HQ8 to HQ18 faults of the specification written from it. All are
-listed in the table below. The rows name the tests planned for the feature,
-which are top-level tests of ``test-top``, each against the model, unless a
-row says otherwise.
+listed in the table below. The last column names the tests that cover each
+case, which are top-level tests of ``test-top`` against the model unless a
+row says otherwise, and states what is not covered.
 
 .. list-table::
    :header-rows: 1
@@ -564,9 +564,11 @@ row says otherwise.
        commit walks the touched list, in which newly determined variables are
        flagged (interface specification sections 11.6 and 11.9, unit
        specification sections 8.11 and 12.9).
-     - harq_hq1_retry (the case in a (32, 16) code, with the model's value of
-       v checked), harq_abort_repost (ABORT in the data phase of a RESUME,
-       then the same RESUME posted again).
+     - harq_crc_retry (the case in the (64, 32) IRA code with retry limit 1,
+       then a CRC_ERROR at limit 0 and the same RESUME posted again),
+       harq_abort_restore, harq_abort_data and harq_abort_save (an ABORT
+       while state-in loads, in the data phase and while the image is
+       written, each followed by the same RESUME posted again).
    * - HQ2
      - A DECODE writes image A, RESUME R1 writes B from A, and R2 (B to A)
        and R3 (A to B) are posted back to back. R2 fails before its image is
@@ -579,10 +581,11 @@ row says otherwise.
        CRC of the live image and is written last, after the write responses
        of the image. A RESUME whose image does not match the word ends with
        BAD_STATE (interface specification sections 11.6 to 11.8).
-     - harq_hq2_stale (the sequence, R2 failed by SLVERR on an arrival read,
-       R3 ends BAD_STATE with every bitmap bit set), harq_reset_gen (reset
-       between the header write and the generation word, after which a
-       RESUME from state-out ends BAD_STATE and one from state-in completes).
+     - harq_r2_r3 (the sequence, R2 failed with too few scratch slots, R3
+       ending BAD_STATE with every bitmap bit set), harq_reset_header_word
+       (a reset with the header written and the generation word held back,
+       after which a RESUME from state-out ends BAD_STATE and one from
+       state-in completes).
    * - HQ3
      - Resuming from p_v and the whole transform costs about 7,200
        operations a stripe for the team code near erasure probability 0.47
@@ -594,8 +597,8 @@ row says otherwise.
        each open variable costs at most one term per new pivot, about 3,000
        operations a stripe in the first case (unit specification section
        12.9), corrected to about 3,700 by HQ18.
-     - ``make top-harq-cycles``, which measures a RESUME against a DECODE of
-       the same union on the team code.
+     - Not covered. No make target measures a RESUME against a DECODE of
+       the same union.
    * - HQ4
      - The image CRC does not cover the partial values kept in scratch for
        hours, so an upset there gives wrong segments with valid trailers.
@@ -603,8 +606,9 @@ row says otherwise.
      - None. Scratch slots carry no trailer, as within a job, and rely on the
        memory's own protection. Interface specification section 11.9 states
        the limit.
-     - harq_q_flip (a bit flipped in a kept partial value, and the segments
-       written by the next RESUME wrong exactly where the model says).
+     - harq_q_flip (a bit flipped in both work slots of a kept partial
+       value, and the segment written by the next RESUME wrong in exactly
+       that bit with a valid trailer, every other one right).
    * - HQ5
      - n = 8,192. A DECODE of 5,000 erased segments sets CAP_ERASURES,
        writes 1,200 sources and keeps an ERASURES image of 3,800. A RESUME
@@ -615,7 +619,9 @@ row says otherwise.
      - The model decodes the invalid set of the image less the arrivals, so
        segments written by earlier jobs count as received (interface
        specification section 11.3).
-     - harq_erasures_chain (that chain on a code of 8,192 segments).
+     - harq_erasures_chain (4,150 erased segments of the (4,400, 200) code,
+       T = 16, CAP_ERASURES and an ERASURES image, then 120 arrivals that
+       bring the RESUME below 4,096).
    * - HQ6
      - The image comes from a DECODE with KEEP, and the last RESUME of a
        chain runs without KEEP, so a check of every flag ends it with
@@ -625,7 +631,7 @@ row says otherwise.
        and RESTORE_PARITY are compared (interface specification sections
        11.1 and 11.7).
      - harq_last_no_keep (a chain whose last RESUME has neither KEEP nor
-       IRQ).
+       IRQ and another retry limit).
    * - HQ7
      - The cost given for an RS RESUME counts only the 32 × 32 inversion,
        although a RESUME from an ERASURES image reads every received segment
@@ -635,7 +641,9 @@ row says otherwise.
        DECODE of its erased set and reads every segment such a DECODE
        reads, so KEEP on RS gives only the uniform software model
        (interface specification section 11.3).
-     - harq_rs_chain (an RS (255, 223) chain, with its cycles reported).
+     - harq_rs_chain (an RS (255, 223) chain with T = 64, 40 erased
+       segments and two RESUMEs, its cycles written to the log). The cost
+       with 1 KiB segments is not measured.
    * - HQ8
      - The chain of HQ5 carried one step on, with TRAILERS. A RESUME with
        KEEP from the ERASURES image runs as a DECODE of X, inactivates 20
@@ -655,10 +663,10 @@ row says otherwise.
        ``QSLOT_A`` with ``ordinal`` (``QSLOT_NONE`` for a free inactive
        variable) and ``o_free`` alone (unit specification sections 5.7 and
        14.3).
-     - harq_hq8_source_kind (a DECODE with KEEP that sets a capacity flag,
-       a RESUME from its ERASURES image that keeps an ELIM image, and a
-       RESUME whose arrivals touch the open variables, with every written
-       segment, the header's free columns and the record's rank checked).
+     - harq_erasures_chain, in part: its RESUME from the ERASURES image
+       keeps an ELIM image when it stays within 128 inactivations, and the
+       next RESUME has an open arrival, without TRAILERS. The directed case
+       with free inactive variables is not run.
    * - HQ9
      - With TRAILERS and retry limit 0, a DECODE with KEEP leaves image S1
        (generation 1) and q_v in work slot 5. RESUME R1 from S1 fails on a
@@ -677,10 +685,7 @@ row says otherwise.
        chain therefore drops the chain, and any other job must not be given
        the areas of a live chain (interface specification sections 11.1,
        11.5, 11.7 to 11.9, unit specification sections 5.7 and 14).
-     - harq_hq9_redecode (the sequence, R1 posted again ending BAD_STATE
-       with every bitmap bit set and nothing written, and the same with the
-       second DECODE aborted or reset in its data phase and with SLVERR on
-       its clear of the generation word).
+     - Not covered by a top-level test.
    * - HQ10
      - Stride 1,040 and E = 600. A RESUME with KEEP from the ELIM image
        whose arrivals are all invalid but not open has p = 0 and no data
@@ -699,9 +704,10 @@ row says otherwise.
        dispatch checks add the scratch area against the block and both
        bitmaps for jobs with KEEP and RESUMEs (interface specification
        sections 5, 7.3 and 11.6, unit specification section 5.7).
-     - harq_hq10_held_slots (that RESUME with 1 slot, then with 1 + 2E slots
-       and state-out on work slot 0, and a RESUME whose unrecovered bitmap
-       lies in the scratch area, each ending BAD_DESCRIPTOR with no write).
+     - harq_bad_descriptor, in part (a RESUME with fewer than 1 + 2E
+       slots, and one whose scratch area reaches its unrecovered bitmap,
+       each BAD_DESCRIPTOR with no write). The case with 1 slot and
+       state-out on work slot 0 is not run.
    * - HQ11
      - Free column f0 and open arrivals u3 and u7, both with vector e_f0,
        without TRAILERS. X excludes every used arrival, so the rule that an
@@ -712,8 +718,7 @@ row says otherwise.
      - An arrival adds a pivot when the segments outside the invalid set of
        state-in and the used open arrivals of lower index do not determine
        it (interface specification section 11.3).
-     - harq_hq11_pivot_order (the case, checking the reads on AXI, new
-       pivots 1 and the slots needed).
+     - Not covered by a top-level test.
    * - HQ12
      - A DECODE with KEEP and without RESTORE_PARITY sets CAP_INACT after
        peeling parity segment 1,500, which is then invalid but not open. An
@@ -725,8 +730,7 @@ row says otherwise.
      - Only a RESUME from an ELIM image leaves such an arrival unread. From
        an ERASURES image it is a received segment, read and checked
        wherever the DECODE reads it (interface specification section 11.3).
-     - harq_hq12_not_open_crc (the case with retry limits 0 and 1, and the
-       same arrival from an ELIM image, which is not read).
+     - Not covered by a top-level test.
    * - HQ13
      - TRAILERS, retry limit 1, open arrivals u1 and u2 with the same vector.
        u2 fails its CRC in attempt 0, stays in X, and in attempt 1 the row
@@ -736,8 +740,9 @@ row says otherwise.
      - Newly determined counts the open set of state-in less the arrivals
        used, so a failed arrival that becomes determined counts (interface
        specification section 11.4, unit specification section 8.11).
-     - harq_hq13_failed_arrival (the case, with the record and the written
-       u2 checked).
+     - Not covered by a directed test. The record of every RESUME in the
+       top-level tests is compared with the model, newly determined
+       included.
    * - HQ14
      - A DECODE with KEEP inactivates w0, w1 and w2, and one leftover row on
        columns 0 and 1 gives pivot column 0. Columns 1 and 2 are free, and
@@ -749,8 +754,9 @@ row says otherwise.
      - The free columns of the header are the inactive columns that are not
        pivot columns (interface specification section 11.5, unit
        specification section 14.3).
-     - harq_hq14_free_columns (the case, with the header and the rank of the
-       following RESUME checked), and ``test-model``.
+     - ``test-model``, and in part every top-level test of the feature,
+       which compares the free columns of each image header and the rank of
+       each RESUME record with the model. The directed case is not run.
    * - HQ15
      - Three rules stated for DECODE and ENCODE only. A binary DECODE with
        KEEP that lost only parity segments, two of them undetermined, given
@@ -765,11 +771,10 @@ row says otherwise.
        CRC_ERROR, with all k bitmap bits set because the erasure set is
        lost (interface specification section 11.7, unit specification
        section 5.7).
-     - harq_hq15_parity_only (the first case, SCRATCH_TOO_SMALL with 1 slot
-       and COMPLETE with enough), harq_hq15_abort (the bitmap and record of
-       a RESUME aborted in its data phase, and one aborted while it writes
-       its image), harq_hq15_last_load (SLVERR and a corrupted image on the
-       load after a CRC_ERROR).
+     - harq_abort_data and harq_abort_save, in part (the bitmap and record
+       of a RESUME aborted in its data phase, and of one aborted while it
+       writes its image). The parity-only case and a failed load after
+       CRC_ERROR are not run.
    * - HQ16
      - A RESUME without KEEP leaves the state-out field at 0, and the block
        lies at 0x0 to 0x80000. The overlap rule named state-out for every
@@ -778,8 +783,9 @@ row says otherwise.
      - low
      - State-out takes part in the overlap checks only with KEEP, as in the
        alignment check (interface specification section 5).
-     - harq_hq16_no_keep (a last RESUME without KEEP whose state-out field
-       is 0 and lies over the block, which runs).
+     - harq_bad_descriptor, in part (a RESUME without KEEP whose state-out
+       field lies over state-in, which runs). The case with state-out over
+       the block is not run.
    * - HQ17
      - The RESUME program took a term formed fewer than 64 items earlier
        from its symbol slot, but did not number the items. Under TRAILERS an
@@ -794,8 +800,8 @@ row says otherwise.
        slot x mod 64 (unit specification section 12.9).
      - ``test-sched`` (RESUME programs with more than 64 items, arrival
        entries without a source and skipped entries, each SLOT and FETCH
-       checked against the numbering), harq_hq17_many_pivots (a RESUME whose
-       column values are used more than 64 items after they are formed).
+       checked against the numbering). No top-level test uses column values
+       more than 64 items after they are formed.
    * - HQ18
      - The budgets were low. The team code near erasure probability 0.47
        with eight arrivals touches all 609 open variables, each at a FETCH,
@@ -810,6 +816,5 @@ row says otherwise.
        needs no walk of its own and takes about 2n + 200 cycles, near 4,300
        (unit specification sections 8.11 and 12.9). The figure of 7,500 for
        a DECODE of the union is the plan's estimate and was not recomputed.
-     - ``make top-harq-cycles``, which reports the operations a stripe and
-       the structure-phase cycles of the RESUME and of a DECODE of the same
-       union.
+     - Not covered. No make target reports the operations a stripe or the
+       structure-phase cycles of a RESUME.

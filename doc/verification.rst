@@ -815,6 +815,96 @@ never read its erasure bitmap a second time. A job stopped in location may
 or may not have marked its segment, so its bitmap must list exactly its
 erased sources, the located source being free.
 
+3.5 Type-II hybrid ARQ tests
+----------------------------
+
+The tests of KEEP and RESUME run chains on one block, one job at a time, so
+that each RESUME is predicted from the image in memory. Before each RESUME
+the block, state-in and the generation word are read, and after its record
+the harness checks the segments written against the model and the codeword
+(``check_resume_writes``), state-in and, for a failed job, the generation
+word unchanged, and the documented part of the image and its generation word
+(``check_state``). After the last job of a chain the segments with a valid
+value must be those a decode of everything received determines, and the
+last bitmap must list the rest (``check_chain``). The write monitor
+(``HarqMonitor``) watches the order of the clear, the bitmap, the image
+steps and the work slots of every job, and each test compares STAT_RESUME,
+STAT_KEPT and the BAD_STATE outcome counter with its records
+(``check_harq_counters``). The binary tests use codes of 64 and 96 segments
+and segments of 32 to 256 bytes. The tests are listed in the table below.
+
+=============================  =======================================================
+Test                           Checks
+=============================  =======================================================
+harq_monitor                   the write monitor against the writes a job with KEEP
+                               makes, in order and out of it, with the engine idle
+harq_resume_complete,          a PARTIAL DECODE with KEEP of an ELIM image and a
+harq_resume_complete_trailers  RESUME whose open arrivals complete it, without and
+                               with trailers
+harq_chain_two_areas           at least three RESUMEs, one open arrival each, on two
+                               state areas in turn, a DECODE of another profile's
+                               block after each, RESTORE_PARITY and trailers
+harq_arrival_classes           arrivals of a free inactive variable, an open source
+                               and an open parity segment, of a determined parity
+                               segment outside the open set, and of a received and
+                               a written segment, which are ignored
+harq_resume_nothing            a RESUME without arrivals and one whose arrivals
+                               already have a value: nothing written, new pivots 0,
+                               an image still kept, then a completing RESUME
+harq_last_no_keep              a last RESUME without KEEP and without IRQ:
+                               COMPLETE, DONE not set, state-out untouched
+harq_erasures_chain            a DECODE of 4,150 erased segments of the (4,400, 200)
+                               code with CAP_ERASURES keeps an ERASURES image, and
+                               120 arrivals bring the RESUME below 4,096, T = 16
+harq_rs_chain                  RS (255, 223) with 40 erased segments and two RESUMEs
+                               of four arrivals, PARTIAL then COMPLETE, T = 64,
+                               cycles reported
+harq_crc_retry                 arrivals u1 and u2 with retry limit 1, u2 determining
+                               another segment and u1 failing its trailer, then a
+                               CRC_ERROR at limit 0 and the same RESUME posted again
+harq_abort_restore,            an ABORT while state-in loads, in the data phase and
+harq_abort_data,               while the image is written, then the same RESUME
+harq_abort_save                posted again: it completes, or ends BAD_STATE after
+                               the image written under the ABORT became live
+harq_r2_r3                     R1 (A to B), R2 (B to A) failing SCRATCH_TOO_SMALL
+                               and R3 (A to B) behind it ending BAD_STATE, then a
+                               RESUME from B
+harq_reset_header_word         a reset with the header written and the generation
+                               word held back: state-out ends BAD_STATE and state-in
+                               resumes, ID in the first cycle after the reset
+harq_q_flip                    one bit flipped in both work slots of a kept partial
+                               value: that segment is written with the bit flipped
+                               and a valid trailer, every other one right
+harq_bad_state                 BAD_STATE for a flipped body bit, a wrong magic, a
+                               body length above 5,121, each descriptor field that
+                               must agree, and another image in the slot. The same
+                               image reloaded at other offsets keeps the chain valid
+harq_slverr_state_read,        SLVERR once on the state-in body read (BUS_ERROR with
+harq_slverr_state_write        every bit set) and on the state-out body write
+                               (BUS_ERROR, no generation word), then the same RESUME
+harq_flip1_restore,            one and two flipped bits in every word of the RAMs of
+harq_flip2_restore             pen_inact once the state-in body is read: corrected
+                               and counted, or ECC_ERROR with every source or the
+                               erased set listed, then the same RESUME
+harq_reset_structure,          a reset while JOB_STATUS shows the RESUME in
+harq_reset_data,               STRUCTURE, DATA, COMMIT, BITMAP_CHECK, BITMAP and
+harq_reset_commit,             RECORD, or while its image is written, an access in
+harq_reset_bitmap_check,       the first cycle after it, and the chain resumed from
+harq_reset_bitmap,             the image that the generation word names, the other
+harq_reset_save,               one ending BAD_STATE
+harq_reset_record
+harq_bad_descriptor            BAD_DESCRIPTOR without a bitmap for CHECK with RESUME
+                               and with KEEP, KEEP with ENCODE, misaligned state
+                               addresses, 0 slots, fewer slots than the chain holds,
+                               and overlaps of state-in, state-out, scratch and the
+                               bitmaps. A RESUME without KEEP with any state-out runs
+=============================  =======================================================
+
+The phase of a reset is found by reading JOB_STATUS with no gap between the
+APB accesses. Interface section 3.4 lists no phase for the state-in load or
+the image writes, so the reset during the image is placed by the first write
+to state-out seen at the AXI port.
+
 4 Cover points
 ==============
 
@@ -933,6 +1023,8 @@ bus error and uncorrectable word    c_commit_bus_error,             commit_bus_e
 at the end of a commit              c_commit_ecc_error              commit_ecc_error
 RS CHECK DECODE that lost only      c_rs_check_parity_no_scratch    rscheck_parity_no_scratch
 parity, without a scratch slot
+RESUME ending BAD_STATE             c_harq_bad_state                harq_bad_state,
+                                                                    harq_r2_r3
 ==================================  ==============================  ====================
 
 The CHECK points are sampled on the ports of ``pen_jobq`` (``o_peel_locate``,
@@ -950,7 +1042,10 @@ point is the end of an RS inversion of a CHECK job with no scratch slot that
 goes straight to the bitmap phase.
 
 The cases below are not cover points, because ``pen_cover.sv`` cannot tell
-them apart on the nets between the units. Each named test builds its case
+them apart on the nets between the units. The cases of type-II hybrid ARQ
+need the kind of the image written, the failed check of state-in, the opcode
+of the running job and the new pivot, arrival and newly determined counts of
+its result on those nets. Each named test builds its case
 directly and checks its own setup, and ``make coverage`` does not report them.
 
 ==========================================  ==================================
@@ -969,6 +1064,14 @@ reset at a random point of a mixed job      random_mix
 stream
 one chosen word of every RAM, single and    flip1_*, flip2_*
 double flip
+ELIM and ERASURES image written             harq_resume_complete,
+                                            harq_erasures_chain, harq_rs_chain
+BAD_STATE for each check of state-in        harq_bad_state, harq_r2_r3
+retry in a RESUME                           harq_crc_retry
+arrival outside the open set                harq_arrival_classes
+RESUME that determines nothing              harq_resume_nothing
+RESUME that completes the block             harq_resume_complete,
+                                            harq_chain_two_areas
 ==========================================  ==================================
 
 5 Acceptance measurements

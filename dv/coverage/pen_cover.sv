@@ -321,6 +321,9 @@ module pen_cover
   `PEN_COVER_RUN(c_scrub_during_load, in_load_r && (scrub_interval != '0))
   `PEN_COVER_RUN(c_scrub_slot_lost, (slot_lost != '0) && in_sched_r)
 
+  // type-II hybrid ARQ, from the records
+  `PEN_COVER_RUN(c_harq_bad_state, jq_evt.done && (jq_evt.outcome == outcome_e'(8'h0C)))
+
 `undef PEN_COVER
 `undef PEN_COVER_RUN
 

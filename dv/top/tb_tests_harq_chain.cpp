@@ -333,13 +333,13 @@ TB_TEST(harq_rs_chain) {
   noisy_memory(env);
   bring_up(host);
   Checker& c = checker();
-  const pen::Code& code = case_code("rs_15_11_root");
+  const pen::Code& code = case_code("rs_255_223_root");
   host.load_profile(0, code, 0, 0);
   host.wait_all();
 
-  // Seven erased of four parity: nothing determined until three arrive
+  // 40 erased of 32 parity: nothing determined until eight arrive
   std::vector<uint8_t> erased(code.n, 0);
-  for (uint32_t placed = 0; placed < 7;) {
+  for (uint32_t placed = 0; placed < 40;) {
     uint32_t v = env.rng.below(code.n);
     if (!erased[v]) {
       erased[v] = 1;
@@ -347,20 +347,20 @@ TB_TEST(harq_rs_chain) {
     }
   }
   Blocks blocks;
-  Block& block = blocks.add(host, code, 256, 272, true, erased);
+  Block& block = blocks.add(host, code, 64, 80, true, erased);
   HarqMonitor monitor(host);
   HarqChain chain(host, monitor, block);
-  Job& first = chain.start(0, 16, true);
+  Job& first = chain.start(0, 64, true);
   expect_outcome(first, pen::OUT_PARTIAL);
   expect_kind(first, pen::STATE_ERASURES);
   std::vector<uint32_t> invalid = members(chain.image().invalid);
-  Job& r1 = chain.resume({invalid[0]});
+  Job& r1 = chain.resume({invalid.begin(), invalid.begin() + 4});
   expect_outcome(r1, pen::OUT_PARTIAL);
   invalid = members(chain.image().invalid);
-  Job& r2 = chain.resume({invalid[0], invalid[1]});
+  Job& r2 = chain.resume({invalid.begin(), invalid.begin() + 4});
   expect_outcome(r2, pen::OUT_COMPLETE);
-  c.note("RS cycles: DECODE " + std::to_string(first.record.cycles) + ", RESUME " + std::to_string(r1.record.cycles) +
-         " and " + std::to_string(r2.record.cycles));
+  c.note("RS (255, 223) cycles: DECODE " + std::to_string(first.record.cycles) + ", RESUME " +
+         std::to_string(r1.record.cycles) + " and " + std::to_string(r2.record.cycles));
   chain.check_end();
   check_harq_counters(env, host);
 }
