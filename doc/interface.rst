@@ -744,12 +744,22 @@ uncorrectable SRAM word    the job drains and completes with ECC_ERROR
 
 The record of a descriptor that could not be read always sets
 ``IRQ_STATUS.DONE``, because its IRQ flag is unknown. A beat with an error
-response, or an uncorrectable word, is never written to memory. After a record write error the engine issues no new fetch, dispatch
-or record. Jobs in progress run to the end of their data phase and are then
-discarded without a record. Clearing ``CTRL.ENABLE`` and setting it again,
-once ``STATUS.IDLE`` is set, clears ``STATUS.RING_ERROR``. CQ_HEAD then still
-points at the record that failed, and fetch resumes at SQ_HEAD. Software
-recovers the discarded jobs from the sequence numbers.
+response, or an uncorrectable word, is never written to memory.
+
+After a record write error the engine halts. It issues no new fetch, dispatch
+or record. The halt takes effect in the first cycle in which
+``STATUS.RING_ERROR`` reads as set. A coding job in progress in that cycle
+finishes the phase that JOB_STATUS shows (section 3.4), once the responses of
+that phase have arrived, and starts no further phase. It is then discarded
+without a record, and JOB_STATUS shows it with PHASE at RECORD until the
+discard. A job whose PHASE is SCRATCH in that cycle therefore issues no
+request of its data phase, and a job halted in DATA makes no commit. The one
+exception is BITMAP_CHECK, which is followed by BITMAP as usual, so that a job
+that has passed its check writes its bitmap. A job with KEEP that is halted
+before its image write starts writes no image. Clearing ``CTRL.ENABLE`` and
+setting it again, once ``STATUS.IDLE`` is set, clears ``STATUS.RING_ERROR``.
+CQ_HEAD then still points at the record that failed, and fetch resumes at
+SQ_HEAD. Software recovers the discarded jobs from the sequence numbers.
 
 The data phase keeps per-segment CRC state in SRAM words that outlive the
 attempt that wrote them. An uncorrectable word there fails the job that reads
