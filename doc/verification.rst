@@ -481,12 +481,15 @@ halt_structure_end              ring error (the record of an ABORT of a sequence
                                 fresh job completes after recovery with the next
                                 sequence number
 halt_scratch_check              the same, released a chosen number of cycles after
-                                the doorbell, each trial from reset (section 7): a
-                                search finds the last release after which the job
-                                reads no segment, whose halt meets the scratch
-                                check, and that one cycle earlier meets the end of
-                                the structure phase. Both run again with recovery
-                                and a fresh job
+                                the doorbell, each trial from reset (section 7):
+                                JOB_STATUS read at every cycle finds the SCRATCH
+                                cycle, STATUS read at every cycle finds the delay
+                                from the release to RING_ERROR, and a halt placed
+                                in that cycle leaves the job without any request
+                                of its data phase, RECORD shown until the discard
+                                and nothing written. Halts one cycle earlier and
+                                later finish the structure phase and the whole
+                                data phase. Recovery and a fresh job follow
 halt_mark                       the same while the structure phase that marks a
                                 segment failing its CRC at retry limit 0 waits for
                                 its erasure bitmap (the second read of it, slowed by
@@ -1209,19 +1212,18 @@ Where the specification leaves a choice, the testbench decides as follows.
   and that is posted just ahead of the job under test. Such an ABORT ends
   with NOT_FOUND when it is dispatched and uses no unit, so its record write
   is outstanding, with its response held, while the next job runs.
-* The scratch check lasts one cycle, so polling cannot find it.
-  ``halt_scratch_check`` runs every trial from reset with the same
-  descriptors, on memory with a 40-cycle read latency, no jitter, reads
-  returned in order and every ready high, and with APB accesses without
-  gaps, so that the trials repeat cycle for cycle up to the release. It
-  checks that the erasure bitmap read, and the first segment read where
-  there is one, fall on the same cycle in every trial. The search needs a
-  release after which the job reads no segment. The interface specification
-  lets a job in progress run to the end of its data phase and does not say
-  whether a job halted before it starts that phase, so a design that always
-  starts it fails the test as a setup failure. A design that ignores the halt
-  in the scratch check and halts the job at the end of its data phase shows
-  the same ports, and passes.
+* The scratch check lasts one cycle, and an APB read takes two, so
+  ``halt_scratch_check`` reads each register in two trials one cycle apart.
+  It runs every trial from reset with the same descriptors, on memory with a
+  40-cycle read latency, no jitter, reads returned in order and every ready
+  high, and with APB accesses without gaps, so that the trials repeat cycle
+  for cycle up to the release. It checks that the erasure bitmap read, and
+  the first data-phase request, fall on the same cycle in every trial. The
+  placement of the halt is confirmed by single reads in trials of their own:
+  STATUS reads RING_ERROR clear in the cycle before SCRATCH and set in it, and
+  JOB_STATUS shows SCRATCH in it. A halt in the scratch check must then end
+  the job without a request to its block, its scratch area or its bitmap
+  (interface specification, section 8).
 * The check label RAM is found by the fragments ``peel`` and ``u_lram`` of
   its wrapper's path (``u_peel.u_locate.u_lram`` in the flip registry). The
   unit specification lists the RAM (section 15) but not its instance name,
@@ -2008,3 +2010,12 @@ Bug  Change                               Test                            Result
                                                                           RS segment located on either
                                                                           table form
 ===  ===================================  ==============================  ================================
+
+The results of bugs 2 and 7 were obtained with the earlier form of
+``halt_scratch_check``, which searched for the last release without a
+segment read. The interface specification now places the halt by the phase
+that JOB_STATUS shows (section 8), and the test was rewritten to check that
+rule in the SCRATCH cycle itself. Under bug 7 a job halted in SCRATCH would
+run its data phase, and the rewritten test fails on any data-phase request of
+such a job. The rewritten test has passed on the RTL of this
+release, and has not yet been run against bugs 2 and 7.

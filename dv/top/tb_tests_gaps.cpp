@@ -3,6 +3,7 @@
 // ============================================================================
 
 #include <algorithm>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -66,13 +67,11 @@ uint32_t erasure_reads(const Env& env, const Job& job) {
   return count;
 }
 
-// The held response returns with SLVERR. The engine halts, the jobs in
-// progress end without a record, and nothing is outstanding afterwards
-void release_halt(Env& env, Host& host, const HeldRecord& held, const std::vector<Job*>& lost) {
+// The engine halts, the jobs in progress end without a record, and nothing
+// is outstanding afterwards
+void await_halt(Env& env, Host& host, const HeldRecord& held, const std::vector<Job*>& lost) {
   Checker& c = checker();
-  c.check((env.apb_read(R_STATUS) & STATUS_RING_ERROR) == 0, "STATUS.RING_ERROR set while the response was held");
   for (Job* job : lost) job->discarded = true;
-  env.axi.b_hold = {};
   wait_until(env, host, [&] {
     uint32_t status = env.apb_read(R_STATUS);
     return (status & STATUS_RING_ERROR) && !(status & STATUS_BUSY);
@@ -83,6 +82,13 @@ void release_halt(Env& env, Host& host, const HeldRecord& held, const std::vecto
   c.check(env.apb_read(R_JOB_STATUS) == 0, "JOB_STATUS shows a job after the jobs in progress ended");
   for (const Job* job : lost)
     c.check(!job->done, "job " + std::to_string(job->seq) + " in progress at the ring error wrote a record");
+}
+
+// The held response returns with SLVERR
+void release_halt(Env& env, Host& host, const HeldRecord& held, const std::vector<Job*>& lost) {
+  checker().check((env.apb_read(R_STATUS) & STATUS_RING_ERROR) == 0, "STATUS.RING_ERROR set while the response was held");
+  env.axi.b_hold = {};
+  await_halt(env, host, held, lost);
 }
 
 // Recovery of the interface specification, section 8
@@ -156,20 +162,46 @@ TB_TEST(halt_structure_end) {
 
 namespace {
 
-// One trial of the scratch check search, timed from the doorbell
-struct Trial {
-  int64_t  release = 0;     // -1: at the first segment read
-  uint64_t bitmap_at = 0;   // erasure bitmap read
-  uint64_t first_read = 0;  // first segment read, 0 for none
+// Requests of the job under test, as they are issued
+class RequestLog : public WriteJudge {
+ public:
+  struct Entry {
+    uint64_t cycle;
+    bool     write;
+    uint64_t addr;
+    uint32_t beats;
+  };
+
+  RequestLog(Env& env, Host& host) : env_(env), host_(host) { host_.monitors.push_back(this); }
+  ~RequestLog() override {
+    auto& list = host_.monitors;
+    list.erase(std::remove(list.begin(), list.end(), this), list.end());
+  }
+
+  void on_ar(uint64_t addr, uint32_t beats, const uint8_t* data) override {
+    (void)data;
+    entries.push_back({env_.cycle, false, addr, beats});
+  }
+  void on_aw(uint64_t addr, uint32_t beats) override { entries.push_back({env_.cycle, true, addr, beats}); }
+  void on_write(uint64_t addr, const uint8_t* data, uint16_t strobes) override { (void)addr, (void)data, (void)strobes; }
+  void on_b(uint64_t addr, uint32_t beats, uint8_t resp) override { (void)addr, (void)beats, (void)resp; }
+
+  std::vector<Entry> entries;
+
+ private:
+  Env&  env_;
+  Host& host_;
 };
 
-// Every trial starts from reset with the same block and descriptors. The
-// memory has no jitter, returns reads in order and takes every transfer at
-// once, and APB accesses have no gaps, so the trials repeat cycle for
-// cycle up to the release.
-class ScratchSearch {
+// Trials of one binary DECODE, each from reset with the same block and
+// descriptors. The memory has no jitter, returns reads in order and takes
+// every transfer at once, and APB accesses have no gaps, so the trials
+// repeat cycle for cycle up to the release of the held record response.
+// Cycles are counted from the doorbell, and a register read is placed by
+// the cycle of its access phase.
+class ScratchTrials {
  public:
-  ScratchSearch(Env& env, Host& host) : env_(env), host_(host) {
+  ScratchTrials(Env& env, Host& host) : env_(env), host_(host), log_(env, host) {
     env_.apb_gaps = false;
     env_.axi.config.read_latency = 40;
     env_.axi.config.reorder = false;
@@ -178,109 +210,266 @@ class ScratchSearch {
     desc_ = host_.coding(pen::OP_DECODE, 0, *block_, 40);
   }
 
-  Trial run(int64_t release, bool full);
-  uint32_t trials() const { return trials_; }
+  void start();
+  uint64_t now() const { return env_.cycle - doorbell_; }
+  void run_to(uint64_t at);
+  uint32_t read_at(uint64_t at, uint32_t reg);
+  JobStatus status_at(uint64_t at);
+  void release();
+  void check_bitmap_read();
+  uint64_t first_data_request() const;
+  std::vector<RequestLog::Entry> job_requests(uint64_t from) const;
 
- private:
   Env&            env_;
   Host&           host_;
   Blocks          blocks_;
   Block*          block_ = nullptr;
   pen::Descriptor desc_;
-  uint32_t        trials_ = 0;
+  RequestLog      log_;
+  HeldRecord      held_;
+  Job*            abort_ = nullptr;
+  Job*            job_ = nullptr;
+  uint64_t        doorbell_ = 0;
+  uint64_t        bitmap_at_ = 0;   // of the first trial
+  size_t          log_from_ = 0;
+  uint32_t        count_ = 0;
 };
 
-Trial ScratchSearch::run(int64_t release, bool full) {
-  Checker& c = checker();
-  trials_++;
+void ScratchTrials::start() {
+  count_++;
+  env_.axi.b_hold = {};
   env_.reset(8);
   host_.after_reset();
   env_.axi.errors.clear();
   bring_up_halt(host_);
   write_block(*block_, env_.axi.memory, env_.rng);
-
-  HeldRecord held = hold_next_record(env_, host_);
-  Job& abort = post_stray_abort(host_);
-  Job& job = host_.post(desc_, false, block_);
-  expect_outcome(job, pen::OUT_COMPLETE);
+  held_ = hold_next_record(env_, host_);
+  abort_ = &post_stray_abort(host_);
+  job_ = &host_.post(desc_, false, block_);
+  expect_outcome(*job_, pen::OUT_COMPLETE);
+  log_from_ = log_.entries.size();
   host_.ring_doorbell();
-  const uint64_t doorbell = env_.cycle;
-  const pen::Range segments = block_range(*block_);
-  if (release >= 0) {
-    env_.run(static_cast<uint64_t>(release));
-  } else {
-    ReadCursor data(env_);
-    wait_until(env_, host_, [&] { return data.seen(segments); }, 100000, "the first segment read");
-  }
+  doorbell_ = env_.cycle;
+}
 
-  Trial trial;
-  trial.release = static_cast<int64_t>(env_.cycle - doorbell);
-  c.check(write_outstanding(env_, held.range), "test setup: the held record write is not outstanding at the release");
-  release_halt(env_, host_, held, {&abort, &job});
-  for (const ReadLog& read : env_.axi.reads) {
-    if (read.cycle < doorbell) continue;
-    if (read.addr == desc_.erasure_addr && !trial.bitmap_at) trial.bitmap_at = read.cycle - doorbell;
-    if (!trial.first_read && segments.overlaps({read.addr, read.beats * 16ull})) trial.first_read = read.cycle - doorbell;
+void ScratchTrials::run_to(uint64_t at) {
+  if (now() > at) throw TestAbort("test setup: trial is past cycle " + std::to_string(at));
+  env_.run(at - now());
+}
+
+uint32_t ScratchTrials::read_at(uint64_t at, uint32_t reg) {
+  run_to(at - 1);
+  return env_.apb_read(reg);
+}
+
+JobStatus ScratchTrials::status_at(uint64_t at) {
+  run_to(at - 1);
+  JobStatus status = read_job_status(env_);
+  status.cycle -= doorbell_;
+  return status;
+}
+
+// The held response is let go in this cycle and returns with SLVERR
+void ScratchTrials::release() {
+  if (!write_outstanding(env_, held_.range))
+    throw TestAbort("test setup: the held record write is not outstanding at the release");
+  env_.axi.b_hold = {};
+}
+
+// The erasure bitmap read falls on the same cycle in every trial
+void ScratchTrials::check_bitmap_read() {
+  uint64_t at = 0;
+  for (size_t i = log_from_; i < log_.entries.size() && !at; i++)
+    if (!log_.entries[i].write && log_.entries[i].addr == desc_.erasure_addr) at = log_.entries[i].cycle - doorbell_;
+  if (!at) throw TestAbort("test setup: trial " + std::to_string(count_) + " read no erasure bitmap");
+  if (!bitmap_at_) bitmap_at_ = at;
+  if (at != bitmap_at_)
+    throw TestAbort("test setup: the trials do not repeat (erasure bitmap read at " + std::to_string(at) + " and " +
+                    std::to_string(bitmap_at_) + ")");
+}
+
+// Requests of the job's data phase and later phases: the block, the scratch
+// area and the unrecovered bitmap
+std::vector<RequestLog::Entry> ScratchTrials::job_requests(uint64_t from) const {
+  pen::Range block = block_range(*block_);
+  pen::Range scratch{desc_.scratch_base, uint64_t(desc_.scratch_slots) * desc_.stride};
+  pen::Range unrec{desc_.unrec_addr, pen::bitmap_bytes(halt_code().k)};
+  std::vector<RequestLog::Entry> found;
+  for (size_t i = log_from_; i < log_.entries.size(); i++) {
+    const RequestLog::Entry& e = log_.entries[i];
+    pen::Range range{e.addr, e.beats * 16ull};
+    if (e.cycle - doorbell_ < from) continue;
+    if (range.overlaps(block) || range.overlaps(scratch) || (e.write && range.overlaps(unrec))) found.push_back(e);
   }
-  c.note("release " + std::to_string(trial.release) + " cycles after the doorbell: erasure bitmap read at " +
-         std::to_string(trial.bitmap_at) +
-         (trial.first_read ? ", first segment read at " + std::to_string(trial.first_read) : ", no segment read"));
-  if (full) {
-    recover(env_, host_, held);
-    fresh_job(env_, host_, blocks_, job.seq);
-  }
-  return trial;
+  return found;
+}
+
+uint64_t ScratchTrials::first_data_request() const {
+  std::vector<RequestLog::Entry> found = job_requests(0);
+  return found.empty() ? 0 : found.front().cycle - doorbell_;
 }
 
 }  // namespace
 
-// The scratch check lies between the structure phase and the first request
-// of the data phase, and lasts one cycle. A search over the release cycle
-// finds the last release after which the job makes no segment read. Its
-// halt arrives in the scratch check, and that of one cycle earlier at the
-// end of the structure phase. Both are run again with recovery and a fresh
-// job.
+// JOB_STATUS is read at every cycle of two trials that never halt, one
+// cycle apart, to find the one cycle S of the scratch check. Two more
+// trials release the held record response early and read STATUS at every
+// cycle to find the delay from the release to the first cycle in which
+// RING_ERROR reads as set. Released so that the halt takes effect in S,
+// the job must issue no request of its data phase, show RECORD until it
+// is discarded, and write nothing. Releases one cycle earlier and later
+// put the halt in the structure phase and in the data phase, which the job
+// finishes.
 TB_TEST(halt_scratch_check) {
   (void)args;
   Checker& c = checker();
-  ScratchSearch search(env, host);
-  Trial first = search.run(-1, false);
-  if (!first.first_read || !first.bitmap_at) throw TestAbort("test setup: the reference trial read no segment");
+  ScratchTrials trials(env, host);
+  const uint64_t LIMIT = 20000;
 
-  int64_t reading = first.release;
-  int64_t quiet = reading;
-  for (int64_t step = 64;; step *= 2) {
-    quiet = std::max<int64_t>(reading - step, static_cast<int64_t>(first.bitmap_at));
-    Trial trial = search.run(quiet, false);
-    c.check(trial.bitmap_at == first.bitmap_at, "test setup: the trials do not repeat (erasure bitmap read at " +
-                                                    std::to_string(trial.bitmap_at) + " and " +
-                                                    std::to_string(first.bitmap_at) + ")");
-    if (!trial.first_read) break;
-    if (quiet == static_cast<int64_t>(first.bitmap_at))
-      throw TestAbort("test setup: every release after the erasure bitmap read let the job read its block");
-    reading = quiet;
+  // Phase of every cycle, up to the data phase
+  std::map<uint64_t, JobStatus> phases;
+  uint64_t first_data = 0;
+  for (uint64_t offset = 0; offset < 2; offset++) {
+    trials.start();
+    uint64_t at = 2 + offset;
+    for (;; at += 2) {
+      JobStatus status = trials.status_at(at);
+      phases[at] = status;
+      if (status.valid && status.seq == trials.job_->seq && status.phase >= PHASE_DATA) break;
+      if (at > LIMIT) throw TestAbort("test setup: JOB_STATUS never showed the data phase");
+    }
+    wait_until(env, host, [&] { return trials.first_data_request() != 0; }, LIMIT, "the first data-phase request");
+    trials.check_bitmap_read();
+    uint64_t first = trials.first_data_request();
+    if (first_data && first != first_data)
+      throw TestAbort("test setup: the first data-phase request moved from " + std::to_string(first_data) + " to " +
+                      std::to_string(first));
+    first_data = first;
   }
-  while (reading - quiet > 1) {
-    int64_t middle = (quiet + reading) / 2;
-    Trial trial = search.run(middle, false);
-    c.check(trial.bitmap_at == first.bitmap_at, "test setup: the trials do not repeat");
-    if (trial.first_read) {
-      c.check(trial.first_read == first.first_read, "test setup: the first segment read moved from " +
-                                                        std::to_string(first.first_read) + " to " +
-                                                        std::to_string(trial.first_read));
-      reading = middle;
+  std::vector<uint64_t> scratch;
+  for (const auto& entry : phases)
+    if (entry.second.shows(*trials.job_, PHASE_SCRATCH, 0)) scratch.push_back(entry.first);
+  if (scratch.empty()) {
+    c.fail("JOB_STATUS never showed SCRATCH between the structure and the data phase");
+    return;
+  }
+  const uint64_t S = scratch.front();
+  c.check(scratch.size() == 1, "JOB_STATUS showed SCRATCH for " + std::to_string(scratch.size()) + " cycles");
+  c.check(phases.count(S - 1) && phases[S - 1].shows(*trials.job_, PHASE_STRUCTURE, 0),
+          "the cycle before SCRATCH shows " + std::string(job_phase_name(phases[S - 1].phase)));
+  c.check(phases.count(S + 1) && phases[S + 1].shows(*trials.job_, PHASE_DATA, 0),
+          "the cycle after SCRATCH shows " + std::string(job_phase_name(phases[S + 1].phase)));
+  c.check(first_data > S, "a data-phase request at " + std::to_string(first_data) + " before SCRATCH at " +
+                              std::to_string(S));
+  c.note("SCRATCH at " + std::to_string(S) + " cycles after the doorbell, first data-phase request at " +
+         std::to_string(first_data));
+
+  // Delay from the release to RING_ERROR, from a release in the structure phase
+  const uint64_t early = std::max<uint64_t>(trials.bitmap_at_ + 1, S > 40 ? S - 40 : 1);
+  uint64_t seen = 0;
+  for (uint64_t offset = 0; offset < 2; offset++) {
+    trials.start();
+    trials.run_to(early);
+    trials.release();
+    for (uint64_t at = early + 1 + offset;; at += 2) {
+      if (trials.read_at(at, R_STATUS) & STATUS_RING_ERROR) {
+        seen = seen ? std::min(seen, at) : at;
+        break;
+      }
+      if (at > early + 2000) throw TestAbort("test setup: RING_ERROR not set after the release");
+    }
+    trials.check_bitmap_read();
+  }
+  const uint64_t delay = seen - early;
+  if (delay < 2) throw TestAbort("test setup: RING_ERROR follows the release within a cycle, so no read can precede it");
+  if (delay > S) throw TestAbort("test setup: the halt takes longer than the job takes to reach SCRATCH");
+  c.note("RING_ERROR first reads as set " + std::to_string(delay) + " cycles after the release");
+
+  // Halts in S - 1, S and S + 1, each placed by one register read
+  struct Placement {
+    int64_t     shift;
+    uint64_t    read;
+    uint32_t    reg;
+    const char* what;
+  };
+  const Placement placements[] = {
+      {0, S - 1, R_STATUS, "RING_ERROR clear in the cycle before SCRATCH"},
+      {0, S, R_STATUS, "RING_ERROR set in the SCRATCH cycle"},
+      {0, S, R_JOB_STATUS, "SCRATCH shown in the cycle of the halt"},
+      {-1, S - 2, R_STATUS, "RING_ERROR clear before a halt in the structure phase"},
+      {1, S, R_STATUS, "RING_ERROR clear in the SCRATCH cycle before a halt in the data phase"},
+  };
+  for (const Placement& place : placements) {
+    trials.start();
+    uint64_t release = S - delay + place.shift;
+    trials.run_to(release);
+    trials.release();
+    uint32_t value = trials.read_at(place.read, place.reg);
+    bool ok = false;
+    if (place.reg == R_JOB_STATUS) {
+      ok = (value >> 31) && (value & 0xFFFF) == trials.job_->seq && ((value >> 16) & 0xF) == PHASE_SCRATCH;
     } else {
-      quiet = middle;
+      bool set = (value & STATUS_RING_ERROR) != 0;
+      ok = place.shift == 0 && place.read == S ? set : !set;
+    }
+    c.check(ok, std::string(place.what) + ": read " + hex(value) + " at " + std::to_string(place.read));
+
+    // After the halt the job shows the phase it finishes, then RECORD until
+    // it is discarded. SCRATCH lasts its one cycle only.
+    const uint32_t halted = place.shift < 0 ? PHASE_STRUCTURE : place.shift == 0 ? PHASE_SCRATCH : PHASE_DATA;
+    bool discarded = false, recorded = false;
+    for (uint64_t at = place.read + 2; at < place.read + LIMIT; at += 2) {
+      JobStatus status = trials.status_at(at);
+      if (!status.valid) {
+        discarded = true;
+        break;
+      }
+      recorded |= status.phase == PHASE_RECORD;
+      bool finishing = halted != PHASE_SCRATCH && !recorded && status.phase == halted;
+      if (!c.check(status.seq == trials.job_->seq && (finishing || status.phase == PHASE_RECORD),
+                   "job halted in " + std::string(job_phase_name(halted)) + " shows " +
+                       job_phase_name(status.phase) + " at " + std::to_string(at)))
+        break;
+    }
+    c.check(discarded, "the halted job was not discarded within " + std::to_string(LIMIT) + " cycles");
+    await_halt(env, host, trials.held_, {trials.abort_, trials.job_});
+    trials.check_bitmap_read();
+
+    // Data-phase requests: none for a halt in the structure phase or the
+    // scratch check, every read the model makes for one in the data phase
+    std::vector<RequestLog::Entry> requests = trials.job_requests(0);
+    if (place.shift <= 0) {
+      c.check(requests.empty(), "job halted in " + std::string(place.shift ? "the structure phase" : "SCRATCH") +
+                                    " issued " + std::to_string(requests.size()) + " data-phase requests, the first " +
+                                    (requests.empty() ? std::string() : hex(requests.front().addr)) + " at " +
+                                    (requests.empty() ? std::string() : std::to_string(requests.front().cycle - trials.doorbell_)));
+    } else {
+      uint32_t missing = 0;
+      for (const pen::Range& range : trials.job_->pred.data_reads) {
+        bool read = false;
+        for (const RequestLog::Entry& e : requests)
+          read |= !e.write && pen::Range{e.addr, e.beats * 16ull}.overlaps(range);
+        missing += !read;
+      }
+      c.check(missing == 0, "job halted in DATA left " + std::to_string(missing) + " of the model's " +
+                                std::to_string(trials.job_->pred.data_reads.size()) + " data reads unissued");
+      for (const RequestLog::Entry& e : requests)
+        c.check(!(e.write && pen::Range{e.addr, e.beats * 16ull}.overlaps(
+                                 {trials.desc_.unrec_addr, pen::bitmap_bytes(halt_code().k)})),
+                "job halted in DATA wrote its unrecovered bitmap");
+      c.note("job halted in DATA issued " + std::to_string(requests.size()) + " data-phase requests");
     }
   }
-  c.note("last release without a segment read: " + std::to_string(quiet) + " cycles after the doorbell, first read at " +
-         std::to_string(first.first_read));
 
-  Trial structure = search.run(quiet - 1, true);
-  Trial scratch = search.run(quiet, true);
-  c.check(!structure.first_read && !scratch.first_read,
-          "a release at or before the last one without a segment read let the job read its block");
-  c.note(std::to_string(search.trials()) + " trials");
+  // Recovery after the halt in the scratch check
+  trials.start();
+  trials.run_to(S - delay);
+  trials.release();
+  await_halt(env, host, trials.held_, {trials.abort_, trials.job_});
+  c.check(trials.job_requests(0).empty(), "job halted in SCRATCH issued a data-phase request");
+  recover(env, host, trials.held_);
+  fresh_job(env, host, trials.blocks_, trials.job_->seq);
+  c.note(std::to_string(trials.count_) + " trials");
 }
 
 // ============================================================================
