@@ -157,6 +157,34 @@ def check_rs(case, tables, cases_dir):
 
 
 # ============================================================================
+# GF(2^8): open and invalid sets of an RS state image
+# ============================================================================
+
+
+# The erased set X is determined as a whole when the job inverts the table,
+# which it does for a source in X or for any X under RESTORE_PARITY, and the
+# inversion finds the columns of X independent
+def check_rs_image(case):
+    n, k, restore = case["shape"]
+    h = GF256(np.array([[int(x) for x in w[1:]] for w in case["lines"] if w[0] == "h"], dtype=np.uint8))
+    fields = {w[0]: [int(x) for x in w[1:]] for w in case["lines"] if w[0] != "h"}
+    erased = fields["erased"]
+    inverts = any(v < k for v in erased) or (bool(erased) and bool(restore))
+    solved = inverts and len(erased) <= n - k and int(np.linalg.matrix_rank(h[:, erased])) == len(erased)
+    written = [v for v in erased if v < k or restore] if solved else []
+    errors = []
+    if not fields["kept"][0]:
+        errors.append("no image kept")
+    if fields.get("written", []) != written:
+        errors.append("written %s, galois %s" % (fields.get("written", []), written))
+    if fields.get("open", []) != ([] if solved else erased):
+        errors.append("open %s, galois %s" % (fields.get("open", []), [] if solved else erased))
+    if fields.get("invalid", []) != [v for v in erased if v not in written]:
+        errors.append("invalid set differs")
+    return errors
+
+
+# ============================================================================
 # GF(2): residual parity-check matrix of CHECK decoding
 # ============================================================================
 
@@ -386,6 +414,16 @@ def main():
         failed += bool(errors)
         for e in errors:
             print("FAIL chain %s: %s" % (case["name"], e))
+    rs_images = [] if rs_only else read_cases("%s/rs_image_cases.txt" % out)
+    if not rs_only and not rs_images:
+        print("FAIL no RS image cases dumped by the model self-test")
+        failed += 1
+    for case in rs_images:
+        errors = check_rs_image(case)
+        passed += not errors
+        failed += bool(errors)
+        for e in errors:
+            print("FAIL rs image %s: %s" % (case["name"], e))
     residual = [] if rs_only else read_cases("%s/residual_cases.txt" % out)
     if not rs_only and not residual:
         print("FAIL no residual cases dumped by the model self-test")
@@ -413,8 +451,9 @@ def main():
         for e in errors:
             print("FAIL rs residual %s: %s" % (case["name"], e))
     print("galois %s: %d GF(2) cases, %d GF(2^8) cases, %d residual cases, %d RS residual cases, "
-          "%d RESUME cases, %d chains" %
-          (galois.__version__, len(gf2), len(rs), len(residual), len(rs_check), len(resumes), len(chains)))
+          "%d RESUME cases, %d chains, %d RS images" %
+          (galois.__version__, len(gf2), len(rs), len(residual), len(rs_check), len(resumes), len(chains),
+           len(rs_images)))
     print("%d passed, %d failed" % (passed, failed))
     sys.exit(1 if failed else 0)
 

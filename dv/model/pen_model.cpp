@@ -614,11 +614,12 @@ void decode_image(const Descriptor& desc, const Code& code, const Slot& slot, co
   img.invalid.assign(code.n, 0);
   img.open.assign(code.n, 0);
   st.numbering.clear();
+  const bool rs_solved = code.kind == KIND_RS && rs_image_determined(code, erased, desc.restore_parity);
   for (uint32_t v = 0; v < code.n; v++) {
     if (!erased[v]) continue;
     st.numbering.push_back(v);
     img.invalid[v] = !std::binary_search(run.written.begin(), run.written.end(), v);
-    img.open[v] = run.state[v] != VS_DETERMINED;
+    img.open[v] = code.kind == KIND_RS ? !rs_solved : run.state[v] != VS_DETERMINED;
     img.invalid_count += img.invalid[v];
     img.open_count += img.open[v];
   }

@@ -330,6 +330,13 @@ struct RsStructure {
 
 RsStructure rs_structure(const Code& code, const std::vector<uint8_t>& erased);
 
+// An RS attempt inverts the table when its erased set holds a source, or is
+// not empty under RESTORE_PARITY. A state image counts the erased segments
+// as determined, all together, only when that inversion finds their columns
+// independent.
+bool rs_inverts(const Code& code, const std::vector<uint8_t>& erased, bool restore_parity);
+bool rs_image_determined(const Code& code, const std::vector<uint8_t>& erased, bool restore_parity);
+
 // ============================================================================
 // Residual checks of CHECK decoding
 // ============================================================================

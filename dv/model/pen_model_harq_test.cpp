@@ -35,6 +35,7 @@ std::string g_out;
 std::ofstream g_states;    // images and profile images for check_state.py
 std::ofstream g_resumes;   // RESUME steps for check_galois.py
 std::ofstream g_chains;    // erased set of a whole chain, galois "case" format
+std::ofstream g_rs_images; // RS image sets with their tables, galois "case" format
 
 std::string hex_bytes(const std::vector<uint8_t>& bytes) {
   static const char* digits = "0123456789abcdef";
@@ -1031,6 +1032,171 @@ void test_erasures() {
 }
 
 // ============================================================================
+// RS determinacy of an image
+// ============================================================================
+
+// Systematic table [A | I] with A drawn without zeros
+Code systematic_rs(uint32_t n, uint32_t k, uint32_t seed) {
+  std::mt19937 rng(seed);
+  Code code;
+  code.kind = KIND_RS;
+  code.n = n;
+  code.k = k;
+  code.m = n - k;
+  code.h.assign(code.m, std::vector<uint8_t>(n, 0));
+  for (uint32_t i = 0; i < code.m; i++) {
+    for (uint32_t j = 0; j < k; j++) code.h[i][j] = uint8_t(1 + rng() % 255);
+    code.h[i][k + i] = 1;
+  }
+  return code;
+}
+
+// Rows 0 and 1 on columns a and b made singular. With two rows the columns
+// are then dependent, with more rows only that minor is.
+void singular_minor(Code& code, uint32_t a, uint32_t b) {
+  uint8_t ratio = gf_mul(code.h[1][a], gf_inv(code.h[0][a]));
+  code.h[1][b] = gf_mul(code.h[0][b], ratio);
+}
+
+// Column b a multiple of column a on every row
+void dependent_columns(Code& code, uint32_t a, uint32_t b, uint8_t factor) {
+  for (uint32_t i = 0; i < code.m; i++) code.h[i][b] = gf_mul(code.h[i][a], factor);
+}
+
+void dump_rs_image(const std::string& name, const Code& code, bool restore, const std::vector<uint8_t>& erased,
+                   const Prediction& p) {
+  if (!g_rs_images) return;
+  g_rs_images << "case " << name << " " << code.n << " " << code.k << " " << restore << "\n";
+  for (const auto& row : code.h) {
+    g_rs_images << "h";
+    for (uint8_t x : row) g_rs_images << " " << unsigned(x);
+    g_rs_images << "\n";
+  }
+  g_rs_images << "erased" << join(listed(erased)) << "\n"
+              << "written" << join(p.written) << "\n"
+              << "kept " << p.state.kept << "\n"
+              << "open" << join(listed(p.state.image.open)) << "\n"
+              << "invalid" << join(listed(p.state.image.invalid)) << "\nend\n";
+}
+
+void test_rs_determinacy() {
+  struct Table {
+    std::string name;
+    Code        code;
+  };
+  std::vector<Table> tables;
+  tables.push_back({"rs_15_11_sys", Code::load(g_cases + "/rs_15_11_sys.code")});
+  Code two = systematic_rs(16, 14, 71);
+  singular_minor(two, 3, 9);
+  tables.push_back({"sys_16_14_minor_3_9", two});
+  Code four = systematic_rs(20, 16, 72);
+  singular_minor(four, 3, 9);
+  tables.push_back({"sys_20_16_minor_3_9", four});
+  Code dependent = systematic_rs(20, 16, 73);
+  dependent_columns(dependent, 3, 9, 0x1D);
+  tables.push_back({"sys_20_16_dependent_3_9", dependent});
+
+  // The minor is singular by the model's own arithmetic
+  check((gf_mul(two.h[0][3], two.h[1][9]) ^ gf_mul(two.h[0][9], two.h[1][3])) == 0, "2x2 minor on columns 3 and 9 singular");
+  check(gf_mul(four.h[2][3], four.h[3][9]) != gf_mul(four.h[2][9], four.h[3][3]), "rows 2 and 3 of the 20-segment table keep columns 3 and 9 apart");
+
+  for (const Table& table : tables) {
+    const Code& code = table.code;
+    const uint32_t n = code.n, k = code.k, m = code.n - code.k;
+    std::vector<std::pair<std::string, std::vector<uint32_t>>> sets = {
+        {"none", {}},
+        {"one parity", {k}},
+        {"all parity", {}},
+        {"source 3", {3}},
+        {"sources 3 and 9", {3, 9}},
+        {"sources 3 and 9 and a parity", {3, 9, k + 1}},
+        {"sources 3 and 5", {3, 5}},
+        {"n - k sources with 3 and 9", {}},
+        {"n - k + 1", {}},
+    };
+    for (uint32_t j = k; j < n; j++) sets[2].second.push_back(j);
+    sets[7].second = {3, 9};
+    for (uint32_t j = 0; sets[7].second.size() < m; j++)
+      if (j != 3 && j != 9) sets[7].second.push_back(j);
+    std::sort(sets[7].second.begin(), sets[7].second.end());
+    for (uint32_t j = 0; j <= m; j++) sets[8].second.push_back(j * 3 + 1);
+    for (int restore = 0; restore < 2; restore++) {
+      for (const auto& set : sets) {
+        Engine eng;
+        eng.load(code, 2);
+        auto cw = make_codeword(eng, code, 2, 32);
+        std::vector<uint8_t> erased(n, 0);
+        for (uint32_t v : set.second) erased[v] = 1;
+        Descriptor d = coding(OP_DECODE, 2, 32, false);
+        d.keep = true;
+        d.restore_parity = restore;
+        d.state_out = AREA_A;
+        write_block(eng, d, cw, erased);
+        write_bitmap(eng.mem, BITMAP_BASE, erased);
+        Prediction p = eng.run(d);
+        std::string what = table.name + ", " + set.first + (restore ? ", RESTORE_PARITY" : "");
+        dump_rs_image(table.name + "_" + std::to_string(restore) + "_" + std::to_string(&set - sets.data()), code,
+                      restore, erased, p);
+
+        // Open is all of X or none of it, and none exactly when the segments were written
+        bool solved = rs_image_determined(code, erased, restore);
+        uint32_t x = uint32_t(set.second.size());
+        const StateImage& img = p.state.image;
+        bool sets_ok = p.state.kept && img.kind == STATE_ERASURES && img.open_count == (solved ? 0 : x);
+        for (uint32_t v : set.second) {
+          bool written = std::binary_search(p.written.begin(), p.written.end(), v);
+          sets_ok &= written == (solved && (v < k || restore));
+          sets_ok &= img.invalid[v] == !written;
+        }
+        check(sets_ok, what + ": image sets follow the inversion: " + p.record.to_string());
+        check(check_state_image(eng.mem, AREA_A, SCRATCH_BASE, img).empty(), what + ": image round trip");
+
+        // A lost parity without RESTORE_PARITY is never inverted
+        bool parity_only = x && set.second.front() >= k;
+        if (parity_only && !restore) check(img.open_count == x && img.invalid_count == x, what + ": no inversion, X open");
+      }
+    }
+  }
+
+  // The singular pair: nothing written, both open, one arrival brings the other
+  for (bool keep : {true, false}) {
+    Engine eng;
+    eng.load(two, 2);
+    auto cw = make_codeword(eng, two, 2, 48);
+    std::vector<uint8_t> erased(two.n, 0);
+    erased[3] = erased[9] = 1;
+    Descriptor d = coding(OP_DECODE, 2, 48, true);
+    d.keep = true;
+    d.state_out = AREA_A;
+    write_block(eng, d, cw, erased);
+    write_bitmap(eng.mem, BITMAP_BASE, erased);
+    Prediction p = eng.run(d);
+    check(p.record.outcome == OUT_PARTIAL && p.written.empty() && p.data_reads.empty() && p.record.unrecovered == 2 &&
+              p.state.image.open_count == 2 && p.state.image.invalid_count == 2,
+          "singular pair: DECODE with KEEP determines neither: " + p.record.to_string());
+    Descriptor r = coding(OP_RESUME, 2, 48, true);
+    r.state_in = AREA_A;
+    r.state_out = AREA_B;
+    r.keep = keep;
+    std::vector<uint8_t> arrive(two.n, 0);
+    arrive[9] = 1;
+    write_segment(eng.mem, r, 9, cw[9]);
+    write_bitmap(eng.mem, BITMAP_BASE, arrive);
+    Prediction q = eng.run(r);
+    bool value = false;
+    for (const WriteChunk& w : q.writes) value |= w.kind == W_PAYLOAD && w.segment == 3 && w.bytes == cw[3];
+    check(q.record.outcome == OUT_COMPLETE && q.written == std::vector<uint32_t>{3} && value &&
+              q.record.recovered == 1 && q.record.arrivals_used == 1 && q.record.unrecovered == 0 &&
+              q.record.kept == keep && (!keep || (q.state.image.open_count == 0 && q.state.image.invalid_count == 0)),
+          std::string("singular pair: RESUME with one of them writes the other") + (keep ? " and keeps" : "") + ": " +
+              q.record.to_string());
+    std::vector<uint8_t> left(two.n, 0);
+    left[3] = 1;
+    if (keep) dump_rs_image("sys_16_14_minor_resume", two, false, left, q);
+  }
+}
+
+// ============================================================================
 // BAD_STATE and errors
 // ============================================================================
 
@@ -1529,6 +1695,7 @@ int main(int argc, char** argv) {
   g_states.open(g_out + "/state_cases.txt");
   g_resumes.open(g_out + "/resume_cases.txt");
   g_chains.open(g_out + "/chain_cases.txt");
+  g_rs_images.open(g_out + "/rs_image_cases.txt");
   try {
     test_formats();
     test_descriptor_rules();
@@ -1537,6 +1704,7 @@ int main(int argc, char** argv) {
     test_chains();
     test_team_chain();
     test_erasures();
+    test_rs_determinacy();
     test_bad_state();
     test_sequences();
     test_resume_errors();

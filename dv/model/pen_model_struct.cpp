@@ -294,6 +294,20 @@ RsStructure rs_structure(const Code& code, const std::vector<uint8_t>& erased) {
   return r;
 }
 
+bool rs_inverts(const Code& code, const std::vector<uint8_t>& erased, bool restore_parity) {
+  bool any = false;
+  for (uint32_t j = 0; j < code.n; j++) {
+    if (!erased[j]) continue;
+    if (j < code.k) return true;
+    any = true;
+  }
+  return any && restore_parity;
+}
+
+bool rs_image_determined(const Code& code, const std::vector<uint8_t>& erased, bool restore_parity) {
+  return rs_inverts(code, erased, restore_parity) && rs_structure(code, erased).determined;
+}
+
 }  // namespace pen
 
 // ============================================================================
