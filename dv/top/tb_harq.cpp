@@ -185,12 +185,15 @@ void check_chain(Env& env, const Block& block, const std::vector<const Job*>& ch
     }
   }
 
-  // Memory holds the codeword on every valid segment
-  uint32_t span = block.T + (block.trailers ? 16u : 0u);
+  // Memory holds the codeword on every valid segment. Bytes 4 to 15 of a
+  // received trailer are the sender's, so only a written trailer is whole.
   uint32_t wrong = 0;
   for (uint32_t v = 0; v < n; v++) {
     if (!valid[v]) continue;
-    if (read(env, block.segment(v), span) != segment_value(block, v) && wrong++ < 4)
+    uint32_t span = block.T + (block.trailers ? (written[v] ? 16u : 4u) : 0u);
+    std::vector<uint8_t> value = segment_value(block, v);
+    value.resize(span);
+    if (read(env, block.segment(v), span) != value && wrong++ < 4)
       c.fail("chain: segment " + std::to_string(v) + " has no valid value after the chain");
   }
 

@@ -45,7 +45,7 @@ TOP_FLAGS     := --cc --exe --build -j $(TOP_BUILD_JOBS) --assert --top-module p
 # Targets
 # ============================================================================
 
-.PHONY: test-top top-build top-run top-cycles top-cer top-check-cycles
+.PHONY: test-top top-build top-run top-cycles top-cer top-check-cycles top-harq-cycles
 
 TEST_TARGETS += test-top
 
@@ -98,4 +98,14 @@ top-check-cycles: $(TOP_BIN)
 	$(TOP_ROOT)/dv/top/run_tests.sh $(TOP_BIN) $(TOP_ROOT)/dv/top/check_cycles.list $(TOP_KNOWN) \
 	  $(TOP_BUILD)/check_cycles $(TOP_JOBS) $(TOP_ROOT)/dv/tests/cases || status=1; \
 	grep -h '^MEASURE' $(TOP_BUILD)/check_cycles/*.log || { echo "no measurement lines"; status=1; }; \
+	exit $$status
+
+# A RESUME of the team code against a DECODE of the same received set, and
+# an RS (255, 223) chain. The requirements set no target for these figures.
+top-harq-cycles: $(TOP_BIN)
+	@rm -rf $(TOP_BUILD)/harq_cycles
+	status=0; \
+	$(TOP_ROOT)/dv/top/run_tests.sh $(TOP_BIN) $(TOP_ROOT)/dv/top/harq_cycles.list $(TOP_KNOWN) \
+	  $(TOP_BUILD)/harq_cycles $(TOP_JOBS) $(TOP_ROOT)/dv/tests/cases || status=1; \
+	grep -h '^MEASURE' $(TOP_BUILD)/harq_cycles/*.log || { echo "no measurement lines"; status=1; }; \
 	exit $$status
