@@ -553,8 +553,9 @@ without backpressure. It shares the priority of the lookups.
 The loader keeps the profile identity of interface section 11.10. Every beat
 that it takes on read port 1, header and body, passes one 128-bit CRC step
 (``pen_xeng_crc128``) into a register preset to 0xFFFFFFFF at the start of
-the load. Beats arrive in address order, so the register ends with the CRC
-of the image. A load that completes with COMPLETE writes it as
+the load. The beat is registered before the step, so the CRC network is fed
+from flops and adds nothing to the paths of the body parse. Beats arrive in
+address order, so the register ends with the CRC of the image. A load that completes with COMPLETE writes it as
 ``o_prof[s].identity`` with the slot's other fields. An aborted or failed
 load leaves the slot invalid, and its identity is not used.
 

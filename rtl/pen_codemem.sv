@@ -463,6 +463,9 @@ module pen_codemem
           o_prof[s].edge_base <= slot_info.edge_base;
           o_prof[s].ptr_base  <= slot_info.ptr_base;
         end
+        if (slot_ready && (slot == PROF_W'(s))) begin
+          o_prof[s].identity <= slot_info.identity;
+        end
         if ((col_bad_valid && (col_bad_slot == PROF_W'(s))) ||
             (row_bad_valid && (row_bad_slot == PROF_W'(s))) || o_slot_lost[s]) begin
           o_prof[s].valid <= 1'b0;

@@ -721,6 +721,44 @@ module pen_codemem_load
       ({sum_high_r[SUM_COL2], sum_low_r[SUM_COL2]} != {sum_high_r[SUM_ROW2], sum_low_r[SUM_ROW2]});
 
   // ==========================================================================
+  // Profile identity
+  // ==========================================================================
+
+  // Every beat taken, header and body, is registered and then folded into
+  // the CRC in the next cycle, so the CRC network hangs off its own flops
+  // and stays off the read response and body parse paths.
+  logic               ident_valid_r;
+  logic [ DATA_W-1:0] ident_beat_r;
+  logic [IDENT_W-1:0] ident_r;
+  logic [IDENT_W-1:0] ident_next;
+
+  pen_xeng_crc128 u_ident_crc (
+      .i_crc (ident_r),
+      .i_data(ident_beat_r),
+      .o_crc (ident_next)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ident_valid_r <= 1'b0;
+      ident_r       <= '1;
+    end else begin
+      ident_valid_r <= beat_take;
+      if (header_ask) begin
+        ident_r <= '1;
+      end else if (ident_valid_r) begin
+        ident_r <= ident_next;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_take) begin
+      ident_beat_r <= i_rd_rsp.data;
+    end
+  end
+
+  // ==========================================================================
   // Job sequence
   // ==========================================================================
 
@@ -841,6 +879,7 @@ module pen_codemem_load
     o_slot_info.edges     = edge_words_r;
     o_slot_info.edge_base = edge_base_r;
     o_slot_info.ptr_base  = ptr_base_r;
+    o_slot_info.identity  = ident_r;
   end
 
   // ==========================================================================
@@ -896,6 +935,12 @@ module pen_codemem_load
   a_sums_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == ST_FINISH) && !sums_busy |-> (sum_carry_r == '0));
+
+  // The last beat is folded long before the load completes, and no beat is
+  // pending when the next load presets the CRC
+  a_ident_folded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_load_done || header_ask) |-> !ident_valid_r);
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_done |=> !o_load_done);

@@ -238,14 +238,15 @@ package pen_pkg;
   } load_cmd_t;
 
   typedef struct packed {
-    logic              valid;
-    prof_kind_e        kind;
-    logic [CNT_W-1:0]  n;
-    logic [CNT_W-1:0]  k;
-    logic [CNT_W-1:0]  m;
-    logic [EOFS_W-1:0] edges;
-    logic [EDGE_W-1:0] edge_base;
-    logic [PTR_W-1:0]  ptr_base;
+    logic               valid;
+    prof_kind_e         kind;
+    logic [CNT_W-1:0]   n;
+    logic [CNT_W-1:0]   k;
+    logic [CNT_W-1:0]   m;
+    logic [EOFS_W-1:0]  edges;
+    logic [EDGE_W-1:0]  edge_base;
+    logic [PTR_W-1:0]   ptr_base;
+    logic [IDENT_W-1:0] identity;  // CRC of every beat the load read
   } prof_info_t;
 
   // Column list of a variable or row list of a check
