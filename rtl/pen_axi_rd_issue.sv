@@ -111,6 +111,28 @@ module pen_axi_rd_issue
   end
 
   assign eligible = cmd_busy_r & below_cap;
+
+  // The granted requester's command is picked by compare, because an index
+  // into RD_PORTS entries, not a power of two, could read past the last.
+  logic [BEAT_ADDR_W-1:0] grant_addr;
+  logic [    BEATS_W-1:0] grant_left;
+  logic [      LEN_W-1:0] grant_beats;
+  logic                   grant_last;
+
+  always_comb begin
+    grant_addr  = '0;
+    grant_left  = '0;
+    grant_beats = '0;
+    grant_last  = 1'b0;
+    for (int p = 0; p < RD_PORTS; p++) begin
+      if (grant_port == PORT_W'(p)) begin
+        grant_addr  = cmd_addr_r[p];
+        grant_left  = cmd_left_r[p];
+        grant_beats = burst_beats[p];
+        grant_last  = burst_last[p];
+      end
+    end
+  end
   assign issue_ok = !o_arvalid && (|id_free_r);
   assign take     = issue_ok && (|eligible);
 
@@ -162,13 +184,12 @@ module pen_axi_rd_issue
     if (take) begin
       arvalid_nxt              = 1'b1;
       arid_nxt                 = id_pick;
-      araddr_nxt               = {cmd_addr_r[grant_port], BEAT_SHIFT'(0)};
-      arlen_nxt                = 8'(burst_beats[grant_port] - 1'b1);
+      araddr_nxt               = {grant_addr, BEAT_SHIFT'(0)};
+      arlen_nxt                = 8'(grant_beats - 1'b1);
       id_free_nxt[id_pick]     = 1'b0;
-      held_nxt[grant_port]     = held_nxt[grant_port] + 1'b1;
-      cmd_addr_nxt[grant_port] = cmd_addr_r[grant_port] + BEAT_ADDR_W'(burst_beats[grant_port]);
-      cmd_left_nxt[grant_port] = cmd_left_r[grant_port] - BEATS_W'(burst_beats[grant_port]);
-      if (burst_last[grant_port]) begin
+      cmd_addr_nxt[grant_port] = grant_addr + BEAT_ADDR_W'(grant_beats);
+      cmd_left_nxt[grant_port] = grant_left - BEATS_W'(grant_beats);
+      if (grant_last) begin
         cmd_busy_nxt[grant_port] = 1'b0;
       end
     end
@@ -176,7 +197,12 @@ module pen_axi_rd_issue
     // ID release
     if (i_free_valid) begin
       id_free_nxt[i_free_id] = 1'b1;
-      held_nxt[i_free_port]  = held_nxt[i_free_port] - 1'b1;
+    end
+
+    // IDs held by each requester
+    for (int p = 0; p < RD_PORTS; p++) begin
+      held_nxt[p] = held_r[p] + HELD_W'(take && (grant_port == PORT_W'(p)))
+                  - HELD_W'(i_free_valid && (i_free_port == PORT_W'(p)));
     end
   end
 
@@ -207,8 +233,8 @@ module pen_axi_rd_issue
   assign o_alloc_valid = take;
   assign o_alloc_id    = id_pick;
   assign o_alloc_port  = grant_port;
-  assign o_alloc_beats = burst_beats[grant_port];
-  assign o_alloc_last  = burst_last[grant_port];
+  assign o_alloc_beats = grant_beats;
+  assign o_alloc_last  = grant_last;
 
   assign o_busy        = (|cmd_busy_r) || o_arvalid || !(&id_free_r);
 
@@ -283,11 +309,11 @@ module pen_axi_rd_issue
 
   a_burst_within_cmd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !take || (o_alloc_beats != '0 && BEATS_W'(o_alloc_beats) <= cmd_left_r[grant_port]));
+    !take || (o_alloc_beats != '0 && BEATS_W'(o_alloc_beats) <= grant_left));
 
   a_last_on_final_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !take || (o_alloc_last == (BEATS_W'(o_alloc_beats) == cmd_left_r[grant_port])));
+    !take || (o_alloc_last == (BEATS_W'(o_alloc_beats) == grant_left)));
 
   a_ar_id_of_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |=> o_arid == $past(id_pick));

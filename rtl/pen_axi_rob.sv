@@ -128,8 +128,10 @@ module pen_axi_rob
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_alloc_valid) begin
-      list_id_r[i_alloc_port][list_wr_r[i_alloc_port]] <= i_alloc_id;
+    for (int p = 0; p < RD_PORTS; p++) begin
+      if (i_alloc_valid && (i_alloc_port == PORT_W'(p))) begin
+        list_id_r[p][list_wr_r[p]] <= i_alloc_id;
+      end
     end
   end
 
@@ -157,11 +159,26 @@ module pen_axi_rob
     end
   end
 
-  assign send_req   = head_ready & out_room;
-  assign send       = |send_req;
-  assign send_id    = head_id_r[send_port];
-  assign send_beat  = head_sent_r[send_port];
-  assign send_final = head_final[send_port];
+  assign send_req = head_ready & out_room;
+  assign send     = |send_req;
+  // The sending requester's head is picked by compare, because an index
+  // into RD_PORTS entries, not a power of two, could read past the last.
+  logic send_last;
+
+  always_comb begin
+    send_id    = '0;
+    send_beat  = '0;
+    send_final = 1'b0;
+    send_last  = 1'b0;
+    for (int p = 0; p < RD_PORTS; p++) begin
+      if (send_port == PORT_W'(p)) begin
+        send_id    = head_id_r[p];
+        send_beat  = head_sent_r[p];
+        send_final = head_final[p];
+        send_last  = head_last_r[p];
+      end
+    end
+  end
 
   pen_axi_arb #(
       .N(RD_PORTS)
@@ -223,7 +240,7 @@ module pen_axi_rob
 
   always_ff @(posedge i_clk) begin
     pipe_port_r <= {pipe_port_r[LATENCY-2:0], send_port};
-    pipe_last_r <= {pipe_last_r[LATENCY-2:0], send_final && head_last_r[send_port]};
+    pipe_last_r <= {pipe_last_r[LATENCY-2:0], send_final && send_last};
   end
 
   // ==========================================================================
@@ -252,7 +269,6 @@ module pen_axi_rob
       id_last_nxt[i_alloc_id]    = i_alloc_last;
       id_arrived_nxt[i_alloc_id] = '0;
       id_err_nxt[i_alloc_id]     = 1'b0;
-      list_wr_nxt[i_alloc_port]  = list_wr_r[i_alloc_port] + 1'b1;
     end
 
     // beat arrived
@@ -265,9 +281,8 @@ module pen_axi_rob
     // beat sent, ID released after the last
     if (send) begin
       if (send_final) begin
-        id_live_nxt[send_id]   = 1'b0;
-        list_rd_nxt[send_port] = list_rd_r[send_port] + 1'b1;
-        free_valid_nxt         = 1'b1;
+        id_live_nxt[send_id] = 1'b0;
+        free_valid_nxt       = 1'b1;
       end
     end
 
@@ -303,6 +318,8 @@ module pen_axi_rob
     end
 
     for (int p = 0; p < RD_PORTS; p++) begin
+      list_wr_nxt[p] = list_wr_r[p] + LIST_W'(i_alloc_valid && (i_alloc_port == PORT_W'(p)));
+      list_rd_nxt[p] = list_rd_r[p] + LIST_W'(send && send_final && (send_port == PORT_W'(p)));
       list_count_nxt[p] = list_count_r[p]
                         + (LIST_W + 1)'(i_alloc_valid && (i_alloc_port == PORT_W'(p)))
                         - (LIST_W + 1)'(send && send_final && (send_port == PORT_W'(p)));

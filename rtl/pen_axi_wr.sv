@@ -162,10 +162,35 @@ module pen_axi_wr
       .o_index(aw_port)
   );
 
+  // Port state is picked by compare, because an index into WR_PORTS
+  // entries, not a power of two, could read past the last
+  logic [BEAT_ADDR_W-1:0] aw_addr;
+  logic [      LEN_W-1:0] aw_left;
+  logic [      LEN_W-1:0] aw_beats;
+  logic                   aw_last;
+  logic [    QUEUE_W-1:0] aw_slot;
+
+  always_comb begin
+    aw_addr  = '0;
+    aw_left  = '0;
+    aw_beats = '0;
+    aw_last  = 1'b0;
+    aw_slot  = '0;
+    for (int p = 0; p < WR_PORTS; p++) begin
+      if (aw_port == PORT_W'(p)) begin
+        aw_addr  = cmd_addr_r[p];
+        aw_left  = cmd_left_r[p];
+        aw_beats = burst_beats[p];
+        aw_last  = burst_last[p];
+        aw_slot  = rq_wr_r[p];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (aw_take) begin
       id_port_r[id_pick] <= aw_port;
-      id_slot_r[id_pick] <= rq_wr_r[aw_port];
+      id_slot_r[id_pick] <= aw_slot;
     end
   end
 
@@ -174,7 +199,7 @@ module pen_axi_wr
       lock_r      <= 1'b0;
       lock_port_r <= '0;
     end else if (aw_take) begin
-      lock_r      <= !burst_last[aw_port];
+      lock_r      <= !aw_last;
       lock_port_r <= aw_port;
     end
   end
@@ -213,8 +238,8 @@ module pen_axi_wr
   always_ff @(posedge i_clk) begin
     if (aw_take) begin
       aw_port_r <= aw_port;
-      aw_len_r  <= CNT_BITS'(burst_beats[aw_port] - 1'b1);
-      aw_last_r <= burst_last[aw_port];
+      aw_len_r  <= CNT_BITS'(aw_beats - 1'b1);
+      aw_last_r <= aw_last;
     end
     if (aw_fire) begin
       wq_port_r[wq_wr_r] <= aw_port_r;
@@ -226,6 +251,17 @@ module pen_axi_wr
   assign w_port = wq_port_r[wq_rd_r];
   assign w_len  = wq_len_r[wq_rd_r];
   assign w_end  = w_cnt_r == w_len;
+
+  wr_beat_t w_beat;
+
+  always_comb begin
+    w_beat = '0;
+    for (int p = 0; p < WR_PORTS; p++) begin
+      if (w_port == PORT_W'(p)) begin
+        w_beat = i_wr_beat[p];
+      end
+    end
+  end
 
   always_comb begin
     o_wr_beat_ready = '0;
@@ -239,8 +275,8 @@ module pen_axi_wr
 
   always_ff @(posedge i_clk) begin
     if (beat_take) begin
-      wout_data_r[wout_wr_r] <= i_wr_beat[w_port].data;
-      wout_strb_r[wout_wr_r] <= i_wr_beat[w_port].strb;
+      wout_data_r[wout_wr_r] <= w_beat.data;
+      wout_strb_r[wout_wr_r] <= w_beat.strb;
       wout_last_r[wout_wr_r] <= w_end;
     end
   end
@@ -279,10 +315,28 @@ module pen_axi_wr
     b_err_r <= i_bresp[1];
   end
 
-  assign b_port = id_port_r[b_id_r];
-  assign b_slot = id_slot_r[b_id_r];
+  assign b_port   = id_port_r[b_id_r];
+  assign b_slot   = id_slot_r[b_id_r];
   assign rsp_take = |rq_head_done;
-  assign rsp_entry_err = rq_err_r[rsp_port][rq_rd_r[rsp_port]];
+
+  logic [QUEUE_W-1:0] rsp_slot;
+  logic               rsp_entry_last;
+  logic               rsp_cmd_err;
+
+  always_comb begin
+    rsp_slot       = '0;
+    rsp_entry_err  = 1'b0;
+    rsp_entry_last = 1'b0;
+    rsp_cmd_err    = 1'b0;
+    for (int p = 0; p < WR_PORTS; p++) begin
+      if (rsp_port == PORT_W'(p)) begin
+        rsp_slot       = rq_rd_r[p];
+        rsp_entry_err  = rq_err_r[p][rq_rd_r[p]];
+        rsp_entry_last = rq_last_r[p][rq_rd_r[p]];
+        rsp_cmd_err    = cmd_err_r[p];
+      end
+    end
+  end
 
   pen_axi_arb #(
       .N(WR_PORTS)
@@ -339,16 +393,16 @@ module pen_axi_wr
     if (aw_take) begin
       awvalid_nxt = 1'b1;
       awid_nxt = AXI_ID_W'(id_pick);
-      awaddr_nxt = {cmd_addr_r[aw_port], BEAT_SHIFT'(0)};
-      awlen_nxt = 8'(burst_beats[aw_port] - 1'b1);
+      awaddr_nxt = {aw_addr, BEAT_SHIFT'(0)};
+      awlen_nxt = 8'(aw_beats - 1'b1);
       id_free_nxt[id_pick] = 1'b0;
-      cmd_addr_nxt[aw_port] = {cmd_addr_r[aw_port][BEAT_ADDR_W-1:PAGE_W] + 1'b1, PAGE_W'(0)};
-      cmd_left_nxt[aw_port] = cmd_left_r[aw_port] - burst_beats[aw_port];
-      rq_done_nxt[aw_port][rq_wr_r[aw_port]] = 1'b0;
-      rq_err_nxt[aw_port][rq_wr_r[aw_port]] = 1'b0;
-      rq_last_nxt[aw_port][rq_wr_r[aw_port]] = burst_last[aw_port];
-      rq_wr_nxt[aw_port] = rq_wr_r[aw_port] + 1'b1;
-      if (burst_last[aw_port]) begin
+      cmd_addr_nxt[aw_port] = {aw_addr[BEAT_ADDR_W-1:PAGE_W] + 1'b1, PAGE_W'(0)};
+      cmd_left_nxt[aw_port] = aw_left - aw_beats;
+      rq_done_nxt[aw_port][aw_slot] = 1'b0;
+      rq_err_nxt[aw_port][aw_slot] = 1'b0;
+      rq_last_nxt[aw_port][aw_slot] = aw_last;
+      rq_wr_nxt[aw_port] = aw_slot + 1'b1;
+      if (aw_last) begin
         cmd_busy_nxt[aw_port] = 1'b0;
       end
     end
@@ -362,13 +416,13 @@ module pen_axi_wr
 
     // command response once every burst is answered
     if (rsp_take) begin
-      rq_rd_nxt[rsp_port] = rq_rd_r[rsp_port] + 1'b1;
-      if (rq_last_r[rsp_port][rq_rd_r[rsp_port]]) begin
+      rq_rd_nxt[rsp_port] = rsp_slot + 1'b1;
+      if (rsp_entry_last) begin
         rsp_valid_nxt[rsp_port] = 1'b1;
-        rsp_err_nxt             = cmd_err_r[rsp_port] | rsp_entry_err;
+        rsp_err_nxt             = rsp_cmd_err | rsp_entry_err;
         cmd_err_nxt[rsp_port]   = 1'b0;
       end else begin
-        cmd_err_nxt[rsp_port] = cmd_err_r[rsp_port] | rsp_entry_err;
+        cmd_err_nxt[rsp_port] = rsp_cmd_err | rsp_entry_err;
       end
     end
 
@@ -508,7 +562,7 @@ module pen_axi_wr
 
   a_beat_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_take |-> i_wr_beat[w_port].last == (w_end && wq_last_r[wq_rd_r]));
+    beat_take |-> w_beat.last == (w_end && wq_last_r[wq_rd_r]));
 
   a_rsp_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_wr_rsp_valid));
@@ -522,9 +576,9 @@ module pen_axi_wr
 
   a_next_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    aw_take && !burst_last[aw_port]
-    |-> cmd_addr_r[aw_port] + BEAT_ADDR_W'(burst_beats[aw_port])
-        == {cmd_addr_r[aw_port][BEAT_ADDR_W-1:PAGE_W] + 1'b1, PAGE_W'(0)});
+    aw_take && !aw_last
+    |-> aw_addr + BEAT_ADDR_W'(aw_beats)
+        == {aw_addr[BEAT_ADDR_W-1:PAGE_W] + 1'b1, PAGE_W'(0)});
 
   a_lock_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !lock_r || cmd_busy_r[lock_port_r]);
