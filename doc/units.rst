@@ -1801,9 +1801,11 @@ operations a stripe, or 3,400 with seven arrivals, against about 7,500
 estimated for a DECODE of the union.
 
 The work slots are formed from a base one stride above the scratch base,
-registered once a cycle from the job, so the index of the address
-arithmetic is the work slot itself. The program of a RESUME from an ELIM
-image sits in ``pen_sched_resume``. It reads up to four list entries ahead
+so the index of the address arithmetic is the work slot itself. The base is
+summed from registered copies of the job and is ready two cycles after the
+job, well before the first address of a phase. The program of a RESUME from
+an ELIM image sits in ``pen_sched_resume``, with its list reads in
+``pen_sched_resume_fetch``. It reads up to four list entries ahead
 of the operation it makes, each through a record read, a variable state
 read and, for a touched entry, a vector read, in that order. A touched
 entry that is newly determined and not written is skipped without a vector
@@ -1811,7 +1813,8 @@ read. The item number ``p + j`` of every column is held in a table of 128
 entries that is filled eight columns a cycle in the 16 cycles after the
 start, and a touched entry waits until it is full. The lowest column or
 source left in a vector or transform is picked one cycle ahead of its
-operation, so an entry costs one cycle more than its operations. The commit
+operation, so an entry with such terms costs up to two cycles more than its
+operations. The commit
 reads the variable state of every touched entry for its slot. An ECC error
 on a record, variable state or vector read drops the rest of the program,
 drains the reads in flight and ends with END, and ``o_res.ecc_error`` is

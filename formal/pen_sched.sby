@@ -42,6 +42,7 @@ src/pen_fifo.sv
 src/pen_sched_walk.sv
 src/pen_sched_gen.sv
 src/pen_sched_rs.sv
+src/pen_sched_resume_fetch.sv
 src/pen_sched_resume.sv
 src/pen_sched.sv
 src/pen_sched_sva.sv

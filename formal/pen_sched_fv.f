@@ -4,6 +4,7 @@ pen_fifo.sv
 pen_sched_walk.sv
 pen_sched_gen.sv
 pen_sched_rs.sv
+pen_sched_resume_fetch.sv
 pen_sched_resume.sv
 pen_sched.sv
 pen_sched_sva.sv

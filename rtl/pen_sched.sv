@@ -174,6 +174,8 @@ module pen_sched
 
   // work slots of KEEP and RESUME
   logic                        keep_slots;
+  logic         [  ADDR_W-1:0] scratch_base_r;
+  logic         [STRIDE_W-1:0] work_step_r;
   logic         [  ADDR_W-1:0] work_base_r;
   job_t                        work_job;
 
@@ -344,16 +346,22 @@ module pen_sched
 
   // A job with KEEP and every RESUME keep scratch slot 0 for the generation
   // word. The programs form work slot j at the scratch base of work_job,
-  // which is one stride above that of the job. The sum is registered, and the
-  // job is held for the whole phase, so it is ready before the first
-  // address.
+  // which is one stride above that of the job. The job is registered before
+  // the sum, and the sum is made by halves, because a whole 40-bit adder
+  // from the job missed the clock in the netlist of the unit. The job is
+  // held for the whole phase, and the first address is formed well over two
+  // cycles after the start.
   assign keep_slots = i_job.flags.keep || (i_job.opcode == OPC_RESUME);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      work_base_r <= '0;
+      scratch_base_r <= '0;
+      work_step_r    <= '0;
+      work_base_r    <= '0;
     end else begin
-      work_base_r <= i_job.scratch_base + (keep_slots ? ADDR_W'(i_job.stride) : '0);
+      scratch_base_r <= i_job.scratch_base;
+      work_step_r    <= keep_slots ? i_job.stride : '0;
+      work_base_r    <= add_halves(scratch_base_r, ADDR_W'(work_step_r));
     end
   end
 

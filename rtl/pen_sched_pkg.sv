@@ -216,6 +216,19 @@ package pen_sched_pkg;
     };
   endfunction
 
+  // Two terms summed by halves, the upper one with and without the carry
+  // of the lower, as in sum_terms
+  function automatic logic [ADDR_W-1:0] add_halves(input logic [ADDR_W-1:0] a,
+                                                   input logic [ADDR_W-1:0] b);
+    logic [       ADDR_HALF_W:0] low;
+    logic [ADDR_W-ADDR_HALF_W-1:0] high;
+    logic [ADDR_W-ADDR_HALF_W-1:0] high_carry;
+    low        = {1'b0, a[ADDR_HALF_W-1:0]} + {1'b0, b[ADDR_HALF_W-1:0]};
+    high       = a[ADDR_W-1:ADDR_HALF_W] + b[ADDR_W-1:ADDR_HALF_W];
+    high_carry = a[ADDR_W-1:ADDR_HALF_W] + b[ADDR_W-1:ADDR_HALF_W] + 1'b1;
+    return {low[ADDR_HALF_W] ? high_carry : high, low[ADDR_HALF_W-1:0]};
+  endfunction
+
   // Partial products placed at their weights
   function automatic logic [PARTS-1:0][ADDR_W-1:0] place_parts(
       input logic [PARTS-1:0][PART_W-1:0] prod);
@@ -288,6 +301,39 @@ package pen_sched_pkg;
     logic     ecc;
     gf2_vec_t vec;
   } res_vec_t;
+
+  // Lowest set column, found in groups of eight so that no chain of 128
+  // priority stages forms
+  function automatic logic [COL_W-1:0] lowest_column(input gf2_vec_t bits);
+    logic [INACT_MAX/8-1:0] any;
+    logic [COL_W-4:0]       group;
+    logic [7:0]             octet;
+    logic [2:0]             low;
+    for (int g = 0; g < INACT_MAX / 8; g++) begin
+      any[g] = |bits[g*8+:8];
+    end
+    group = '0;
+    for (int g = INACT_MAX / 8 - 1; g >= 0; g--) begin
+      if (any[g]) begin
+        group = (COL_W - 3)'(g);
+      end
+    end
+    octet = bits[group*8+:8];
+    low   = '0;
+    for (int b = 7; b >= 0; b--) begin
+      if (octet[b]) begin
+        low = 3'(b);
+      end
+    end
+    return {group, low};
+  endfunction
+
+  // A touched variable that is newly determined and not written forms no
+  // value and is skipped
+  function automatic logic touch_skip(input rec_t rec, input logic [CNT_W-1:0] k,
+                                      input logic restore_parity);
+    return rec.chk_index[0] && (CNT_W'(rec.var_index) >= k) && !restore_parity;
+  endfunction
 
   typedef enum logic [2:0] {
     RG_FIRST = 3'd0,  // first operation of an entry

@@ -42,6 +42,7 @@ pen_inact.sv
 pen_sched_walk.sv
 pen_sched_gen.sv
 pen_sched_rs.sv
+pen_sched_resume_fetch.sv
 pen_sched_resume.sv
 pen_sched.sv
 pen_gfinv_locate.sv

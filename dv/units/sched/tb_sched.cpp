@@ -1191,7 +1191,12 @@ ResumeModel build_resume(const ResumeCase &c, std::mt19937 &rng) {
   s.new_pivots = c.pivots;
   s.touched = c.touched;
   if (c.vector_ecc) {
-    uint32_t v = touch_vars[touch_vars.size() / 2];
+    // a variable whose vector is read, one that is not newly determined
+    size_t middle = touch_vars.size() / 2;
+    uint32_t v = model.touched[middle].first;
+    model.touched[middle].second = false;
+    s.record[arrival_count + middle].second = 0;
+    s.vars[v].resolved = false;
     model.ecc_var = v;
     s.vr_ecc_ordinal = s.vars[v].ordinal;
   }

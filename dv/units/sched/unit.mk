@@ -12,6 +12,7 @@ SCHED_RTL := \
   rtl/pen_sched_walk.sv \
   rtl/pen_sched_gen.sv \
   rtl/pen_sched_rs.sv \
+  rtl/pen_sched_resume_fetch.sv \
   rtl/pen_sched_resume.sv \
   rtl/pen_sched.sv
 
