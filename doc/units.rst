@@ -2473,8 +2473,9 @@ cells                              32,825
 
 The paths nearest the limit run from the response inputs of read port 4 to
 the header register, and from the walk registers of the save to the write
-buffer. The unit has not been laid out or proved equivalent, because it is
-not yet part of ``pen_top``.
+buffer. The unit has not been laid out or proved equivalent. ``pen_top``
+has not been synthesized since the unit was placed in it, so the slack of the
+joined ports is not known.
 
 15 RAMs
 =======
