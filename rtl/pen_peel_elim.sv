@@ -70,7 +70,10 @@ module pen_peel_elim
     input  logic                      i_inact_idle,
     input  logic        [INACT_W-1:0] i_rank,
     input  logic                      i_test_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // The touched bit is for a RESUME.
     input  dense_test_t               i_test,
+    // verilator lint_on UNUSEDSIGNAL
     output logic                      o_dq_valid,
     output logic        [  COL_W-1:0] o_dq_index,
     input  logic                      i_dq_rsp_valid,

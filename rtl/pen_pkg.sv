@@ -332,7 +332,8 @@ package pen_pkg;
     INACT_ROW   = 3'd3,  // accumulator to pen_dense as the row of check tag
     INACT_TEST  = 3'd4,  // vector of ordinal to the determinacy test, with tag
     INACT_LABEL = 3'd5,  // label array ^= label on every column set in vector of ordinal
-    INACT_LSEND = 3'd6   // label array entries 0 to 127 to pen_dense
+    INACT_LSEND = 3'd6,  // label array entries 0 to 127 to pen_dense
+    INACT_VROW  = 3'd7   // vector of ordinal to pen_dense as the row of check tag
   } inact_op_e;
 
   typedef logic [INACT_MAX-1:0] gf2_vec_t;
@@ -349,6 +350,7 @@ package pen_pkg;
   typedef struct packed {
     logic [IDX_W-1:0] tag;
     logic             determined;
+    logic             touched;     // the vector has a bit on a pivot column
   } dense_test_t;
 
   // Elimination result of column and pivot source index
