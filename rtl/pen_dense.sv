@@ -100,6 +100,7 @@ module pen_dense
   logic        [  IDX_W-1:0]              test_in_tag_r;
   logic                                   test_red_valid_r;
   gf2_vec_t                               test_red_r;
+  logic                                   test_red_touch_r;
   logic        [  IDX_W-1:0]              test_red_tag_r;
   logic                                   test_out_valid_r;
   dense_test_t                            test_out_r;
@@ -196,8 +197,9 @@ module pen_dense
       red_check_r <= row_in_check_r;
     end
     if (test_in_valid_r) begin
-      test_red_r     <= tree_row;
-      test_red_tag_r <= test_in_tag_r;
+      test_red_r       <= tree_row;
+      test_red_tag_r   <= test_in_tag_r;
+      test_red_touch_r <= (tree_select != '0);
     end
   end
 
@@ -279,6 +281,7 @@ module pen_dense
     if (test_red_valid_r) begin
       test_out_r.tag        <= test_red_tag_r;
       test_out_r.determined <= (test_red_r == '0);
+      test_out_r.touched    <= test_red_touch_r;
     end
   end
 
