@@ -948,7 +948,10 @@ RAMs of the unit.
 
 Before a RESUME's structure phase, ``pen_state`` writes the variable state of
 every segment through the port ``i_vs_wr`` (section 14.2), one word a cycle,
-while ``pen_peel`` is idle. A segment of the invalid set gets ``erased``,
+while ``pen_peel`` is idle. ``o_vs_wr_ready`` is also low in the cycle of
+``i_start`` and in a cycle with ``i_crc_fail_valid``, which takes the
+failed-segment store first, and ``o_var_req_ready`` is low while
+``i_vs_wr_valid`` is high. A segment of the invalid set gets ``erased``,
 ``resolved`` and ``zero_vec``, and any other segment a word of zeros. An open
 variable of an ELIM image is then written again with ``erased``,
 ``ordinal`` its rank in the open set (its vector address in ``pen_inact``),
@@ -972,6 +975,11 @@ With ``i_job.crc_erase`` clear, every ``i_vs_wr`` write of a state load
 also clears the failed-segment word of its segment. The load writes the word
 of every segment, so the store is clear when the phase starts, and neither
 intake needs a walk of its own to clear it.
+
+A phase is a RESUME when ``i_job.opcode`` is RESUME. It is a RESUME from
+an ELIM image when ``i_state_info.kind`` is ELIM and the profile is binary,
+and from an ERASURES image otherwise. ``i_state_info`` is not used by any
+other opcode, because it still holds the image loaded last.
 
 For an ERASURES image the intake reads each variable state word in index
 order, beside the arrival bitmap on read port 2 and, with
@@ -1009,6 +1017,11 @@ For an ELIM image, the phase runs the steps below instead.
    ``resolved`` in the word of v and is counted in ``determined``. Every newly
    determined variable is touched, because a vector with no bit on a new pivot
    column is left as it was.
+
+The steps are in ``pen_peel_resume``. Variable state reads issue in even
+cycles and writes in odd ones, so the single RAM port never meets both. The
+sources step reads the arrival list back through the record port and merges
+it with the source checks, which come in the same order.
 
 The phase reports ``done`` after the last list write, with ``o_resume_sum``
 and ``o_sum``. In ``o_sum``, ``erased`` and ``erased_source`` count X,

@@ -88,6 +88,17 @@ module pen_peel
     input  logic                      i_dq_rsp_valid,
     input  dense_info_t               i_dq_rsp,
 
+    // state load and RESUME
+    input  logic                    i_vs_wr_valid,
+    input  logic        [IDX_W-1:0] i_vs_wr_index,
+    input  vstate_t                 i_vs_wr,
+    output logic                    o_vs_wr_ready,
+    // verilator lint_off UNUSEDSIGNAL
+    // The generation and the column sets are for other units.
+    input  state_info_t             i_state_info,
+    // verilator lint_on UNUSEDSIGNAL
+    output resume_sum_t             o_resume_sum,
+
     output logic [ECC_CNT_W-1:0] o_ecc_ce,
     output logic [ECC_CNT_W-1:0] o_ecc_ue
 );
@@ -223,6 +234,49 @@ module pen_peel
   logic                      elim_dq_valid;
   logic        [  COL_W-1:0] elim_dq_index;
 
+  // state load and RESUME
+  logic                      vs_wr_fire;
+  logic                      elim_image;
+  logic                      mode_elim_r;
+  logic                      mode_eras_r;
+  logic                      rsm_go;
+  logic                      rsm_run;
+  logic                      rsm_done;
+  logic                      rsm_idle;
+  logic                      rsm_err;
+  resume_sum_t               rsm_sum;
+  logic        [  CNT_W-1:0] rsm_erased;
+  logic        [  CNT_W-1:0] rsm_erased_source;
+  logic        [  CNT_W-1:0] rsm_resolved;
+  logic                      rsm_beat_take;
+  logic                      rsm_var_rd_valid;
+  logic        [  IDX_W-1:0] rsm_var_rd_index;
+  logic                      rsm_var_wr_valid;
+  logic        [  IDX_W-1:0] rsm_var_wr_index;
+  vstate_t                   rsm_var_wr_state;
+  logic                      rsm_fail_rd_valid;
+  logic        [  IDX_W-1:0] rsm_fail_rd_index;
+  logic                      rsm_list_valid;
+  logic        [  REC_W-1:0] rsm_list_addr;
+  rec_t                      rsm_list;
+  logic                      rsm_rec_valid;
+  logic        [  REC_W-1:0] rsm_rec_index;
+  logic                      rsm_col_valid;
+  logic        [  COL_W-1:0] rsm_col;
+  logic                      rsm_cmd_valid;
+  inact_cmd_t                rsm_cmd;
+  logic                      rsm_dq_valid;
+  logic        [  COL_W-1:0] rsm_dq_index;
+  logic                      beat_valid;
+  logic        [ DATA_W-1:0] beat;
+  logic                      probe_bit;
+  logic                      intake_var_rd_valid;
+  logic        [  IDX_W-1:0] intake_var_rd_index;
+  logic        [  CNT_W-1:0] intake_used;
+  logic                      cur_col_valid;
+  logic        [  COL_W-1:0] cur_col;
+  logic        [  IDX_W-1:0] cur_col_var;
+
   // check clear
   logic                      clr_busy_r;
   logic                      clr_busy_nxt;
@@ -302,7 +356,7 @@ module pen_peel
 
   assign drain_idle = intake_drained && !lookup_busy
                       && !chk_busy && !var_busy && queue_read_idle
-                      && !cur_busy && elim_idle && resid_idle;
+                      && !cur_busy && elim_idle && resid_idle && rsm_idle;
 
   assign cap_e = (erased_r > CNT_W'(ERASED_MAX));
   assign unresolved = erased_r - CNT_W'(rec_len) - CNT_W'(inact_r);
@@ -330,6 +384,8 @@ module pen_peel
       ST_INTAKE: begin
         if (stop) begin
           state_nxt = ST_DRAIN;
+        end else if (mode_elim_r) begin
+          state_nxt = ST_RESUME;
         end else if (intake_idle && !binary) begin
           state_nxt = ST_IDLE;
           done_nxt  = 1'b1;
@@ -405,6 +461,14 @@ module pen_peel
           done_nxt  = 1'b1;
         end
       end
+      ST_RESUME: begin
+        if (stop) begin
+          state_nxt = ST_DRAIN;
+        end else if (rsm_done) begin
+          state_nxt = ST_IDLE;
+          done_nxt  = 1'b1;
+        end
+      end
       ST_LOCATE: begin
         if (loc_done) begin
           state_nxt = ST_IDLE;
@@ -436,7 +500,7 @@ module pen_peel
       if (intake_ecc_err
           || lookup_ecc_err
           || chk_ue || var_err || queue_err || elim_err || i_inact_err
-          || cur_ecc_err || resid_err) begin
+          || cur_ecc_err || resid_err || rsm_err) begin
         ecc_err_nxt = 1'b1;
       end
     end
@@ -490,12 +554,15 @@ module pen_peel
       .o_unit      (unit_cmd),
       .o_inact     (inact_r),
       .o_rec_first (rec_first_r),
-      .o_col_valid (col_valid),
-      .o_col       (o_col),
-      .o_col_var   (o_col_var)
+      .o_col_valid (cur_col_valid),
+      .o_col       (cur_col),
+      .o_col_var   (cur_col_var)
   );
 
+  assign col_valid     = cur_col_valid || rsm_col_valid;
   assign o_col_valid   = col_valid && i_rst_n;
+  assign o_col         = rsm_run ? rsm_col : cur_col;
+  assign o_col_var     = rsm_run ? '0 : cur_col_var;
 
   // ==========================================================================
   // Check clear, one word of every bank a cycle
@@ -507,7 +574,7 @@ module pen_peel
     clr_busy_nxt  = clr_busy_r;
     clr_index_nxt = clr_index_r;
     if (flush) begin
-      clr_busy_nxt  = binary;
+      clr_busy_nxt  = binary && !elim_image;
       clr_index_nxt = '0;
     end else if (clr_busy_r) begin
       clr_index_nxt = clr_index_r + 1'b1;
@@ -538,9 +605,13 @@ module pen_peel
       .i_rst_n         (i_rst_n),
       .i_job           (i_job),
       .i_flush         (flush),
-      .i_run           (state_r == ST_INTAKE),
+      .i_run           ((state_r == ST_INTAKE) && !mode_elim_r),
       .i_stop          (stop),
       .i_room          (!binary || col_load_ok),
+      .i_erasures      (mode_eras_r),
+      .o_beat_valid    (beat_valid),
+      .o_beat          (beat),
+      .i_beat_take     (rsm_beat_take),
       .o_rd_req_valid  (o_rd_req_valid),
       .o_rd_req        (o_rd_req),
       .i_rd_req_ready  (i_rd_req_ready),
@@ -549,6 +620,16 @@ module pen_peel
       .o_rd_rsp_ready  (o_rd_rsp_ready),
       .i_crc_fail_valid(i_crc_fail_valid || loc_set_valid),
       .i_crc_fail_seg  (loc_set_valid ? loc_set_seg : i_crc_fail_seg),
+      .i_clear_valid   (vs_wr_fire && !i_job.crc_erase),
+      .i_clear_seg     (i_vs_wr_index),
+      .i_probe_valid   (rsm_fail_rd_valid),
+      .i_probe_seg     (rsm_fail_rd_index),
+      .o_probe_bit     (probe_bit),
+      .o_var_rd_valid  (intake_var_rd_valid),
+      .o_var_rd_index  (intake_var_rd_index),
+      .i_var_rsp       (var_ext_rsp),
+      .i_var_rsp_ecc   (var_ext_ecc),
+      .o_used          (intake_used),
       .o_go            (var_init_valid),
       .o_index         (var_index),
       .o_erased_bit    (var_erased),
@@ -665,24 +746,35 @@ module pen_peel
   // The inactivation and the elimination walks use the intake write port
   // and the data-phase read port while the phase runs.
   always_comb begin
-    var_init_any   = var_init_valid || inact_go || elim_var_wr_valid;
+    var_init_any   = var_init_valid || inact_go || elim_var_wr_valid || rsm_var_wr_valid || vs_wr_fire;
     var_init_index = IDX_W'(var_index);
-    var_init_word  = init_state;
+    var_init_word = init_state;
     if (inact_go) begin
       var_init_index = hit_index_r;
       var_init_word  = inact_state;
     end else if (elim_var_wr_valid) begin
       var_init_index = elim_var_wr_index;
       var_init_word  = elim_var_wr_state;
+    end else if (rsm_var_wr_valid) begin
+      var_init_index = rsm_var_wr_index;
+      var_init_word  = rsm_var_wr_state;
+    end else if (vs_wr_fire) begin
+      var_init_index = i_vs_wr_index;
+      var_init_word  = i_vs_wr;
     end
   end
 
   assign var_ext_valid = (i_var_req_valid && o_var_req_ready) || cur_read || elim_var_rd_valid
-                         || resid_var_rd_valid || loc_var_rd_valid;
+                         || resid_var_rd_valid || loc_var_rd_valid || intake_var_rd_valid
+                         || rsm_var_rd_valid;
 
   always_comb begin
     var_ext_index = i_var_req;
-    if (cur_read) begin
+    if (intake_var_rd_valid) begin
+      var_ext_index = intake_var_rd_index;
+    end else if (rsm_var_rd_valid) begin
+      var_ext_index = rsm_var_rd_index;
+    end else if (cur_read) begin
       var_ext_index = cur_index;
     end else if (elim_var_rd_valid) begin
       var_ext_index = elim_var_rd_index;
@@ -698,7 +790,8 @@ module pen_peel
       var_int_s1_r <= 1'b0;
       var_int_s2_r <= 1'b0;
     end else begin
-      var_int_s1_r <= cur_read || elim_var_rd_valid || resid_var_rd_valid || loc_var_rd_valid;
+      var_int_s1_r <= cur_read || elim_var_rd_valid || resid_var_rd_valid || loc_var_rd_valid
+                      || intake_var_rd_valid || rsm_var_rd_valid;
       var_int_s2_r <= var_int_s1_r;
     end
   end
@@ -733,7 +826,7 @@ module pen_peel
       .o_err          (var_err)
   );
 
-  assign o_var_req_ready = (state_r == ST_IDLE) && i_rst_n;
+  assign o_var_req_ready = (state_r == ST_IDLE) && !i_vs_wr_valid && i_rst_n;
   assign o_var_rsp_valid = var_ext_rsp_valid && !var_int_s2_r;
   assign o_var_rsp       = var_ext_rsp;
   assign o_var_rsp_ecc   = var_ext_ecc && !var_int_s2_r;
@@ -764,9 +857,9 @@ module pen_peel
       .o_lk_valid     (lk_valid),
       .o_lk           (lk_head),
       .i_lk_pop       (lk_pop),
-      .i_list_valid   (list_valid),
-      .i_list_addr    (list_addr),
-      .i_list         (list_entry),
+      .i_list_valid   (list_valid || rsm_list_valid),
+      .i_list_addr    (rsm_run ? rsm_list_addr : list_addr),
+      .i_list         (rsm_run ? rsm_list : list_entry),
       .i_rec_req_valid(rec_ext_valid),
       .i_rec_req      (rec_ext_index),
       .o_rec_req_ready(rec_ext_ready),
@@ -784,6 +877,9 @@ module pen_peel
     if (state_r == ST_ELIM) begin
       rec_ext_valid = elim_rec_valid;
       rec_ext_index = elim_rec_index;
+    end else if (rsm_run) begin
+      rec_ext_valid = rsm_rec_valid;
+      rec_ext_index = rsm_rec_index;
     end else if (loc_run) begin
       rec_ext_valid = loc_rec_valid;
       rec_ext_index = loc_rec_index;
@@ -798,7 +894,7 @@ module pen_peel
       rec_int_s1_r <= 1'b0;
       rec_int_s2_r <= 1'b0;
     end else begin
-      rec_int_s1_r <= elim_rec_valid || loc_rec_valid;
+      rec_int_s1_r <= elim_rec_valid || loc_rec_valid || rsm_rec_valid;
       rec_int_s2_r <= rec_int_s1_r;
     end
   end
@@ -854,7 +950,7 @@ module pen_peel
       .i_cmd_ready    (i_cmd_ready && !loc_run),
       .i_inact_idle   (i_inact_idle),
       .i_rank         (i_rank),
-      .i_test_valid   (i_test_valid),
+      .i_test_valid   (i_test_valid && !mode_elim_r),
       .i_test         (i_test),
       .o_dq_valid     (elim_dq_valid),
       .o_dq_index     (elim_dq_index),
@@ -966,18 +1062,93 @@ module pen_peel
   // ==========================================================================
 
   assign o_row_req_valid = elim_row_req_valid || loc_row_req_valid;
-  assign o_row_req       = loc_run ? loc_row_req : elim_row_req;
+  assign o_row_req = loc_run ? loc_row_req : elim_row_req;
   assign o_row_rsp_ready = elim_row_rsp_ready || loc_row_rsp_ready;
-  assign o_cmd_valid     = loc_run ? loc_cmd_valid : elim_cmd_valid;
-  assign o_cmd           = loc_run ? loc_cmd : elim_cmd;
-  assign o_dq_valid      = elim_dq_valid || loc_dq_valid;
-  assign o_dq_index      = loc_run ? loc_dq_index : elim_dq_index;
+  assign o_cmd_valid = loc_run ? loc_cmd_valid : (rsm_run ? rsm_cmd_valid : elim_cmd_valid);
+  assign o_cmd = loc_run ? loc_cmd : (rsm_run ? rsm_cmd : elim_cmd);
+  assign o_dq_valid = elim_dq_valid || loc_dq_valid || rsm_dq_valid;
+  assign o_dq_index = loc_run ? loc_dq_index : (rsm_run ? rsm_dq_index : elim_dq_index);
+
+  // ==========================================================================
+  // State load and RESUME
+  // ==========================================================================
+
+  // A state load writes while the unit is idle. A CRC failure report takes
+  // the failed-segment store first, and data-phase reads wait for the load.
+  assign o_vs_wr_ready = (state_r == ST_IDLE) && !i_start && !i_crc_fail_valid && i_rst_n;
+  assign vs_wr_fire = i_vs_wr_valid && o_vs_wr_ready;
+
+  assign elim_image = (i_job.opcode == OPC_RESUME) && (i_state_info.kind == STATE_ELIM) && binary;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_elim_r <= 1'b0;
+      mode_eras_r <= 1'b0;
+    end else if (flush) begin
+      mode_elim_r <= elim_image;
+      mode_eras_r <= (i_job.opcode == OPC_RESUME) && !elim_image;
+    end
+  end
+
+  assign rsm_go  = (state_r == ST_INTAKE) && mode_elim_r && !stop;
+  assign rsm_run = (state_r == ST_RESUME);
+
+  pen_peel_resume u_resume (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_go           (rsm_go),
+      .i_stop         (stop),
+      .i_n            (i_job.n),
+      .i_k            (i_job.k),
+      .i_crc_erase    (i_job.crc_erase),
+      .i_inact        (i_state_info.inactivations),
+      .o_done         (rsm_done),
+      .o_idle         (rsm_idle),
+      .o_err          (rsm_err),
+      .i_beat_valid   (beat_valid),
+      .i_beat         (beat),
+      .o_beat_take    (rsm_beat_take),
+      .o_var_rd_valid (rsm_var_rd_valid),
+      .o_var_rd_index (rsm_var_rd_index),
+      .i_var_rsp      (var_ext_rsp),
+      .i_var_rsp_ecc  (var_ext_ecc),
+      .o_var_wr_valid (rsm_var_wr_valid),
+      .o_var_wr_index (rsm_var_wr_index),
+      .o_var_wr_state (rsm_var_wr_state),
+      .o_fail_rd_valid(rsm_fail_rd_valid),
+      .o_fail_rd_index(rsm_fail_rd_index),
+      .i_fail_rsp     (probe_bit),
+      .o_list_valid   (rsm_list_valid),
+      .o_list_addr    (rsm_list_addr),
+      .o_list         (rsm_list),
+      .o_rec_rd_valid (rsm_rec_valid),
+      .o_rec_rd_index (rsm_rec_index),
+      .i_rec_rsp      (o_rec_rsp),
+      .i_rec_rsp_ecc  (o_rec_rsp_ecc),
+      .o_col_valid    (rsm_col_valid),
+      .o_col          (rsm_col),
+      .o_cmd_valid    (rsm_cmd_valid),
+      .o_cmd          (rsm_cmd),
+      .i_cmd_ready    (i_cmd_ready && rsm_run),
+      .i_inact_idle   (i_inact_idle),
+      .i_rank         (i_rank),
+      .i_test_valid   (i_test_valid && mode_elim_r),
+      .i_test         (i_test),
+      .o_dq_valid     (rsm_dq_valid),
+      .o_dq_index     (rsm_dq_index),
+      .i_dq_rsp_valid (i_dq_rsp_valid),
+      .i_dq_rsp       (i_dq_rsp),
+      .o_sum          (rsm_sum),
+      .o_erased       (rsm_erased),
+      .o_erased_source(rsm_erased_source),
+      .o_resolved     (rsm_resolved)
+  );
 
   // ==========================================================================
   // Result and SEC-DED events
   // ==========================================================================
 
-  assign o_done          = done_r && i_rst_n;
+  assign o_done = done_r && i_rst_n;
 
   always_comb begin
     o_sum               = '0;
@@ -994,6 +1165,26 @@ module pen_peel
     o_sum.residual      = residual;
     o_sum.bus_error     = bus_err_r;
     o_sum.ecc_error     = ecc_err_r;
+    if (mode_elim_r) begin
+      o_sum.erased        = rsm_erased;
+      o_sum.erased_source = rsm_erased_source;
+      o_sum.resolved      = rsm_resolved;
+      o_sum.rec_len       = '0;
+      o_sum.rec_first     = '0;
+      o_sum.inactivations = '0;
+      o_sum.rank          = rsm_sum.new_pivots;
+      o_sum.residual      = '0;
+    end
+  end
+
+  always_comb begin
+    o_resume_sum      = '0;
+    o_resume_sum.used = intake_used;
+    if (mode_elim_r) begin
+      o_resume_sum = rsm_sum;
+    end
+    o_resume_sum.bus_error = bus_err_r;
+    o_resume_sum.ecc_error = ecc_err_r;
   end
 
   assign o_ecc_ce = ECC_CNT_W'(chk_ce) + ECC_CNT_W'(var_ce) + ECC_CNT_W'(queue_ce)
@@ -1035,8 +1226,31 @@ module pen_peel
 
   a_one_var_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {var_init_valid, inact_go, elim_var_wr_valid}
+      {var_init_valid, inact_go, elim_var_wr_valid, rsm_var_wr_valid, vs_wr_fire}
   ));
+
+  a_load_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vs_wr_fire |-> state_r == ST_IDLE && !i_start);
+
+  a_load_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vs_wr_fire |-> CNT_W'(i_vs_wr_index) < CNT_W'(SEGS));
+
+  a_load_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vs_wr_fire |-> !var_ext_valid);
+
+  a_resume_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rsm_var_rd_valid || rsm_var_wr_valid || rsm_list_valid || rsm_rec_valid || rsm_dq_valid)
+    |-> rsm_run);
+
+  a_resume_cmd_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsm_cmd_valid |-> rsm_run);
+
+  a_one_list_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(list_valid && rsm_list_valid));
+
+  a_one_col_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cur_col_valid && rsm_col_valid));
 
   a_no_internal_read_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1045,7 +1259,14 @@ module pen_peel
 
   a_one_var_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {cur_read, elim_var_rd_valid, resid_var_rd_valid, loc_var_rd_valid}
+      {
+        cur_read,
+        elim_var_rd_valid,
+        resid_var_rd_valid,
+        loc_var_rd_valid,
+        intake_var_rd_valid,
+        rsm_var_rd_valid
+      }
   ));
 
   a_done_pulse :

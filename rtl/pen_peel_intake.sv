@@ -18,6 +18,12 @@ module pen_peel_intake
     input logic i_run,
     input logic i_stop,
     input logic i_room,
+    input logic i_erasures,
+
+    // arrival bitmap beats of a RESUME from an ELIM image
+    output logic              o_beat_valid,
+    output logic [DATA_W-1:0] o_beat,
+    input  logic              i_beat_take,
 
     // erasure bitmap read
     output logic    o_rd_req_valid,
@@ -30,6 +36,26 @@ module pen_peel_intake
     // segments that failed their CRC in the data phase
     input logic             i_crc_fail_valid,
     input logic [IDX_W-1:0] i_crc_fail_seg,
+
+    // clears of a state load and reads of a RESUME
+    input  logic             i_clear_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Reduced builds address fewer words than an index can name.
+    input  logic [IDX_W-1:0] i_clear_seg,
+    input  logic             i_probe_valid,
+    input  logic [IDX_W-1:0] i_probe_seg,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic             o_probe_bit,
+
+    // variable state words of an ERASURES image
+    output logic                o_var_rd_valid,
+    output logic    [IDX_W-1:0] o_var_rd_index,
+    // verilator lint_off UNUSEDSIGNAL
+    // The intake keeps only the erased bit of an old word.
+    input  vstate_t             i_var_rsp,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                i_var_rsp_ecc,
+    output logic    [CNT_W-1:0] o_used,
 
     // variable walk
     output logic                o_go,
@@ -51,12 +77,16 @@ module pen_peel_intake
   localparam int unsigned FAIL_DEPTH = 4;
   localparam int unsigned FAIL_CNT_W = $clog2(FAIL_DEPTH + 1);
   localparam int unsigned SEG_W = (SEGS > 1) ? $clog2(SEGS) : 1;
+  localparam int unsigned OLD_DEPTH = 4;
+  localparam int unsigned OLD_CNT_W = $clog2(OLD_DEPTH + 1);
 
   // ==========================================================================
   // Declarations
   // ==========================================================================
 
   logic                     decode;
+  logic                     bitmap_read;
+  logic                     bitmap_walk;
 
   // erasure bitmap read and walk
   logic                     rd_req_valid_r;
@@ -99,8 +129,25 @@ module pen_peel_intake
   logic    [FAIL_CNT_W-1:0] fail_free;
   logic                     fail_ce;
   logic                     fail_ue;
+  logic                     probe_s1_r;
+  logic                     probe_s2_r;
+
+  // previous words of an ERASURES image
+  logic                     phase_r;
+  logic                     arrived;
+  logic                     base_erased;
+  logic                     old_issue;
+  logic                     old_s1_r;
+  logic                     old_s2_r;
+  logic    [     CNT_W-1:0] old_index_r;
+  logic                     old_valid;
+  logic                     old_erased;
+  logic    [ OLD_CNT_W-1:0] old_free;
+  logic    [     CNT_W-1:0] used_r;
 
   assign decode         = (i_job.opcode == OPC_DECODE);
+  assign bitmap_read    = decode || (i_job.opcode == OPC_RESUME);
+  assign bitmap_walk    = decode || i_erasures;
 
   // ==========================================================================
   // Erasure bitmap read
@@ -118,7 +165,7 @@ module pen_peel_intake
     rd_req_valid_nxt = rd_req_valid_r;
     rd_pending_nxt   = rd_pending_r;
     if (i_flush) begin
-      rd_req_valid_nxt = decode;
+      rd_req_valid_nxt = bitmap_read;
     end else begin
       if (rd_req_valid_r && i_rd_req_ready) begin
         rd_req_valid_nxt = 1'b0;
@@ -144,13 +191,26 @@ module pen_peel_intake
   // Intake
   // ==========================================================================
 
-  assign erased_bit = (decode ? beat_r[var_index_r[BEAT_W-1:0]] : (var_index_r >= i_job.k))
-                      || (fail_read && fail_head);
+  // An ERASURES image keeps a segment erased unless it arrived.
+  assign arrived = beat_r[var_index_r[BEAT_W-1:0]];
+
+  always_comb begin
+    if (decode) begin
+      base_erased = arrived;
+    end else if (i_erasures) begin
+      base_erased = old_erased && !arrived;
+    end else begin
+      base_erased = (var_index_r >= i_job.k);
+    end
+  end
+
+  assign erased_bit = base_erased || (fail_read && fail_head);
 
   assign intake_last_bit = (var_index_r[BEAT_W-1:0] == '1) || (var_index_r == i_job.n - 1'b1);
 
   assign intake_go = i_run && !i_stop && (var_index_r != i_job.n)
-                     && (!decode || beat_valid_r) && (!fail_read || fail_valid)
+                     && (!bitmap_walk || beat_valid_r) && (!fail_read || fail_valid)
+                     && (!i_erasures || (phase_r && old_valid))
                      && (!erased_bit || i_room);
 
   always_comb begin
@@ -182,9 +242,12 @@ module pen_peel_intake
         if (erased_bit && (var_index_r < i_job.k)) begin
           erased_source_nxt = erased_source_r + 1'b1;
         end
-        if (decode && intake_last_bit) begin
+        if (bitmap_walk && intake_last_bit) begin
           beat_valid_nxt = 1'b0;
         end
+      end
+      if (i_beat_take) begin
+        beat_valid_nxt = 1'b0;
       end
       if (i_stop) begin
         beat_valid_nxt = 1'b0;
@@ -226,7 +289,8 @@ module pen_peel_intake
 
   always_comb begin
     fail_index_nxt = fail_index_r;
-    fail_pend_nxt  = fail_pend_r + FAIL_CNT_W'(fail_issue) - FAIL_CNT_W'(fail_ram_rvalid);
+    fail_pend_nxt  = fail_pend_r + FAIL_CNT_W'(fail_issue)
+                     - FAIL_CNT_W'(fail_ram_rvalid && !probe_s2_r);
     if (i_flush) begin
       fail_index_nxt = '0;
     end else if (fail_issue) begin
@@ -254,12 +318,29 @@ module pen_peel_intake
       fail_ram_we    = 1'b1;
       fail_ram_addr  = SEG_W'(i_crc_fail_seg);
       fail_ram_wdata = 1'b1;
+    end else if (i_clear_valid) begin
+      fail_ram_req  = 1'b1;
+      fail_ram_we   = 1'b1;
+      fail_ram_addr = SEG_W'(i_clear_seg);
     end else if (intake_go && !fail_read) begin
       fail_ram_req  = 1'b1;
       fail_ram_we   = 1'b1;
       fail_ram_addr = SEG_W'(var_index_r);
     end else if (fail_issue) begin
       fail_ram_req = 1'b1;
+    end else if (i_probe_valid) begin
+      fail_ram_req  = 1'b1;
+      fail_ram_addr = SEG_W'(i_probe_seg);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      probe_s1_r <= 1'b0;
+      probe_s2_r <= 1'b0;
+    end else begin
+      probe_s1_r <= i_probe_valid;
+      probe_s2_r <= probe_s1_r;
     end
   end
 
@@ -289,7 +370,7 @@ module pen_peel_intake
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(i_flush),
-      .i_push (fail_ram_rvalid),
+      .i_push (fail_ram_rvalid && !probe_s2_r),
       .i_data (fail_ram_rdata),
       .i_pop  (intake_go && fail_read),
       .o_valid(fail_valid),
@@ -297,6 +378,55 @@ module pen_peel_intake
       .o_empty(),
       .o_full (),
       .o_free (fail_free)
+  );
+
+  // ==========================================================================
+  // Previous words of an ERASURES image
+  // ==========================================================================
+
+  // Reads of the old words issue in even cycles and the walk writes in odd
+  // ones, two cycles a segment. A read returns two cycles later, so the read
+  // and the write never meet on the RAM port.
+  assign old_issue = i_run && i_erasures && !i_stop && !phase_r && (old_index_r != i_job.n)
+                     && (old_free > OLD_CNT_W'(old_s1_r) + OLD_CNT_W'(old_s2_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r     <= 1'b0;
+      old_s1_r    <= 1'b0;
+      old_s2_r    <= 1'b0;
+      old_index_r <= '0;
+      used_r      <= '0;
+    end else begin
+      phase_r  <= !i_flush && !phase_r;
+      old_s1_r <= old_issue;
+      old_s2_r <= old_s1_r;
+      if (i_flush) begin
+        old_index_r <= '0;
+        used_r      <= '0;
+      end else begin
+        old_index_r <= old_index_r + CNT_W'(old_issue);
+        used_r      <= used_r + CNT_W'(intake_go && i_erasures && old_erased && arrived
+                                       && !(fail_read && fail_head));
+      end
+    end
+  end
+
+  pen_fifo #(
+      .WIDTH(1),
+      .DEPTH(OLD_DEPTH)
+  ) u_old_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
+      .i_push (old_s2_r),
+      .i_data (i_var_rsp.erased),
+      .i_pop  (intake_go && i_erasures),
+      .o_valid(old_valid),
+      .o_data (old_erased),
+      .o_empty(),
+      .o_full (),
+      .o_free (old_free)
   );
 
   // ==========================================================================
@@ -310,9 +440,16 @@ module pen_peel_intake
   assign o_erased = erased_r;
   assign o_erased_source = erased_source_r;
   assign o_done = (var_index_r == i_job.n) && !rd_req_valid_r && !rd_pending_r && !beat_valid_r;
-  assign o_drained = !rd_req_valid_r && !rd_pending_r && (fail_pend_r == '0);
+  assign o_drained = !rd_req_valid_r && !rd_pending_r && (fail_pend_r == '0) && !old_s1_r && !old_s2_r
+                     && !probe_s1_r && !probe_s2_r;
   assign o_bus_err = rd_beat_take && i_rd_rsp.bus_error;
-  assign o_ecc_err = (rd_beat_take && i_rd_rsp.ecc_error) || fail_ue;
+  assign o_ecc_err = (rd_beat_take && i_rd_rsp.ecc_error) || fail_ue || (old_s2_r && i_var_rsp_ecc);
+  assign o_beat_valid = beat_valid_r;
+  assign o_beat = beat_r;
+  assign o_probe_bit = fail_ram_rdata;
+  assign o_var_rd_valid = old_issue && i_rst_n;
+  assign o_var_rd_index = IDX_W'(old_index_r);
+  assign o_used = used_r;
   assign o_ce = fail_ce;
   assign o_ue = fail_ue;
 
@@ -334,10 +471,27 @@ module pen_peel_intake
     i_crc_fail_valid |-> CNT_W'(i_crc_fail_seg) < i_job.n);
 
   a_fail_fifo_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fail_ram_rvalid |-> fail_free != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fail_ram_rvalid && !probe_s2_r |-> fail_free != '0 && fail_pend_r != '0);
 
   a_source_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) erased_source_r <= erased_r);
+
+  a_clear_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear_valid |-> !i_crc_fail_valid && !i_run);
+
+  a_probe_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_probe_valid |-> !i_crc_fail_valid && !i_clear_valid && !fail_issue && !intake_go);
+
+  a_old_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) old_s2_r |-> old_free != '0);
+
+  a_old_read_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) old_issue |-> !intake_go);
+
+  a_used_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= var_index_r);
 
   a_no_beat_after_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_stop) |-> !beat_valid_r);

@@ -52,7 +52,8 @@ package pen_peel_pkg;
     ST_INACT  = 4'd6,
     ST_ELIM   = 4'd7,
     ST_RESID  = 4'd8,
-    ST_LOCATE = 4'd9
+    ST_LOCATE = 4'd9,
+    ST_RESUME = 4'd10
   } peel_state_e;
 
   // Step of the elimination walks
@@ -120,5 +121,32 @@ package pen_peel_pkg;
     logic [IDX_W-1:0]   index;
     logic [LABEL_W-1:0] value;
   } lram_op_t;
+
+  // ==========================================================================
+  // RESUME from an ELIM image
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    RM_IDLE   = 3'd0,
+    RM_COLS   = 3'd1,  // inactive columns to pen_dense
+    RM_ARRIVE = 3'd2,  // arrival intake
+    RM_SETTLE = 3'd3,  // arrival rows reduced, rank final
+    RM_SOURCE = 3'd4,  // source index of every arrival list entry
+    RM_SWEEP  = 3'd5   // determinacy tests of the open variables
+  } rsm_step_e;
+
+  // Variable state word on its way from the RAM
+  typedef struct packed {
+    logic [IDX_W-1:0] index;
+    vstate_t          word;
+    logic             failed;     // failed its CRC in an earlier attempt
+    logic             ecc_error;
+  } rsm_word_t;
+
+  // Open variable waiting for its test result
+  typedef struct packed {
+    logic [IDX_W-1:0] index;
+    vstate_t          word;
+  } rsm_test_t;
 
 endpackage

@@ -314,8 +314,8 @@ module pen_peel_queue
 
   // The elimination walks and the location phase read the record through
   // the same port
-  assign o_rec_req_ready = ((i_state == ST_IDLE) || (i_state == ST_ELIM) || (i_state == ST_LOCATE))
-                           && i_rst_n;
+  assign o_rec_req_ready = ((i_state == ST_IDLE) || (i_state == ST_ELIM) || (i_state == ST_LOCATE)
+                            || (i_state == ST_RESUME)) && i_rst_n;
   assign q_word = rec_t'(q_rdata);
   assign o_rec_rsp_valid = q_ext_s2_r && i_rst_n;
   assign o_rec_rsp = q_word;
@@ -360,7 +360,7 @@ module pen_peel_queue
   a_list_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_list_valid |-> !rec_pop && !push_pop && !q_pop_issue && !q_ext_issue
-                     && i_state == ST_RESID);
+                     && (i_state == ST_RESID || i_state == ST_RESUME));
 
   a_list_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -37,6 +37,7 @@ pen_peel_resid.sv
 pen_peel_label.sv
 pen_peel_lram.sv
 pen_peel_locate.sv
+pen_peel_resume.sv
 pen_peel.sv
 pen_inact.sv
 pen_sched_walk.sv

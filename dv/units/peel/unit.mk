@@ -28,6 +28,7 @@ PEEL_RTL := \
   rtl/pen_peel_label.sv \
   rtl/pen_peel_lram.sv \
   rtl/pen_peel_locate.sv \
+  rtl/pen_peel_resume.sv \
   rtl/pen_peel.sv \
   rtl/pen_inact.sv \
   rtl/pen_dense.sv
