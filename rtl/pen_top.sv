@@ -214,6 +214,11 @@ module pen_top
   dense_info_t                            dq_rsp;
   logic                                   peel_dq_valid;
   logic       [COL_W-1:0]                 peel_dq_index;
+  // verilator lint_off UNUSEDSIGNAL
+  // The state load and the RESUME result have no user in this build.
+  logic                                   peel_vs_wr_ready;
+  resume_sum_t                            peel_resume_sum;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                   sched_dq_valid;
   logic       [COL_W-1:0]                 sched_dq_index;
 
@@ -523,6 +528,12 @@ module pen_top
     .o_dq_index      (peel_dq_index),
     .i_dq_rsp_valid  (dq_rsp_valid),
     .i_dq_rsp        (dq_rsp),
+    .i_vs_wr_valid   (1'b0),
+    .i_vs_wr_index   ('0),
+    .i_vs_wr         ('0),
+    .o_vs_wr_ready   (peel_vs_wr_ready),
+    .i_state_info    ('0),
+    .o_resume_sum    (peel_resume_sum),
     .o_ecc_ce        (ecc_ce[ECC_PEEL]),
     .o_ecc_ue        (ecc_ue[ECC_PEEL])
   );
