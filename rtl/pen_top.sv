@@ -569,6 +569,12 @@ module pen_top
     .o_dq_index      (peel_dq_index),
     .i_dq_rsp_valid  (dq_rsp_valid),
     .i_dq_rsp        (dq_rsp),
+    .i_vs_wr_valid   (state_vs_wr_valid),
+    .i_vs_wr_index   (state_vs_wr_index),
+    .i_vs_wr         (state_vs_wr),
+    .o_vs_wr_ready   (state_vs_wr_ready),
+    .i_state_info    (state_info),
+    .o_resume_sum    (resume_sum),
     .o_ecc_ce        (ecc_ce[ECC_PEEL]),
     .o_ecc_ue        (ecc_ue[ECC_PEEL])
   );
@@ -901,8 +907,7 @@ module pen_top
   logic unused_state_ports;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign unused_state_ports = ^{state_info, resume_sum, state_done, state_res,
-                                state_vs_wr_valid, state_vs_wr_index, state_vs_wr};
+  assign unused_state_ports = ^{resume_sum, state_done, state_res};
 
   // pen_jobq
   assign state_clear    = 1'b0;
@@ -910,10 +915,6 @@ module pen_top
   assign state_save     = 1'b0;
   assign state_save_cmd = '0;
   assign state_identity = '0;
-
-  // pen_peel
-  assign state_vs_wr_ready = 1'b0;
-  assign resume_sum        = '0;
 
   // ==========================================================================
   // Assertions
