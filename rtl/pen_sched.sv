@@ -64,12 +64,12 @@ module pen_sched
     output logic    o_row_rsp_ready,
 
     // Vector reads
-    output logic              o_vr_valid,
-    output logic [IORD_W-1:0] o_vr_ordinal,
-    input  logic              i_vr_ready,
-    input  logic              i_vr_rsp_valid,
-    input  gf2_vec_t          i_vr_rsp,
-    input  logic              i_vr_rsp_ecc,
+    output logic                  o_vr_valid,
+    output logic     [IORD_W-1:0] o_vr_ordinal,
+    input  logic                  i_vr_ready,
+    input  logic                  i_vr_rsp_valid,
+    input  gf2_vec_t              i_vr_rsp,
+    input  logic                  i_vr_rsp_ecc,
 
     // Recovery matrix reads
     output logic     o_m_req_valid,
@@ -731,9 +731,9 @@ module pen_sched
   // Its data and commit phases come from pen_sched_resume, which then owns
   // the record, variable state, query and operation ports. Its bitmap phase
   // is that of a DECODE.
-  assign resume_elim  = (i_job.opcode == OPC_RESUME) && (i_state_info.kind == STATE_ELIM) && !rs_job;
+  assign resume_elim = (i_job.opcode == OPC_RESUME) && (i_state_info.kind == STATE_ELIM) && !rs_job;
   assign resume_start = i_start && resume_elim && (walk_phase != PH_BITMAP);
-  assign resume_prog  = resume_elim && (phase_r != PH_BITMAP);
+  assign resume_prog = resume_elim && (phase_r != PH_BITMAP);
 
   pen_sched_resume u_resume (
       .i_clk          (i_clk),

@@ -220,7 +220,7 @@ package pen_sched_pkg;
   // of the lower, as in sum_terms
   function automatic logic [ADDR_W-1:0] add_halves(input logic [ADDR_W-1:0] a,
                                                    input logic [ADDR_W-1:0] b);
-    logic [       ADDR_HALF_W:0] low;
+    logic [         ADDR_HALF_W:0] low;
     logic [ADDR_W-ADDR_HALF_W-1:0] high;
     logic [ADDR_W-ADDR_HALF_W-1:0] high_carry;
     low        = {1'b0, a[ADDR_HALF_W-1:0]} + {1'b0, b[ADDR_HALF_W-1:0]};
@@ -292,7 +292,7 @@ package pen_sched_pkg;
   // Entry with the slot of its variable
   typedef struct packed {
     res_entry_t  entry;
-    logic        vread;  // a vector read was made for it
+    logic        vread;    // a vector read was made for it
     logic        var_ecc;
     state_slot_t slot;
   } res_item_t;
@@ -306,9 +306,9 @@ package pen_sched_pkg;
   // priority stages forms
   function automatic logic [COL_W-1:0] lowest_column(input gf2_vec_t bits);
     logic [INACT_MAX/8-1:0] any;
-    logic [COL_W-4:0]       group;
-    logic [7:0]             octet;
-    logic [2:0]             low;
+    logic [      COL_W-4:0] group;
+    logic [            7:0] octet;
+    logic [            2:0] low;
     for (int g = 0; g < INACT_MAX / 8; g++) begin
       any[g] = |bits[g*8+:8];
     end

@@ -6,22 +6,22 @@ module pen_sched_resume
   import pen_pkg::*;
   import pen_sched_pkg::*;
 (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
+    input logic                       i_clk,
+    input logic                       i_rst_n,
     // The program reads the addresses, shape and flags of the job and the
     // list lengths of the summary only
     /* verilator lint_off UNUSEDSIGNAL */
-    input job_t                  i_job,
-    input resume_sum_t           i_resume_sum,
+    input job_t                       i_job,
+    input resume_sum_t                i_resume_sum,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                  i_start,
-    input phase_e                i_phase,
-    input logic                  i_stop,
-    input logic   [STRIPE_W-1:0] i_last_stripe,
-    input logic   [ BEATS_W-1:0] i_last_beats,
-    input logic   [ BEATS_W-1:0] i_seg_beats,
-    input logic   [   IDX_W-1:0] i_erased,
-    input gf2_vec_t              i_pivots,
+    input logic                       i_start,
+    input phase_e                     i_phase,
+    input logic                       i_stop,
+    input logic        [STRIPE_W-1:0] i_last_stripe,
+    input logic        [ BEATS_W-1:0] i_last_beats,
+    input logic        [ BEATS_W-1:0] i_seg_beats,
+    input logic        [   IDX_W-1:0] i_erased,
+    input gf2_vec_t                   i_pivots,
 
     // Record reads
     output logic             o_rec_req_valid,
@@ -48,12 +48,12 @@ module pen_sched_resume
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Vector reads
-    output logic              o_vr_valid,
-    output logic [IORD_W-1:0] o_vr_ordinal,
-    input  logic              i_vr_ready,
-    input  logic              i_vr_rsp_valid,
-    input  gf2_vec_t          i_vr_rsp,
-    input  logic              i_vr_rsp_ecc,
+    output logic                  o_vr_valid,
+    output logic     [IORD_W-1:0] o_vr_ordinal,
+    input  logic                  i_vr_ready,
+    input  logic                  i_vr_rsp_valid,
+    input  gf2_vec_t              i_vr_rsp,
+    input  logic                  i_vr_rsp_ecc,
 
     // Operations
     output logic o_op_valid,
@@ -67,90 +67,90 @@ module pen_sched_resume
   // ==========================================================================
 
   // job shape
-  logic                                        commit_r;
-  logic         [         CNT_W-1:0]           touched_r;
-  logic         [       INACT_W-1:0]           pivots_count_r;
-  logic         [         IDX_W-1:0]           erased_r;
-  logic         [         IDX_W-1:0]           temp_base_r;
-  gf2_vec_t                                    pivots_r;
+  logic                        commit_r;
+  logic      [      CNT_W-1:0] touched_r;
+  logic      [    INACT_W-1:0] pivots_count_r;
+  logic      [      IDX_W-1:0] erased_r;
+  logic      [      IDX_W-1:0] temp_base_r;
+  gf2_vec_t                    pivots_r;
 
   // prefix counts of the pivots, as item numbers of the columns
-  logic         [       INACT_W-1:0]           col_item_r     [INACT_MAX];
-  logic         [   RANK_STEP_W-1:0]           rank_step_r;
-  logic         [       INACT_W-1:0]           rank_run_r;
-  logic                                        rank_ready;
-  logic         [    RANK_LANES-1:0]           rank_bits;
+  logic      [    INACT_W-1:0] col_item_r     [INACT_MAX];
+  logic      [RANK_STEP_W-1:0] rank_step_r;
+  logic      [    INACT_W-1:0] rank_run_r;
+  logic                        rank_ready;
+  logic      [ RANK_LANES-1:0] rank_bits;
 
   // entries from the list reads
-  logic                                        item_valid;
-  res_item_t                                   item_head;
-  logic                                        item_pop;
-  logic                                        dqf_valid;
-  gf2_vec_t                                    dqf_head;
-  logic                                        vec_valid;
-  res_vec_t                                    vec_head;
-  logic                                        fetch_quiet;
+  logic                        item_valid;
+  res_item_t                   item_head;
+  logic                        item_pop;
+  logic                        dqf_valid;
+  gf2_vec_t                    dqf_head;
+  logic                        vec_valid;
+  res_vec_t                    vec_head;
+  logic                        fetch_quiet;
 
   // generator
-  res_gen_e                                    gen_r;
-  res_gen_e                                    gen_nxt;
-  logic                                        acc_r;
-  logic                                        acc_nxt;
-  gf2_vec_t                                    bits_r;
-  gf2_vec_t                                    bits_nxt;
-  logic                                        pick_valid_r;
-  logic                                        pick_valid_nxt;
-  logic         [         COL_W-1:0]           pick_col_r;
-  logic         [         COL_W-1:0]           pick_col_nxt;
-  logic         [         COL_W-1:0]           bits_low;
-  logic         [         REC_W-1:0]           item_r;
-  logic         [         REC_W-1:0]           item_nxt;
-  logic         [         REC_W-1:0]           item_base;
-  logic                                        acc_now;
-  res_walk_e                                   head_walk;
-  rec_t                                        head_rec;
-  logic                                        head_ready;
-  logic                                        head_src;
-  logic                                        head_newly;
-  logic                                        head_written;
-  logic                                        head_skip;
-  logic                                        head_bad;
-  logic         [         IDX_W-1:0]           named_index;
-  logic         [         IDX_W-1:0]           other_index;
-  logic         [       INACT_W-1:0]           term_item;
-  logic         [         REC_W-1:0]           term_distance;
-  logic                                        term_near;
-  logic         [      SLOT_W-1:0]             target_slot;
-  logic         [      LANE_W-1:0]             target_lane;
-  logic                                        last_stripe;
-  logic         [       BEATS_W-1:0]           stripe_beats;
-  logic         [      OFFSET_W-1:0]           stripe_offset;
-  op_req_t                                     op_blank;
-  op_req_t                                     op_arrival;
-  op_req_t                                     op_part;
-  op_req_t                                     op_term;
-  op_req_t                                     op_clear;
-  op_req_t                                     op_store;
-  op_req_t                                     op_copy;
-  op_req_t                                     op_end;
+  res_gen_e                    gen_r;
+  res_gen_e                    gen_nxt;
+  logic                        acc_r;
+  logic                        acc_nxt;
+  gf2_vec_t                    bits_r;
+  gf2_vec_t                    bits_nxt;
+  logic                        pick_valid_r;
+  logic                        pick_valid_nxt;
+  logic      [      COL_W-1:0] pick_col_r;
+  logic      [      COL_W-1:0] pick_col_nxt;
+  logic      [      COL_W-1:0] bits_low;
+  logic      [      REC_W-1:0] item_r;
+  logic      [      REC_W-1:0] item_nxt;
+  logic      [      REC_W-1:0] item_base;
+  logic                        acc_now;
+  res_walk_e                   head_walk;
+  rec_t                        head_rec;
+  logic                        head_ready;
+  logic                        head_src;
+  logic                        head_newly;
+  logic                        head_written;
+  logic                        head_skip;
+  logic                        head_bad;
+  logic      [      IDX_W-1:0] named_index;
+  logic      [      IDX_W-1:0] other_index;
+  logic      [    INACT_W-1:0] term_item;
+  logic      [      REC_W-1:0] term_distance;
+  logic                        term_near;
+  logic      [     SLOT_W-1:0] target_slot;
+  logic      [     LANE_W-1:0] target_lane;
+  logic                        last_stripe;
+  logic      [    BEATS_W-1:0] stripe_beats;
+  logic      [   OFFSET_W-1:0] stripe_offset;
+  op_req_t                     op_blank;
+  op_req_t                     op_arrival;
+  op_req_t                     op_part;
+  op_req_t                     op_term;
+  op_req_t                     op_clear;
+  op_req_t                     op_store;
+  op_req_t                     op_copy;
+  op_req_t                     op_end;
 
   // address pipeline
-  logic                                        req_valid_r;
-  logic                                        req_valid_nxt;
-  op_req_t                                     req_r;
-  op_req_t                                     req_nxt;
-  logic                                        mul_valid_r;
-  op_part_t                                    mul_r;
-  logic                                        out_valid_r;
-  xop_t                                        out_r;
-  logic         [        ADDR_W-1:0]           base_addr;
-  terms_t                                      addr_terms;
-  terms_t                                      dest_terms;
-  logic         [        ADDR_W-1:0]           addr_sum;
-  logic         [        ADDR_W-1:0]           dest_sum;
-  logic                                        out_advance;
-  logic                                        mul_advance;
-  logic                                        req_free;
+  logic                        req_valid_r;
+  logic                        req_valid_nxt;
+  op_req_t                     req_r;
+  op_req_t                     req_nxt;
+  logic                        mul_valid_r;
+  op_part_t                    mul_r;
+  logic                        out_valid_r;
+  xop_t                        out_r;
+  logic      [     ADDR_W-1:0] base_addr;
+  terms_t                      addr_terms;
+  terms_t                      dest_terms;
+  logic      [     ADDR_W-1:0] addr_sum;
+  logic      [     ADDR_W-1:0] dest_sum;
+  logic                        out_advance;
+  logic                        mul_advance;
+  logic                        req_free;
 
   // ==========================================================================
   // Job shape
@@ -259,14 +259,14 @@ module pen_sched_resume
   // Entry decode
   // ==========================================================================
 
-  assign head_walk    = item_head.entry.tag.walk;
-  assign head_rec     = item_head.entry.rec;
+  assign head_walk = item_head.entry.tag.walk;
+  assign head_rec = item_head.entry.rec;
   assign head_ready   = item_valid && ((head_walk != RW_COL) || dqf_valid)
                         && (!item_head.vread || vec_valid)
                         && ((head_walk != RW_TOUCH) || rank_ready || commit_r);
-  assign head_src     = (head_rec.chk_index != NO_SOURCE);
-  assign head_newly   = head_rec.chk_index[0];
-  assign head_skip    = touch_skip(head_rec, i_job.k, i_job.flags.restore_parity);
+  assign head_src = (head_rec.chk_index != NO_SOURCE);
+  assign head_newly = head_rec.chk_index[0];
+  assign head_skip = touch_skip(head_rec, i_job.k, i_job.flags.restore_parity);
   assign head_written = head_newly && !head_skip;
   assign head_bad     = i_stop || item_head.entry.ecc || item_head.var_ecc
                         || (item_head.vread && vec_head.ecc);
@@ -278,18 +278,18 @@ module pen_sched_resume
                                                          : IDX_W'(item_head.slot.ordinal);
 
   // Item numbers restart with each stripe
-  assign item_base    = item_head.entry.tag.first ? '0 : item_r;
-  assign acc_now      = (gen_r != RG_FIRST) && acc_r;
+  assign item_base = item_head.entry.tag.first ? '0 : item_r;
+  assign acc_now = (gen_r != RG_FIRST) && acc_r;
 
   // A term of item y is still in symbol slot y mod 64 while fewer than 64
   // items followed it
-  assign term_item    = (head_walk == RW_COL) ? INACT_W'(pick_col_r) : col_item_r[pick_col_r];
+  assign term_item = (head_walk == RW_COL) ? INACT_W'(pick_col_r) : col_item_r[pick_col_r];
   assign term_distance = item_r - REC_W'(term_item);
-  assign term_near    = (term_distance < REC_W'(SLOTS));
+  assign term_near = (term_distance < REC_W'(SLOTS));
 
-  assign target_slot  = (gen_r == RG_FIRST) ? item_base[SLOT_W-1:0] : item_r[SLOT_W-1:0];
-  assign target_lane  = target_slot[LANE_W-1:0];
-  assign last_stripe  = (item_head.entry.tag.stripe == i_last_stripe);
+  assign target_slot = (gen_r == RG_FIRST) ? item_base[SLOT_W-1:0] : item_r[SLOT_W-1:0];
+  assign target_lane = target_slot[LANE_W-1:0];
+  assign last_stripe = (item_head.entry.tag.stripe == i_last_stripe);
   assign stripe_beats = last_stripe ? i_last_beats : BEATS_W'(STRIPE_BEATS);
   assign stripe_offset = OFFSET_W'({item_head.entry.tag.stripe, STRIPE_SHIFT'(0)});
 
@@ -316,24 +316,24 @@ module pen_sched_resume
     end
 
     // arrival of the syndrome, first term of its item
-    op_arrival           = op_blank;
-    op_arrival.kind      = XOP_FETCH;
-    op_arrival.base      = BASE_BLOCK;
-    op_arrival.index     = head_rec.var_index;
-    op_arrival.crc       = i_job.flags.trailers;
-    op_arrival.grp.load  = op_blank.grp.valid;
+    op_arrival          = op_blank;
+    op_arrival.kind     = XOP_FETCH;
+    op_arrival.base     = BASE_BLOCK;
+    op_arrival.index    = head_rec.var_index;
+    op_arrival.crc      = i_job.flags.trailers;
+    op_arrival.grp.load = op_blank.grp.valid;
     if (!head_src) begin
       op_arrival.grp = '0;
     end
 
     // partial value from the slot that state-in names
-    op_part              = op_blank;
-    op_part.kind         = XOP_FETCH;
-    op_part.base         = BASE_SCRATCH;
-    op_part.index        = named_index;
+    op_part       = op_blank;
+    op_part.kind  = XOP_FETCH;
+    op_part.base  = BASE_SCRATCH;
+    op_part.index = named_index;
 
     // syndrome or column value
-    op_term              = op_blank;
+    op_term       = op_blank;
     if (term_near) begin
       op_term.kind     = XOP_SLOT;
       op_term.src_slot = term_item[SLOT_W-1:0];
@@ -344,18 +344,18 @@ module pen_sched_resume
     end
 
     // slot of an entry without a term
-    op_clear             = op_blank;
-    op_clear.kind        = XOP_SLOT;
-    op_clear.src_slot    = target_slot;
-    op_clear.grp.load    = op_blank.grp.valid;
-    op_clear.grp.coef    = '0;
+    op_clear          = op_blank;
+    op_clear.kind     = XOP_SLOT;
+    op_clear.src_slot = target_slot;
+    op_clear.grp.load = op_blank.grp.valid;
+    op_clear.grp.coef = '0;
 
     // value of the item to its slot, segment or temporary
-    op_store             = op_blank;
-    op_store.kind        = XOP_STORE;
-    op_store.grp         = '0;
-    op_store.src_slot    = target_slot;
-    op_store.base        = BASE_SCRATCH;
+    op_store          = op_blank;
+    op_store.kind     = XOP_STORE;
+    op_store.grp      = '0;
+    op_store.src_slot = target_slot;
+    op_store.base     = BASE_SCRATCH;
     if (head_walk != RW_TOUCH) begin
       op_store.index = temp_base_r + IDX_W'(item_r);
     end else if (head_written && !i_job.flags.trailers) begin
@@ -366,16 +366,16 @@ module pen_sched_resume
     end
 
     // commit copy from the new slot to the segment
-    op_copy              = '0;
-    op_copy.kind         = XOP_COPY;
-    op_copy.base         = BASE_SCRATCH;
-    op_copy.index        = other_index;
-    op_copy.dest_index   = head_rec.var_index;
-    op_copy.beats        = i_seg_beats;
-    op_copy.seg          = head_rec.var_index;
+    op_copy            = '0;
+    op_copy.kind       = XOP_COPY;
+    op_copy.base       = BASE_SCRATCH;
+    op_copy.index      = other_index;
+    op_copy.dest_index = head_rec.var_index;
+    op_copy.beats      = i_seg_beats;
+    op_copy.seg        = head_rec.var_index;
 
-    op_end               = '0;
-    op_end.kind          = XOP_END;
+    op_end             = '0;
+    op_end.kind        = XOP_END;
   end
 
   // ==========================================================================
@@ -590,15 +590,17 @@ module pen_sched_resume
   // Assertions
   // ==========================================================================
 
-  logic              made;
-  logic [IDX_W+1:0]  item_limit;
+  logic             made;
+  logic [IDX_W+1:0] item_limit;
 
   assign made       = req_free && req_valid_nxt;
   assign item_limit = (IDX_W + 2)'(pivots_count_r) * 2 + (IDX_W + 2)'(touched_r);
 
   a_op_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_op_valid && !i_op_ready |=> o_op_valid && $stable(o_op));
+    o_op_valid && !i_op_ready |=> o_op_valid && $stable(
+      o_op
+  ));
 
   // A syndrome is item i for source i, and column j is item p + j
   a_synd_item :

@@ -6,19 +6,19 @@ module pen_sched_resume_fetch
   import pen_pkg::*;
   import pen_sched_pkg::*;
 (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
+    input logic                       i_clk,
+    input logic                       i_rst_n,
     // The reads use the source count and the list lengths only
     /* verilator lint_off UNUSEDSIGNAL */
-    input job_t                  i_job,
-    input resume_sum_t           i_resume_sum,
+    input job_t                       i_job,
+    input resume_sum_t                i_resume_sum,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                  i_start,
-    input phase_e                i_phase,
-    input logic                  i_stop,
-    input logic   [STRIPE_W-1:0] i_last_stripe,
-    input gf2_vec_t              i_pivots,
-    input gf2_vec_t              i_pivots_held,
+    input logic                       i_start,
+    input phase_e                     i_phase,
+    input logic                       i_stop,
+    input logic        [STRIPE_W-1:0] i_last_stripe,
+    input gf2_vec_t                   i_pivots,
+    input gf2_vec_t                   i_pivots_held,
 
     // Record reads
     output logic             o_rec_req_valid,
@@ -37,18 +37,18 @@ module pen_sched_resume_fetch
     input  logic                i_var_rsp_ecc,
 
     // Transforms of the new pivot columns
-    output logic             o_dq_valid,
-    output logic [COL_W-1:0] o_dq_index,
-    input  logic             i_dq_rsp_valid,
-    input  gf2_vec_t         i_dq_transform,
+    output logic                 o_dq_valid,
+    output logic     [COL_W-1:0] o_dq_index,
+    input  logic                 i_dq_rsp_valid,
+    input  gf2_vec_t             i_dq_transform,
 
     // Vector reads
-    output logic              o_vr_valid,
-    output logic [IORD_W-1:0] o_vr_ordinal,
-    input  logic              i_vr_ready,
-    input  logic              i_vr_rsp_valid,
-    input  gf2_vec_t          i_vr_rsp,
-    input  logic              i_vr_rsp_ecc,
+    output logic                  o_vr_valid,
+    output logic     [IORD_W-1:0] o_vr_ordinal,
+    input  logic                  i_vr_ready,
+    input  logic                  i_vr_rsp_valid,
+    input  gf2_vec_t              i_vr_rsp,
+    input  logic                  i_vr_rsp_ecc,
 
     // Entries in program order, with the transform of a column and the
     // vector of a touched variable
@@ -67,83 +67,83 @@ module pen_sched_resume_fetch
   // ==========================================================================
 
   // list bounds
-  logic                           commit_r;
-  logic        [       REC_W:0]   arrivals_r;
-  logic        [       REC_W:0]   list_end_r;
+  logic                          commit_r;
+  logic       [         REC_W:0] arrivals_r;
+  logic       [         REC_W:0] list_end_r;
 
   // sequencer
-  logic                           sq_active_r;
-  logic                           sq_active_nxt;
-  res_walk_e                      sq_walk_r;
-  res_walk_e                      sq_walk_nxt;
-  logic        [       REC_W:0]   sq_index_r;
-  logic        [       REC_W:0]   sq_index_nxt;
-  logic        [    STRIPE_W-1:0] sq_stripe_r;
-  logic        [    STRIPE_W-1:0] sq_stripe_nxt;
-  gf2_vec_t                       sq_cols_r;
-  gf2_vec_t                       sq_cols_nxt;
-  logic                           sq_first_r;
-  logic                           sq_first_nxt;
-  logic        [       COL_W-1:0] sq_col_low;
-  logic                           room;
-  logic                           rec_free;
-  logic                           rec_issue;
-  logic                           dq_issue;
-  logic        [RES_CREDIT_W-1:0] inflight_r;
+  logic                          sq_active_r;
+  logic                          sq_active_nxt;
+  res_walk_e                     sq_walk_r;
+  res_walk_e                     sq_walk_nxt;
+  logic       [         REC_W:0] sq_index_r;
+  logic       [         REC_W:0] sq_index_nxt;
+  logic       [    STRIPE_W-1:0] sq_stripe_r;
+  logic       [    STRIPE_W-1:0] sq_stripe_nxt;
+  gf2_vec_t                      sq_cols_r;
+  gf2_vec_t                      sq_cols_nxt;
+  logic                          sq_first_r;
+  logic                          sq_first_nxt;
+  logic       [       COL_W-1:0] sq_col_low;
+  logic                          room;
+  logic                          rec_free;
+  logic                          rec_issue;
+  logic                          dq_issue;
+  logic       [RES_CREDIT_W-1:0] inflight_r;
 
   // record, query and vector requests
-  logic                           rec_req_valid_r;
-  logic        [       REC_W-1:0] rec_req_r;
-  logic                           dq_valid_r;
-  logic                           dq_wait_r;
-  logic        [       COL_W-1:0] dq_index_r;
-  logic                           var_req_valid_r;
-  logic        [       IDX_W-1:0] var_req_r;
-  logic                           var_free;
-  logic                           vr_req_valid_r;
-  logic        [      IORD_W-1:0] vr_req_r;
-  logic                           vr_free;
+  logic                          rec_req_valid_r;
+  logic       [       REC_W-1:0] rec_req_r;
+  logic                          dq_valid_r;
+  logic                          dq_wait_r;
+  logic       [       COL_W-1:0] dq_index_r;
+  logic                          var_req_valid_r;
+  logic       [       IDX_W-1:0] var_req_r;
+  logic                          var_free;
+  logic                          vr_req_valid_r;
+  logic       [      IORD_W-1:0] vr_req_r;
+  logic                          vr_free;
 
   // queues
-  logic                           tag_push;
-  res_tag_t                       tag_in;
-  logic                           tag_valid;
-  res_tag_t                       tag_head;
-  logic                           tag_pop;
-  logic                           tag_full;
-  rec_entry_t                     rec_in;
-  logic                           rec_valid;
-  rec_entry_t                     rec_head;
-  logic                           rec_full;
-  logic                           entry_push;
-  res_entry_t                     entry_in;
-  logic                           entry_valid;
-  res_entry_t                     entry_head;
-  logic                           entry_full;
-  var_entry_t                     var_in;
-  logic                           var_valid;
-  var_entry_t                     var_head;
-  logic                           var_pop;
-  logic                           var_full;
-  logic                           item_push;
-  res_item_t                      item_in;
-  logic                           item_valid;
-  res_item_t                      item_head;
-  logic                           item_full;
-  logic                           dqf_valid;
-  gf2_vec_t                       dqf_head;
-  logic                           dqf_full;
-  res_vec_t                       vec_in;
-  logic                           vec_valid;
-  res_vec_t                       vec_head;
-  logic                           vec_full;
+  logic                          tag_push;
+  res_tag_t                      tag_in;
+  logic                          tag_valid;
+  res_tag_t                      tag_head;
+  logic                          tag_pop;
+  logic                          tag_full;
+  rec_entry_t                    rec_in;
+  logic                          rec_valid;
+  rec_entry_t                    rec_head;
+  logic                          rec_full;
+  logic                          entry_push;
+  res_entry_t                    entry_in;
+  logic                          entry_valid;
+  res_entry_t                    entry_head;
+  logic                          entry_full;
+  var_entry_t                    var_in;
+  logic                          var_valid;
+  var_entry_t                    var_head;
+  logic                          var_pop;
+  logic                          var_full;
+  logic                          item_push;
+  res_item_t                     item_in;
+  logic                          item_valid;
+  res_item_t                     item_head;
+  logic                          item_full;
+  logic                          dqf_valid;
+  gf2_vec_t                      dqf_head;
+  logic                          dqf_full;
+  res_vec_t                      vec_in;
+  logic                          vec_valid;
+  res_vec_t                      vec_head;
+  logic                          vec_full;
 
   // stages between the queues
-  logic                           tag_rec;
-  logic                           entry_read;
-  logic                           entry_go;
-  logic                           item_vread;
-  logic                           item_go;
+  logic                          tag_rec;
+  logic                          entry_read;
+  logic                          entry_go;
+  logic                          item_vread;
+  logic                          item_go;
 
   // ==========================================================================
   // List bounds
@@ -165,8 +165,8 @@ module pen_sched_resume_fetch
   // Sequencer
   // ==========================================================================
 
-  assign room     = (inflight_r < RES_CREDIT_W'(RES_DEPTH)) && !tag_full;
-  assign rec_free = !rec_req_valid_r || i_rec_req_ready;
+  assign room       = (inflight_r < RES_CREDIT_W'(RES_DEPTH)) && !tag_full;
+  assign rec_free   = !rec_req_valid_r || i_rec_req_ready;
 
   assign sq_col_low = lowest_column(sq_cols_r);
 
@@ -433,12 +433,14 @@ module pen_sched_resume_fetch
 
   // A touched variable that is newly determined and not written forms no
   // value, so its vector is not read
-  assign vr_free    = !vr_req_valid_r || i_vr_ready;
+  assign vr_free = !vr_req_valid_r || i_vr_ready;
   assign item_vread = entry_head.read && (entry_head.tag.walk == RW_TOUCH) && !commit_r && !i_stop
-                      && !var_head.ecc && !touch_skip(entry_head.rec, i_job.k, i_job.flags.restore_parity);
-  assign item_go    = entry_valid && (!entry_head.read || var_valid) && (!item_vread || vr_free);
-  assign var_pop    = item_go && entry_head.read;
-  assign item_push  = item_go;
+                      && !var_head.ecc && !touch_skip(
+      entry_head.rec, i_job.k, i_job.flags.restore_parity
+  );
+  assign item_go = entry_valid && (!entry_head.read || var_valid) && (!item_vread || vr_free);
+  assign var_pop = item_go && entry_head.read;
+  assign item_push = item_go;
 
   always_comb begin
     item_in       = '0;
@@ -502,12 +504,12 @@ module pen_sched_resume_fetch
       .o_free ()
   );
 
-  assign o_item_valid      = item_valid;
-  assign o_item            = item_head;
+  assign o_item_valid = item_valid;
+  assign o_item = item_head;
   assign o_transform_valid = dqf_valid;
-  assign o_transform       = dqf_head;
-  assign o_vec_valid       = vec_valid;
-  assign o_vec             = vec_head;
+  assign o_transform = dqf_head;
+  assign o_vec_valid = vec_valid;
+  assign o_vec = vec_head;
   assign o_quiet           = !sq_active_r && !tag_valid && !entry_valid && !rec_valid && !var_valid
                              && !rec_req_valid_r && !var_req_valid_r && !vr_req_valid_r
                              && !dq_valid_r && !dq_wait_r;
@@ -538,19 +540,24 @@ module pen_sched_resume_fetch
 
   a_rec_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rec_req_valid && !i_rec_req_ready |=> o_rec_req_valid && $stable(o_rec_req));
+    o_rec_req_valid && !i_rec_req_ready |=> o_rec_req_valid && $stable(
+      o_rec_req
+  ));
 
   a_var_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_var_req_valid && !i_var_req_ready |=> o_var_req_valid && $stable(o_var_req));
+    o_var_req_valid && !i_var_req_ready |=> o_var_req_valid && $stable(
+      o_var_req
+  ));
 
   a_vr_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_vr_valid && !i_vr_ready |=> o_vr_valid && $stable(o_vr_ordinal));
+    o_vr_valid && !i_vr_ready |=> o_vr_valid && $stable(
+      o_vr_ordinal
+  ));
 
   a_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    inflight_r <= RES_CREDIT_W'(RES_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r <= RES_CREDIT_W'(RES_DEPTH));
 
   // Responses come in request order, one for each read in flight, and find
   // room in their queues

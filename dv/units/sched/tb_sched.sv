@@ -33,12 +33,12 @@ module tb_sched
     input logic [INACT_W-1:0] i_rank,
 
     // loaded image and RESUME result
-    input logic [        7:0] i_state_kind,
-    input logic [  CNT_W-1:0] i_state_erased,
-    input logic [  CNT_W-1:0] i_arrivals,
-    input logic [INACT_W-1:0] i_new_pivots,
-    input logic [  CNT_W-1:0] i_touched,
-    input gf2_vec_t           i_pivots,
+    input logic     [        7:0] i_state_kind,
+    input logic     [  CNT_W-1:0] i_state_erased,
+    input logic     [  CNT_W-1:0] i_arrivals,
+    input logic     [INACT_W-1:0] i_new_pivots,
+    input logic     [  CNT_W-1:0] i_touched,
+    input gf2_vec_t               i_pivots,
 
     // record reads
     output logic             o_rec_req_valid,
@@ -63,14 +63,14 @@ module tb_sched
     input  logic             i_var_ecc,
 
     // elimination result queries
-    output logic             o_dq_valid,
-    output logic [COL_W-1:0] o_dq_index,
-    input  logic             i_dq_rsp_valid,
-    input  logic             i_dq_pivot,
-    input  logic             i_dq_determined,
-    input  logic [IDX_W-1:0] i_dq_var,
-    input  gf2_vec_t         i_dq_transform,
-    input  logic [IDX_W-1:0] i_dq_src_check,
+    output logic                 o_dq_valid,
+    output logic     [COL_W-1:0] o_dq_index,
+    input  logic                 i_dq_rsp_valid,
+    input  logic                 i_dq_pivot,
+    input  logic                 i_dq_determined,
+    input  logic     [IDX_W-1:0] i_dq_var,
+    input  gf2_vec_t             i_dq_transform,
+    input  logic     [IDX_W-1:0] i_dq_src_check,
 
     // row list lookups
     output logic             o_row_req_valid,
@@ -83,12 +83,12 @@ module tb_sched
     output logic             o_row_rsp_ready,
 
     // vector reads
-    output logic              o_vr_valid,
-    output logic [IORD_W-1:0] o_vr_ordinal,
-    input  logic              i_vr_ready,
-    input  logic              i_vr_rsp_valid,
-    input  gf2_vec_t          i_vr_rsp,
-    input  logic              i_vr_rsp_ecc,
+    output logic                  o_vr_valid,
+    output logic     [IORD_W-1:0] o_vr_ordinal,
+    input  logic                  i_vr_ready,
+    input  logic                  i_vr_rsp_valid,
+    input  gf2_vec_t              i_vr_rsp,
+    input  logic                  i_vr_rsp_ecc,
 
     // recovery matrix reads
     output logic                  o_m_req_valid,
