@@ -105,7 +105,11 @@ TB_TEST(harq_bad_state) {
   };
   const Edit edits[] = {
       {"T", [](pen::Descriptor& d) { d.seg_size -= 16; }},
-      {"stride", [](pen::Descriptor& d) { d.stride += 16; }},
+      {"stride",
+       [](pen::Descriptor& d) {
+         d.scratch_slots = static_cast<uint16_t>(d.scratch_slots * d.stride / (d.stride + 16));
+         d.stride += 16;
+       }},
       {"block base", [](pen::Descriptor& d) { d.block_base += 16; }},
       {"scratch base", [](pen::Descriptor& d) { d.scratch_base += 16; }},
       {"TRAILERS", [](pen::Descriptor& d) { d.trailers = !d.trailers; }},

@@ -95,6 +95,7 @@ TB_TEST(harq_crc_retry) {
   std::vector<uint32_t> order = parity_first(code, chain.image());
   if (order.size() >= 2) {
     pen::Descriptor limit = chain.next({order[0], order[1]});
+    limit.retry_limit = 0;
     corrupt_trailer(env.axi.memory, block, order[0]);
     Job& failed = chain.post(limit);
     expect_outcome(failed, pen::OUT_CRC_ERROR);
