@@ -1133,6 +1133,8 @@ Target                                 Action
                                        shards
 ``make top-check-cycles``              the CHECK decoding measurements of
                                        section 5.1
+``make top-harq-cycles``               the RESUME measurements of section
+                                       14.3
 =====================================  =======================================
 
 A test listed in ``dv/top/known_failures.list`` is run and reported as a
@@ -2019,3 +2021,116 @@ rule in the SCRATCH cycle itself. Under bug 7 a job halted in SCRATCH would
 run its data phase, and the rewritten test fails on any data-phase request of
 such a job. The rewritten test has passed on the RTL of this
 release, and has not yet been run against bugs 2 and 7.
+
+14 Type-II hybrid ARQ: RS images, random chains and cycles
+==========================================================
+
+14.1 RS images in the model
+---------------------------
+
+On an RS profile the model takes the segments of the erased set X of the
+last attempt as determined together or not at all, as interface section 11.2
+states. They are determined when the attempt inverts the table, which it
+does when X holds a source segment, or when X is not empty under
+RESTORE_PARITY, and when the inversion finds the columns of X independent
+over GF(2^8) (``rs_image_determined`` in ``dv/model/pen_model_struct.cpp``).
+Otherwise the open set and the invalid set of the image both equal X. The
+erased count is never used, because a table that is not MDS can make two
+columns dependent with fewer than n − k erasures.
+
+The self-test (``make test-model``) runs DECODEs with KEEP on four tables:
+the (15, 11) systematic table of the cases, a systematic (16, 14) table whose
+2x2 minor on source columns 3 and 9 is singular, a (20, 16) table with the
+same singular minor in rows 0 and 1 only, and a (20, 16) table whose column 9
+is a multiple of column 3. Each takes nine erased sets (none, parity only,
+single sources, the pair 3 and 9 with and without more segments, n − k and
+n − k + 1 segments), with and without RESTORE_PARITY, and a chain on the
+singular pair that brings back segment 9 and writes segment 3.
+``dv/check/check_galois.py`` recomputes the written, open and invalid sets
+of the 73 dumped images from the rank of the erased columns in galois. A
+hand-changed open set in the dump was reported as a failure.
+
+14.2 Top-level tests
+--------------------
+
+The tests below are listed in ``dv/top/tests.list``. Each checks every record,
+bitmap and segment write against the model, the image and generation word
+of every job with KEEP (``check_state``), the writes of every RESUME against
+the memory before it (``check_resume_writes``), the write order of the
+images (``HarqMonitor``), each chain against a decode of everything received
+(``check_chain``), and STAT_RESUME, STAT_KEPT and the BAD_STATE counter.
+
+======================  ======================================================
+Test                    Stimulus and checks
+======================  ======================================================
+rs_keep_singular_minor  the (16, 14) table with the singular minor, 512-byte
+                        segments with trailers: a DECODE with KEEP erasing
+                        sources 3 and 9 ends PARTIAL without a segment read,
+                        with both in the open and the invalid set; a RESUME
+                        with KEEP from its image, segment 9 arrived, writes
+                        segment 3 and leaves both sets empty; a last RESUME
+                        without KEEP writes nothing
+rs_keep_no_inversion    the same table: DECODEs with KEEP that erase nothing,
+                        two parity segments or one without RESTORE_PARITY
+                        keep X open and invalid, with RESTORE_PARITY the
+                        parity is written and the image is empty, and a
+                        RESUME of the lost parity without arrivals keeps it
+                        open
+random_mix_harq         seeds 1 and 2: chains on two binary slots (IRA
+                        (128, 64), triangular (96, 48)) and two RS slots
+                        ((15, 11) systematic, (40, 8) root form), each
+                        started by a DECODE with KEEP near the decoding
+                        threshold or beyond n − k, and resumed up to four
+                        times from its two state areas in turn with one to
+                        six open arrivals, at times an invalid segment that
+                        is not open or one that already has its value; half
+                        the RESUMEs are posted behind the running job of
+                        their chain; DECODEs and ENCODEs on other blocks in
+                        between; the memory model's latency jitter and
+                        backpressure of ``random_mix``
+======================  ======================================================
+
+A RESUME posted behind a running job of its chain is predicted from the
+image that job will write. Its memory snapshot is taken when that job's
+record is read, which is before the RESUME is dispatched. The stream fails
+when it has drawn no RS RESUME, no RESUME that adds a pivot, no RESUME
+behind a running job or no chain ending without KEEP.
+
+14.3 Measurements
+-----------------
+
+The requirements set no target for RESUME jobs, and ``make top-harq-cycles``
+prints the figures below on the memory model of section 5. Each test checks
+its jobs against the model as ``make test-top`` does, and a figure is marked
+invalid when its job did not end as the model predicts.
+
+=======================  =====================================================
+Measurement              Case
+=======================  =====================================================
+harq_team_decode_keep    team code, T = 1,024 with trailers, a pattern at
+                         ε = 0.47 that ends PARTIAL within both capacity
+                         limits: cycles, inactivations, rank, open segments
+                         and image beats
+harq_team_resume         RESUME without KEEP from that image with eight open
+                         parity segments arrived
+harq_team_union_decode   DECODE of the same block with the eight arrivals
+                         received, the received set of the RESUME
+harq_rs_decode_keep      RS (255, 223), T = 1,024, 34 erased with
+                         RESTORE_PARITY: the DECODE with KEEP
+harq_rs_resume           RESUME with two of them arrived, 32 decoded
+=======================  =====================================================
+
+The pattern and its arrivals are drawn from the seed by the model alone, so
+``harq_cycles_team`` and ``harq_cycles_union`` use the same ones.
+
+14.4 Test bug of the RS image rule
+----------------------------------
+
+``rs_keep_singular_minor`` is meant to fail on a copy of the RTL, made
+outside the repository, whose image save marks every erased segment of an RS
+job as determined when the erased count is at most n − k. This is a
+deliberate test bug and not a row of the mutant table. On that copy the
+DECODE's image holds empty open and invalid sets where the model holds
+segments 3 and 9 in both, which ``check_state`` reports, and the RESUME then
+finds segment 9 outside the invalid set and writes nothing. The copy has not
+been run yet.

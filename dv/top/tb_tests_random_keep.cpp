@@ -5,6 +5,7 @@
 #include <algorithm>
 #include <deque>
 #include <functional>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -28,6 +29,13 @@ const std::vector<pen::Code>& keep_codes() {
 // Each slot owns a quarter of both pools
 constexpr uint32_t SLOT_EDGES    = 16384;
 constexpr uint32_t SLOT_POINTERS = 8192;
+
+// Memory before a RESUME, taken when it is posted or when the job before it
+// in its chain has its record
+struct Snapshot {
+  ResumeSnapshot memory;
+  bool           taken = false;
+};
 
 struct Chain {
   Block*            block = nullptr;
@@ -53,7 +61,8 @@ class KeepMix {
   uint32_t                   steps_;
   Blocks                     blocks_;
   std::deque<Chain>          chains_;
-  std::deque<ResumeSnapshot> snapshots_;
+  std::deque<Snapshot>       snapshots_;
+  std::map<const Job*, Snapshot*> pending_;
   const pen::Code*           slot_code_[4] = {};
 
   // Drawn events, checked at the end of the stream
@@ -164,6 +173,8 @@ void KeepMix::resume(Chain& chain) {
   std::sort(arrivals.begin(), arrivals.end());
 
   bool keep = chain.resumes < 4 && rng_.chance(0.8) && (open.size() || rng_.chance(0.3));
+  if (!prev.done && rng_.chance(0.5))
+    wait_until(env_, host_, [&prev] { return prev.done; }, 2000000, "the record of the chain's last job");
   Job& job = post_resume(chain, arrivals, keep);
   rs_resumes_ += code.kind == pen::KIND_RS;
   pivot_resumes_ += job.pred.record.new_pivots != 0;
@@ -180,26 +191,43 @@ Job& KeepMix::post_resume(Chain& chain, const std::vector<uint32_t>& arrivals, b
   desc.irq = rng_.chance(0.5);
   bool pipelined = !prev.done;
   Job& job = host_.post(desc, false, chain.block);
-  snapshots_.emplace_back();
-  ResumeSnapshot* before = &snapshots_.back();
   const Block* block = chain.block;
+
+  // Arrivals written while the RESUME before runs are the software's, and
+  // not writes of that job
+  auto earlier_snapshot = pending_.find(&prev);
+  if (earlier_snapshot != pending_.end() && earlier_snapshot->second->taken) {
+    std::vector<uint8_t>& bytes = earlier_snapshot->second->memory.block;
+    for (uint32_t v : arrivals)
+      env_.axi.memory.read_block(block->segment(v), bytes.data() + static_cast<size_t>(v) * block->stride,
+                                 block->stride);
+  }
+
+  snapshots_.emplace_back();
+  Snapshot* before = &snapshots_.back();
+  pending_[&job] = before;
   if (pipelined) {
     std::function<void(Job&)> earlier = prev.on_done;
     prev.on_done = [this, earlier, before, &job, block](Job& done) {
       if (earlier) earlier(done);
-      *before = snapshot(env_, job, *block);
+      before->memory = snapshot(env_, job, *block);
+      before->taken = true;
     };
     pipelined_++;
   } else {
-    *before = snapshot(env_, job, *block);
+    before->memory = snapshot(env_, job, *block);
+    before->taken = true;
   }
   job.on_done = [this, before, block](Job& done) {
     check_state(env_, done);
-    check_resume_writes(env_, done, *block, *before);
+    check_resume_writes(env_, done, *block, before->memory);
+    pending_.erase(&done);
   };
   monitor_.watch(job);
   host_.ring_doorbell();
 
+  checker().note("job " + std::to_string(job.seq) + ": RESUME of the chain of block " + hex(chain.block->base) +
+                 " after job " + std::to_string(prev.seq) + (pipelined ? ", posted while it runs" : ""));
   chain.jobs.push_back(&job);
   chain.resumes++;
   chain.live = 1 - in;
