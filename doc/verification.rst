@@ -2083,16 +2083,19 @@ random_mix_harq         seeds 1 and 2: chains on two binary slots (IRA
                         threshold or beyond n − k, and resumed up to four
                         times from its two state areas in turn with one to
                         six open arrivals, at times an invalid segment that
-                        is not open or one that already has its value; half
-                        the RESUMEs are posted behind the running job of
-                        their chain; DECODEs and ENCODEs on other blocks in
-                        between; the memory model's latency jitter and
-                        backpressure of ``random_mix``
+                        is not open or one that already has its value; a
+                        RESUME whose chain still has a job running is posted
+                        at once or after that job's record, at even odds;
+                        DECODEs and ENCODEs on other blocks in between; the
+                        memory model's latency jitter and backpressure of
+                        ``random_mix``
 ======================  ======================================================
 
 A RESUME posted behind a running job of its chain is predicted from the
 image that job will write. Its memory snapshot is taken when that job's
-record is read, which is before the RESUME is dispatched. The stream fails
+record is read, which is before the RESUME is dispatched. Arrivals that the
+stream writes into the block while the RESUME before them runs are entered
+into that RESUME's snapshot, because they are the software's writes. The stream fails
 when it has drawn no RS RESUME, no RESUME that adds a pivot, no RESUME
 behind a running job or no chain ending without KEEP.
 
