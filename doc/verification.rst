@@ -2060,36 +2060,41 @@ the memory before it (``check_resume_writes``), the write order of the
 images (``HarqMonitor``), each chain against a decode of everything received
 (``check_chain``), and STAT_RESUME, STAT_KEPT and the BAD_STATE counter.
 
-======================  ======================================================
-Test                    Stimulus and checks
-======================  ======================================================
-rs_keep_singular_minor  the (16, 14) table with the singular minor, 512-byte
-                        segments with trailers: a DECODE with KEEP erasing
-                        sources 3 and 9 ends PARTIAL without a segment read,
-                        with both in the open and the invalid set; a RESUME
-                        with KEEP from its image, segment 9 arrived, writes
-                        segment 3 and leaves both sets empty; a last RESUME
-                        without KEEP writes nothing
-rs_keep_no_inversion    the same table: DECODEs with KEEP that erase nothing,
-                        two parity segments or one without RESTORE_PARITY
-                        keep X open and invalid, with RESTORE_PARITY the
-                        parity is written and the image is empty, and a
-                        RESUME of the lost parity without arrivals keeps it
-                        open
-random_mix_harq         seeds 1 and 2: chains on two binary slots (IRA
-                        (128, 64), triangular (96, 48)) and two RS slots
-                        ((15, 11) systematic, (40, 8) root form), each
-                        started by a DECODE with KEEP near the decoding
-                        threshold or beyond n − k, and resumed up to four
-                        times from its two state areas in turn with one to
-                        six open arrivals, at times an invalid segment that
-                        is not open or one that already has its value; a
-                        RESUME whose chain still has a job running is posted
-                        at once or after that job's record, at even odds;
-                        DECODEs and ENCODEs on other blocks in between; the
-                        memory model's latency jitter and backpressure of
-                        ``random_mix``
-======================  ======================================================
+=========================  ====================================================
+Test                       Stimulus and checks
+=========================  ====================================================
+rs_keep_singular_minor     the (16, 14) table with the singular minor, 512-byte
+                           segments with trailers: a DECODE with KEEP erasing
+                           sources 3 and 9 ends PARTIAL without a segment read,
+                           with both in the open and the invalid set; a RESUME
+                           with KEEP from its image, segment 9 arrived, writes
+                           segment 3 and leaves both sets empty; a last RESUME
+                           without KEEP writes nothing
+rs_keep_dependent_columns  a (20, 16) table whose column 9 is a multiple of
+                           column 3: a DECODE with KEEP and RESTORE_PARITY
+                           erasing 3, 5 and 9 writes none of them, although the
+                           inversion finds pivots for two, and keeps all three
+                           open; a RESUME with segment 9 arrived writes 3 and 5
+rs_keep_no_inversion       the table of ``rs_keep_singular_minor``: DECODEs
+                           with KEEP that erase nothing, two parity segments or
+                           one without RESTORE_PARITY keep X open and invalid,
+                           with RESTORE_PARITY the parity is written and the
+                           image is empty, and a RESUME of the lost parity
+                           without arrivals keeps it open
+random_mix_harq            seeds 1 and 2: chains on two binary slots (IRA (128,
+                           64), triangular (96, 48)) and two RS slots ((15, 11)
+                           systematic, (40, 8) root form), each started by a
+                           DECODE with KEEP near the decoding threshold or
+                           beyond n − k, and resumed up to four times from its
+                           two state areas in turn with one to six open
+                           arrivals, at times an invalid segment that is not
+                           open or one that already has its value; a RESUME
+                           whose chain still has a job running is posted at
+                           once or after that job's record, at even odds;
+                           DECODEs and ENCODEs on other blocks in between; the
+                           memory model's latency jitter and backpressure of
+                           ``random_mix``
+=========================  ====================================================
 
 A RESUME posted behind a running job of its chain is predicted from the
 image that job will write. Its memory snapshot is taken when that job's

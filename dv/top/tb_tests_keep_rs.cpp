@@ -43,6 +43,17 @@ const pen::Code& singular_code() {
   return code;
 }
 
+// Column 9 a multiple of column 3 on all four rows of a (20, 16) table
+const pen::Code& dependent_code() {
+  static pen::Code code = [] {
+    Rng rng(0xDE9);
+    pen::Code c = systematic_table(20, 16, rng);
+    for (uint32_t i = 0; i < c.m; i++) c.h[i][9] = pen::gf_mul(c.h[i][3], 0x1D);
+    return c;
+  }();
+  return code;
+}
+
 std::vector<uint32_t> members(const std::vector<uint8_t>& flags) {
   std::vector<uint32_t> list;
   for (uint32_t i = 0; i < flags.size(); i++)
@@ -131,6 +142,51 @@ TB_TEST(rs_keep_singular_minor) {
   run_resume(env, host, monitor, last, block);
 
   check_chain(env, block, {&decode, &first, &last});
+  check_harq_counters(env, host);
+}
+
+// Three erased sources on a (20, 16) table whose columns 3 and 9 are
+// dependent: the inversion finds a pivot for columns 3 and 5 but none for 9,
+// so the job writes none of them and keeps all three open. A RESUME with
+// segment 9 arrived writes 3 and 5.
+TB_TEST(rs_keep_dependent_columns) {
+  (void)args;
+  Checker& c = checker();
+  noisy_memory(env);
+  bring_up(host);
+  const pen::Code& code = dependent_code();
+  std::vector<uint8_t> three(code.n, 0), two(code.n, 0);
+  three[3] = three[5] = three[9] = 1;
+  two[3] = two[5] = 1;
+  if (pen::rs_structure(code, three).determined || !pen::rs_structure(code, two).determined)
+    throw TestAbort("test setup: the table does not have the dependent columns it is built for");
+
+  host.load_profile(RS_SLOT, code, 512, 0);
+  host.wait_all();
+  Blocks blocks;
+  Block& block = rs_block(host, blocks, code, 256, 256, false, three);
+  uint64_t area_a = state_area(host);
+  uint64_t area_b = state_area(host);
+  HarqMonitor monitor(host);
+
+  std::vector<uint8_t> before = block_image(env, block);
+  Job& decode = host.post(keep_descriptor(host, RS_SLOT, block, 8, area_a, true), false, &block);
+  const pen::StateImage& image = decode.pred.state.image;
+  c.check(decode.expect.outcome == pen::OUT_PARTIAL && decode.pred.written.empty() &&
+              members(image.open) == std::vector<uint32_t>{3, 5, 9} && members(image.invalid) == members(image.open),
+          "test setup: the model writes none of the three and keeps them open: " + decode.pred.record.to_string());
+  monitor.watch(decode);
+  host.ring_doorbell();
+  host.wait_all(2000000);
+  check_state(env, decode);
+  check_recovered_set(env, decode, block, before);
+
+  Job& resume = host.post(resume_descriptor(host, decode, block, {9}, area_a, area_b, true), false, &block);
+  c.check(resume.expect.outcome == pen::OUT_COMPLETE && resume.pred.written == std::vector<uint32_t>{3, 5} &&
+              resume.pred.state.image.open_count == 0,
+          "test setup: the model's RESUME writes 3 and 5: " + resume.pred.record.to_string());
+  run_resume(env, host, monitor, resume, block);
+  check_chain(env, block, {&decode, &resume});
   check_harq_counters(env, host);
 }
 
