@@ -553,8 +553,9 @@ without backpressure. It shares the priority of the lookups.
 The loader keeps the profile identity of interface section 11.10. Every beat
 that it takes on read port 1, header and body, passes one 128-bit CRC step
 (``pen_xeng_crc128``) into a register preset to 0xFFFFFFFF at the start of
-the load. Beats arrive in address order, so the register ends with the CRC
-of the image. A load that completes with COMPLETE writes it as
+the load. The beat is registered before the step, so the CRC network is fed
+from flops and adds nothing to the paths of the body parse. Beats arrive in
+address order, so the register ends with the CRC of the image. A load that completes with COMPLETE writes it as
 ``o_prof[s].identity`` with the slot's other fields. An aborted or failed
 load leaves the slot invalid, and its identity is not used.
 
@@ -1129,16 +1130,23 @@ o_lab               out   [LABEL_W-1:0]    its value
 
 A state load writes the vector of each open variable of an ELIM image at its
 rank in the open set, through a write port that ``pen_state`` drives while
-``pen_inact`` holds no command. The data phase of a RESUME and the image
-write read vectors through a read port that ``pen_top`` shares between
-``pen_sched`` and ``pen_state``, which never run at the same time. A read is
-answered two cycles later with the corrected vector, in request order,
-without backpressure, and ``o_vr_rsp_ecc`` marks an uncorrectable word. A
-port read is taken only in a cycle without a command access to the RAM.
+``pen_inact`` holds no command. A write is taken only in a cycle in which no
+command is offered and no read, row, test or label entry of an earlier
+command is still held. The data phase of a RESUME and the image write read
+vectors through a read port that ``pen_top`` shares between ``pen_sched`` and
+``pen_state``, which never run at the same time. A read is answered two
+cycles later with the corrected vector, in request order, without
+backpressure, and ``o_vr_rsp_ecc`` marks an uncorrectable word. A port read
+is taken only in a cycle without a command access to the RAM or a write, and
+it never sets ``o_err``.
 
 One command is added. ``INACT_VROW`` sends the vector of ``ordinal`` to
 ``pen_dense`` as a row of check ``tag``, without the accumulator, and waits
-as a ROW does. A RESUME phase sends only VROW and TEST, so every vector it
+as a ROW does. The vector is read into the row register, so a VROW is taken
+only while that register is empty and no other VROW read is in flight, and
+a ROW or LSEND waits for a VROW read in flight. Rows of VROWs therefore leave
+at most one every four cycles. An uncorrectable vector sets ``o_err`` and no
+row is sent. A RESUME phase sends only VROW and TEST, so every vector it
 reads was written by the state load of the same job.
 
 ==================  ====  ===============  ====================================
@@ -1806,6 +1814,28 @@ partial value, about four column terms and a STORE. That is about 3,700
 operations a stripe, or 3,400 with seven arrivals, against about 7,500
 estimated for a DECODE of the union.
 
+The work slots are formed from a base one stride above the scratch base,
+so the index of the address arithmetic is the work slot itself. The base is
+summed from registered copies of the job and is ready two cycles after the
+job, well before the first address of a phase. The program of a RESUME from
+an ELIM image sits in ``pen_sched_resume``, with its list reads in
+``pen_sched_resume_fetch``. It reads up to four list entries ahead
+of the operation it makes, each through a record read, a variable state
+read and, for a touched entry, a vector read, in that order. A touched
+entry that is newly determined and not written is skipped without a vector
+read. The item number ``p + j`` of every column is held in a table of 128
+entries that is filled eight columns a cycle in the 16 cycles after the
+start, and a touched entry waits until it is full. The lowest column or
+source left in a vector or transform is picked one cycle ahead of its
+operation, so an entry with such terms costs up to two cycles more than its
+operations. The commit
+reads the variable state of every touched entry for its slot. An ECC error
+on a record, variable state or vector read drops the rest of the program,
+drains the reads in flight and ends with END, and ``o_res.ecc_error`` is
+set. The unit testbench (``make test-sched``) runs the program on a
+symbolic model of the segments and slots and compares every value it
+leaves with q'_v and the column values formed from their definitions.
+
 The ports below are added to ``pen_sched``.
 
 =================  ====  ============  ==========================================
@@ -2443,8 +2473,9 @@ cells                              32,825
 
 The paths nearest the limit run from the response inputs of read port 4 to
 the header register, and from the walk registers of the save to the write
-buffer. The unit has not been laid out or proved equivalent, because it is
-not yet part of ``pen_top``.
+buffer. The unit has not been laid out or proved equivalent. ``pen_top``
+has not been synthesized since the unit was placed in it, so the slack of the
+joined ports is not known.
 
 15 RAMs
 =======

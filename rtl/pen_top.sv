@@ -664,6 +664,16 @@ module pen_top
     .o_lab_valid  (label_valid),
     .o_lab_col    (label_col),
     .o_lab        (label_value),
+    .i_vw_valid     (state_vw_valid),
+    .i_vw_ordinal   (state_vw_ordinal),
+    .i_vw_vec       (state_vw_vec),
+    .o_vw_ready     (state_vw_ready),
+    .i_vr_valid     (vr_valid),
+    .i_vr_ordinal   (vr_ordinal),
+    .o_vr_ready     (vr_ready),
+    .o_vr_rsp_valid (vr_rsp_valid),
+    .o_vr_rsp       (vr_rsp),
+    .o_vr_rsp_ecc   (vr_rsp_ecc),
     .i_dense_idle (dense_idle),
     .o_idle       (inact_idle),
     .o_err        (inact_err),
@@ -892,9 +902,7 @@ module pen_top
   // verilator lint_on UNUSEDSIGNAL
 
   assign unused_state_ports = ^{state_info, resume_sum, state_done, state_res,
-                                state_vs_wr_valid, state_vs_wr_index, state_vs_wr,
-                                state_vw_valid, state_vw_ordinal, state_vw_vec,
-                                vr_valid, vr_ordinal};
+                                state_vs_wr_valid, state_vs_wr_index, state_vs_wr};
 
   // pen_jobq
   assign state_clear    = 1'b0;
@@ -906,13 +914,6 @@ module pen_top
   // pen_peel
   assign state_vs_wr_ready = 1'b0;
   assign resume_sum        = '0;
-
-  // pen_inact
-  assign state_vw_ready = 1'b0;
-  assign vr_ready       = 1'b0;
-  assign vr_rsp_valid   = 1'b0;
-  assign vr_rsp         = '0;
-  assign vr_rsp_ecc     = 1'b0;
 
   // ==========================================================================
   // Assertions

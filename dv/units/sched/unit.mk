@@ -1,5 +1,5 @@
 # ============================================================================
-# unit.mk : pen_sched unit testbench of the RS data phase
+# unit.mk : pen_sched unit testbench of the RS, KEEP and RESUME programs
 # ============================================================================
 
 SCHED_DIR   := dv/units/sched
@@ -12,6 +12,7 @@ SCHED_RTL := \
   rtl/pen_sched_walk.sv \
   rtl/pen_sched_gen.sv \
   rtl/pen_sched_rs.sv \
+  rtl/pen_sched_resume_fetch.sv \
   rtl/pen_sched_resume.sv \
   rtl/pen_sched.sv
 
