@@ -263,7 +263,8 @@ read by the loader or a lookup under source 1.
 3.4 Running job
 ---------------
 
-JOB_STATUS shows the DECODE or ENCODE job that holds the coding datapath.
+JOB_STATUS shows the DECODE, ENCODE or RESUME job that holds the coding
+datapath.
 Only one coding job runs at a time (section 9). A LOAD_PROFILE, an ABORT and
 a job that completes without running (BAD_DESCRIPTOR, PROFILE_INVALID, or
 ABORTED while queued) are never shown. While a job is shown, VALID is set, SEQ
@@ -272,8 +273,10 @@ its current attempt, counted from 0 as in section 10.4. While VALID is clear
 the whole register reads zero, which is also its value after reset. A read
 returns the state of the cycle of its access phase.
 
-VALID is set in the first cycle of the job's first structure phase, which
-comes after its descriptor has been read and before its first AXI request.
+VALID is set in the first cycle of the job's first phase, which comes after
+its descriptor has been read and before its first AXI request. That phase is
+STRUCTURE, or STATE_CLEAR for a DECODE with KEEP and STATE_LOAD for a
+RESUME.
 It is cleared, and the register reads zero, in the cycle in which CQ_HEAD
 advances past the job's record. A job that is discarded after a record write
 error (section 8) stays shown, with PHASE at RECORD, until it is discarded.
@@ -304,9 +307,15 @@ Code  Name          Phase                                           AXI requests
 0x8   BITMAP_CHECK  check pass of the unrecovered bitmap            none
 0x9   BITMAP        unrecovered bitmap written                      bitmap writes
 0xA   RECORD        every phase over, record not yet visible        the job's record
+0xB   STATE_CLEAR   generation word cleared by a DECODE with KEEP   generation word write
+                    (section 11.8)
+0xC   STATE_LOAD    state-in read and checked by a RESUME           state-in and
+                    (section 11.7)                                  generation word reads
+0xD   STATE_SAVE    state image and generation word written         image and generation
+                    (section 11.8)                                  word writes
 ====  ============  ==============================================  =====================
 
-Codes 0xB to 0xF are not used. Within one attempt PHASE only increases, and
+Codes 0xE and 0xF are not used. Within one attempt PHASE only increases, and
 phases without work for the job are passed over. A new attempt starts at
 STRUCTURE with ATTEMPT one higher, from DATA after a CRC failure or from
 LOCATION after a located segment (section 10.4). MARK does not start an
@@ -316,6 +325,14 @@ BITMAP_CHECK before BITMAP. In RECORD, ATTEMPT equals the record's ``attempts`` 
 one. An ENCODE reads no erasure bitmap, so its STRUCTURE phase issues no
 request. An ABORT of the shown job, or a lost profile slot, ends the phase in
 progress once its responses have arrived, and BITMAP follows.
+
+The three state phases stand outside the order of the codes. STATE_CLEAR
+comes once, before the first STRUCTURE of a DECODE with KEEP. STATE_LOAD
+comes before every STRUCTURE of a RESUME, so a new attempt of a RESUME starts
+at STATE_LOAD with ATTEMPT one higher, and before its MARK, with ATTEMPT
+unchanged. STATE_SAVE comes between BITMAP and RECORD of a job with KEEP that
+is still COMPLETE or PARTIAL after its bitmap. A RESUME that ends with BAD_DESCRIPTOR after its
+first STATE_LOAD (section 5) goes from STATE_LOAD to RECORD without BITMAP.
 
 4 Rings
 =======

@@ -319,7 +319,7 @@ is ``o_phase`` of ``pen_jobq_exec`` while it is busy and RECORD once it is
 idle. While it is clear, every field is zero. The states of
 ``pen_jobq_exec`` map to the phase codes as listed below.
 
-===============  =====
+===============  ============
 State            Phase
 ===============  ============
 EX_IDLE          NONE
@@ -332,15 +332,21 @@ EX_MARK          MARK
 EX_COMMIT        COMMIT
 EX_BITMAP_CHECK  BITMAP_CHECK
 EX_BITMAP        BITMAP
+EX_CLEAR         STATE_CLEAR
+EX_LOAD          STATE_LOAD
+EX_SAVE          STATE_SAVE
 ===============  ============
 
 The codes are ordered so that every transition of ``pen_jobq_exec`` within
 an attempt raises the phase, and only the transitions from EX_DATA and
-EX_LOCATE back to EX_PEEL, which raise ``o_job.attempt``, lower it.
+EX_LOCATE back to EX_PEEL, which raise ``o_job.attempt``, lower it. The
+three state codes (0xB to 0xD) are outside that order: EX_CLEAR and EX_LOAD
+precede a structure phase, EX_LOAD also precedes EX_MARK, and EX_SAVE
+follows EX_BITMAP.
 ``pen_top`` asserts that the erasure bitmap port is used only in STRUCTURE
 and MARK, the data read port only in DATA and COMMIT and the data write port
 only in DATA, COMMIT and BITMAP, requests and responses alike.
-=======
+
 5.7 RESUME and KEEP
 -------------------
 
@@ -360,6 +366,15 @@ range compares of the eleven area pairs are registered before they are
 combined, so the checks take four cycles. The pairs with state-in count only
 for a RESUME and those with state-out only with KEEP. A failure completes the
 job with BAD_DESCRIPTOR without running, as a fetch check does.
+
+The checks are made by ``pen_jobq_overlap`` on the context at the head of
+dispatch. Its stages run on that context every cycle, and a count of the
+cycles for which it has stayed at the head, queued and clear of a running load
+of its slot, marks the result valid once it reaches four. Each product is
+formed from four registered partial products of the halves of the factor
+and the stride, summed with the base by carry-save rows. The checks of a job
+therefore run while the coding job before it holds the datapath, and add no
+cycle to its dispatch unless the datapath is free sooner.
 
 A RESUME runs the phases of section 5.3 with a state load before every
 structure phase, the last one after a CRC_ERROR included.
@@ -406,6 +421,9 @@ from ``i_peel_sum`` for a DECODE and a RESUME from an ERASURES image, and
 from ``i_state_info`` for a RESUME from an ELIM image. It also carries the
 kind of state-in as ``source``, ``STATE_NONE`` for a DECODE, and
 ``pen_state`` chooses its slot and free-column rules by it (section 14.3).
+The three start pulses, the save command, the identity, the kind of the
+image loaded last and the slot counts of interface section 11.6 are kept in
+``pen_jobq_keep``, beside the phase sequencer ``pen_jobq_exec``.
 
 ``o_abort`` is never raised in step 5, because the job is then in its bitmap
 phase or after it and counts as completed. An ABORT during the state load

@@ -52,7 +52,16 @@ module pen_jobq
   output logic                      o_sched_failed,
   output logic                      o_sched_unknown,
   input  logic                      i_sched_done,
-  input  sched_res_t                i_sched_res
+  input  sched_res_t                i_sched_res,
+  output logic                      o_state_clear,
+  output logic                      o_state_load,
+  output logic                      o_state_save,
+  output state_save_cmd_t           o_state_save_cmd,
+  output logic       [ IDENT_W-1:0] o_state_identity,
+  input  logic                      i_state_done,
+  input  state_res_t                i_state_res,
+  input  state_info_t               i_state_info,
+  input  resume_sum_t               i_resume_sum
 );
 
   // ==========================================================================
@@ -246,19 +255,29 @@ module pen_jobq
   logic       [PROF_W-1:0] disp_slot;
   logic                    disp_ready;
   logic                    disp_coding;
+  logic                    disp_overlap;
   logic                    disp_skip;
   logic                    load_go;
+  logic                    slot_loading;
   logic                    coding_ok;
   logic                    coding_go;
   logic                    coding_invalid;
+  logic                    coding_bad;
+  logic                    overlap_valid;
+  logic                    overlap_done;
+  logic                    overlap_bad;
   logic                    dispatch;
 
   assign disp_desc = ctx_desc_r[disp_idx];
   assign disp_state = ctx_state_r[disp_idx];
   assign disp_slot = disp_desc.profile;
   assign disp_ready = (disp_r != fill_r) && !halted_r && !abort_pend_r;
-  assign disp_coding = (disp_desc.opcode == OPC_DECODE) || (disp_desc.opcode == OPC_ENCODE);
+  assign disp_coding = (disp_desc.opcode == OPC_DECODE) || (disp_desc.opcode == OPC_ENCODE) ||
+      (disp_desc.opcode == OPC_RESUME);
+  assign disp_overlap = (disp_desc.opcode == OPC_RESUME) ||
+      ((disp_desc.opcode == OPC_DECODE) && disp_desc.flags.keep);
   assign load_active = (ld_state_r != LD_IDLE);
+  assign slot_loading = load_active && (load_cmd_r.slot == disp_slot);
 
   assign disp_skip = disp_ready && (disp_state == CTX_DONE);
 
@@ -266,12 +285,32 @@ module pen_jobq
       !load_active && !(exec_busy && (o_job.profile == disp_slot));
 
   assign coding_ok = disp_ready && (disp_state == CTX_QUEUED) && disp_coding && !coding_hold_r &&
-      !(load_active && (load_cmd_r.slot == disp_slot));
-  assign coding_go = coding_ok && i_prof[disp_slot].valid;
+      !slot_loading;
+  assign coding_go = coding_ok && i_prof[disp_slot].valid && (!disp_overlap || (overlap_done &&
+      !overlap_bad));
   assign coding_invalid = coding_ok && !i_prof[disp_slot].valid;
+  assign coding_bad = coding_ok && i_prof[disp_slot].valid && disp_overlap && overlap_done &&
+      overlap_bad;
 
-  assign dispatch = disp_skip || load_go || coding_go || coding_invalid;
+  assign dispatch = disp_skip || load_go || coding_go || coding_invalid || coding_bad;
   assign exec_start = coding_go;
+
+  // Overlap checks of the job at the head of dispatch. They run while an
+  // earlier coding job holds the datapath, and restart after a dispatch or
+  // once a load of the slot has finished, because they need n and k.
+  assign overlap_valid = (disp_r != fill_r) && (disp_state == CTX_QUEUED) && disp_overlap &&
+      !slot_loading;
+
+  pen_jobq_overlap u_overlap (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_valid  (overlap_valid),
+    .i_restart(dispatch),
+    .i_desc   (disp_desc),
+    .i_prof   (i_prof[disp_slot]),
+    .o_done   (overlap_done),
+    .o_bad    (overlap_bad)
+  );
 
   // ==========================================================================
   // Profile loader
@@ -328,39 +367,48 @@ module pen_jobq
   // ==========================================================================
 
   pen_jobq_exec u_exec (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_start        (exec_start),
-    .i_desc         (disp_desc),
-    .i_seq          (disp_r),
-    .i_prof         (i_prof[disp_slot]),
-    .i_halt         (halted_r),
-    .i_stop         (exec_stop),
-    .i_stop_outcome (exec_stop_outcome),
-    .o_stoppable    (exec_stoppable),
-    .o_abort        (o_abort),
-    .o_busy         (exec_busy),
-    .o_done         (exec_done),
-    .o_outcome      (exec_outcome),
-    .o_res          (exec_res),
-    .o_job          (o_job),
-    .o_phase        (exec_phase),
-    .o_peel_start   (o_peel_start),
-    .o_peel_locate  (o_peel_locate),
-    .i_peel_done    (i_peel_done),
-    .i_peel_sum     (i_peel_sum),
-    .i_peel_loc     (i_peel_loc),
-    .o_gfinv_start  (o_gfinv_start),
-    .o_gfinv_locate (o_gfinv_locate),
-    .i_gfinv_done   (i_gfinv_done),
-    .i_gfinv_res    (i_gfinv_res),
-    .i_gfinv_loc    (i_gfinv_loc),
-    .o_sched_start  (o_sched_start),
-    .o_sched_phase  (o_sched_phase),
-    .o_sched_failed (o_sched_failed),
-    .o_sched_unknown(o_sched_unknown),
-    .i_sched_done   (i_sched_done),
-    .i_sched_res    (i_sched_res)
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_start         (exec_start),
+    .i_desc          (disp_desc),
+    .i_seq           (disp_r),
+    .i_prof          (i_prof[disp_slot]),
+    .i_halt          (halted_r),
+    .i_stop          (exec_stop),
+    .i_stop_outcome  (exec_stop_outcome),
+    .o_stoppable     (exec_stoppable),
+    .o_abort         (o_abort),
+    .o_busy          (exec_busy),
+    .o_done          (exec_done),
+    .o_outcome       (exec_outcome),
+    .o_res           (exec_res),
+    .o_job           (o_job),
+    .o_phase         (exec_phase),
+    .o_peel_start    (o_peel_start),
+    .o_peel_locate   (o_peel_locate),
+    .i_peel_done     (i_peel_done),
+    .i_peel_sum      (i_peel_sum),
+    .i_peel_loc      (i_peel_loc),
+    .o_gfinv_start   (o_gfinv_start),
+    .o_gfinv_locate  (o_gfinv_locate),
+    .i_gfinv_done    (i_gfinv_done),
+    .i_gfinv_res     (i_gfinv_res),
+    .i_gfinv_loc     (i_gfinv_loc),
+    .o_sched_start   (o_sched_start),
+    .o_sched_phase   (o_sched_phase),
+    .o_sched_failed  (o_sched_failed),
+    .o_sched_unknown (o_sched_unknown),
+    .i_sched_done    (i_sched_done),
+    .i_sched_res     (i_sched_res),
+    .o_state_clear   (o_state_clear),
+    .o_state_load    (o_state_load),
+    .o_state_save    (o_state_save),
+    .o_state_save_cmd(o_state_save_cmd),
+    .o_state_identity(o_state_identity),
+    .i_state_done    (i_state_done),
+    .i_state_res     (i_state_res),
+    .i_state_info    (i_state_info),
+    .i_resume_sum    (i_resume_sum)
   );
 
   // ==========================================================================
@@ -440,6 +488,10 @@ module pen_jobq
         if (coding_invalid) begin
           ctx_state_nxt[ctx]   = CTX_DONE;
           ctx_outcome_nxt[ctx] = OUT_PROFILE_INVAL;
+        end
+        if (coding_bad) begin
+          ctx_state_nxt[ctx]   = CTX_DONE;
+          ctx_outcome_nxt[ctx] = OUT_BAD_DESC;
         end
       end
 
@@ -598,7 +650,7 @@ module pen_jobq
       if (((ctx_state_r[ctx] == CTX_QUEUED) || (ctx_state_r[ctx] == CTX_RUN)) &&
           (offset < load_offset) &&
           ((ctx_desc_r[ctx].opcode == OPC_LOAD) || (ctx_desc_r[ctx].opcode == OPC_DECODE) ||
-           (ctx_desc_r[ctx].opcode == OPC_ENCODE))) begin
+           (ctx_desc_r[ctx].opcode == OPC_ENCODE) || (ctx_desc_r[ctx].opcode == OPC_RESUME))) begin
         o_slot_busy[ctx_desc_r[ctx].profile] = 1'b1;
       end
     end
@@ -788,12 +840,29 @@ module pen_jobq
 
   a_job_status_phase_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_stat.job_valid |-> (o_stat.job_phase != JP_NONE) && (o_stat.job_phase <= JP_RECORD));
+    o_stat.job_valid |-> (o_stat.job_phase != JP_NONE) && (o_stat.job_phase <= JP_STATE_SAVE));
+
+  // The state steps stand before the structure phase and before the record
+  logic [4:0] phase_rank;
+  logic [4:0] phase_rank_past_r;
+
+  always_comb begin
+    unique case (o_stat.job_phase)
+      JP_STATE_CLEAR, JP_STATE_LOAD: phase_rank = 5'd1;
+      JP_STATE_SAVE:                 phase_rank = 5'd19;
+      default:                       phase_rank = {o_stat.job_phase, 1'b0};
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    phase_rank_past_r <= phase_rank;
+  end
 
   a_job_status_starts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     past_valid_r && o_stat.job_valid && !$past(o_stat.job_valid) |->
-      (o_stat.job_phase == JP_STRUCTURE) && (o_stat.job_attempt == '0));
+      ((o_stat.job_phase == JP_STRUCTURE) || (o_stat.job_phase == JP_STATE_CLEAR) ||
+       (o_stat.job_phase == JP_STATE_LOAD)) && (o_stat.job_attempt == '0));
 
   // The job leaves with its record or a discard, never from RECORD to another phase
   a_job_status_ends :
@@ -812,18 +881,20 @@ module pen_jobq
       o_stat.job_seq == $past(o_stat.job_seq));
 
   // Within an attempt the phase only increases
+  // The load ahead of the marking phase of a RESUME is the one step back
   a_job_status_phase_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     past_valid_r && o_stat.job_valid && $past(o_stat.job_valid) &&
       (o_stat.job_attempt == $past(o_stat.job_attempt)) |->
-      o_stat.job_phase >= $past(o_stat.job_phase));
+      (phase_rank >= phase_rank_past_r) ||
+      (($past(o_stat.job_phase) == JP_DATA) && (o_stat.job_phase == JP_STATE_LOAD)));
 
   a_job_status_next_attempt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     past_valid_r && o_stat.job_valid && $past(o_stat.job_valid) &&
       (o_stat.job_attempt != $past(o_stat.job_attempt)) |->
       (o_stat.job_attempt == $past(o_stat.job_attempt) + 1'b1) &&
-      (o_stat.job_phase == JP_STRUCTURE) &&
+      ((o_stat.job_phase == JP_STRUCTURE) || (o_stat.job_phase == JP_STATE_LOAD)) &&
       (($past(o_stat.job_phase) == JP_DATA) || ($past(o_stat.job_phase) == JP_LOCATION)));
 
   a_job_status_record_attempts :
@@ -833,6 +904,35 @@ module pen_jobq
 
   a_job_status_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stat.job_valid |-> busy);
+
+  // Dispatch of the jobs that the overlap checks hold
+  a_overlap_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (coding_go || coding_bad) && disp_overlap |-> overlap_done);
+
+  a_overlap_not_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) coding_bad |-> disp_overlap);
+
+  a_keep_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_valid && !fill_done && fill_desc.flags.keep && (fill_desc.opcode != OPC_LOAD) &&
+      (fill_desc.opcode != OPC_ABORT) |-> (fill_desc.opcode != OPC_ENCODE) && !fill_desc.flags.check &&
+      (fill_desc.scratch_slots != '0));
+
+  // The state image unit answers only the job that holds the datapath
+  a_state_start_coding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_state_clear || o_state_load || o_state_save |-> exec_busy && coding_hold_r);
+
+  a_state_abort_not_save :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_abort |-> exec_phase != JP_STATE_SAVE);
+
+  // A KEEP job that kept its outcome is recorded only with KEPT
+  a_record_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_valid && ctx_coded_r[cpl_idx] && ctx_desc_r[cpl_idx].flags.keep && !halted_r &&
+      ((rec.outcome == OUT_COMPLETE) || (rec.outcome == OUT_PARTIAL)) |-> rec.res.kept);
 
   a_check_decode_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -181,6 +181,8 @@ module pen_jobq_cpl
             evt_nxt.attempts     = rec_r.res.attempts;
             evt_nxt.located      = rec_r.res.located;
             evt_nxt.bus_error    = (rec_r.outcome == OUT_BUS_ERROR);
+            evt_nxt.resume       = (rec_r.opcode == OPC_RESUME);
+            evt_nxt.kept         = rec_r.res.kept;
           end
         end
       end
@@ -219,9 +221,13 @@ module pen_jobq_cpl
     beat1[7:0]     = rec_r.res.inactivations;
     beat1[15:8]    = rec_r.res.rank;
     beat1[23:16]   = rec_r.res.located;
+    beat1[31:24]   = rec_r.res.new_pivots;
     beat1[63:32]   = rec_r.cycles;
     beat1[79:64]   = 16'(rec_r.res.residual);
     beat1[95:80]   = 16'(rec_r.res.last_located);
+    beat1[110:96]  = rec_r.res.arrivals_used;
+    beat1[125:111] = rec_r.res.newly_determined;
+    beat1[126]     = rec_r.res.kept;
     beat1[127]     = phase_r;
   end
 
@@ -303,6 +309,10 @@ module pen_jobq_cpl
 
   a_valid_in_send :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (req_pend_r || beat_pend_r) |-> sending);
+
+  a_resume_with_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_evt.resume || o_evt.kept |-> o_evt.done);
 
   a_located_with_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_evt.located != '0) |-> o_evt.done);

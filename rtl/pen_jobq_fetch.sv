@@ -181,6 +181,7 @@ module pen_jobq_fetch
           desc_nxt.flags.restore_parity = word1[1];
           desc_nxt.flags.irq            = word1[2];
           desc_nxt.flags.check          = word1[3];
+          desc_nxt.flags.keep           = word1[4];
           desc_nxt.retry_limit          = word1[11:8];
           desc_nxt.seg_size             = word2[SIZE_W-1:0];
           desc_nxt.edge_base            = word2[EDGE_W-1:0];
@@ -223,39 +224,62 @@ module pen_jobq_fetch
   logic                coding;
   logic                decode;
   logic                encode;
+  logic                resume;
   logic                load;
   logic                size_bad;
   logic                stride_bad;
   logic                align_bad;
+  logic                flags_bad;
+  logic                state_bad;
   logic                desc_bad;
   logic                read_bus_error;
   logic                read_ecc_error;
   logic [STRIDE_W-1:0] size_wide;
+  logic [  ADDR_W-1:0] state_in;
+  logic [  ADDR_W-1:0] state_out;
+  logic [        15:0] slots;
 
-  assign opcode_known = (desc_r.opcode >= OPC_LOAD) && (desc_r.opcode <= OPC_ABORT);
+  assign opcode_known = (desc_r.opcode >= OPC_LOAD) && (desc_r.opcode <= OPC_RESUME);
   assign decode = (desc_r.opcode == OPC_DECODE);
   assign encode = (desc_r.opcode == OPC_ENCODE);
-  assign coding = decode || encode;
+  assign resume = (desc_r.opcode == OPC_RESUME);
+  assign coding = decode || encode || resume;
   assign load = (desc_r.opcode == OPC_LOAD);
   assign size_wide = STRIDE_W'(desc_r.seg_size);
+
+  // Fields of beat 3, checked as the beat arrives
+  assign state_in = {i_rd_rsp.data[55:48], i_rd_rsp.data[95:64]};
+  assign state_out = {i_rd_rsp.data[63:56], i_rd_rsp.data[127:96]};
+  assign slots = i_rd_rsp.data[15:0];
 
   assign size_bad = (desc_r.seg_size == '0) || (desc_r.seg_size > SIZE_W'(SIZE_MAX)) ||
       (desc_r.seg_size[3:0] != 4'd0);
   assign stride_bad = (desc_r.stride[3:0] != 4'd0) || (desc_r.stride < size_wide) ||
       (desc_r.flags.trailers && (desc_r.stride < size_wide + STRIDE_W'(16)));
   assign align_bad = (desc_r.block_base[3:0] != 4'd0) || (desc_r.unrec_addr[3:0] != 4'd0) ||
-      (desc_r.scratch_base[3:0] != 4'd0) || (decode && (desc_r.erasure_addr[3:0] != 4'd0));
+      (desc_r.scratch_base[3:0] != 4'd0) ||
+      ((decode || resume) && (desc_r.erasure_addr[3:0] != 4'd0));
+
+  assign flags_bad = (encode && (desc_r.flags.check || desc_r.flags.keep)) ||
+      (resume && desc_r.flags.check) || (decode && desc_r.flags.check && desc_r.flags.keep);
+
+  // State areas and the generation word of a chain
+  assign state_bad = (resume && (state_in[3:0] != 4'd0)) ||
+      ((decode || resume) && desc_r.flags.keep && (state_out[3:0] != 4'd0)) ||
+      ((resume || (decode && desc_r.flags.keep)) && (slots == '0));
 
   assign desc_bad = !opcode_known || (coding && (size_bad || stride_bad || align_bad)) ||
-      (load && (desc_r.block_base[3:0] != 4'd0)) || (encode && desc_r.flags.check);
+      (load && (desc_r.block_base[3:0] != 4'd0)) || flags_bad || state_bad;
 
   assign read_bus_error = bus_error_r || i_rd_rsp.bus_error;
   assign read_ecc_error = ecc_error_r || i_rd_rsp.ecc_error;
 
   always_comb begin
     o_fill_desc               = desc_r;
-    o_fill_desc.scratch_slots = i_rd_rsp.data[15:0];
+    o_fill_desc.scratch_slots = slots;
     o_fill_desc.target        = i_rd_rsp.data[32+:SEQ_W];
+    o_fill_desc.state_in      = state_in;
+    o_fill_desc.state_out     = state_out;
 
     // A descriptor that could not be read is reported with opcode and tag 0.
     // Its flags are unknown, so its record always sets IRQ_STATUS.DONE.
@@ -281,7 +305,7 @@ module pen_jobq_fetch
 
   // Reserved descriptor bits and the completion ring half of the configuration
   logic unused;
-  assign unused = ^{word0[15:10], word1[31:12], word1[7:4], word2[31:SIZE_W], word3[31:STRIDE_W],
+  assign unused = ^{word0[15:10], word1[31:12], word1[7:5], word2[31:SIZE_W], word3[31:STRIDE_W],
                     i_cfg.cq_base, i_cfg.cq_log2, i_cfg.cq_tail, i_cfg.cq_reset};
 
   // ==========================================================================

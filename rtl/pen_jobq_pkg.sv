@@ -51,6 +51,8 @@ package pen_jobq_pkg;
     logic [EDGE_W-1:0]   edge_base;
     logic [PTR_W-1:0]    ptr_base;
     logic [SEQ_W-1:0]    target;         // ABORT
+    logic [ADDR_W-1:0]   state_in;       // RESUME
+    logic [ADDR_W-1:0]   state_out;      // KEEP
   } desc_t;
 
   // Record fields of a coding job
@@ -98,7 +100,10 @@ package pen_jobq_pkg;
     EX_MARK         = 4'd6,
     EX_GFINV        = 4'd7,
     EX_BITMAP_CHECK = 4'd8,
-    EX_LOCATE       = 4'd9
+    EX_LOCATE       = 4'd9,
+    EX_CLEAR        = 4'd10,  // generation word cleared before the first structure phase
+    EX_LOAD         = 4'd11,  // state-in loaded before a structure phase
+    EX_SAVE         = 4'd12   // state image written after the bitmap phase
   } exec_state_e;
 
   typedef enum logic [2:0] {

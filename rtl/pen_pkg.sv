@@ -154,7 +154,10 @@ package pen_pkg;
     JP_COMMIT       = 4'h7,
     JP_BITMAP_CHECK = 4'h8,
     JP_BITMAP       = 4'h9,
-    JP_RECORD       = 4'hA
+    JP_RECORD       = 4'hA,
+    JP_STATE_CLEAR  = 4'hB,  // generation word cleared, DECODE with KEEP
+    JP_STATE_LOAD   = 4'hC,  // state-in read and checked, RESUME
+    JP_STATE_SAVE   = 4'hD   // state image written, KEEP
   } job_phase_e;
 
   typedef struct packed {
@@ -184,6 +187,8 @@ package pen_pkg;
     logic [LOC_W-1:0] located;
     logic           bus_error;
     logic           ring_error;
+    logic           resume;      // record of a RESUME
+    logic           kept;        // record with KEPT set
   } jq_evt_t;
 
   // ==========================================================================
@@ -242,6 +247,7 @@ package pen_pkg;
     logic [EOFS_W-1:0] edges;
     logic [EDGE_W-1:0] edge_base;
     logic [PTR_W-1:0]  ptr_base;
+    logic [IDENT_W-1:0] identity;  // CRC of the image of the last load
   } prof_info_t;
 
   // Column list of a variable or row list of a check

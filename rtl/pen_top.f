@@ -13,8 +13,10 @@ pen_ecc_sp.sv
 pen_ecc_tp.sv
 pen_regs.sv
 pen_jobq_fetch.sv
+pen_jobq_keep.sv
 pen_jobq_exec.sv
 pen_jobq_cpl.sv
+pen_jobq_overlap.sv
 pen_jobq.sv
 pen_axi_arb.sv
 pen_axi_rd_issue.sv
