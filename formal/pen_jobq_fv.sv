@@ -37,6 +37,10 @@ module pen_jobq_fv
     input loc_res_t                  i_gfinv_loc,
     input logic                      i_sched_done,
     input sched_res_t                i_sched_res,
+    input logic                      i_state_done,
+    input state_res_t                i_state_res,
+    input state_info_t               i_state_info,
+    input resume_sum_t               i_resume_sum,
     input logic                      i_load_check
 );
 
@@ -101,7 +105,16 @@ module pen_jobq_fv
       .o_sched_failed (),
       .o_sched_unknown(),
       .i_sched_done   (i_sched_done),
-      .i_sched_res    (i_sched_res)
+      .i_sched_res    (i_sched_res),
+      .o_state_clear   (),
+      .o_state_load    (),
+      .o_state_save    (),
+      .o_state_save_cmd(),
+      .o_state_identity(),
+      .i_state_done    (i_state_done),
+      .i_state_res     (i_state_res),
+      .i_state_info    (i_state_info),
+      .i_resume_sum    (i_resume_sum)
   );
 
   // The loader's check state, cut free like the loader itself
@@ -123,6 +136,22 @@ module pen_jobq_fv
 
   assign used = u_dut.u_jobq_sva.alloc_r - u_dut.u_jobq_sva.cpl_r;
 
+  // State image operations in flight, answered once each
+  logic state_start;
+  logic state_open_r;
+
+  assign state_start = u_dut.o_state_clear || u_dut.o_state_load || u_dut.o_state_save;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_open_r <= 1'b0;
+    end else if (state_start) begin
+      state_open_r <= 1'b1;
+    end else if (i_state_done) begin
+      state_open_r <= 1'b0;
+    end
+  end
+
   always_comb begin
     if (first_r) begin
       assume (!i_rst_n);
@@ -138,6 +167,13 @@ module pen_jobq_fv
       end
       if (u_dut.fill_valid && !u_dut.fill_done && u_dut.fill_desc.flags.check) begin
         assume (u_dut.fill_desc.opcode == OPC_DECODE);
+      end
+      if (u_dut.fill_valid && !u_dut.fill_done && u_dut.fill_desc.flags.keep
+          && (u_dut.fill_desc.opcode != OPC_LOAD) && (u_dut.fill_desc.opcode != OPC_ABORT)) begin
+        assume ((u_dut.fill_desc.opcode != OPC_ENCODE) && !u_dut.fill_desc.flags.check);
+      end
+      if (i_state_done) begin
+        assume (state_open_r && !state_start);
       end
       if (!EXEC_KEPT && u_dut.exec_busy) begin
         assume (u_dut.u_jobq_sva.coding_r);
@@ -221,7 +257,7 @@ module pen_jobq_fv
 
     h_exec_state :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (state <= EX_LOCATE) && (!u_dut.u_exec.done_r || (state == EX_IDLE))
+        (state <= EX_SAVE) && (!u_dut.u_exec.done_r || (state == EX_IDLE))
         && (u_dut.u_jobq_sva.coding_r == ((state != EX_IDLE) || u_dut.u_exec.done_r))
         && (!u_dut.clear_armed_r || (u_dut.halted_r && !u_dut.u_jobq_sva.coding_r)));
 
@@ -232,9 +268,10 @@ module pen_jobq_fv
             || ((u_dut.u_exec.stop_cause_r == u_dut.u_jobq_sva.stop_cause_r)
                 && ((u_dut.u_exec.stop_cause_r == OUT_ABORTED)
                     || (u_dut.u_exec.stop_cause_r == OUT_ECC_ERROR))
-                && (state != EX_BITMAP_CHECK)
+                && (state != EX_BITMAP_CHECK) && (state != EX_SAVE)
                 && ((state != EX_BITMAP) || u_dut.u_exec.failed_r)
                 && (!(u_dut.u_exec.failed_r || u_dut.u_exec.done_r) || (state == EX_MARK)
+                    || ((state == EX_LOAD) && u_dut.u_exec.mark_load_r)
                     || (u_dut.u_exec.outcome_r == u_dut.u_exec.stop_cause_r)))));
 
     h_exec_peel :
@@ -259,14 +296,36 @@ module pen_jobq_fv
         && ((state != EX_BITMAP_CHECK) || (u_dut.u_exec.sched_phase_r == PH_BITMAP_CHECK))
         && ((state != EX_BITMAP) || (u_dut.u_exec.sched_phase_r == PH_BITMAP)));
 
+    // One state image operation at a time, in its own states only
+    logic state_wait;
+
+    assign state_wait = (state == EX_CLEAR) || (state == EX_LOAD) || (state == EX_SAVE);
+
+    h_exec_state_op :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (state_wait == (state_open_r || state_start)) && !(state_open_r && state_start)
+        && (!state_start || ((u_dut.o_state_clear == (state == EX_CLEAR))
+                             && (u_dut.o_state_load == (state == EX_LOAD))))
+        && ((state != EX_CLEAR)
+            || ((u_dut.u_exec.job_r.opcode == OPC_DECODE) && u_dut.u_exec.job_r.flags.keep
+                && !u_dut.u_exec.failed_r))
+        && ((state != EX_LOAD) || (u_dut.u_exec.job_r.opcode == OPC_RESUME))
+        && ((state != EX_LOAD) || u_dut.u_exec.mark_load_r || !u_dut.u_exec.failed_r)
+        && ((state != EX_SAVE)
+            || (u_dut.u_exec.job_r.flags.keep && !u_dut.u_exec.failed_r
+                && !u_dut.u_exec.stop_r && !outcome_ok)));
+
     h_exec_check :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (!u_dut.u_jobq_sva.coding_r
          || (u_dut.u_exec.job_r.flags.check
              == u_dut.u_jobq_sva.check_r[u_dut.u_jobq_sva.coding_ctx_r]))
         && (!u_dut.u_exec.failed_r
-            || (outcome_ok && ((state == EX_BITMAP) || (state == EX_MARK) || (state == EX_IDLE))))
+            || (outcome_ok && ((state == EX_BITMAP) || (state == EX_MARK) || (state == EX_IDLE)
+                               || ((state == EX_LOAD) && u_dut.u_exec.mark_load_r))))
         && ((state != EX_MARK)
+            || (u_dut.u_exec.failed_r && (u_dut.u_exec.outcome_r == OUT_CRC_ERROR)))
+        && (!((state == EX_LOAD) && u_dut.u_exec.mark_load_r)
             || (u_dut.u_exec.failed_r && (u_dut.u_exec.outcome_r == OUT_CRC_ERROR)))
         && ((state != EX_GFINV) || (u_dut.u_exec.job_r.kind == KIND_RS))
         && ((state != EX_LOCATE) || u_dut.u_exec.job_r.flags.check)
@@ -313,6 +372,26 @@ module pen_jobq_fv
         located_r && i_peel_done && !u_dut.u_jobq_sva.peel_locating_r
         && (i_peel_sum.residual == '0));
   end
+
+  // Jobs with state images, with the coding job unit kept
+  if (EXEC_KEPT) begin : g_state
+    c_state_save :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.o_state_save);
+
+    c_state_mark_load :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        u_dut.o_state_load && u_dut.u_exec.mark_load_r);
+
+    c_state_held_slots :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        u_dut.exec_done && (u_dut.exec_outcome == OUT_BAD_DESC));
+
+    c_state_kept_record :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.rec_valid && u_dut.rec.res.kept);
+  end
+
+  c_overlap_bad :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.coding_bad);
 
   c_window_full_wrap :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -16,7 +16,7 @@ bind pen_jobq pen_jobq_sva u_jobq_sva (
     .i_load_go          (load_go),
     .i_coding_go        (coding_go),
     .i_coding_invalid   (coding_invalid),
-    .i_coding_bad       (1'b0),
+    .i_coding_bad       (coding_bad),
     .i_exec_stop        (exec_stop),
     .i_exec_stop_outcome(exec_stop_outcome),
     .i_exec_stoppable   (exec_stoppable),

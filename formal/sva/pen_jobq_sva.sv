@@ -411,7 +411,8 @@ module pen_jobq_sva
 
     h_ctx_opcode :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !fetched || ((!coded_r[ctx] || (opcode_r[ctx] == OPC_DECODE) || (opcode_r[ctx] == OPC_ENCODE))
+        !fetched || ((!coded_r[ctx] || (opcode_r[ctx] == OPC_DECODE) || (opcode_r[ctx] == OPC_ENCODE)
+                      || (opcode_r[ctx] == OPC_RESUME))
                      && (!loaded_r[ctx] || (opcode_r[ctx] == OPC_LOAD))));
 
     h_ctx_dispatched :
@@ -460,7 +461,7 @@ module pen_jobq_sva
   assign load_pos = i_load_ctx - i_cpl[CTX_W-1:0];
 
   // Every earlier job is complete or is the running coding job, so only
-  // DECODE and ENCODE jobs can mark a slot busy while the load is checked
+  // coding jobs can mark a slot busy while the load is checked
   for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_load_earlier
     logic [CTX_W-1:0] pos;
 
@@ -470,7 +471,8 @@ module pen_jobq_sva
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !((i_ld_state != LD_IDLE) && (pos < load_pos)
           && ((i_ctx_state[ctx] == CTX_QUEUED) || (i_ctx_state[ctx] == CTX_RUN)))
-        || (i_ctx_desc[ctx].opcode == OPC_DECODE) || (i_ctx_desc[ctx].opcode == OPC_ENCODE));
+        || (i_ctx_desc[ctx].opcode == OPC_DECODE) || (i_ctx_desc[ctx].opcode == OPC_ENCODE)
+        || (i_ctx_desc[ctx].opcode == OPC_RESUME));
   end
 
   // ==========================================================================
