@@ -154,6 +154,16 @@ module pen_top
   logic                                   gfinv_mark_valid;
   logic       [IDX_W-1:0]                 gfinv_mark_seg;
 
+  // state image requests, not yet answered
+  logic                                   state_clear;
+  logic                                   state_load;
+  logic                                   state_save;
+  state_save_cmd_t                        state_save_cmd;
+  logic       [IDENT_W-1:0]               state_identity;
+  logic                                   state_unused;
+
+  assign state_unused = ^{state_clear, state_load, state_save, state_save_cmd, state_identity};
+
   // RS table and recovery matrix
   logic                                   tab_req_valid;
   tab_req_t                               tab_req;
@@ -320,7 +330,16 @@ module pen_top
     .o_sched_failed   (sched_failed),
     .o_sched_unknown  (sched_unknown),
     .i_sched_done     (sched_done),
-    .i_sched_res      (sched_res)
+    .i_sched_res      (sched_res),
+    .o_state_clear    (state_clear),
+    .o_state_load     (state_load),
+    .o_state_save     (state_save),
+    .o_state_save_cmd (state_save_cmd),
+    .o_state_identity (state_identity),
+    .i_state_done     (1'b0),
+    .i_state_res      ('0),
+    .i_state_info     ('0),
+    .i_resume_sum     ('0)
   );
 
   // ==========================================================================
