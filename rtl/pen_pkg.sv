@@ -156,7 +156,10 @@ package pen_pkg;
     JP_COMMIT       = 4'h7,
     JP_BITMAP_CHECK = 4'h8,
     JP_BITMAP       = 4'h9,
-    JP_RECORD       = 4'hA
+    JP_RECORD       = 4'hA,
+    JP_STATE_CLEAR  = 4'hB,  // generation word cleared, DECODE with KEEP
+    JP_STATE_LOAD   = 4'hC,  // state-in read and checked, RESUME
+    JP_STATE_SAVE   = 4'hD   // state image written, KEEP
   } job_phase_e;
 
   typedef struct packed {

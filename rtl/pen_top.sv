@@ -366,7 +366,16 @@ module pen_top
     .o_sched_failed   (sched_failed),
     .o_sched_unknown  (sched_unknown),
     .i_sched_done     (sched_done),
-    .i_sched_res      (sched_res)
+    .i_sched_res      (sched_res),
+    .o_state_clear    (state_clear),
+    .o_state_load     (state_load),
+    .o_state_save     (state_save),
+    .o_state_save_cmd (state_save_cmd),
+    .o_state_identity (state_identity),
+    .i_state_done     (state_done),
+    .i_state_res      (state_res),
+    .i_state_info     (state_info),
+    .i_resume_sum     (resume_sum)
   );
 
   // ==========================================================================
@@ -898,23 +907,6 @@ module pen_top
     .i_red_touched   (red_touched),
     .i_free          (dense_free)
   );
-
-  // ==========================================================================
-  // Stand-ins for ports that the units do not have yet
-  // ==========================================================================
-
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_state_ports;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign unused_state_ports = ^{resume_sum, state_done, state_res};
-
-  // pen_jobq
-  assign state_clear    = 1'b0;
-  assign state_load     = 1'b0;
-  assign state_save     = 1'b0;
-  assign state_save_cmd = '0;
-  assign state_identity = '0;
 
   // ==========================================================================
   // Assertions
