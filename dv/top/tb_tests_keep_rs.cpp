@@ -54,13 +54,6 @@ const pen::Code& dependent_code() {
   return code;
 }
 
-std::vector<uint32_t> members(const std::vector<uint8_t>& flags) {
-  std::vector<uint32_t> list;
-  for (uint32_t i = 0; i < flags.size(); i++)
-    if (flags[i]) list.push_back(i);
-  return list;
-}
-
 std::string listing(const std::vector<uint32_t>& list) {
   std::string text = "{";
   for (uint32_t v : list) text += (text.size() > 1 ? " " : "") + std::to_string(v);
