@@ -1400,7 +1400,10 @@ CRC failure of an arrival          the arrival stays erased, and the next
                                    (section 11.7 for the load that follows)
 write error on the body or header  the job completes with BUS_ERROR and no
                                    generation word is written, so state-in
-                                   stays the live image
+                                   stays the live image. After an error on
+                                   the bitmaps or the body the header is not
+                                   written either, and writes already issued
+                                   complete
 write error on generation word     the job completes with BUS_ERROR, and the
                                    word holds the old value, the new value or
                                    neither, so at most one image passes
