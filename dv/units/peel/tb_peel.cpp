@@ -33,6 +33,11 @@ namespace {
 
 constexpr int OPC_DECODE = 2;
 constexpr int OPC_ENCODE = 3;
+constexpr int OPC_RESUME = 5;
+constexpr int STATE_ELIM = 1;
+constexpr int STATE_ERASURES = 2;
+constexpr int NO_SOURCE = 0x3fff;
+constexpr int CMD_VROW = 7;
 constexpr int ERASED_MAX = 4096;
 constexpr int INACT_MAX = 128;
 constexpr int BEAT_BITS = 128;
@@ -287,6 +292,35 @@ struct Dense {
   bool determined(int c) const { return pivot[c] && (rows[c] & free_mask()).none(); }
 };
 
+// pen_inact and pen_dense as a RESUME phase sees them: vectors loaded by
+// ordinal, VROW and TEST in order with random latency, results in order,
+// queries answered in the next cycle
+struct InactModel {
+  struct Op {
+    int op, ordinal, tag;
+    uint64_t due;
+  };
+  struct Result {
+    int tag;
+    bool determined, touched;
+    uint64_t due;
+  };
+  std::vector<Vec> vec;
+  Dense dense;
+  std::vector<int> src_check;
+  std::deque<Op> ops;
+  std::deque<Result> results;
+  uint64_t last_op_due = 0, last_res_due = 0;
+  bool result_driven = false;
+  bool dq_pending = false;
+  int dq_index = 0;
+  int ready_pct = 70;
+  bool err = false;
+  std::vector<std::pair<int, int>> vrows, tests;
+  std::vector<int> dq_log;
+  std::string fault;
+};
+
 Vec wide_to_vec(const uint32_t *w) {
   Vec v;
   for (int i = 0; i < INACT_MAX; ++i)
@@ -338,6 +372,23 @@ struct Job {
   std::vector<int> crc_failed;   // failures reported by the data phase before the start
   std::vector<int> stale_fails;  // failing checks of the previous data phase, the last in the cycle before the start
   Knobs knobs;
+
+  // RESUME: the state load that precedes the phase, and its image. The
+  // arrival bitmap is job.erased.
+  struct Resume {
+    bool on = false;
+    int kind = STATE_ELIM;
+    int inact = 0;                      // inactive columns of an ELIM image
+    std::vector<uint8_t> invalid;
+    std::vector<uint8_t> open;
+    std::vector<int> ordinal;           // rank in the open set
+    std::vector<int> slot;              // state_slot_t of an open variable
+    std::vector<Vec> vec;               // reduced vector of an open variable
+    int abort_after_test = -1;          // cycles after the first TEST at which i_abort is raised
+    int flip_var = -1;                  // variable whose word gets two flipped bits after the load
+    bool flip_fail = false;             // the same for the failed-segment words of the arrivals
+    bool inact_err = false;             // pen_inact reports an uncorrectable vector at the first VROW
+  } rs;
 
   // location phase after a CHECK structure phase
   struct Locate {
@@ -396,6 +447,7 @@ class Bench {
   }
 
   bool run(const Job &job);
+  bool resume(const Job &job) { return job.rs.kind == STATE_ELIM ? run_resume(job) : run(job); }
   uint64_t cycles() const { return cycle_; }
   int loc_result() const { return loc_result_; }
 
@@ -456,6 +508,14 @@ class Bench {
   uint64_t first_term_cycle_ = 0;
   bool in_elim_ = false;
 
+  // RESUME: harness model of pen_inact and pen_dense, and the state load
+  bool model_ = false;
+  InactModel im_;
+  bool vs_fire_ = false;
+  uint64_t first_test_cycle_ = 0;
+  bool load_state(const Job &job);
+  bool run_resume(const Job &job);
+
   // data-phase reader
   std::deque<int> rec_out_, var_out_;
   int rec_next_ = 0, var_next_ = 0;
@@ -496,6 +556,9 @@ class Bench {
     top_->i_row_rsp_valid = 0;
     top_->i_rec_req_valid = 0;
     top_->i_var_req_valid = 0;
+    top_->i_vs_wr_valid = 0;
+    top_->i_m_test_valid = 0;
+    top_->i_m_dq_rsp_valid = 0;
   }
 
   void drive(const Job &job);
@@ -635,6 +698,37 @@ void Bench::drive(const Job &job) {
     top_->i_row_ecc = (row_entries_ == job.row_ecc_at) || (row_entries_ == loc_row_ecc_at_);
   }
 
+  if (model_) {
+    // one operation a cycle, in order
+    if (!im_.ops.empty() && im_.ops.front().due <= cycle_) {
+      InactModel::Op op = im_.ops.front();
+      im_.ops.pop_front();
+      Vec a = op.ordinal < static_cast<int>(im_.vec.size()) ? im_.vec[op.ordinal] : Vec();
+      if (op.op == CMD_VROW) {
+        if (im_.dense.reduce(a).any()) im_.src_check.push_back(op.tag);
+        im_.dense.add_row(a);
+      } else {
+        uint64_t due = std::max(im_.last_res_due + 1, cycle_ + 1 + std::uniform_int_distribution<int>(0, 2)(rng_));
+        im_.last_res_due = due;
+        im_.results.push_back({op.tag, im_.dense.reduce(a).none(), (a & im_.dense.pivot).any(), due});
+      }
+    }
+    im_.result_driven = !im_.results.empty() && im_.results.front().due <= cycle_;
+    top_->i_m_test_valid = im_.result_driven;
+    if (im_.result_driven) {
+      top_->i_m_test_tag = im_.results.front().tag;
+      top_->i_m_test_determined = im_.results.front().determined;
+      top_->i_m_test_touched = im_.results.front().touched;
+    }
+    top_->i_m_rank = im_.dense.rank;
+    top_->i_m_inact_idle = im_.ops.empty() && im_.results.empty() && !top_->o_cmd_valid;
+    top_->i_m_dq_rsp_valid = im_.dq_pending;
+    top_->i_m_dq_src_check =
+        im_.dq_index < static_cast<int>(im_.src_check.size()) ? im_.src_check[im_.dq_index] : 0;
+    top_->i_m_cmd_ready = pct(im_.ready_pct);
+    top_->i_m_inact_err = im_.err;
+  }
+
   if (!rec_req_on_ && rec_out_.size() < 4 && rec_next_ >= 0 && pct(kn.port_pct)) rec_req_on_ = true;
   if (!var_req_on_ && var_out_.size() < 4 && var_next_ >= 0 && pct(kn.port_pct)) var_req_on_ = true;
   top_->i_rec_req_valid = rec_req_on_;
@@ -661,6 +755,27 @@ void Bench::sample(const Job &job, Fires &f) {
   req_col_slot_ = top_->o_col_slot;
   req_row_index_ = top_->o_row_index;
   req_row_slot_ = top_->o_row_slot;
+  vs_fire_ = top_->i_vs_wr_valid && top_->o_vs_wr_ready;
+  if (model_) {
+    if (f.cmd) {
+      int op = top_->o_cmd_op, ord = top_->o_cmd_ordinal, tag = top_->o_cmd_tag;
+      if (op != CMD_VROW && op != CMD_TEST) im_.fault = "command " + std::to_string(op) + " in a RESUME phase";
+      if (ord >= static_cast<int>(im_.vec.size())) im_.fault = "command on an ordinal the load did not write";
+      uint64_t due = std::max(im_.last_op_due, cycle_ + 1 + std::uniform_int_distribution<int>(0, 3)(rng_));
+      im_.last_op_due = due;
+      im_.ops.push_back({op, ord, tag, due});
+      (op == CMD_VROW ? im_.vrows : im_.tests).push_back({ord, tag});
+      if (op == CMD_TEST && im_.tests.size() == 1) first_test_cycle_ = cycle_;
+    }
+    if (f.dq) {
+      im_.dq_log.push_back(top_->o_dq_index);
+      dense_.dq_index = top_->o_dq_index;
+    }
+    if (f.col_reg) col_regs_.push_back({static_cast<int>(top_->o_col), static_cast<int>(top_->o_col_var)});
+    ecc_ce_ += top_->o_ecc_ce;
+    ecc_ue_ += top_->o_ecc_ue;
+    return;
+  }
   // pen_dense against the shadow model: rows, tests and queries
   if (top_->o_test_valid) {
     if (dense_.results.empty()) {
@@ -761,6 +876,12 @@ void Bench::update(const Job &job, const Fires &f) {
   }
 
   dense_.dq_pending = f.dq;
+  if (model_) {
+    if (im_.result_driven) im_.results.pop_front();
+    im_.result_driven = false;
+    im_.dq_pending = f.dq;
+    if (f.dq) im_.dq_index = dense_.dq_index;
+  }
 }
 
 void Bench::tick(const Job &job) {
@@ -798,6 +919,7 @@ bool Bench::run(const Job &job) {
 
   // failed-segment store: reported failures, cleared by every first attempt
   top_->i_crc_fail_valid = 0;
+  if (job.rs.on) top_->i_n = code.n;
   fail_store_.resize(std::max(fail_store_.size(), static_cast<size_t>(code.n)), 0);
   for (int v : job.crc_failed) {
     top_->i_crc_fail_valid = 1;
@@ -806,8 +928,20 @@ bool Bench::run(const Job &job) {
     fail_store_[v] = 1;
   }
   top_->i_crc_fail_valid = 0;
+  if (job.rs.on && !load_state(job)) {
+    std::printf("FAIL %s: state load not taken\n", job.name.c_str());
+    return false;
+  }
+  // A RESUME from an ERASURES image keeps the invalid segments that did not
+  // arrive, and those that failed their CRC
   std::vector<uint8_t> erased_set = job.erased;
+  int used_want = 0;
   for (int v = 0; v < code.n; ++v) {
+    if (job.rs.on) {
+      bool failed = job.crc_erase && fail_store_[v];
+      erased_set[v] = job.rs.invalid[v] && !job.erased[v];
+      used_want += job.rs.invalid[v] && job.erased[v] && !failed;
+    }
     if (job.crc_erase && fail_store_[v]) erased_set[v] = 1;
     if (!job.crc_erase) fail_store_[v] = 0;
   }
@@ -842,7 +976,10 @@ bool Bench::run(const Job &job) {
   // start
   int gap = job.stale_fails.empty() ? std::uniform_int_distribution<int>(0, 3)(rng_) : 0;
   for (int i = 0; i < gap; ++i) tick(job);
-  top_->i_opcode = job.encode ? OPC_ENCODE : OPC_DECODE;
+  top_->i_opcode = job.rs.on ? OPC_RESUME : job.encode ? OPC_ENCODE : OPC_DECODE;
+  // A DECODE sees the fields of whatever image was loaded last
+  top_->i_state_kind = job.rs.on ? job.rs.kind : (pct(50) ? STATE_ELIM : STATE_ERASURES);
+  top_->i_state_inact = job.rs.on ? 0 : static_cast<int>(rng_() % 129);
   top_->i_profile = job.profile;
   top_->i_n = code.n;
   top_->i_k = code.k;
@@ -1000,6 +1137,7 @@ bool Bench::run(const Job &job) {
     num("cap_erasures", cap_e, ex.cap_e);
     num("cap_inact", cap_i, ex.cap_i);
     num("stalled", stalled, ex.stalled);
+    num("arrivals used", top_->o_rs_used, job.rs.on ? used_want : 0);
     if (code.rs) num("lookups", static_cast<int>(col_log_.size()) + row_lookups_, 0);
 
     // lookup order: erased variables in index order, then peeling and inactivation
@@ -1124,6 +1262,327 @@ bool Bench::run(const Job &job) {
               code.n, erased, resolved, inact, rank, stalled ? " stalled" : "", cap_e ? " cap_erasures" : "",
               cap_i ? " cap_inact" : "", bus_error ? " bus_error" : "", ecc_error ? " ecc_error" : "",
               aborted ? " aborted" : "", static_cast<unsigned long long>(phase_cycles));
+  return true;
+}
+
+// ============================================================================
+// RESUME
+// ============================================================================
+
+// The state load as pen_state makes it: every segment from the invalid
+// bitmap, then the open variables of an ELIM image again with their
+// ordinals and slots
+bool Bench::load_state(const Job &job) {
+  const Code &code = *job.code;
+  const Job::Resume &rs = job.rs;
+  std::vector<std::pair<int, uint32_t>> writes;
+  for (int v = 0; v < code.n; ++v) writes.push_back({v, rs.invalid[v] ? 0xd0000000u : 0u});
+  if (rs.kind == STATE_ELIM) {
+    for (int v = 0; v < code.n; ++v) {
+      if (!rs.open[v]) continue;
+      uint32_t w = 0x80000000u | (static_cast<uint32_t>(rs.ordinal[v]) << 14) | static_cast<uint32_t>(rs.slot[v]);
+      writes.push_back({v, w});
+    }
+  }
+  top_->i_crc_erase = job.crc_erase;
+  size_t next = 0;
+  uint64_t limit = cycle_ + 100 + 8ull * writes.size();
+  while (next < writes.size() && cycle_ < limit) {
+    top_->i_vs_wr_valid = pct(85);
+    top_->i_vs_wr_index = writes[next].first;
+    top_->i_vs_wr = writes[next].second;
+    tick(job);
+    if (vs_fire_) next++;
+  }
+  top_->i_vs_wr_valid = 0;
+  if (next < writes.size()) return false;
+  if (!job.crc_erase) std::fill(fail_store_.begin(), fail_store_.begin() + code.n, 0);
+  return true;
+}
+
+struct ResumeExpect {
+  int used = 0, erased = 0, erased_source = 0, resolved = 0, pivots = 0, determined = 0;
+  std::vector<uint8_t> used_set, x, det;
+  std::vector<int> arrivals, source, tested;
+  std::vector<std::pair<int, int>> touched;  // variable, determined
+  std::string fault;
+};
+
+// The expected phase from the rank rule of the reference model. The
+// touched bits follow the echelon rule of pen_dense on the image vectors,
+// which must agree with the rank rule.
+ResumeExpect resume_expect(const Code &code, const Job &job, const std::vector<uint8_t> &fail_store) {
+  const Job::Resume &rs = job.rs;
+  pen::Code pc = to_model(code);
+  ResumeExpect ex;
+  ex.used_set.assign(code.n, 0);
+  ex.x.assign(code.n, 0);
+  ex.det.assign(code.n, 0);
+  for (int v = 0; v < code.n; ++v) {
+    ex.used_set[v] = job.erased[v] && rs.invalid[v] && !(job.crc_erase && fail_store[v]);
+    ex.used += ex.used_set[v];
+    ex.x[v] = rs.invalid[v] && !ex.used_set[v];
+  }
+  pen::BinaryStructure bx = pen::binary_structure(pc, ex.x);
+  for (int v = 0; v < code.n; ++v) {
+    if (!ex.x[v]) continue;
+    ex.det[v] = bx.ml_state[v] == pen::VS_DETERMINED;
+    ex.erased++;
+    ex.erased_source += v < code.k;
+    ex.resolved += ex.det[v];
+  }
+
+  // An arrival adds a pivot unless the segments outside the invalid set and
+  // the used open arrivals of lower index determine it
+  std::vector<uint8_t> erased = rs.invalid;
+  for (int v = 0; v < code.n; ++v) {
+    if (!ex.used_set[v] || !rs.open[v]) continue;
+    pen::BinaryStructure b = pen::binary_structure(pc, erased);
+    bool adds = b.ml_state[v] != pen::VS_DETERMINED;
+    ex.arrivals.push_back(v);
+    ex.source.push_back(adds ? ex.pivots++ : -1);
+    erased[v] = 0;
+  }
+  for (int v = 0; v < code.n; ++v) {
+    if (!rs.open[v] || ex.used_set[v]) continue;
+    ex.tested.push_back(v);
+    ex.determined += ex.det[v];
+  }
+
+  Dense d;
+  d.cols = rs.inact;
+  for (size_t i = 0; i < ex.arrivals.size(); ++i) {
+    Vec r = rs.vec[ex.arrivals[i]];
+    if (d.reduce(r).any() != (ex.source[i] >= 0))
+      ex.fault = "image vectors disagree with the rank rule at arrival " + std::to_string(ex.arrivals[i]);
+    d.add_row(r);
+  }
+  for (int v : ex.tested) {
+    Vec a = rs.vec[v];
+    bool touched = (a & d.pivot).any();
+    bool det = d.reduce(a).none();
+    if (det != static_cast<bool>(ex.det[v]))
+      ex.fault = "image vectors disagree with the rank rule at variable " + std::to_string(v);
+    if (det && !touched) ex.fault = "variable " + std::to_string(v) + " determined and not touched";
+    if (touched) ex.touched.push_back({v, det});
+  }
+  return ex;
+}
+
+bool Bench::run_resume(const Job &job) {
+  const Code &code = *job.code;
+  const Job::Resume &rs = job.rs;
+  std::vector<std::string> errors;
+  auto fail = [&](const std::string &msg) {
+    if (errors.size() < 8) errors.push_back(msg);
+  };
+  auto quit = [&](const std::string &msg) {
+    model_ = false;
+    top_->i_model = 0;
+    std::printf("FAIL %s: %s\n", job.name.c_str(), msg.c_str());
+    return false;
+  };
+
+  // arrival bitmap, with garbage above bit n
+  int beats = (code.n + BEAT_BITS - 1) / BEAT_BITS;
+  bitmap_.assign(beats, std::vector<uint32_t>(4, 0));
+  for (int b = 0; b < beats * BEAT_BITS; ++b) {
+    bool bit = b < code.n ? job.erased[b] : pct(50);
+    if (bit) bitmap_[b / BEAT_BITS][(b % BEAT_BITS) / 32] |= 1u << (b % 32);
+  }
+
+  // failures of an earlier attempt, or stale bits of an earlier job
+  top_->i_n = code.n;
+  top_->i_k = code.k;
+  top_->i_m = code.m;
+  fail_store_.resize(std::max(fail_store_.size(), static_cast<size_t>(code.n)), 0);
+  for (int v : job.crc_failed) {
+    top_->i_crc_fail_valid = 1;
+    top_->i_crc_fail_seg = v;
+    tick(job);
+    fail_store_[v] = 1;
+  }
+  top_->i_crc_fail_valid = 0;
+
+  clear_models();
+  rd_cmds_ = 0;
+  slot_fault_ = false;
+  ecc_ce_ = ecc_ue_ = inact_ce_ = inact_ue_ = 0;
+  col_entries_ = row_entries_ = row_lookups_ = 0;
+  col_log_.clear();
+  col_regs_.clear();
+  im_ = InactModel();
+  im_.ready_pct = std::max(30, job.knobs.port_pct);
+  int open_count = 0;
+  for (int v = 0; v < code.n; ++v) open_count += rs.open[v];
+  im_.vec.assign(open_count, Vec());
+  for (int v = 0; v < code.n; ++v)
+    if (rs.open[v]) im_.vec[rs.ordinal[v]] = rs.vec[v];
+  model_ = true;
+  top_->i_model = 1;
+
+  if (!load_state(job)) return quit("state load not taken");
+  ResumeExpect ex = resume_expect(code, job, fail_store_);
+  if (!ex.fault.empty()) return quit("test setup: " + ex.fault);
+
+  // uncorrectable words after the load
+  if (rs.flip_var >= 0) {
+    int array = pen_ram_find("u_var.");
+    pen_ram_flip(array, rs.flip_var, 2);
+    pen_ram_flip(array, rs.flip_var, 5);
+  }
+  if (rs.flip_fail) {
+    int array = pen_ram_find("u_fail_ram");
+    for (int v = 0; v < code.n; ++v) {
+      if (!job.erased[v]) continue;
+      pen_ram_flip(array, v, 0);
+      pen_ram_flip(array, v, 2);
+    }
+  }
+
+  // start
+  int gap = std::uniform_int_distribution<int>(0, 3)(rng_);
+  for (int i = 0; i < gap; ++i) tick(job);
+  top_->i_opcode = OPC_RESUME;
+  top_->i_profile = job.profile;
+  top_->i_n = code.n;
+  top_->i_k = code.k;
+  top_->i_m = code.m;
+  top_->i_kind_rs = 0;
+  top_->i_erasure_addr = job.erasure_addr;
+  top_->i_seq = static_cast<uint16_t>(rng_());
+  top_->i_crc_erase = job.crc_erase;
+  top_->i_check = 0;
+  top_->i_state_kind = STATE_ELIM;
+  top_->i_state_inact = rs.inact;
+  top_->i_start = 1;
+  tick(job);
+  top_->i_start = 0;
+  uint64_t start = cycle_;
+
+  uint64_t limit = 20000 + 40ull * code.n;
+  bool done = false, aborted = false;
+  while (!done && cycle_ - start < limit) {
+    bool abort_now = rs.abort_after_test >= 0 && !im_.tests.empty() &&
+                     cycle_ - first_test_cycle_ >= static_cast<uint64_t>(rs.abort_after_test);
+    top_->i_abort = abort_now;
+    aborted |= abort_now;
+    if (rs.inact_err && !im_.vrows.empty()) im_.err = true;
+    tick(job);
+    done = top_->o_done;
+  }
+  top_->i_abort = 0;
+  if (!done)
+    return quit("watchdog, no done after " + std::to_string(limit) + " cycles, state " +
+                std::to_string(top_->o_peel_state));
+  uint64_t phase_cycles = cycle_ - start;
+
+  int erased = top_->o_erased, erased_source = top_->o_erased_source, resolved = top_->o_resolved;
+  int rec_len = top_->o_rec_len, rec_first = top_->o_rec_first, inact = top_->o_inactivations;
+  int rank = top_->o_sum_rank, residual = top_->o_residual;
+  bool stalled = top_->o_stalled, cap_e = top_->o_cap_erasures, cap_i = top_->o_cap_inact;
+  bool bus_error = top_->o_bus_error, ecc_error = top_->o_ecc_error;
+  int used = top_->o_rs_used, arrivals = top_->o_rs_arrivals, pivots = top_->o_rs_new_pivots;
+  int touched = top_->o_rs_touched, determined = top_->o_rs_determined;
+
+  bool tests_left = !im_.results.empty();
+  for (const auto &op : im_.ops) tests_left |= op.op == CMD_TEST;
+  if (tests_left) fail("done with test results outstanding");
+  for (int i = 0; i < 8; ++i) tick(job);
+  im_.err = false;
+  if (!im_.fault.empty()) fail(im_.fault);
+  if (rd_active_) fail("bitmap read not drained");
+  if (rd_cmds_ != 1) fail("bitmap reads: " + std::to_string(rd_cmds_));
+  if (rd_cmds_ == 1 && (rd_addr_ != job.erasure_addr || rd_beats_ != beats)) fail("bitmap request");
+  if (!col_log_.empty() || row_lookups_) fail("lookups in a RESUME phase");
+  if (top_->o_cmd_fire || top_->o_dq_valid || top_->o_col_valid) fail("request after done");
+  model_ = false;
+  top_->i_model = 0;
+
+  bool want_ecc = rs.flip_var >= 0 || rs.flip_fail || rs.inact_err;
+  if (rs.abort_after_test >= 0 && !aborted) fail("the sweep was not reached for the abort");
+  if (bus_error) fail("bus_error");
+  if (aborted && ecc_error) fail("error flag after an abort");
+  if (!aborted && want_ecc != ecc_error) fail("ecc_error " + std::to_string(ecc_error));
+  if (want_ecc && ecc_ue_ == 0 && !rs.inact_err) fail("uncorrectable words not counted");
+
+  if (!aborted && !want_ecc) {
+    auto num = [&](const char *what, int got, int want) {
+      if (got != want) fail(std::string(what) + " " + std::to_string(got) + " expected " + std::to_string(want));
+    };
+    num("erased", erased, ex.erased);
+    num("erased_source", erased_source, ex.erased_source);
+    num("resolved", resolved, ex.resolved);
+    num("rank", rank, ex.pivots);
+    num("rec_len", rec_len, 0);
+    num("rec_first", rec_first, 0);
+    num("inactivations", inact, 0);
+    num("residual", residual, 0);
+    num("cap and stalled flags", cap_e + cap_i + stalled, 0);
+    num("used", used, ex.used);
+    num("arrivals", arrivals, static_cast<int>(ex.arrivals.size()));
+    num("new pivots", pivots, ex.pivots);
+    num("touched", touched, static_cast<int>(ex.touched.size()));
+    num("determined", determined, ex.determined);
+
+    // commands, columns and queries
+    num("columns", static_cast<int>(col_regs_.size()), rs.inact);
+    for (size_t j = 0; j < col_regs_.size(); ++j)
+      if (col_regs_[j].first != static_cast<int>(j) || col_regs_[j].second != 0) fail("column registration order");
+    std::vector<std::pair<int, int>> vrows, tests;
+    for (int u : ex.arrivals) vrows.push_back({rs.ordinal[u], u});
+    for (int v : ex.tested) tests.push_back({rs.ordinal[v], v});
+    if (im_.vrows != vrows) fail("VROW commands differ from the used open arrivals");
+    if (im_.tests != tests) fail("TEST commands differ from the open variables left");
+    std::vector<int> dq;
+    for (int i = 0; i < ex.pivots; ++i) dq.push_back(i);
+    if (im_.dq_log != dq) fail("source queries");
+
+    // lists and variable state
+    int words = static_cast<int>(ex.arrivals.size() + ex.touched.size());
+    std::vector<std::pair<int, int>> recs;
+    std::vector<uint32_t> vars;
+    std::vector<uint8_t> rec_ecc, var_ecc;
+    bool timeout = false;
+    readback(job, words, recs, vars, rec_ecc, var_ecc, timeout);
+    if (timeout) fail("readback timed out");
+    for (int i = 0; i < words && !timeout; ++i) {
+      std::pair<int, int> want;
+      int a = static_cast<int>(ex.arrivals.size());
+      if (i < a) {
+        want = {ex.arrivals[i], ex.source[i] >= 0 ? ex.source[i] : NO_SOURCE};
+      } else {
+        want = ex.touched[i - a];
+      }
+      if (recs[i] != want || rec_ecc[i])
+        fail("record word " + std::to_string(i) + " (" + std::to_string(recs[i].first) + ", " +
+             std::to_string(recs[i].second) + ") expected (" + std::to_string(want.first) + ", " +
+             std::to_string(want.second) + ")");
+    }
+    for (int v = 0; v < code.n && !timeout; ++v) {
+      uint32_t w = 0;
+      if (rs.open[v]) {
+        w = 0x80000000u | (static_cast<uint32_t>(rs.ordinal[v]) << 14) | static_cast<uint32_t>(rs.slot[v]);
+      } else if (rs.invalid[v]) {
+        w = 0xd0000000u;
+      }
+      if (ex.used_set[v]) w &= ~0x80000000u;
+      if (rs.open[v] && !ex.used_set[v] && ex.det[v]) w |= 0x40000000u;
+      if (vars[v] != w || var_ecc[v]) fail("variable " + std::to_string(v) + " word " + std::to_string(vars[v]));
+    }
+  }
+
+  if (!errors.empty()) {
+    std::printf("FAIL %s: n %d invalid-set arrivals used %d, open arrivals %d, pivots %d, determined %d\n",
+                job.name.c_str(), code.n, used, arrivals, pivots, determined);
+    for (const auto &e : errors) std::printf("       %s\n", e.c_str());
+    return false;
+  }
+  std::printf("pass %s: n %d X %d, used %d, open arrivals %d, pivots %d, tested %d, touched %d, determined %d%s%s, "
+              "%llu cycles\n",
+              job.name.c_str(), code.n, erased, used, arrivals, pivots, static_cast<int>(ex.tested.size()), touched,
+              determined, aborted ? " aborted" : "", ecc_error ? " ecc_error" : "",
+              static_cast<unsigned long long>(phase_cycles));
   return true;
 }
 
@@ -2062,6 +2521,215 @@ int main(int argc, char **argv) {
       }
     }
   }
+
+  // ==========================================================================
+  // RESUME phases
+  // ==========================================================================
+
+  // ELIM image of a random erasure pattern within capacity: the open set is
+  // the undetermined erased set, and the vector of an open variable is its
+  // bits in the null vectors of the erased columns, one free column each,
+  // placed on random inactive columns. Some determined parity segments stay
+  // invalid, as after a DECODE without RESTORE_PARITY.
+  auto elim_image = [&](Job &job, double p) {
+    const Code &code = *job.code;
+    pen::Code pc = to_model(code);
+    for (int tries = 0; tries < 400; ++tries) {
+      std::vector<uint8_t> e = random_erasures(rng, code.n, p);
+      pen::BinaryStructure b = pen::binary_structure(pc, e);
+      if (b.cap_erasures || b.cap_inact) continue;
+      std::vector<std::vector<uint32_t>> basis = pen::gf2_null_space(pc, e);
+      if (basis.empty() || basis.size() > 120) continue;
+      Job::Resume &rs = job.rs;
+      rs = Job::Resume();
+      rs.on = true;
+      rs.kind = STATE_ELIM;
+      rs.inact = std::min(INACT_MAX, static_cast<int>(basis.size()) + r(0, 3));
+      rs.open.assign(code.n, 0);
+      rs.invalid.assign(code.n, 0);
+      rs.ordinal.assign(code.n, -1);
+      rs.slot.assign(code.n, 0);
+      rs.vec.assign(code.n, Vec());
+      std::vector<int> cols(rs.inact);
+      for (int j = 0; j < rs.inact; ++j) cols[j] = j;
+      std::shuffle(cols.begin(), cols.end(), rng);
+      for (size_t f = 0; f < basis.size(); ++f) {
+        for (uint32_t v : basis[f]) {
+          rs.vec[v][cols[f]] = true;
+          rs.open[v] = 1;
+        }
+      }
+      int ord = 0;
+      for (int v = 0; v < code.n; ++v) {
+        if (rs.open[v] != (e[v] && b.ml_state[v] != pen::VS_DETERMINED)) {
+          std::printf("FAIL test setup: null space and rank rule disagree on variable %d\n", v);
+          return false;
+        }
+        if (rs.open[v]) {
+          rs.ordinal[v] = ord++;
+          rs.slot[v] = (r(0, 2) << 12) | r(0, 4095);
+        }
+        rs.invalid[v] = rs.open[v] || (e[v] && v >= code.k && pct_rand(rng, 60));
+      }
+      return true;
+    }
+    std::printf("FAIL test setup: no ELIM image found\n");
+    return false;
+  };
+
+  // Arrivals drawn from the open set, the invalid segments that are not
+  // open, and the segments outside the invalid set
+  auto arrive = [&](Job &job, int from_open, int from_invalid, int from_outside) {
+    const Code &code = *job.code;
+    std::vector<int> open, invalid, outside;
+    for (int v = 0; v < code.n; ++v) {
+      if (job.rs.kind == STATE_ELIM && job.rs.open[v]) {
+        open.push_back(v);
+      } else if (job.rs.invalid[v]) {
+        invalid.push_back(v);
+      } else {
+        outside.push_back(v);
+      }
+    }
+    job.erased.assign(code.n, 0);
+    auto take = [&](std::vector<int> &from, int count) {
+      std::shuffle(from.begin(), from.end(), rng);
+      for (int i = 0; i < count && i < static_cast<int>(from.size()); ++i) job.erased[from[i]] = 1;
+    };
+    take(open, from_open);
+    take(invalid, from_invalid);
+    take(outside, from_outside);
+    std::vector<int> list;
+    for (int v = 0; v < code.n; ++v)
+      if (job.erased[v]) list.push_back(v);
+    return list;
+  };
+
+  auto resume_job = [&](const std::string &name, const Code &code) {
+    Job job = base_job(name, code, false, 0.0);
+    return job;
+  };
+
+  std::deque<Code> resume_codes;
+  for (int i = 0; i < 6; ++i) {
+    int n = r(160, 520);
+    int k = n / 2;
+    resume_codes.push_back(i % 2 ? make_ira(rng, n, k) : make_ldpc(rng, n, k));
+  }
+
+  // ELIM images: open arrivals with invalid and outside ones
+  for (int i = 0; i < 24; ++i) {
+    const Code &code = resume_codes[i % resume_codes.size()];
+    Job job = resume_job("resume_elim_" + std::to_string(i), code);
+    if (!elim_image(job, 0.5 + 0.02 * (i % 4))) {
+      tally(false);
+      continue;
+    }
+    arrive(job, r(1, 10), r(0, 2), r(0, 3));
+    tally(bench.resume(job));
+  }
+
+  // arrivals that add nothing: none open, and an empty bitmap
+  {
+    Job job = resume_job("resume_elim_adds_nothing", resume_codes[0]);
+    if (elim_image(job, 0.52)) {
+      arrive(job, 0, 3, 4);
+      tally(bench.resume(job));
+    } else {
+      tally(false);
+    }
+    job.name = "resume_elim_no_arrivals";
+    job.erased.assign(resume_codes[0].n, 0);
+    tally(bench.resume(job));
+    job.name = "resume_elim_all_open";
+    arrive(job, resume_codes[0].n, 0, 0);
+    tally(bench.resume(job));
+  }
+
+  // CRC failures: stale bits of an earlier job are cleared by the load of a
+  // first attempt, and failures of the first attempt keep open arrivals
+  // erased in the second
+  {
+    Job job = resume_job("resume_elim_stale_failures", resume_codes[1]);
+    if (elim_image(job, 0.52)) {
+      std::vector<int> list = arrive(job, 6, 1, 2);
+      job.crc_failed = list;
+      tally(bench.resume(job));
+      job.name = "resume_elim_retry_failed_arrival";
+      job.crc_failed = {list.front(), list.back()};
+      job.crc_erase = true;
+      tally(bench.resume(job));
+      job.name = "resume_elim_retry_all_failed";
+      job.crc_failed = list;
+      tally(bench.resume(job));
+    } else {
+      tally(false);
+    }
+  }
+
+  // abort in the sweep, uncorrectable words, then a clean phase
+  {
+    Job job = resume_job("resume_elim_abort_sweep", resume_codes[2]);
+    if (elim_image(job, 0.52)) {
+      arrive(job, 4, 1, 1);
+      for (int after : {0, 3, 17}) {
+        Job a = job;
+        a.name = "resume_elim_abort_sweep_" + std::to_string(after);
+        a.rs.abort_after_test = after;
+        tally(bench.resume(a));
+      }
+      Job e = job;
+      e.name = "resume_elim_ecc_variable";
+      e.rs.flip_var = resume_codes[2].n - 1;
+      tally(bench.resume(e));
+      e = job;
+      e.name = "resume_elim_ecc_failed_segment";
+      e.crc_erase = true;
+      e.rs.flip_fail = true;
+      tally(bench.resume(e));
+      e = job;
+      e.name = "resume_elim_ecc_vector";
+      e.rs.inact_err = true;
+      tally(bench.resume(e));
+      job.name = "resume_elim_after_faults";
+      tally(bench.resume(job));
+    } else {
+      tally(false);
+    }
+  }
+
+  // ERASURES images: a full DECODE of the invalid set less the arrivals
+  for (int i = 0; i < 10; ++i) {
+    const Code &code = resume_codes[i % resume_codes.size()];
+    Job job = resume_job("resume_erasures_" + std::to_string(i), code);
+    job.rs.on = true;
+    job.rs.kind = STATE_ERASURES;
+    job.rs.invalid = random_erasures(rng, code.n, prob(rng));
+    std::vector<int> list = arrive(job, 0, r(0, 12), r(0, 4));
+    if (i >= 6 && !list.empty()) {
+      job.crc_failed = {list.front()};
+      job.crc_erase = i >= 8;
+    }
+    tally(bench.run(job));
+  }
+
+  // phase cycles of an ELIM RESUME on the team code with ideal ports
+  {
+    const Code *code = load("ira_2048_1024.code");
+    if (code) {
+      Job job = resume_job("team_code_resume_elim", *code);
+      job.knobs = Knobs();
+      if (elim_image(job, 0.47)) {
+        arrive(job, 8, 0, 0);
+        tally(bench.resume(job));
+      } else {
+        tally(false);
+      }
+    }
+  }
+
+  // a DECODE straight after RESUME phases
+  tally(bench.run(base_job("decode_after_resume", resume_codes[3], false, 0.45)));
 
   bench.write_coverage();
   std::printf("%d passed, %d failed\n", passed, failed);

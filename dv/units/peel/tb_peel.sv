@@ -141,6 +141,33 @@ module tb_peel
     output logic [ COL_W-1:0] o_cmd_column,
     output logic [ IDX_W-1:0] o_cmd_tag,
 
+    // state load and RESUME
+    input  logic               i_vs_wr_valid,
+    input  logic [  IDX_W-1:0] i_vs_wr_index,
+    input  logic [       31:0] i_vs_wr,
+    output logic               o_vs_wr_ready,
+    input  logic [        7:0] i_state_kind,
+    input  logic [INACT_W-1:0] i_state_inact,
+    output logic [  CNT_W-1:0] o_rs_used,
+    output logic [  CNT_W-1:0] o_rs_arrivals,
+    output logic [INACT_W-1:0] o_rs_new_pivots,
+    output logic [  CNT_W-1:0] o_rs_touched,
+    output logic [  CNT_W-1:0] o_rs_determined,
+
+    // harness model of pen_inact and pen_dense for RESUME phases
+    input  logic               i_model,
+    input  logic               i_m_cmd_ready,
+    input  logic               i_m_inact_idle,
+    input  logic               i_m_inact_err,
+    input  logic [INACT_W-1:0] i_m_rank,
+    input  logic               i_m_test_valid,
+    input  logic [  IDX_W-1:0] i_m_test_tag,
+    input  logic               i_m_test_determined,
+    input  logic               i_m_test_touched,
+    input  logic               i_m_dq_rsp_valid,
+    input  logic [  IDX_W-1:0] i_m_dq_src_check,
+    output logic               o_cmd_valid,
+
     output logic [ECC_CNT_W-1:0] o_ecc_ce,
     output logic [ECC_CNT_W-1:0] o_ecc_ue,
     output logic [ECC_CNT_W-1:0] o_inact_ce,
@@ -179,6 +206,20 @@ module tb_peel
   logic        dense_idle;
   logic        test_valid;
   logic        dq_rsp_valid;
+
+  // RESUME ports and the two sources of the pen_inact and pen_dense inputs
+  state_info_t state_info;
+  resume_sum_t resume_sum;
+  logic        unit_cmd_ready;
+  logic        unit_inact_idle;
+  logic        unit_inact_err;
+  logic [INACT_W-1:0] unit_rank;
+  logic        unit_test_valid;
+  dense_test_t unit_test;
+  logic        unit_dq_rsp_valid;
+  dense_info_t unit_dq_rsp;
+  logic        peel_col_valid;
+  logic        peel_dq_valid;
 
   // label stream of pen_inact to pen_dense
   logic               label_valid;
@@ -274,16 +315,22 @@ module tb_peel
       .i_cmd_ready     (cmd_ready),
       .i_inact_idle    (inact_idle),
       .i_inact_err     (inact_err),
-      .o_col_valid     (o_col_valid),
+      .o_col_valid     (peel_col_valid),
       .o_col           (o_col),
       .o_col_var       (o_col_var),
-      .i_rank          (o_rank),
+      .i_rank          (i_model ? i_m_rank : unit_rank),
       .i_test_valid    (test_valid),
       .i_test          (test),
-      .o_dq_valid      (o_dq_valid),
+      .o_dq_valid      (peel_dq_valid),
       .o_dq_index      (o_dq_index),
       .i_dq_rsp_valid  (dq_rsp_valid),
       .i_dq_rsp        (dq_rsp),
+      .i_vs_wr_valid   (i_vs_wr_valid),
+      .i_vs_wr_index   (i_vs_wr_index),
+      .i_vs_wr         (vstate_t'(i_vs_wr)),
+      .o_vs_wr_ready   (o_vs_wr_ready),
+      .i_state_info    (state_info),
+      .o_resume_sum    (resume_sum),
       .o_ecc_ce        (o_ecc_ce),
       .o_ecc_ue        (o_ecc_ue)
   );
@@ -292,9 +339,9 @@ module tb_peel
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_start     (i_start),
-      .i_cmd_valid (cmd_valid),
+      .i_cmd_valid (cmd_valid && !i_model),
       .i_cmd       (cmd),
-      .o_cmd_ready (cmd_ready),
+      .o_cmd_ready (unit_cmd_ready),
       .o_row_valid (drow_valid),
       .o_row       (o_drow),
       .o_row_check (o_drow_check),
@@ -307,8 +354,8 @@ module tb_peel
       .o_lab_col   (label_col),
       .o_lab       (label_value),
       .i_dense_idle(dense_idle),
-      .o_idle      (inact_idle),
-      .o_err       (inact_err),
+      .o_idle      (unit_inact_idle),
+      .o_err       (unit_inact_err),
       .o_ecc_ce    (o_inact_ce),
       .o_ecc_ue    (o_inact_ue)
   );
@@ -317,7 +364,7 @@ module tb_peel
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_start       (i_start),
-      .i_col_valid   (o_col_valid),
+      .i_col_valid   (o_col_valid && !i_model),
       .i_col         (o_col),
       .i_col_var     (o_col_var),
       .i_row_valid   (drow_valid),
@@ -328,18 +375,51 @@ module tb_peel
       .i_test_vec    (o_dtest_vec),
       .i_test_tag    (o_dtest_tag),
       .o_test_ready  (dtest_ready),
-      .o_test_valid  (test_valid),
-      .o_test        (test),
-      .o_rank        (o_rank),
+      .o_test_valid  (unit_test_valid),
+      .o_test        (unit_test),
+      .o_rank        (unit_rank),
       .o_idle        (dense_idle),
       .i_lab_valid   (label_valid),
       .i_lab_col     (label_col),
       .i_lab         (label_value),
-      .i_dq_valid    (o_dq_valid),
+      .i_dq_valid    (o_dq_valid && !i_model),
       .i_dq_index    (o_dq_index),
-      .o_dq_rsp_valid(dq_rsp_valid),
-      .o_dq_rsp      (dq_rsp)
+      .o_dq_rsp_valid(unit_dq_rsp_valid),
+      .o_dq_rsp      (unit_dq_rsp)
   );
+
+  // The units of this build know no INACT_VROW and give no touched bit, so
+  // RESUME phases run against the harness model instead.
+  always_comb begin
+    state_info               = '0;
+    state_info.kind          = state_kind_e'(i_state_kind);
+    state_info.inactivations = i_state_inact;
+    cmd_ready                = i_model ? i_m_cmd_ready : unit_cmd_ready;
+    inact_idle               = i_model ? i_m_inact_idle : unit_inact_idle;
+    inact_err                = i_model ? i_m_inact_err : unit_inact_err;
+    test_valid               = i_model ? i_m_test_valid : unit_test_valid;
+    test                     = unit_test;
+    dq_rsp_valid             = i_model ? i_m_dq_rsp_valid : unit_dq_rsp_valid;
+    dq_rsp                   = unit_dq_rsp;
+    if (i_model) begin
+      test           = '0;
+      test.tag       = i_m_test_tag;
+      test.determined = i_m_test_determined;
+      test.touched   = i_m_test_touched;
+      dq_rsp         = '0;
+      dq_rsp.src_check = i_m_dq_src_check;
+    end
+  end
+
+  assign o_col_valid     = peel_col_valid;
+  assign o_dq_valid      = peel_dq_valid;
+  assign o_rank          = i_model ? i_m_rank : unit_rank;
+  assign o_cmd_valid     = cmd_valid;
+  assign o_rs_used       = resume_sum.used;
+  assign o_rs_arrivals   = resume_sum.arrivals;
+  assign o_rs_new_pivots = resume_sum.new_pivots;
+  assign o_rs_touched    = resume_sum.touched;
+  assign o_rs_determined = resume_sum.determined;
 
   assign o_drow_fire       = drow_valid && drow_ready;
   assign o_dtest_fire      = dtest_valid && dtest_ready;
