@@ -272,7 +272,7 @@ KeepPattern keep_pattern(const pen::Code& code, Rng& rng, double p,
   throw TestAbort("test setup: no erasure pattern " + what);
 }
 
-std::vector<uint32_t> members(const std::vector<uint8_t>& flags) {
+std::vector<uint32_t> flagged(const std::vector<uint8_t>& flags) {
   std::vector<uint32_t> list;
   for (uint32_t v = 0; v < flags.size(); v++)
     if (flags[v]) list.push_back(v);

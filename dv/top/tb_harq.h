@@ -152,7 +152,7 @@ struct KeepPattern {
 KeepPattern keep_pattern(const pen::Code& code, Rng& rng, double p,
                          const std::function<bool(const KeepPattern&)>& wants, const std::string& what);
 
-std::vector<uint32_t> members(const std::vector<uint8_t>& flags);
+std::vector<uint32_t> flagged(const std::vector<uint8_t>& flags);
 
 // At least four open segments, sources and parity among them
 KeepPattern open_pattern(const pen::Code& code, Rng& rng, double p = 0.5);

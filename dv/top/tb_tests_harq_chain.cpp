@@ -317,7 +317,7 @@ TB_TEST(harq_erasures_chain) {
           "test setup: the RESUME stays above 4,096 erasures: " + r1.pred.record.to_string());
   c.note("RESUME of an ERASURES image: " + std::to_string(r1.record.cycles) + " cycles");
   if (chain.head == &r1) {
-    std::vector<uint32_t> open = members(chain.image().open);
+    std::vector<uint32_t> open = flagged(chain.image().open);
     if (!open.empty()) chain.resume({open.back()}, false);
   }
   chain.check_end();
@@ -353,10 +353,10 @@ TB_TEST(harq_rs_chain) {
   Job& first = chain.start(0, 64, true);
   expect_outcome(first, pen::OUT_PARTIAL);
   expect_kind(first, pen::STATE_ERASURES);
-  std::vector<uint32_t> invalid = members(chain.image().invalid);
+  std::vector<uint32_t> invalid = flagged(chain.image().invalid);
   Job& r1 = chain.resume({invalid.begin(), invalid.begin() + 4});
   expect_outcome(r1, pen::OUT_PARTIAL);
-  invalid = members(chain.image().invalid);
+  invalid = flagged(chain.image().invalid);
   Job& r2 = chain.resume({invalid.begin(), invalid.begin() + 4});
   expect_outcome(r2, pen::OUT_COMPLETE);
   c.note("RS (255, 223) cycles: DECODE " + std::to_string(first.record.cycles) + ", RESUME " +
