@@ -597,8 +597,8 @@ row says otherwise, and states what is not covered.
        each open variable costs at most one term per new pivot, about 3,000
        operations a stripe in the first case (unit specification section
        12.9), corrected to about 3,700 by HQ18.
-     - Not covered. No make target measures a RESUME against a DECODE of
-       the same union.
+     - ``make top-harq-cycles`` (harq_cycles_team and harq_cycles_union,
+       a RESUME and a DECODE of the same union on the team code).
    * - HQ4
      - The image CRC does not cover the partial values kept in scratch for
        hours, so an upset there gives wrong segments with valid trailers.
@@ -642,8 +642,8 @@ row says otherwise, and states what is not covered.
        reads, so KEEP on RS gives only the uniform software model
        (interface specification section 11.3).
      - harq_rs_chain (an RS (255, 223) chain with T = 64, 40 erased
-       segments and two RESUMEs, its cycles written to the log). The cost
-       with 1 KiB segments is not measured.
+       segments and two RESUMEs, its cycles written to the log), and
+       harq_cycles_rs of ``make top-harq-cycles``.
    * - HQ8
      - The chain of HQ5 carried one step on, with TRAILERS. A RESUME with
        KEEP from the ERASURES image runs as a DECODE of X, inactivates 20
@@ -816,5 +816,4 @@ row says otherwise, and states what is not covered.
        needs no walk of its own and takes about 2n + 200 cycles, near 4,300
        (unit specification sections 8.11 and 12.9). The figure of 7,500 for
        a DECODE of the union is the plan's estimate and was not recomputed.
-     - Not covered. No make target reports the operations a stripe or the
-       structure-phase cycles of a RESUME.
+     - ``make top-harq-cycles`` (harq_cycles_team and harq_cycles_union).

@@ -22,6 +22,32 @@ void expect_kind(const Job& job, uint8_t kind) {
                       ": " + job.pred.record.to_string());
 }
 
+// RS codeword: parity from the model's recovery matrix of the parity positions
+Block& rs_codeword(Blocks& blocks, Host& host, const pen::Code& code, uint32_t T, uint32_t stride, bool trailers,
+                   const std::vector<uint8_t>& erased) {
+  blocks.list.emplace_back();
+  Block& block = blocks.list.back();
+  block.code = &code;
+  block.T = T;
+  block.stride = stride;
+  block.trailers = trailers;
+  block.erased = erased;
+  block.base = host.alloc.take(static_cast<uint64_t>(code.n) * stride + 4096);
+  block.data.assign(code.n, std::vector<uint8_t>(T, 0));
+  for (uint32_t v = 0; v < code.k; v++)
+    for (auto& byte : block.data[v]) byte = static_cast<uint8_t>(host.env.rng.next());
+  std::vector<uint8_t> parity(code.n, 0);
+  std::fill(parity.begin() + code.k, parity.end(), 1);
+  pen::RsStructure enc = pen::rs_structure(code, parity);
+  if (!enc.determined) throw TestAbort("test setup: RS parity not determined");
+  for (size_t e = 0; e < enc.erased.size(); e++)
+    for (size_t r = 0; r < enc.received.size(); r++)
+      for (uint32_t b = 0; b < T; b++)
+        block.data[enc.erased[e]][b] ^= pen::gf_mul(enc.recovery[e][r], block.data[enc.received[r]][b]);
+  write_block(block, host.env.axi.memory, host.env.rng);
+  return block;
+}
+
 std::string list_text(const std::vector<uint32_t>& list) {
   std::string text;
   for (uint32_t v : list) text += " " + std::to_string(v);
@@ -347,7 +373,7 @@ TB_TEST(harq_rs_chain) {
     }
   }
   Blocks blocks;
-  Block& block = blocks.add(host, code, 64, 80, true, erased);
+  Block& block = rs_codeword(blocks, host, code, 64, 80, true, erased);
   HarqMonitor monitor(host);
   HarqChain chain(host, monitor, block);
   Job& first = chain.start(0, 64, true);

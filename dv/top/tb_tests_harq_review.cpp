@@ -153,7 +153,7 @@ void abort_resume(Env& env, Host& host, AbortPoint point) {
       wait_until(env, host, [&] { return reads.seen(segments); }, 400000, "the first arrival read");
       break;
     case AT_SAVE:
-      wait_until(env, host, [&] { return write_outstanding(env, header_out); }, 800000, "the image header write");
+      wait_until(env, host, [&] { return write_outstanding(env, header_out); }, 300000, "the image header write");
       break;
   }
   c.check(!job.done, "test setup: the RESUME completed before the ABORT");
@@ -276,7 +276,7 @@ TB_TEST(harq_reset_header_word) {
     pen::Range header_out{desc.state_out, pen::STATE_HDR_BYTES};
     env.axi.b_hold = header_out;
     Job& job = before.post(desc);
-    wait_until(env, host, [&] { return write_outstanding(env, header_out); }, 800000, "the image header write");
+    wait_until(env, host, [&] { return write_outstanding(env, header_out); }, 300000, "the image header write");
     env.run(200);
     uint8_t word[16];
     env.axi.memory.read_block(desc.scratch_base, word, sizeof word);
