@@ -83,9 +83,10 @@ void check_state(Env& env, const Job& job) {
   const pen::StatePrediction& st = job.pred.state;
   if (!st.keep || !job.done) return;
   Checker& c = checker();
-  c.check(job.record.kept == st.kept, who(job) + ": KEPT " + std::to_string(job.record.kept) + ", model " +
-                                          std::to_string(st.kept));
-  if (!st.kept || !job.record.kept) return;
+  bool kept = st.kept && job.expect.kept;
+  c.check(job.record.kept == kept, who(job) + ": KEPT " + std::to_string(job.record.kept) + ", model " +
+                                       std::to_string(kept));
+  if (!kept || !job.record.kept) return;
   for (const std::string& error : pen::check_state_image(env.axi.memory, st.addr, st.word_addr, st.image))
     c.fail(who(job) + ": " + error);
 }
@@ -225,6 +226,8 @@ void check_chain(Env& env, const Block& block, const std::vector<const Job*>& ch
 }
 
 void check_harq_counters(Env& env, const Host& host) {
+  // The phase bit of the last record can reach memory before its counters move
+  env.run(64);
   pen::HarqCounters sum;
   for (const Job& job : host.jobs) {
     if (job.discarded || !job.done) continue;
@@ -598,7 +601,10 @@ void HarqMonitor::finish(Watched& w) {
           fail(w, "work slot of ordinal " + std::to_string(ordinal) + " that state-in names written");
       }
     }
-    if (job.record.kept) last_pairs_[job.desc.scratch_base] = w.pairs;
+    // A slot written by an attempt that a CRC failure ended names nothing, so
+    // after a retry the named slots are not known
+    if (job.record.kept && job.record.attempts == 1) last_pairs_[job.desc.scratch_base] = w.pairs;
+    else if (job.record.kept) last_pairs_.erase(job.desc.scratch_base);
   } else if (job.record.kept) {
     last_pairs_.erase(job.desc.scratch_base);
   }

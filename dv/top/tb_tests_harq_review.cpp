@@ -304,10 +304,11 @@ TB_TEST(harq_reset_header_word) {
   stale.state_out = desc.state_in;
   Job& bad = chain.post(stale);
   expect_outcome(bad, pen::OUT_BAD_STATE);
+  host.wait_all();
+  chain.settle(bad);
   Job& good = chain.post(desc);
   c.check(good.pred.record.outcome <= pen::OUT_PARTIAL, "test setup: the RESUME from state-in fails");
   host.wait_all();
-  chain.settle(bad);
   chain.settle(good);
   chain.check_end();
   check_harq_counters(env, host);
