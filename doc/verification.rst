@@ -834,8 +834,7 @@ last bitmap must list the rest (``check_chain``). The write monitor
 steps and the work slots of every job, and each test compares STAT_RESUME,
 STAT_KEPT and the BAD_STATE outcome counter with its records
 (``check_harq_counters``). Apart from harq_erasures_chain, the binary tests use
-codes of 64 and 96 segments
-and segments of 32 to 256 bytes. The tests are listed in the table below.
+codes of 64 and 96 segments and segments of 32 to 256 bytes. The tests are listed in the table below.
 
 =============================  =======================================================
 Test                           Checks
