@@ -135,6 +135,7 @@ TB_TEST(rs_keep_singular_minor) {
   run_resume(env, host, monitor, last, block);
 
   check_chain(env, block, {&decode, &first, &last});
+  env.run(16);
   check_harq_counters(env, host);
 }
 
@@ -180,6 +181,7 @@ TB_TEST(rs_keep_dependent_columns) {
           "test setup: the model's RESUME writes 3 and 5: " + resume.pred.record.to_string());
   run_resume(env, host, monitor, resume, block);
   check_chain(env, block, {&decode, &resume});
+  env.run(16);
   check_harq_counters(env, host);
 }
 
@@ -243,6 +245,7 @@ TB_TEST(rs_keep_no_inversion) {
           "test setup: the RESUME of lost parity writes nothing and keeps it open: " + resume.pred.record.to_string());
   run_resume(env, host, monitor, resume, block);
   check_chain(env, block, {&decode, &resume});
+  env.run(16);
   check_harq_counters(env, host);
 }
 
