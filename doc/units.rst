@@ -2421,7 +2421,7 @@ The unit holds the flops listed below and no RAM.
 =========  ===============================================  ==================
 Block      Storage                                          Bits
 =========  ===============================================  ==================
-pen_state  CRC register, beat register, beat share          32 + 128 + 32
+pen_state  CRC, beat register, beat share, RS flag         32 + 128 + 32 + 1
 load       header register, generation word                 512 + 128
 load       beat register, beat queue (``pen_fifo``)         128 + 4 × 128
 load       parse register, entry register, free columns     3 × 128
