@@ -1093,17 +1093,15 @@ J set neither capacity flag, and of kind ERASURES otherwise (an RS profile, or
 a capacity flag). An ELIM image holds the reduced elimination state of the
 open set. An ERASURES image holds the two sets only.
 
-On an RS profile J determines the segments of X together or not at all. They
-are determined exactly when the last attempt inverted the table on the
-columns of X and found them independent over GF(2^8), which needs X to hold
-at most n − k segments. The last attempt inverts when X holds a source
-segment, or when X is not empty and J has RESTORE_PARITY. Otherwise no
-segment of X counts as determined, so the open set and the invalid set both
-equal X. This holds for a table that is not MDS as well, where columns of X
-that are dependent leave every segment of X unwritten and listed in the
-open set, whatever the size of X. For an RS job that wrote its erased
-segments, the invalid set holds the erased parity segments when J has no
-RESTORE_PARITY, and is empty otherwise.
+On an RS profile J determines the segments of X all together or none of them.
+They are determined exactly when the last attempt inverted the table on the
+columns of X and found those columns independent over GF(2^8), which needs X
+to hold at most n − k segments. The last attempt inverts when X holds a
+source segment, or when X is not empty and J has RESTORE_PARITY. In every
+other case, dependent columns of a table that is not MDS included, no
+segment of X counts as determined, and the open set and the invalid set both
+equal X. When the segments of X are determined, the open set is empty and the
+invalid set holds the erased parity segments if J has no RESTORE_PARITY.
 
 11.3 RESUME
 -----------
