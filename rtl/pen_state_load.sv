@@ -87,7 +87,9 @@ module pen_state_load
   logic                                           rsp_ready;
   logic                                           req_load;
   logic         [        BEATS_W-1:0]             req_chunk;
-  logic         [          OUT_W-1:0]             outstanding_r;
+  logic         [          OUT_W-1:0]             issued_r;
+  logic         [          OUT_W-1:0]             received_r;
+  logic                                           none_out;
 
   // responses
   logic                                           rsp_take;
@@ -215,7 +217,7 @@ module pen_state_load
         end
       end
       LD_DRAIN: begin
-        if (!req_valid_r && (outstanding_r == '0)) begin
+        if (!req_valid_r && none_out) begin
           state_nxt = LD_IDLE;
           finish    = 1'b1;
         end
@@ -333,21 +335,31 @@ module pen_state_load
   end
 
   // A stop keeps a presented request valid until it is taken, so its beats
-  // are counted and drained with the others
+  // are counted and drained with the others. Beats issued and beats received
+  // are counted apart, modulo their width, and the handshakes only enable
+  // the counters, because the ready and response valid of pen_axi are gated
+  // with i_rst_n and arrive too late for an adder.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      outstanding_r <= '0;
+      issued_r   <= '0;
+      received_r <= '0;
     end else begin
-      outstanding_r <= outstanding_r + (req_take ? OUT_W'(req_r.beats) : '0) - OUT_W'(rsp_take);
+      if (req_take) begin
+        issued_r <= issued_r + OUT_W'(req_r.beats);
+      end
+      if (rsp_take) begin
+        received_r <= received_r + 1'b1;
+      end
     end
   end
+
+  assign none_out = (issued_r == received_r);
 
   assign o_rd_req_valid = req_valid_r && i_rst_n;
   assign o_rd_req = req_r;
   // Internal state takes the ready before its reset gate, because every
   // register it steers is reset in the same cycle
-  assign rsp_ready = (outstanding_r != '0) &&
-                     ((state_r != LD_DATA) || (take_free > TAKE_CNT_W'(beat_valid_r)));
+  assign rsp_ready = !none_out && ((state_r != LD_DATA) || (take_free > TAKE_CNT_W'(beat_valid_r)));
   assign o_rd_rsp_ready = rsp_ready && i_rst_n;
 
   // ==========================================================================
@@ -692,7 +704,7 @@ module pen_state_load
   // ==========================================================================
 
   a_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_rsp_valid |-> outstanding_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_rsp_valid |-> !none_out);
 
   a_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
