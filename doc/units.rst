@@ -2504,9 +2504,15 @@ cells                              32,825
 
 The paths nearest the limit run from the response inputs of read port 4 to
 the header register, and from the walk registers of the save to the write
-buffer. The unit has not been laid out or proved equivalent. ``pen_top``
-has not been synthesized since the unit was placed in it, so the slack of the
-joined ports is not known.
+buffer. The unit has not been laid out or proved equivalent.
+
+In ``pen_top`` the ready and response valid of read port 4 are gated with
+``i_rst_n``. The load therefore counts the beats it has issued and the beats
+it has received in two counters, which the handshakes only enable, and no
+beat count is added in the cycle of a handshake. ``make synth-layout`` of
+``pen_top`` with ``pen_state`` in place gave a netlist slack of 0.369 ns at
+12.5 ns, limited by ``pen_sched``, and the least slack of an endpoint in
+``pen_state`` was 1.700 ns.
 
 15 RAMs
 =======
