@@ -948,10 +948,11 @@ RAMs of the unit.
 
 Before a RESUME's structure phase, ``pen_state`` writes the variable state of
 every segment through the port ``i_vs_wr`` (section 14.2), one word a cycle,
-while ``pen_peel`` is idle. ``o_vs_wr_ready`` is also low in the cycle of
-``i_start`` and in a cycle with ``i_crc_fail_valid``, which takes the
-failed-segment store first, and ``o_var_req_ready`` is low while
-``i_vs_wr_valid`` is high. A segment of the invalid set gets ``erased``,
+while ``pen_peel`` is idle. A word is registered before it is written, so
+``o_vs_wr_ready`` is also low in the cycle of ``i_start`` or ``i_locate``. It
+is low in a cycle with ``i_crc_fail_valid`` too, which takes the
+failed-segment store first. ``o_var_req_ready`` is low while ``i_vs_wr_valid``
+is high and in the cycle after a write is taken. A segment of the invalid set gets ``erased``,
 ``resolved`` and ``zero_vec``, and any other segment a word of zeros. An open
 variable of an ELIM image is then written again with ``erased``,
 ``ordinal`` its rank in the open set (its vector address in ``pen_inact``),
@@ -1020,6 +1021,7 @@ For an ELIM image, the phase runs the steps below instead.
 
 The steps are in ``pen_peel_resume``. Variable state reads issue in even
 cycles and writes in odd ones, so the single RAM port never meets both. The
+arrival bitmap beat is searched for set bits 16 bits a cycle. The
 sources step reads the arrival list back through the record port and merges
 it with the source checks, which come in the same order.
 

@@ -236,6 +236,9 @@ module pen_peel
 
   // state load and RESUME
   logic                      vs_wr_fire;
+  logic                      vs_wr_valid_r;
+  logic        [  IDX_W-1:0] vs_wr_index_r;
+  vstate_t                   vs_wr_r;
   logic                      elim_image;
   logic                      mode_elim_r;
   logic                      mode_eras_r;
@@ -746,7 +749,7 @@ module pen_peel
   // The inactivation and the elimination walks use the intake write port
   // and the data-phase read port while the phase runs.
   always_comb begin
-    var_init_any   = var_init_valid || inact_go || elim_var_wr_valid || rsm_var_wr_valid || vs_wr_fire;
+    var_init_any   = var_init_valid || inact_go || elim_var_wr_valid || rsm_var_wr_valid || vs_wr_valid_r;
     var_init_index = IDX_W'(var_index);
     var_init_word = init_state;
     if (inact_go) begin
@@ -758,9 +761,9 @@ module pen_peel
     end else if (rsm_var_wr_valid) begin
       var_init_index = rsm_var_wr_index;
       var_init_word  = rsm_var_wr_state;
-    end else if (vs_wr_fire) begin
-      var_init_index = i_vs_wr_index;
-      var_init_word  = i_vs_wr;
+    end else if (vs_wr_valid_r) begin
+      var_init_index = vs_wr_index_r;
+      var_init_word  = vs_wr_r;
     end
   end
 
@@ -826,7 +829,7 @@ module pen_peel
       .o_err          (var_err)
   );
 
-  assign o_var_req_ready = (state_r == ST_IDLE) && !i_vs_wr_valid && i_rst_n;
+  assign o_var_req_ready = (state_r == ST_IDLE) && !i_vs_wr_valid && !vs_wr_valid_r && i_rst_n;
   assign o_var_rsp_valid = var_ext_rsp_valid && !var_int_s2_r;
   assign o_var_rsp       = var_ext_rsp;
   assign o_var_rsp_ecc   = var_ext_ecc && !var_int_s2_r;
@@ -1075,8 +1078,27 @@ module pen_peel
 
   // A state load writes while the unit is idle. A CRC failure report takes
   // the failed-segment store first, and data-phase reads wait for the load.
-  assign o_vs_wr_ready = (state_r == ST_IDLE) && !i_start && !i_crc_fail_valid && i_rst_n;
+  // The word is registered before it reaches the RAM, to keep the input port
+  // off the path through the SEC-DED encoder, so a write is not taken in a
+  // cycle that can leave the idle state.
+  assign o_vs_wr_ready = (state_r == ST_IDLE) && !i_start && !i_locate && !i_crc_fail_valid
+                         && i_rst_n;
   assign vs_wr_fire = i_vs_wr_valid && o_vs_wr_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vs_wr_valid_r <= 1'b0;
+    end else begin
+      vs_wr_valid_r <= vs_wr_fire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (vs_wr_fire) begin
+      vs_wr_index_r <= i_vs_wr_index;
+      vs_wr_r       <= i_vs_wr;
+    end
+  end
 
   assign elim_image = (i_job.opcode == OPC_RESUME) && (i_state_info.kind == STATE_ELIM) && binary;
 
@@ -1226,17 +1248,18 @@ module pen_peel
 
   a_one_var_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {var_init_valid, inact_go, elim_var_wr_valid, rsm_var_wr_valid, vs_wr_fire}
+      {var_init_valid, inact_go, elim_var_wr_valid, rsm_var_wr_valid, vs_wr_valid_r}
   ));
 
   a_load_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) vs_wr_fire |-> state_r == ST_IDLE && !i_start);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    vs_wr_fire || vs_wr_valid_r |-> state_r == ST_IDLE);
 
   a_load_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vs_wr_fire |-> CNT_W'(i_vs_wr_index) < CNT_W'(SEGS));
 
   a_load_no_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) vs_wr_fire |-> !var_ext_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vs_wr_valid_r |-> !var_ext_valid);
 
   a_resume_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -100,6 +100,8 @@ module pen_peel_intake
   logic    [    DATA_W-1:0] beat_r;
   logic    [     CNT_W-1:0] var_index_r;
   logic    [     CNT_W-1:0] var_index_nxt;
+  logic                     walk_left_r;
+  logic                     source_r;
   logic    [     CNT_W-1:0] erased_r;
   logic    [     CNT_W-1:0] erased_nxt;
   logic    [     CNT_W-1:0] erased_source_r;
@@ -143,6 +145,7 @@ module pen_peel_intake
   logic                     old_valid;
   logic                     old_erased;
   logic    [ OLD_CNT_W-1:0] old_free;
+  logic                     used_inc_r;
   logic    [     CNT_W-1:0] used_r;
 
   assign decode         = (i_job.opcode == OPC_DECODE);
@@ -200,7 +203,7 @@ module pen_peel_intake
     end else if (i_erasures) begin
       base_erased = old_erased && !arrived;
     end else begin
-      base_erased = (var_index_r >= i_job.k);
+      base_erased = !source_r;
     end
   end
 
@@ -208,7 +211,7 @@ module pen_peel_intake
 
   assign intake_last_bit = (var_index_r[BEAT_W-1:0] == '1) || (var_index_r == i_job.n - 1'b1);
 
-  assign intake_go = i_run && !i_stop && (var_index_r != i_job.n)
+  assign intake_go = i_run && !i_stop && walk_left_r
                      && (!bitmap_walk || beat_valid_r) && (!fail_read || fail_valid)
                      && (!i_erasures || (phase_r && old_valid))
                      && (!erased_bit || i_room);
@@ -239,7 +242,7 @@ module pen_peel_intake
         if (erased_bit) begin
           erased_nxt = erased_r + 1'b1;
         end
-        if (erased_bit && (var_index_r < i_job.k)) begin
+        if (erased_bit && source_r) begin
           erased_source_nxt = erased_source_r + 1'b1;
         end
         if (bitmap_walk && intake_last_bit) begin
@@ -266,6 +269,22 @@ module pen_peel_intake
       var_index_r     <= var_index_nxt;
       erased_r        <= erased_nxt;
       erased_source_r <= erased_source_nxt;
+    end
+  end
+
+  // The end of the walk and the end of the source segments are kept in
+  // registers, so the counts of the job word do not reach the walk and the
+  // lookups in the same cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_left_r <= 1'b0;
+      source_r    <= 1'b0;
+    end else if (i_flush) begin
+      walk_left_r <= (i_job.n != '0);
+      source_r    <= (i_job.k != '0);
+    end else if (intake_go) begin
+      walk_left_r <= (var_index_r != i_job.n - 1'b1);
+      source_r    <= source_r && (var_index_r != i_job.k - 1'b1);
     end
   end
 
@@ -393,21 +412,25 @@ module pen_peel_intake
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_r     <= 1'b0;
+      used_inc_r  <= 1'b0;
       old_s1_r    <= 1'b0;
       old_s2_r    <= 1'b0;
       old_index_r <= '0;
       used_r      <= '0;
     end else begin
-      phase_r  <= !i_flush && !phase_r;
+      phase_r <= !i_flush && !phase_r;
       old_s1_r <= old_issue;
       old_s2_r <= old_s1_r;
+      // The count is one cycle behind the walk, to keep the adder off the
+      // path from the job word.
+      used_inc_r <= !i_flush && intake_go && i_erasures && old_erased && arrived
+                    && !(fail_read && fail_head);
       if (i_flush) begin
         old_index_r <= '0;
         used_r      <= '0;
       end else begin
         old_index_r <= old_index_r + CNT_W'(old_issue);
-        used_r      <= used_r + CNT_W'(intake_go && i_erasures && old_erased && arrived
-                                       && !(fail_read && fail_head));
+        used_r      <= used_r + CNT_W'(used_inc_r);
       end
     end
   end
@@ -439,7 +462,7 @@ module pen_peel_intake
   assign o_state = init_state;
   assign o_erased = erased_r;
   assign o_erased_source = erased_source_r;
-  assign o_done = (var_index_r == i_job.n) && !rd_req_valid_r && !rd_pending_r && !beat_valid_r;
+  assign o_done = !walk_left_r && !rd_req_valid_r && !rd_pending_r && !beat_valid_r;
   assign o_drained = !rd_req_valid_r && !rd_pending_r && (fail_pend_r == '0) && !old_s1_r && !old_s2_r
                      && !probe_s1_r && !probe_s2_r;
   assign o_bus_err = rd_beat_take && i_rd_rsp.bus_error;
@@ -473,6 +496,10 @@ module pen_peel_intake
   a_fail_fifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fail_ram_rvalid && !probe_s2_r |-> fail_free != '0 && fail_pend_r != '0);
+
+  a_walk_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_run |-> walk_left_r == (var_index_r != i_job.n) && source_r == (var_index_r < i_job.k));
 
   a_source_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) erased_source_r <= erased_r);

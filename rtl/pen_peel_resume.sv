@@ -77,6 +77,10 @@ module pen_peel_resume
 );
 
   localparam int unsigned BEAT_W = $clog2(DATA_W);
+  localparam int unsigned CHUNK_W = 16;
+  localparam int unsigned CHUNKS = DATA_W / CHUNK_W;
+  localparam int unsigned CHUNK_IDX_W = $clog2(CHUNKS);
+  localparam int unsigned CHUNK_BIT_W = $clog2(CHUNK_W);
   localparam int unsigned WORD_DEPTH = 4;
   localparam int unsigned WORD_CNT_W = $clog2(WORD_DEPTH + 1);
   localparam int unsigned CMD_DEPTH = 4;
@@ -88,7 +92,7 @@ module pen_peel_resume
   localparam int unsigned SRC_DEPTH = 4;
   localparam int unsigned SRC_CNT_W = $clog2(SRC_DEPTH + 1);
   localparam int unsigned WORD_BITS = $bits(rsm_word_t);
-  localparam int unsigned CMD_BITS = $bits(inact_cmd_t);
+  localparam int unsigned CMD_BITS = 1 + IORD_W + IDX_W;
   localparam int unsigned PEND_BITS = $bits(rsm_test_t);
   localparam int unsigned RES_BITS = $bits(dense_test_t);
   localparam int unsigned LIST_BITS = IDX_W + 1;
@@ -98,106 +102,116 @@ module pen_peel_resume
   // ==========================================================================
 
   // sequencing
-  rsm_step_e                    step_r;
-  rsm_step_e                    step_nxt;
-  logic                         phase_r;
-  logic                         done_r;
-  logic                         done_nxt;
-  logic        [     CNT_W-1:0] n_r;
-  logic        [     CNT_W-1:0] k_r;
-  logic                         crc_erase_r;
-  logic        [   INACT_W-1:0] inact_r;
-  logic        [   INACT_W-1:0] col_r;
-  logic        [   INACT_W-1:0] pivots_r;
-  logic        [   INACT_W-1:0] dense_rank_r;
-  logic                         inact_idle_r;
-  logic                         clear;
-  logic                         arrive_end;
-  logic                         settle_end;
-  logic                         source_end;
-  logic                         sweep_end;
+  rsm_step_e                      step_r;
+  rsm_step_e                      step_nxt;
+  logic                           phase_r;
+  logic                           done_r;
+  logic                           done_nxt;
+  logic        [       CNT_W-1:0] n_r;
+  logic        [       CNT_W-1:0] k_r;
+  logic                           crc_erase_r;
+  logic        [     INACT_W-1:0] inact_r;
+  logic        [     INACT_W-1:0] col_r;
+  logic        [     INACT_W-1:0] pivots_r;
+  logic        [     INACT_W-1:0] dense_rank_r;
+  logic                           inact_idle_r;
+  logic                           clear;
+  logic                           arrive_end;
+  logic                           settle_end;
+  logic                           source_end;
+  logic                           sweep_end;
 
   // bitmap scan
-  logic        [     CNT_W-1:0] beats_total_r;
-  logic        [     CNT_W-1:0] beats_r;
-  logic        [     CNT_W-1:0] base_r;
-  logic        [     CNT_W-1:0] remain_r;
-  logic        [    DATA_W-1:0] scan_r;
-  logic                         scan_valid_r;
-  logic        [    DATA_W-1:0] keep;
-  logic        [    DATA_W-1:0] lowest;
-  logic        [    BEAT_W-1:0] lowest_bit;
-  logic                         beat_load;
-  logic                         scan_empty;
-  logic                         pick;
-  logic                         pick_valid_r;
-  logic        [     IDX_W-1:0] pick_index_r;
+  logic        [       CNT_W-1:0] beats_total_r;
+  logic        [       CNT_W-1:0] beats_r;
+  logic        [       CNT_W-1:0] base_r;
+  logic        [       CNT_W-1:0] remain_r;
+  logic        [      DATA_W-1:0] scan_r;
+  logic                           scan_valid_r;
+  logic        [      DATA_W-1:0] keep;
+  logic        [ CHUNK_IDX_W-1:0] chunk_r;
+  logic        [     CHUNK_W-1:0] chunk;
+  logic        [     CHUNK_W-1:0] below;
+  logic        [     CHUNK_W-1:0] lowest;
+  logic                           chunk_empty;
+  logic                           chunk_next;
+  logic                           onehot_valid_r;
+  logic        [     CHUNK_W-1:0] onehot_r;
+  logic        [CNT_W-BEAT_W-1:0] onehot_base_r;
+  logic        [ CHUNK_IDX_W-1:0] onehot_chunk_r;
+  logic        [ CHUNK_BIT_W-1:0] onehot_bit;
+  logic                           index_load;
+  logic                           beat_load;
+  logic                           pick;
+  logic                           pick_valid_r;
+  logic        [       IDX_W-1:0] pick_index_r;
 
   // variable state reads
-  logic                         rd_arrive;
-  logic                         rd_sweep;
-  logic                         rd_s1_r;
-  logic                         rd_s2_r;
-  logic        [     IDX_W-1:0] rd_index_s1_r;
-  logic        [     IDX_W-1:0] rd_index_s2_r;
-  logic        [     CNT_W-1:0] sweep_r;
-  rsm_word_t                    word_in;
-  logic                         word_valid;
-  rsm_word_t                    word_head;
-  logic        [WORD_CNT_W-1:0] word_free;
-  logic                         word_pop;
-  logic                         word_room;
+  logic                           rd_arrive;
+  logic                           rd_sweep;
+  logic                           rd_s1_r;
+  logic                           rd_s2_r;
+  logic        [       IDX_W-1:0] rd_index_s1_r;
+  logic        [       IDX_W-1:0] rd_index_s2_r;
+  logic        [       CNT_W-1:0] sweep_r;
+  rsm_word_t                      word_in;
+  logic                           word_valid;
+  rsm_word_t                      word_head;
+  logic        [  WORD_CNT_W-1:0] word_free;
+  logic                           word_pop;
+  logic                           word_room;
 
   // arrival intake
-  logic                         used;
-  logic                         open;
-  logic                         arrive_take;
-  logic        [     CNT_W-1:0] used_r;
-  logic        [     CNT_W-1:0] arrivals_r;
+  logic                           used;
+  logic                           open;
+  logic                           arrive_take;
+  logic        [       CNT_W-1:0] used_r;
+  logic        [       CNT_W-1:0] arrivals_r;
 
   // commands
-  logic                         cmd_push;
-  inact_cmd_t                   cmd_in;
-  logic                         cmd_valid;
-  logic        [ CMD_CNT_W-1:0] cmd_free;
-  logic                         cmd_fire;
-  logic        [TEST_CNT_W-1:0] tests_out_r;
+  logic                           cmd_push;
+  logic        [    CMD_BITS-1:0] cmd_in;
+  logic        [    CMD_BITS-1:0] cmd_head;
+  logic                           cmd_valid;
+  logic        [   CMD_CNT_W-1:0] cmd_free;
+  logic                           cmd_fire;
+  logic        [  TEST_CNT_W-1:0] tests_out_r;
 
   // sources
-  logic                         dq_issue;
-  logic                         dq_s1_r;
-  logic        [   INACT_W-1:0] dq_r;
-  logic                         src_valid;
-  logic        [     IDX_W-1:0] src_head;
-  logic        [ SRC_CNT_W-1:0] src_free;
-  logic                         src_pop;
-  logic        [   INACT_W-1:0] src_taken_r;
-  logic                         lr_issue;
-  logic                         lr_s1_r;
-  logic                         lr_s2_r;
-  logic        [     CNT_W-1:0] lr_r;
-  logic                         list_valid;
-  logic        [ LIST_BITS-1:0] list_head;
-  logic        [LIST_CNT_W-1:0] list_free;
-  logic                         merge;
-  logic                         match;
-  logic        [     CNT_W-1:0] merge_r;
+  logic                           dq_issue;
+  logic                           dq_s1_r;
+  logic        [     INACT_W-1:0] dq_r;
+  logic                           src_valid;
+  logic        [       IDX_W-1:0] src_head;
+  logic        [   SRC_CNT_W-1:0] src_free;
+  logic                           src_pop;
+  logic        [     INACT_W-1:0] src_taken_r;
+  logic                           lr_issue;
+  logic                           lr_s1_r;
+  logic                           lr_s2_r;
+  logic        [       CNT_W-1:0] lr_r;
+  logic                           list_valid;
+  logic        [   LIST_BITS-1:0] list_head;
+  logic        [  LIST_CNT_W-1:0] list_free;
+  logic                           merge;
+  logic                           match;
+  logic        [       CNT_W-1:0] merge_r;
 
   // sweep
-  logic                         testable;
-  logic                         sweep_take;
-  logic                         pend_valid;
-  rsm_test_t                    pend_head;
-  logic        [TEST_CNT_W-1:0] pend_free;
-  logic                         res_valid;
-  dense_test_t                  res_head;
-  logic        [TEST_CNT_W-1:0] res_free;
-  logic                         res_take;
-  logic        [     CNT_W-1:0] touched_r;
-  logic        [     CNT_W-1:0] determined_r;
-  logic        [     CNT_W-1:0] erased_r;
-  logic        [     CNT_W-1:0] erased_source_r;
-  logic        [     CNT_W-1:0] resolved_r;
+  logic                           testable;
+  logic                           sweep_take;
+  logic                           pend_valid;
+  rsm_test_t                      pend_head;
+  logic        [  TEST_CNT_W-1:0] pend_free;
+  logic                           res_valid;
+  dense_test_t                    res_head;
+  logic        [  TEST_CNT_W-1:0] res_free;
+  logic                           res_take;
+  logic        [       CNT_W-1:0] touched_r;
+  logic        [       CNT_W-1:0] determined_r;
+  logic        [       CNT_W-1:0] erased_r;
+  logic        [       CNT_W-1:0] erased_source_r;
+  logic        [       CNT_W-1:0] resolved_r;
 
   // ==========================================================================
   // Sequencing
@@ -206,7 +220,7 @@ module pen_peel_resume
   // A stop drops every queued item, so nothing of it reaches a later phase.
   assign clear = i_go || i_stop;
 
-  assign arrive_end = (beats_r == beats_total_r) && !scan_valid_r && !pick_valid_r
+  assign arrive_end = (beats_r == beats_total_r) && !scan_valid_r && !onehot_valid_r && !pick_valid_r
                       && !rd_s1_r && !rd_s2_r && !word_valid;
 
   // The rank is registered before use, so the step ends only once pen_inact
@@ -326,35 +340,60 @@ module pen_peel_resume
                      && (beats_r != beats_total_r);
   assign o_beat_take = beat_load;
 
-  assign lowest = scan_r & (~scan_r + 1'b1);
+  // A beat is searched 16 bits at a time, and the index of the lowest set
+  // bit is encoded a cycle later. A search over all 128 bits in one cycle
+  // became the worst path of the unit.
+  assign chunk = scan_r[chunk_r*CHUNK_W+:CHUNK_W];
 
   always_comb begin
-    lowest_bit = '0;
-    for (int b = 0; b < DATA_W; b++) begin
-      if (lowest[b]) begin
-        lowest_bit = lowest_bit | BEAT_W'(b);
+    below = chunk << 1;
+    for (int s = 1; s < CHUNK_W; s = s * 2) begin
+      below = below | (below << s);
+    end
+  end
+
+  assign lowest = chunk & ~below;
+
+  always_comb begin
+    onehot_bit = '0;
+    for (int b = 0; b < CHUNK_W; b++) begin
+      if (onehot_r[b]) begin
+        onehot_bit = onehot_bit | CHUNK_BIT_W'(b);
       end
     end
   end
 
-  assign scan_empty = (scan_r == '0);
-  assign pick = (step_r == RM_ARRIVE) && !i_stop && scan_valid_r && !scan_empty && !pick_valid_r;
+  assign chunk_empty = (chunk == '0);
+  assign pick = (step_r == RM_ARRIVE) && !i_stop && scan_valid_r && !chunk_empty && !onehot_valid_r;
+  assign chunk_next = (step_r == RM_ARRIVE) && !i_stop && scan_valid_r && chunk_empty;
+  assign index_load = (step_r == RM_ARRIVE) && !i_stop && onehot_valid_r && !pick_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_go) begin
-      scan_valid_r <= 1'b0;
-      pick_valid_r <= 1'b0;
-      beats_r      <= '0;
-      base_r       <= '0;
+      scan_valid_r   <= 1'b0;
+      onehot_valid_r <= 1'b0;
+      pick_valid_r   <= 1'b0;
+      beats_r        <= '0;
+      base_r         <= '0;
+      chunk_r        <= '0;
     end else begin
       if (beat_load) begin
         scan_valid_r <= 1'b1;
         beats_r      <= beats_r + 1'b1;
-      end else if (scan_valid_r && scan_empty) begin
-        scan_valid_r <= 1'b0;
-        base_r       <= base_r + CNT_W'(DATA_W);
+        chunk_r      <= '0;
+      end else if (chunk_next) begin
+        chunk_r <= chunk_r + 1'b1;
+        if (chunk_r == CHUNK_IDX_W'(CHUNKS - 1)) begin
+          scan_valid_r <= 1'b0;
+          base_r       <= base_r + CNT_W'(DATA_W);
+        end
       end
       if (pick) begin
+        onehot_valid_r <= 1'b1;
+      end else if (index_load || i_stop) begin
+        onehot_valid_r <= 1'b0;
+      end
+      if (index_load) begin
         pick_valid_r <= 1'b1;
       end else if (rd_arrive || i_stop) begin
         pick_valid_r <= 1'b0;
@@ -371,10 +410,15 @@ module pen_peel_resume
     if (beat_load) begin
       scan_r <= i_beat & keep;
     end else if (pick) begin
-      scan_r <= scan_r & ~lowest;
+      scan_r[chunk_r*CHUNK_W+:CHUNK_W] <= chunk & ~lowest;
     end
     if (pick) begin
-      pick_index_r <= IDX_W'(base_r) + IDX_W'(lowest_bit);
+      onehot_r       <= lowest;
+      onehot_base_r  <= base_r[CNT_W-1:BEAT_W];
+      onehot_chunk_r <= chunk_r;
+    end
+    if (index_load) begin
+      pick_index_r <= IDX_W'({onehot_base_r, onehot_chunk_r, onehot_bit});
     end
   end
 
@@ -470,19 +514,9 @@ module pen_peel_resume
   // Commands to pen_inact
   // ==========================================================================
 
-  always_comb begin
-    cmd_push       = 1'b0;
-    cmd_in         = '0;
-    cmd_in.ordinal = IORD_W'(word_head.word.ordinal);
-    cmd_in.tag     = word_head.index;
-    if (arrive_take && open) begin
-      cmd_push  = 1'b1;
-      cmd_in.op = INACT_VROW;
-    end else if (sweep_take && testable) begin
-      cmd_push  = 1'b1;
-      cmd_in.op = INACT_TEST;
-    end
-  end
+  // A TEST in the sweep, a VROW otherwise
+  assign cmd_push = (arrive_take && open) || (sweep_take && testable);
+  assign cmd_in   = {(step_r == RM_SWEEP), IORD_W'(word_head.word.ordinal), word_head.index};
 
   pen_fifo #(
       .WIDTH(CMD_BITS),
@@ -495,11 +529,19 @@ module pen_peel_resume
       .i_data (cmd_in),
       .i_pop  (cmd_fire),
       .o_valid(cmd_valid),
-      .o_data (o_cmd),
+      .o_data (cmd_head),
       .o_empty(),
       .o_full (),
       .o_free (cmd_free)
   );
+
+  // Only the op, ordinal and tag are queued.
+  always_comb begin
+    o_cmd         = '0;
+    o_cmd.op      = cmd_head[CMD_BITS-1] ? INACT_TEST : INACT_VROW;
+    o_cmd.ordinal = cmd_head[IDX_W+:IORD_W];
+    o_cmd.tag     = cmd_head[IDX_W-1:0];
+  end
 
   assign o_cmd_valid = cmd_valid && !i_stop && i_rst_n;
   assign cmd_fire    = o_cmd_valid && i_cmd_ready;
@@ -776,6 +818,9 @@ module pen_peel_resume
   a_lists_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_list_valid |-> CNT_W'(o_list_addr) < n_r && arrivals_r + touched_r <= n_r);
+
+  a_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) onehot_valid_r |-> $onehot(onehot_r));
 
   a_arrivals_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
