@@ -2234,6 +2234,22 @@ harq_rs_resume           RESUME with two of them arrived, 32 decoded
 The pattern and its arrivals are drawn from the seed by the model alone, so
 ``harq_cycles_team`` and ``harq_cycles_union`` use the same ones.
 
+The figures below were measured by ``make top-harq-cycles`` on seed 1, and
+every job ended as the model predicts. The team pattern erases 980 segments,
+needs 32 inactivations and leaves rank 24, and its image has 641 open
+segments. The RESUME added 7 pivots, determined 319 open segments and wrote
+150 sources.
+
+=======================  =========  ===========
+Measurement              Cycles     Image beats
+=======================  =========  ===========
+harq_team_decode_keep    634,215    839
+harq_team_resume         181,896
+harq_team_union_decode   635,369
+harq_rs_decode_keep      2,656      8
+harq_rs_resume           130,101    8
+=======================  =========  ===========
+
 14.4 Test bug of the RS image rule
 ----------------------------------
 
