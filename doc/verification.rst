@@ -2184,19 +2184,20 @@ rs_keep_no_inversion       the table of ``rs_keep_singular_minor``: DECODEs
                            with RESTORE_PARITY the parity is written and the
                            image is empty, and a RESUME of the lost parity
                            without arrivals keeps it open
-random_mix_harq            seeds 1 and 2: chains on two binary slots (IRA (128,
-                           64), triangular (96, 48)) and two RS slots ((15, 11)
-                           systematic, (40, 8) root form), each started by a
-                           DECODE with KEEP near the decoding threshold or
-                           beyond n − k, and resumed up to four times from its
-                           two state areas in turn with one to six open
-                           arrivals, at times an invalid segment that is not
-                           open or one that already has its value; a RESUME
-                           whose chain still has a job running is posted at
-                           once or after that job's record, at even odds;
-                           DECODEs and ENCODEs on other blocks in between; the
-                           memory model's latency jitter and backpressure of
-                           ``random_mix``
+random_mix_harq            seeds 1 and 2, 28 steps: chains on two binary slots
+                           (IRA (128, 64), triangular (96, 48)) and two RS
+                           slots ((15, 11) systematic, (40, 8) root form), each
+                           started by a DECODE with KEEP near the decoding
+                           threshold or beyond n − k, and resumed up to four
+                           times from its two state areas in turn with one to
+                           six open arrivals, at times an invalid segment that
+                           is not open or one that already has its value, and
+                           under TRAILERS at times an open arrival whose
+                           payload fails its trailer; a RESUME whose chain
+                           still has a job running is posted at once or after
+                           that job's record, at even odds; DECODEs and ENCODEs
+                           on other blocks in between; the memory model's
+                           latency jitter and backpressure of ``random_mix``
 =========================  ====================================================
 
 A RESUME posted behind a running job of its chain is predicted from the

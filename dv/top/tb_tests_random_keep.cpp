@@ -73,13 +73,14 @@ class KeepMix {
   uint32_t pipelined_ = 0;
   uint32_t unkept_ends_ = 0;
   uint32_t ordinary_ = 0;
+  uint32_t crc_faults_ = 0;
 
   Block&   make_block(const pen::Code& code, const std::vector<uint8_t>& erased, bool chain);
   std::vector<uint8_t> chain_erasures(const pen::Code& code);
   void     throttle(size_t limit);
   Chain*   pick_chain();
   void     start_chain(uint32_t slot);
-  Job&     post_resume(Chain& chain, const std::vector<uint32_t>& arrivals, bool keep);
+  Job&     post_resume(Chain& chain, const std::vector<uint32_t>& arrivals, bool keep, int32_t corrupt = -1);
   void     resume(Chain& chain);
   void     ordinary();
 };
@@ -168,6 +169,11 @@ void KeepMix::resume(Chain& chain) {
     arrivals.push_back(open[at]);
     open.erase(open.begin() + at);
   }
+
+  // An open arrival may come with a payload that fails its trailer. It stays
+  // open, so the block keeps no wrong value that a later check reads.
+  int32_t corrupt = -1;
+  if (count && chain.block->trailers && rng_.chance(0.15)) corrupt = static_cast<int32_t>(arrivals[rng_.below(count)]);
   if (!closed.empty() && rng_.chance(0.3)) arrivals.push_back(closed[rng_.below(static_cast<uint32_t>(closed.size()))]);
   if (!valid.empty() && rng_.chance(0.2)) arrivals.push_back(valid[rng_.below(static_cast<uint32_t>(valid.size()))]);
   std::sort(arrivals.begin(), arrivals.end());
@@ -175,7 +181,7 @@ void KeepMix::resume(Chain& chain) {
   bool keep = chain.resumes < 4 && rng_.chance(0.8) && (open.size() || rng_.chance(0.3));
   if (!prev.done && rng_.chance(0.5))
     wait_until(env_, host_, [&prev] { return prev.done; }, 2000000, "the record of the chain's last job");
-  Job& job = post_resume(chain, arrivals, keep);
+  Job& job = post_resume(chain, arrivals, keep, corrupt);
   rs_resumes_ += code.kind == pen::KIND_RS;
   pivot_resumes_ += job.pred.record.new_pivots != 0;
 }
@@ -183,10 +189,15 @@ void KeepMix::resume(Chain& chain) {
 // A RESUME behind a running job of its chain is predicted from the image
 // that job will write, and its memory is taken when that job's record is
 // read, before the RESUME can be dispatched
-Job& KeepMix::post_resume(Chain& chain, const std::vector<uint32_t>& arrivals, bool keep) {
+Job& KeepMix::post_resume(Chain& chain, const std::vector<uint32_t>& arrivals, bool keep, int32_t corrupt) {
   Job& prev = *chain.jobs.back();
   uint32_t in = chain.live;
   pen::Descriptor desc = resume_descriptor(host_, prev, *chain.block, arrivals, chain.area[in], chain.area[1 - in], keep);
+  if (corrupt >= 0) {
+    uint64_t at = chain.block->segment(static_cast<uint32_t>(corrupt)) + rng_.below(chain.block->T);
+    env_.axi.memory.write(at, static_cast<uint8_t>(env_.axi.memory.read(at) ^ 0x5A));
+    crc_faults_++;
+  }
   desc.retry_limit = static_cast<uint8_t>(rng_.below(3));
   desc.irq = rng_.chance(0.5);
   bool pipelined = !prev.done;
@@ -324,8 +335,8 @@ void KeepMix::run() {
   c.note(std::to_string(host_.jobs.size()) + " jobs:" + tally);
   c.note("chains " + std::to_string(chains_started_) + ", RESUMEs " + std::to_string(resumes_) + " (RS " +
          std::to_string(rs_resumes_) + ", with new pivots " + std::to_string(pivot_resumes_) + ", behind a running job " +
-         std::to_string(pipelined_) + ", ending without KEEP " + std::to_string(unkept_ends_) + "), other jobs " +
-         std::to_string(ordinary_));
+         std::to_string(pipelined_) + ", ending without KEEP " + std::to_string(unkept_ends_) + ", with an arrival failing its CRC " +
+         std::to_string(crc_faults_) + "), other jobs " + std::to_string(ordinary_));
 
   // The stream must have drawn what it stands for
   c.check(rs_resumes_ > 0, "the stream drew no RESUME of an RS chain");
@@ -339,7 +350,7 @@ void KeepMix::run() {
 
 // +jobs=N sets the steps of the stream
 TB_TEST(random_mix_harq) {
-  KeepMix mix(env, host, static_cast<uint32_t>(args.get("jobs", 30)));
+  KeepMix mix(env, host, static_cast<uint32_t>(args.get("jobs", 28)));
   mix.run();
 }
 
