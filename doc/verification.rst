@@ -2203,8 +2203,13 @@ random_mix_harq            seeds 1 and 2, 28 steps: chains on two binary slots
 A RESUME posted behind a running job of its chain is predicted from the
 image that job will write. Its memory snapshot is taken when that job's
 record is read, which is before the RESUME is dispatched. Arrivals that the
-stream writes into the block while the RESUME before them runs are entered
-into that RESUME's snapshot, because they are the software's writes. The stream fails
+stream writes into the block while earlier RESUMEs of the chain run are
+entered into their snapshots, because they are the software's writes. A
+flipped arrival that the model does not read, and so does not see fail its
+trailer, is put right before the doorbell, because the engine would take it
+as received with a wrong value. Seeds 3 to 8 were also run once: seed 3
+drew no RESUME that adds a pivot and failed that check, and the others
+passed. The stream fails
 when it has drawn no RS RESUME, no RESUME that adds a pivot, no RESUME
 behind a running job or no chain ending without KEEP.
 

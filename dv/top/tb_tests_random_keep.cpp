@@ -193,10 +193,10 @@ Job& KeepMix::post_resume(Chain& chain, const std::vector<uint32_t>& arrivals, b
   Job& prev = *chain.jobs.back();
   uint32_t in = chain.live;
   pen::Descriptor desc = resume_descriptor(host_, prev, *chain.block, arrivals, chain.area[in], chain.area[1 - in], keep);
+  uint64_t flipped = 0;
   if (corrupt >= 0) {
-    uint64_t at = chain.block->segment(static_cast<uint32_t>(corrupt)) + rng_.below(chain.block->T);
-    env_.axi.memory.write(at, static_cast<uint8_t>(env_.axi.memory.read(at) ^ 0x5A));
-    crc_faults_++;
+    flipped = chain.block->segment(static_cast<uint32_t>(corrupt)) + rng_.below(chain.block->T);
+    env_.axi.memory.write(flipped, static_cast<uint8_t>(env_.axi.memory.read(flipped) ^ 0x5A));
   }
   desc.retry_limit = static_cast<uint8_t>(rng_.below(3));
   desc.irq = rng_.chance(0.5);
@@ -204,11 +204,22 @@ Job& KeepMix::post_resume(Chain& chain, const std::vector<uint32_t>& arrivals, b
   Job& job = host_.post(desc, false, chain.block);
   const Block* block = chain.block;
 
-  // Arrivals written while the RESUME before runs are the software's, and
-  // not writes of that job
-  auto earlier_snapshot = pending_.find(&prev);
-  if (earlier_snapshot != pending_.end() && earlier_snapshot->second->taken) {
-    std::vector<uint8_t>& bytes = earlier_snapshot->second->memory.block;
+  // A flipped arrival that the RESUME never reads would be taken as received
+  // with a wrong value, so it is put right again
+  if (corrupt >= 0) {
+    const std::vector<uint32_t>& failed = job.pred.crc_failed;
+    if (std::find(failed.begin(), failed.end(), static_cast<uint32_t>(corrupt)) == failed.end())
+      env_.axi.memory.write(flipped, static_cast<uint8_t>(env_.axi.memory.read(flipped) ^ 0x5A));
+    else
+      crc_faults_++;
+  }
+
+  // Arrivals written while earlier RESUMEs of the chain run are the
+  // software's, and not writes of those jobs
+  for (const Job* earlier : chain.jobs) {
+    auto pending = pending_.find(earlier);
+    if (pending == pending_.end() || !pending->second->taken) continue;
+    std::vector<uint8_t>& bytes = pending->second->memory.block;
     for (uint32_t v : arrivals)
       env_.axi.memory.read_block(block->segment(v), bytes.data() + static_cast<size_t>(v) * block->stride,
                                  block->stride);
