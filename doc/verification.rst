@@ -2184,26 +2184,32 @@ rs_keep_no_inversion       the table of ``rs_keep_singular_minor``: DECODEs
                            with RESTORE_PARITY the parity is written and the
                            image is empty, and a RESUME of the lost parity
                            without arrivals keeps it open
-random_mix_harq            seeds 1 and 2: chains on two binary slots (IRA (128,
-                           64), triangular (96, 48)) and two RS slots ((15, 11)
-                           systematic, (40, 8) root form), each started by a
-                           DECODE with KEEP near the decoding threshold or
-                           beyond n − k, and resumed up to four times from its
-                           two state areas in turn with one to six open
-                           arrivals, at times an invalid segment that is not
-                           open or one that already has its value; a RESUME
-                           whose chain still has a job running is posted at
-                           once or after that job's record, at even odds;
-                           DECODEs and ENCODEs on other blocks in between; the
-                           memory model's latency jitter and backpressure of
-                           ``random_mix``
+random_mix_harq            seeds 1 and 2, 28 steps: chains on two binary slots
+                           (IRA (128, 64), triangular (96, 48)) and two RS
+                           slots ((15, 11) systematic, (40, 8) root form), each
+                           started by a DECODE with KEEP near the decoding
+                           threshold or beyond n − k, and resumed up to four
+                           times from its two state areas in turn with one to
+                           six open arrivals, at times an invalid segment that
+                           is not open or one that already has its value, and
+                           under TRAILERS at times an open arrival whose
+                           payload fails its trailer; a RESUME whose chain
+                           still has a job running is posted at once or after
+                           that job's record, at even odds; DECODEs and ENCODEs
+                           on other blocks in between; the memory model's
+                           latency jitter and backpressure of ``random_mix``
 =========================  ====================================================
 
 A RESUME posted behind a running job of its chain is predicted from the
 image that job will write. Its memory snapshot is taken when that job's
 record is read, which is before the RESUME is dispatched. Arrivals that the
-stream writes into the block while the RESUME before them runs are entered
-into that RESUME's snapshot, because they are the software's writes. The stream fails
+stream writes into the block while earlier RESUMEs of the chain run are
+entered into their snapshots, because they are the software's writes. A
+flipped arrival that the model does not read, and so does not see fail its
+trailer, is put right before the doorbell, because the engine would take it
+as received with a wrong value. Seeds 3 to 8 were also run once: seed 3
+drew no RESUME that adds a pivot and failed that check, and the others
+passed. The stream fails
 when it has drawn no RS RESUME, no RESUME that adds a pivot, no RESUME
 behind a running job or no chain ending without KEEP.
 
@@ -2233,6 +2239,22 @@ harq_rs_resume           RESUME with two of them arrived, 32 decoded
 
 The pattern and its arrivals are drawn from the seed by the model alone, so
 ``harq_cycles_team`` and ``harq_cycles_union`` use the same ones.
+
+The figures below were measured by ``make top-harq-cycles`` on seed 1, and
+every job ended as the model predicts. The team pattern erases 980 segments,
+needs 32 inactivations and leaves rank 24, and its image has 641 open
+segments. The RESUME added 7 pivots, determined 319 open segments and wrote
+150 sources.
+
+=======================  =========  ===========
+Measurement              Cycles     Image beats
+=======================  =========  ===========
+harq_team_decode_keep    634,215    839
+harq_team_resume         181,896
+harq_team_union_decode   635,369
+harq_rs_decode_keep      2,656      8
+harq_rs_resume           130,101    8
+=======================  =========  ===========
 
 14.4 Test bug of the RS image rule
 ----------------------------------
