@@ -177,6 +177,10 @@ module pen_sched
   logic         [  ADDR_W-1:0] scratch_base_r;
   logic         [STRIDE_W-1:0] work_step_r;
   logic         [  ADDR_W-1:0] work_base_r;
+  logic         [  ADDR_W-1:0] work_step_long;
+  logic         [ADDR_HALF_W:0] base_low_r;
+  logic         [ADDR_W-ADDR_HALF_W-1:0] base_high_r;
+  logic         [ADDR_W-ADDR_HALF_W-1:0] base_high_carry_r;
   job_t                        work_job;
 
   // RESUME program of an ELIM image
@@ -347,23 +351,36 @@ module pen_sched
   // A job with KEEP and every RESUME keep scratch slot 0 for the generation
   // word. The programs form work slot j at the scratch base of work_job,
   // which is one stride above that of the job. The job is registered before
-  // the sum, and the sum is made by halves, because a whole 40-bit adder
-  // from the job missed the clock in the netlist of the unit. The job is
-  // held for the whole phase, and the first address is formed well over two
-  // cycles after the start.
+  // the sum, and the halves of the sum are registered before the carry of
+  // the low half selects the high one, because synthesis merged the two
+  // high sums of a carry select into one ripple adder, which missed the
+  // clock in the netlist of pen_top. The job is held from its dispatch, so
+  // the base is final three cycles later, long before the data phase.
   assign keep_slots = i_job.flags.keep || (i_job.opcode == OPC_RESUME);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      scratch_base_r <= '0;
-      work_step_r    <= '0;
-      work_base_r    <= '0;
+      scratch_base_r    <= '0;
+      work_step_r       <= '0;
+      base_low_r        <= '0;
+      base_high_r       <= '0;
+      base_high_carry_r <= '0;
+      work_base_r       <= '0;
     end else begin
-      scratch_base_r <= i_job.scratch_base;
-      work_step_r    <= keep_slots ? i_job.stride : '0;
-      work_base_r    <= add_halves(scratch_base_r, ADDR_W'(work_step_r));
+      scratch_base_r    <= i_job.scratch_base;
+      work_step_r       <= keep_slots ? i_job.stride : '0;
+      base_low_r        <= {1'b0, scratch_base_r[ADDR_HALF_W-1:0]} +
+                           {1'b0, work_step_long[ADDR_HALF_W-1:0]};
+      base_high_r       <= scratch_base_r[ADDR_W-1:ADDR_HALF_W] +
+                           work_step_long[ADDR_W-1:ADDR_HALF_W];
+      base_high_carry_r <= scratch_base_r[ADDR_W-1:ADDR_HALF_W] +
+                           work_step_long[ADDR_W-1:ADDR_HALF_W] + 1'b1;
+      work_base_r       <= {base_low_r[ADDR_HALF_W] ? base_high_carry_r : base_high_r,
+                            base_low_r[ADDR_HALF_W-1:0]};
     end
   end
+
+  assign work_step_long = ADDR_W'(work_step_r);
 
   always_comb begin
     work_job              = i_job;

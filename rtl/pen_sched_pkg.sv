@@ -216,19 +216,6 @@ package pen_sched_pkg;
     };
   endfunction
 
-  // Two terms summed by halves, the upper one with and without the carry
-  // of the lower, as in sum_terms
-  function automatic logic [ADDR_W-1:0] add_halves(input logic [ADDR_W-1:0] a,
-                                                   input logic [ADDR_W-1:0] b);
-    logic [         ADDR_HALF_W:0] low;
-    logic [ADDR_W-ADDR_HALF_W-1:0] high;
-    logic [ADDR_W-ADDR_HALF_W-1:0] high_carry;
-    low        = {1'b0, a[ADDR_HALF_W-1:0]} + {1'b0, b[ADDR_HALF_W-1:0]};
-    high       = a[ADDR_W-1:ADDR_HALF_W] + b[ADDR_W-1:ADDR_HALF_W];
-    high_carry = a[ADDR_W-1:ADDR_HALF_W] + b[ADDR_W-1:ADDR_HALF_W] + 1'b1;
-    return {low[ADDR_HALF_W] ? high_carry : high, low[ADDR_HALF_W-1:0]};
-  endfunction
-
   // Partial products placed at their weights
   function automatic logic [PARTS-1:0][ADDR_W-1:0] place_parts(
       input logic [PARTS-1:0][PART_W-1:0] prod);
