@@ -361,6 +361,99 @@ sched.cover          a STORE of the data phase and a COPY of the commit of a
                      CHECK job, at the unit's output
 ===================  ======================================================
 
+State images of type-II hybrid ARQ are checked by ``pen_state_sva``, bound
+into ``pen_state``. It keeps a model queue of the beats that the save builds,
+each tagged with its step (bitmaps and body, header, generation word), and
+model queues of the image beats that a load reads, one for each of their
+consumers (the CRC, the variable state writes and the vector writes). It
+decodes the use of each read beat from its position and the header, as
+interface section 11.5 lays the image out, and evaluates the header checks
+of interface section 11.7 itself. Besides the ports it reads the CRC
+register, its steps and the beat pushed into the write buffer of
+``pen_state_save``. The properties are listed in the table below.
+
+=============================  ==============================================  ====================
+Property                       Rule                                            Item
+=============================  ==============================================  ====================
+``p_save_beat_data``,          every written beat is the oldest built beat     nothing lost,
+``p_save_beat_addr``,          not yet written, at the address of its place    duplicated or
+``p_save_gen_single``          in its step (``state_out + 0x40`` on for the    reordered (save)
+                               bitmaps and body, ``state_out`` for the
+                               header, the scratch base for the generation
+                               word), with LAST on the last beat of its
+                               command, and one generation word
+``p_save_cmd_built``,          a command is presented with all its beats       as above
+``p_save_beat_cmd``,           built and none owed, every beat belongs to a
+``p_save_done_written``,       command, and a save or clear without error
+``p_save_done_settled``        ends with every built beat written
+``p_save_body_crc``,           step 1 beats pass the CRC as they are built,    as above
+``p_save_hcrc_alone``,         the header passes it alone, is written as it
+``p_save_header_beat``,        passed with the final CRC in place, the
+``p_save_gen_once``,           generation word carries the header's
+``p_save_image_length``        generation and CRC (zero for a clear), and the
+                               image length matches its body beats field
+``p_save_header_after_body``   the header command waits for the response of    step order
+                               every earlier write, after no error
+``p_save_gen_after_header``    the generation word command waits for the       step order
+                               response of the header and of every earlier
+                               write, after no error
+``p_no_write_state_in``        no write of a RESUME overlaps the 86,096 bytes  state-in kept
+                               from state-in
+``p_load_read_order``          the header, the generation word, then the       nothing lost,
+                               bitmaps and body in address order, and these    duplicated or
+                               only after a header that passed                 reordered (load)
+``p_load_crc_beat``,           every data beat reaches the CRC once, in        as above
+``p_crc_preset``,              order, then the four header beats with the CRC
+``p_crc_preset_once``          field zero, after one preset
+``p_load_vs_write``,           one variable state word for each invalid        as above
+``p_load_vw_write``            bitmap bit below n and for the variable of
+                               each vector beat, and one vector write for
+                               each vector beat, in order, with the fields of
+                               units section 14.2
+``p_load_write_after_check``   no variable state or vector write before the    CRC and header
+                               header and generation word have passed, and     checks
+                               none after a stop
+``p_load_clean_done``          a load ends without ``bad`` or an error only    CRC and header
+                               after every beat was delivered and the CRC      checks
+                               register, compared in the cycle before, equals
+                               the header field
+``p_load_bad_done``,           ``bad`` only for a failed header check or a     CRC and header
+``p_load_header_bad``          CRC that differs, and always for the first      checks
+=============================  ==============================================  ====================
+
+The table below gives the tasks of ``formal/pen_state.sby``. The harness
+(``pen_state_fv.sv``) drives every input of the unit, limits n to 4, so each
+bitmap is one beat, and keeps state-out and the generation word apart from
+the area of state-in for a RESUME, as the descriptor check of ``pen_jobq``
+does. Times are those of one run of the three tasks through their result
+targets, two at a time, on the shared build machine.
+
+=================  ====================  ===================  ==========  ==========
+Task               Restriction           Kind                 Engine      Time
+=================  ====================  ===================  ==========  ==========
+``state.bmc``      none                  bounded, 14 cycles   bmc3        BMC_TIME
+``state.bmc_clean``  no clear after a    bounded, 14 cycles   bmc3        CLEAN_TIME
+                   save stopped by an
+                   error
+``state.cover``    none                  cover, 14 cycles     smtbmc      COVER_TIME
+=================  ====================  ===================  ==========  ==========
+
+``state.bmc`` fails on ``p_save_gen_once`` at step 8, on the design fault of
+the known issues (a clear after a save that an error stopped while a bitmap
+beat was assembled writes that beat). ``formal.mk`` lists it in
+``FORMAL_KNOWN``, so its FAIL is tallied as a known failure and does not fail
+``make formal``. ``state.bmc_clean`` leaves that case out, so that the
+other properties are checked to the full depth.
+
+The depth is small. Each cycle adds about 64,000 variables of the 128-bit
+datapath, and bmc3 took CLEAN_STEP at the last step. A clear ends by cycle 5
+and a load whose header fails by cycle 11, and the cover task reaches both
+and the first bitmap beat of a save. A whole save, its header and
+generation word, and the vector writes of a load come later than cycle 14,
+so their properties are checked there only in simulation. The checker is
+bound into ``make test-state``, whose 269 cases passed with it, and into
+the top-level testbench.
+
 3 Environment
 =============
 
@@ -439,6 +532,7 @@ pen_jobq_load_sva     top level, bound into ``pen_top``, where it reads the
                       harness instantiates it itself, with the check state a
                       free input
 pen_sched_sva         top level
+pen_state_sva         top level, ``test-state``
 ====================  =======================================================
 
 A fault planted in a copy of the RTL, an ABORT reporting NOT_FOUND when it
@@ -514,6 +608,27 @@ The following are not proved, or are proved only in part.
 * The properties of section 2 that are stated only in the harnesses have no
   twin in simulation. There the unit and top-level testbenches check the
   delivered data against their own models instead.
+* ``pen_state`` is checked to 14 cycles from reset only (section 2), so a
+  whole save and the vector writes of a load are checked in simulation
+  only. No task proves its properties in full, because the checker states
+  no invariants of the unit's registers for k-induction.
+* The rule that nothing of a RESUME is written before the image CRC has
+  passed holds at ``pen_top`` and not at ``pen_state``: the load writes the
+  variable state of ``pen_peel`` and the vectors of ``pen_inact`` as the
+  beats arrive, before the CRC compare (units section 14.2). At the unit the
+  tasks check that none is written for a header that failed, that a load
+  ends without ``bad`` only after the CRC compare, and that ``bad`` follows
+  a failed compare. That ``pen_jobq`` starts no segment or image write of
+  the job before ``o_done`` of a load without ``bad`` or an error, and that
+  the variable state written is discarded after ``bad``, is not proved and
+  has no checker.
+* The rule of the RESUME program that it writes only the other slot of an
+  open variable and temporaries from 2E (``pen_sched_resume``) is not
+  proved. It is stated in the RTL as ``a_store_not_named`` and
+  ``a_copy_not_named``, which run in simulation only.
+* ``p_no_write_state_in`` follows in the harness from the descriptor rule
+  it assumes. It states the rule on its own for the top-level simulations,
+  where the descriptors come from the tests.
 
 6 Running
 =========

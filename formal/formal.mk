@@ -22,14 +22,20 @@ FORMAL_PROOFS := \
   axi_rd.bmc axi_rd.cover \
   xeng_fence.d2 xeng_fence.d4_bmc xeng_fence.d4_cover \
   jobq.c2 jobq.c4 jobq.c8 jobq.c4_cover jobq.c2_exec jobq.c2_exec_halt jobq.c2_exec_cover \
-  sched.gen sched.gen_cover sched.bmc sched.cover
+  sched.gen sched.gen_cover sched.bmc sched.cover \
+  state.bmc state.bmc_clean state.cover
+
+# Tasks that fail on a fault of the design listed in doc/known_issues.rst.
+# Their FAIL is tallied apart and does not fail the target, and any other
+# status of theirs does.
+FORMAL_KNOWN := state.bmc
 
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_PROOFS)))
 
 # Tasks that took over 20 CPU-seconds start first, so that the longest does
 # not start last
 FORMAL_LONG  := $(filter $(FORMAL_PROOFS),sched.bmc axi_rd.cover secded.w128 secded.w129 \
-  axi_rd.bmc axi_rd_issue.cover xeng_fence.d4_bmc sched.gen jobq.c8)
+  state.bmc_clean state.cover axi_rd.bmc axi_rd_issue.cover xeng_fence.d4_bmc sched.gen jobq.c8)
 FORMAL_ORDER := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_LONG) \
   $(filter-out $(FORMAL_LONG),$(FORMAL_PROOFS))))
 
@@ -46,13 +52,17 @@ formal:
 	@$(MAKE) --no-print-directory -f $(FORMAL_MK) ROOT=$(ROOT) BUILD=$(BUILD) formal-src
 	@$(MAKE) --no-print-directory -k -j$(NPROC) -f $(FORMAL_MK) ROOT=$(ROOT) BUILD=$(BUILD) \
 	  $(FORMAL_ORDER) || true
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  result=$$(cat $(FORMAL_BUILD)/$$proof.result 2> /dev/null || echo "NO RESULT"); \
+	  case " $(FORMAL_KNOWN) " in *" $$proof "*) listed=1 ;; *) listed=0 ;; esac; \
+	  if [ "$${result%% *}" = PASS ]; then passed=$$((passed + 1)); \
+	  elif [ "$${result%% *}" = FAIL ] && [ $$listed -eq 1 ]; then \
+	    known=$$((known + 1)); result="$$result (known issue)"; \
+	  else failed=$$((failed + 1)); fi; \
 	  printf '%-24s %s\n' "$$proof" "$$result"; \
-	  if [ "$${result%% *}" = PASS ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	done; \
-	echo "$$passed passed, $$failed failed"; \
+	echo "$$passed passed, $$known known failures, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
 formal-src:

@@ -15,3 +15,5 @@ pen_jobq_load_sva.sv
 pen_jobq_load_bind.sv
 pen_sched_sva.sv
 pen_sched_bind.sv
+pen_state_sva.sv
+pen_state_bind.sv

@@ -17,7 +17,9 @@ STATE_RTL := \
 # Checkers of the formal properties, bound into the unit
 STATE_RTL += \
   formal/sva/pen_fifo_sva.sv \
-  formal/sva/pen_fifo_bind.sv
+  formal/sva/pen_fifo_bind.sv \
+  formal/sva/pen_state_sva.sv \
+  formal/sva/pen_state_bind.sv
 
 STATE_CPP  := $(STATE_DIR)/tb_state.cpp
 STATE_DEPS := $(STATE_RTL) $(STATE_CPP) $(STATE_DIR)/tb_state.sv
