@@ -426,17 +426,17 @@ The table below gives the tasks of ``formal/pen_state.sby``. The harness
 bitmap is one beat, and keeps state-out and the generation word apart from
 the area of state-in for a RESUME, as the descriptor check of ``pen_jobq``
 does. Times are those of one run of the three tasks through their result
-targets, two at a time, on the shared build machine.
+targets on commit ``c79ce92``, two at a time, on the shared build machine.
 
-=================  ====================  ===================  ==========  ==========
-Task               Restriction           Kind                 Engine      Time
-=================  ====================  ===================  ==========  ==========
-``state.bmc``      none                  bounded, 14 cycles   bmc3        BMC_TIME
-``state.bmc_clean``  no clear after a    bounded, 14 cycles   bmc3        CLEAN_TIME
-                   save stopped by an
-                   error
-``state.cover``    none                  cover, 14 cycles     smtbmc      COVER_TIME
-=================  ====================  ===================  ==========  ==========
+===================  ====================  ===================  ==========  ==========
+Task                 Restriction           Kind                 Engine      Time
+===================  ====================  ===================  ==========  ==========
+``state.bmc``        none                  bounded, 14 cycles   bmc3        FAIL, 33 s
+``state.bmc_clean``  no clear after a      bounded, 14 cycles   bmc3        86 s
+                     save stopped by an
+                     error
+``state.cover``      none                  cover, 14 cycles     smtbmc      8 s
+===================  ====================  ===================  ==========  ==========
 
 ``state.bmc`` fails on ``p_save_gen_once`` at step 8, on the design fault of
 the known issues (a clear after a save that an error stopped while a bitmap
@@ -446,7 +446,7 @@ beat was assembled writes that beat). ``formal.mk`` lists it in
 other properties are checked to the full depth.
 
 The depth is small. Each cycle adds about 64,000 variables of the 128-bit
-datapath, and bmc3 took CLEAN_STEP at the last step. A clear ends by cycle 5
+datapath, and bmc3 took about 35 seconds for the last step. A clear ends by cycle 5
 and a load whose header fails by cycle 11, and the cover task reaches both
 and the first bitmap beat of a save. A whole save, its header and
 generation word, and the vector writes of a load come later than cycle 14,
