@@ -1022,10 +1022,6 @@ are independent.
 11 Type-II hybrid ARQ
 =====================
 
-This section specifies a feature that the RTL of this release does not yet
-implement. Until it does, opcode 5 ends with BAD_DESCRIPTOR and the KEEP flag
-is ignored, as the known issues list.
-
 A link that loses too much of a block asks the sender for more parity, and
 the answer arrives a round trip later, while the engine decodes other blocks.
 The engine therefore keeps the elimination state of such a block in a state

@@ -520,10 +520,13 @@ round-robin grant of free IDs. The write arbiter grants the three write
 ports round-robin among those presenting a command, and the beats of a
 granted command follow without a gap. Write responses keep the rules of
 section 6.1: in command order on each port, at most one a cycle across the
-ports. The state load, the erasure bitmap reads and the data path belong to phases
-of the coding job that never overlap, so beside the descriptor fetch and the
-loader the data path still has at least eight IDs, and the budget of section
-6.3 holds.
+ports. The state load and save, the erasure bitmap reads and the data path
+belong to phases of the coding job that never overlap, so the state requester
+holds no ID while the data path runs. The data path then keeps twelve IDs
+beside one stalled side requester, as before, which sustains one beat a cycle
+at a latency of 150 cycles. When the descriptor fetch and the loader stall at
+the same time it keeps eight, which sustains about 0.77 beat a cycle at that
+latency (eight bursts of 16 beats a round trip of about 166 cycles).
 
 7 Profile memory (pen_codemem)
 ==============================

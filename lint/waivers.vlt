@@ -12,6 +12,5 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/*" -match "*'o_full'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/*" -match "*'o_free'*"
 
 // The profile identity (the low 32 bits of prof_info_t) serves the state
-// image checks of hybrid ARQ, so these readers of the slot shape leave it
+// image checks of hybrid ARQ, so this reader of the slot shape leaves it
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/pen_jobq_exec.sv" -match "*'i_prof'[31:0]*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/pen_scrub.sv" -match "*'info'[31:0]*"

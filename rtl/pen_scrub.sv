@@ -92,7 +92,10 @@ module pen_scrub
   logic       [PROF_W-1:0] slot_r;
   pool_e                   pool_r;
   logic       [EOFS_W-1:0] offset_r;
+  // The scrubber reads the shape of a slot, not its identity
+  /* verilator lint_off UNUSEDSIGNAL */
   prof_info_t              info;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                    binary;
   logic       [EOFS_W-1:0] pool_size;
   logic                    eligible;

@@ -281,6 +281,9 @@
 #define PEN_PHASE_BITMAP_CHECK          0x8u
 #define PEN_PHASE_BITMAP                0x9u
 #define PEN_PHASE_RECORD                0xAu
+#define PEN_PHASE_STATE_CLEAR           0xBu
+#define PEN_PHASE_STATE_LOAD            0xCu
+#define PEN_PHASE_STATE_SAVE            0xDu
 
 #define PEN_ECC_SRC_AXI                 0u
 #define PEN_ECC_SRC_CODEMEM             1u

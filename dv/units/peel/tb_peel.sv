@@ -209,7 +209,11 @@ module tb_peel
 
   // RESUME ports and the two sources of the pen_inact and pen_dense inputs
   state_info_t state_info;
+  // The error bits of the RESUME result repeat those of o_sum, which the
+  // harness checks
+  /* verilator lint_off UNUSEDSIGNAL */
   resume_sum_t resume_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        unit_cmd_ready;
   logic        unit_inact_idle;
   logic        unit_inact_err;
@@ -357,7 +361,21 @@ module tb_peel
       .o_idle      (unit_inact_idle),
       .o_err       (unit_inact_err),
       .o_ecc_ce    (o_inact_ce),
-      .o_ecc_ue    (o_inact_ue)
+      .o_ecc_ue    (o_inact_ue),
+      // State load and vector read ports belong to pen_state and pen_sched,
+      // which this bench leaves out
+      /* verilator lint_off PINCONNECTEMPTY */
+      .i_vw_valid    (1'b0),
+      .i_vw_ordinal  ('0),
+      .i_vw_vec      ('0),
+      .o_vw_ready    (),
+      .i_vr_valid    (1'b0),
+      .i_vr_ordinal  ('0),
+      .o_vr_ready    (),
+      .o_vr_rsp_valid(),
+      .o_vr_rsp      (),
+      .o_vr_rsp_ecc  ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   pen_dense u_dense (
@@ -385,11 +403,22 @@ module tb_peel
       .i_dq_valid    (o_dq_valid && !i_model),
       .i_dq_index    (o_dq_index),
       .o_dq_rsp_valid(unit_dq_rsp_valid),
-      .o_dq_rsp      (unit_dq_rsp)
+      .o_dq_rsp      (unit_dq_rsp),
+      // The reduce port and the column outputs serve pen_state and pen_sched
+      /* verilator lint_off PINCONNECTEMPTY */
+      .i_red_valid   (1'b0),
+      .i_red_vec     ('0),
+      .o_red_ready   (),
+      .o_red_valid   (),
+      .o_red_vec     (),
+      .o_red_touched (),
+      .o_pivots      (),
+      .o_free        ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // The units of this build know no INACT_VROW and give no touched bit, so
-  // RESUME phases run against the harness model instead.
+  // RESUME phases run against the harness model of pen_inact and pen_dense,
+  // whose latency and backpressure the harness draws at random
   always_comb begin
     state_info               = '0;
     state_info.kind          = state_kind_e'(i_state_kind);
