@@ -177,9 +177,12 @@ reg_reset_held_access           writes to a RW, a ring size and a read-only regi
                                 and a read, each with its setup phase before a reset
                                 and its access phase held through it, complete with
                                 PSLVERR and change nothing
-reg_access                      byte strobes, read-only and unmapped addresses, ring
+reg_access                      byte strobes, read-only registers, every word from
+                                0x000 to 0xFFC outside the register table unmapped and
+                                the table's registers unchanged by writes there, ring
                                 size limits, ring writes refused while enabled, index
-                                reset on ring writes, W1C and WC registers
+                                reset on ring writes, W1C and WC registers, STAT_RESUME,
+                                STAT_KEPT and STAT_OUT_* of BAD_STATE zero after reset
 enable_idle                     STATUS.IDLE and BUSY through enable and disable
 irq_clear                       IRQ_STATUS.DONE set by a record with the IRQ flag,
                                 kept by writes that hold no one for it, masked and
@@ -881,7 +884,9 @@ harq_q_flip                    one bit flipped in both work slots of a kept part
 harq_bad_state                 BAD_STATE for a flipped body bit, a wrong magic, a
                                body length above 5,121, each descriptor field that
                                must agree, and another image in the slot. The same
-                               image reloaded at other offsets keeps the chain valid
+                               image reloaded at other offsets keeps the chain valid.
+                               STAT_RESUME, STAT_KEPT and STAT_OUT_* of BAD_STATE are
+                               then cleared by a write with one strobe
 harq_slverr_state_read,        SLVERR once on the state-in body read (BUS_ERROR with
 harq_slverr_state_write        every bit set) and on the state-out body write
                                (BUS_ERROR, no generation word), then the same RESUME

@@ -54,6 +54,8 @@ enum Reg : uint32_t {
   R_STAT_RESTORED  = 0x0E4,
   R_STAT_RETRIES   = 0x0E8,
   R_STAT_LOCATED   = 0x0EC,
+  R_STAT_RESUME    = 0x0F0,
+  R_STAT_KEPT      = 0x0F4,
   R_STAT_ECC_SRC   = 0x100    // corrected, then uncorrectable, a SEC-DED source
 };
 

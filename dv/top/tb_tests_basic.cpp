@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <deque>
 #include <map>
+#include <set>
 
 #include "tb_tests.h"
 
@@ -329,6 +330,13 @@ TB_TEST(reg_access) {
   Checker& c = checker();
   bool err = false;
 
+  // counters of RESUME and KEEP after reset
+  const uint32_t harq_counters[] = {stat_outcome(pen::OUT_BAD_STATE), R_STAT_RESUME, R_STAT_KEPT};
+  for (uint32_t offset : harq_counters) {
+    uint32_t value = env.apb_read(offset, &err);
+    c.check(!err && value == 0, hex(offset) + " reads " + hex(value) + (err ? " with PSLVERR" : "") + " after reset");
+  }
+
   // writable registers with byte strobes
   for (const RegInfo& reg : register_table()) {
     if (reg.access != ACC_RW || reg.offset == R_CTRL || reg.offset == R_SQ_SIZE || reg.offset == R_CQ_SIZE)
@@ -362,11 +370,22 @@ TB_TEST(reg_access) {
     c.check(env.apb_read(reg.offset) == before, std::string("write to read-only ") + reg.name + " changed it");
   }
 
-  // unmapped addresses
-  for (uint32_t offset : {0x018u, 0x01Cu, 0x034u, 0x054u, 0x064u, 0x0D0u, 0x0DCu, 0x0F0u, 0x0FCu, 0x138u, 0xFFCu}) {
+  // every word outside the register table is unmapped
+  std::set<uint32_t> mapped;
+  for (const RegInfo& reg : register_table()) mapped.insert(reg.offset);
+  uint32_t unmapped = 0;
+  for (uint32_t offset = 0; offset < 0x1000; offset += 4) {
+    if (mapped.count(offset)) continue;
+    unmapped++;
     uint32_t value = env.apb_read(offset, &err);
     c.check(err && value == 0, "unmapped " + hex(offset) + " read " + hex(value) + (err ? "" : " without PSLVERR"));
     c.check(env.apb_write(offset, 0xFFFFFFFF), "unmapped " + hex(offset) + " write without PSLVERR");
+  }
+  c.note(std::to_string(unmapped) + " unmapped words swept");
+  for (const RegInfo& reg : register_table()) {
+    uint32_t value = env.apb_read(reg.offset, &err);
+    c.check(!err && value == reg.reset, std::string(reg.name) + " reads " + hex(value) +
+                                            " after the unmapped writes, expected " + hex(reg.reset));
   }
 
   // ring register writes reset the indices
@@ -391,6 +410,11 @@ TB_TEST(reg_access) {
   c.check(env.apb_read(R_IRQ_STATUS) == 0, "IRQ_STATUS not zero");
   c.check(!env.apb_write(R_STAT_JOBS, 0x1234), "STAT_JOBS write refused");
   c.check(env.apb_read(R_STAT_JOBS) == 0, "STAT_JOBS not cleared by a write");
+  for (uint32_t offset : harq_counters) {
+    c.check(!env.apb_write(offset, 0xFFFFFFFF, 0x4), hex(offset) + " write refused");
+    uint32_t value = env.apb_read(offset);
+    c.check(value == 0, hex(offset) + " reads " + hex(value) + " after a write");
+  }
   c.check(env.dut->o_irq == 0, "interrupt high with nothing pending");
 }
 

@@ -139,6 +139,15 @@ TB_TEST(harq_bad_state) {
   run(chain, chain.next(arrivals), pen::OUT_COMPLETE);
   chain.check_end();
   check_harq_counters(env, host);
+
+  // Counts cleared by any write, whatever its strobes
+  const uint32_t counters[] = {stat_outcome(pen::OUT_BAD_STATE), R_STAT_RESUME, R_STAT_KEPT};
+  for (uint32_t offset : counters) {
+    c.check(env.apb_read(offset) > 0, "test setup: counter " + hex(offset) + " is 0 before its clear");
+    c.check(!env.apb_write(offset, 0, 0x1), "write to counter " + hex(offset) + " refused");
+    uint32_t value = env.apb_read(offset);
+    c.check(value == 0, "counter " + hex(offset) + " reads " + hex(value) + " after a write");
+  }
 }
 
 // ============================================================================
