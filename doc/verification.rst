@@ -890,10 +890,13 @@ harq_bad_state                 BAD_STATE for a flipped body bit, a wrong magic, 
 harq_slverr_state_read,        SLVERR once on the state-in body read (BUS_ERROR with
 harq_slverr_state_write        every bit set) and on the state-out body write
                                (BUS_ERROR, no generation word), then the same RESUME
-harq_flip1_restore,            one and two flipped bits in every word of the RAMs of
-harq_flip2_restore             pen_inact once the state-in body is read: corrected
-                               and counted, or ECC_ERROR with every source or the
-                               erased set listed, then the same RESUME
+harq_flip1_restore,            with the arrival bitmap read slowed, flips once
+harq_flip2_restore             JOB_STATUS shows the RESUME in STRUCTURE: one bit in
+                               the vector of every open variable (corrected, counted
+                               under INACT, results as the model), or two bits in the
+                               vector of the first open arrival (ECC_ERROR with every
+                               source listed, block, scratch, state-in and state-out
+                               unchanged), then the same RESUME
 harq_reset_structure,          a reset while JOB_STATUS shows the RESUME in
 harq_reset_data,               STRUCTURE, DATA, COMMIT, BITMAP_CHECK, BITMAP and
 harq_reset_commit,             RECORD, or while its image is written, an access in

@@ -55,15 +55,16 @@ JobStatus read_job_status(Env& env) {
   status.attempt = (word >> 20) & 0xF;
   if (!status.valid && word)
     checker().fail("JOB_STATUS reads " + hex(word) + " with VALID clear");
-  if (status.phase > PHASE_RECORD || (status.valid && status.phase == PHASE_NONE))
+  if (status.phase > PHASE_STATE_SAVE || (status.valid && status.phase == PHASE_NONE))
     checker().fail("JOB_STATUS reads " + hex(word) + ", whose PHASE is no phase of a shown job");
   return status;
 }
 
 const char* job_phase_name(uint32_t phase) {
   static const char* const names[] = {"NONE", "STRUCTURE", "INVERSION", "SCRATCH", "DATA", "LOCATION",
-                                      "MARK", "COMMIT", "BITMAP_CHECK", "BITMAP", "RECORD"};
-  return phase <= PHASE_RECORD ? names[phase] : "unused";
+                                      "MARK", "COMMIT", "BITMAP_CHECK", "BITMAP", "RECORD",
+                                      "STATE_CLEAR", "STATE_LOAD", "STATE_SAVE"};
+  return phase <= PHASE_STATE_SAVE ? names[phase] : "unused";
 }
 
 JobStatus wait_phase(Env& env, Host& host, const Job& job, uint32_t phase, uint32_t attempt, uint64_t max_cycles) {

@@ -52,7 +52,10 @@ enum JobPhase : uint32_t {
   PHASE_COMMIT       = 0x7,
   PHASE_BITMAP_CHECK = 0x8,
   PHASE_BITMAP       = 0x9,
-  PHASE_RECORD       = 0xA
+  PHASE_RECORD       = 0xA,
+  PHASE_STATE_CLEAR  = 0xB,
+  PHASE_STATE_LOAD   = 0xC,
+  PHASE_STATE_SAVE   = 0xD
 };
 
 struct JobStatus {

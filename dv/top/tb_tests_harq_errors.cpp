@@ -227,11 +227,13 @@ TB_TEST(harq_slverr_state_write) {
 }
 
 // ============================================================================
-// SRAM flips in pen_inact while state-in is loaded
+// SRAM flips in the restored vectors of pen_inact
 // ============================================================================
 
 #ifdef TB_HAVE_RAM_FLIP
 namespace {
+
+constexpr uint32_t ARRIVAL_DELAY = 3000;
 
 std::vector<int> inact_rams() {
   std::vector<int> found;
@@ -244,6 +246,12 @@ std::vector<int> inact_rams() {
   return found;
 }
 
+uint32_t rank_in(const std::vector<uint8_t>& flags, uint32_t v) {
+  uint32_t rank = 0;
+  for (uint32_t u = 0; u < v; u++) rank += flags[u] != 0;
+  return rank;
+}
+
 void restore_flip(Env& env, Host& host, int bits) {
   bring_up(host);
   Checker& c = checker();
@@ -253,48 +261,85 @@ void restore_flip(Env& env, Host& host, int bits) {
   HarqMonitor monitor(host);
   HarqChain chain(host, monitor, block);
   chain.start(0, wide_slots(code));
-  std::vector<uint32_t> arrivals = completing(code, chain.image().invalid, parity_first(code, chain.image()), false);
+  const pen::StateImage image = chain.image();
+  if (image.kind != pen::STATE_ELIM) throw TestAbort("test setup: the DECODE kept no ELIM image");
+  std::vector<uint32_t> arrivals = completing(code, image.invalid, parity_first(code, image), false);
   pen::Descriptor desc = chain.next(arrivals);
 
-  // Every word flipped once the body of state-in has arrived
-  pen::Range rest{desc.state_in + pen::STATE_HDR_BYTES, pen::STATE_AREA_BYTES - pen::STATE_HDR_BYTES};
-  ReadCursor reads(env);
-  Job& job = chain.post(desc);
-  c.check(job.pred.record.new_pivots > 0, "test setup: the RESUME has no data phase");
-  wait_until(env, host, [&] { return reads.seen(rest) && env.axi.reads_outstanding() == 0; }, 400000,
-             "the state-in body read");
-  c.check(!job.done, "test setup: the RESUME completed before the flips");
-  for (int array : inact_rams())
-    for (int word = 0; word < pen_ram_depth(array); word++) {
-      int width = pen_ram_width(array);
-      int first = static_cast<int>(env.rng.below(static_cast<uint32_t>(width)));
-      pen_ram_flip(array, word, first);
-      if (bits == 2) pen_ram_flip(array, word, (first + 1 + static_cast<int>(env.rng.below(width - 1))) % width);
-    }
-  c.note("flipped " + std::to_string(bits) + " bits a word of pen_inact at cycle " + std::to_string(env.cycle));
+  // The first open arrival in index order always adds a pivot, so its
+  // vector is read to be sent as a row. The vector of an open variable is
+  // at its rank in the open set.
+  uint32_t pivot = code.n;
+  for (uint32_t v : arrivals)
+    if (image.open[v]) pivot = std::min(pivot, v);
+  if (pivot == code.n) throw TestAbort("test setup: no arrival is open");
+  const uint32_t open_count = static_cast<uint32_t>(members(image.open).size());
+  const int pivot_word = static_cast<int>(rank_in(image.open, pivot));
 
-  // A double flip fails the job, with every bit set while state-in loads or
-  // the erased set after it
-  std::vector<uint8_t> stopped = job.pred.bitmap_stopped;
-  if (bits == 2) {
-    stop_expected(job, pen::OUT_ECC_ERROR);
-    job.ignore |= pen::F_UNRECOVERED;
-    job.check_bitmap = false;
+  // Memory that a failed RESUME must leave alone
+  pen::Range scratch{desc.scratch_base, static_cast<uint64_t>(desc.scratch_slots) * desc.stride};
+  std::vector<uint8_t> block_before = block_image(env, block);
+  std::vector<uint8_t> scratch_before(scratch.size), out_before(pen::STATE_AREA_BYTES);
+  env.axi.memory.read_block(scratch.base, scratch_before.data(), scratch_before.size());
+  env.axi.memory.read_block(desc.state_out, out_before.data(), out_before.size());
+
+  // The arrival bitmap is slowed, so the structure phase is still waiting
+  // for it when the flips land after the state load
+  pen::Range arrival_map{desc.erasure_addr, 16ull * image.bitmap_beats()};
+  env.axi.slow_reads.push_back({arrival_map, ARRIVAL_DELAY});
+  const uint64_t posted = env.cycle;
+  Job& job = chain.post(desc);
+  c.check(job.pred.record.new_pivots > 0, "test setup: the RESUME adds no pivot");
+  env.apb_gaps = false;
+  JobStatus shown = wait_phase(env, host, job, PHASE_STRUCTURE, 0, 400000);
+  env.apb_gaps = true;
+  for (const ReadLog& read : env.axi.reads)
+    if (arrival_map.overlaps({read.addr, read.beats * 16ull}) && read.cycle + ARRIVAL_DELAY <= env.cycle)
+      throw TestAbort("test setup: the arrival bitmap may have returned before the flips");
+
+  std::vector<int> arrays = inact_rams();
+  for (int array : arrays) {
+    int width = pen_ram_width(array);
+    if (bits == 1) {
+      for (uint32_t word = 0; word < open_count && static_cast<int>(word) < pen_ram_depth(array); word++)
+        pen_ram_flip(array, static_cast<int>(word), static_cast<int>(env.rng.below(static_cast<uint32_t>(width))));
+    } else if (pivot_word < pen_ram_depth(array)) {
+      int first = static_cast<int>(env.rng.below(static_cast<uint32_t>(width)));
+      pen_ram_flip(array, pivot_word, first);
+      pen_ram_flip(array, pivot_word, (first + 1 + static_cast<int>(env.rng.below(width - 1))) % width);
+    }
+    c.note(std::string("flipped in ") + pen_ram_name(array) + ", " + std::to_string(pen_ram_depth(array)) +
+           " words of " + std::to_string(width) + " bits");
   }
+  c.note(bits == 1 ? "one bit flipped in each of the " + std::to_string(open_count) + " open vectors"
+                   : "two bits flipped in the vector of arrival " + std::to_string(pivot) + ", word " +
+                         std::to_string(pivot_word));
+  c.note("flips at cycle " + std::to_string(env.cycle) + ", STRUCTURE shown at cycle " +
+         std::to_string(shown.cycle));
+
+  // A double flip stops the structure phase, so the erasure set is unknown
+  if (bits == 2) expect_stopped_unknown(job, pen::OUT_ECC_ERROR);
   host.wait_all();
   env.run(16);
+  env.axi.slow_reads.clear();
   chain.settle(job);
+  c.check(reads_after(env, arrival_map, posted) > 0, "the RESUME never read its arrival bitmap");
+  uint32_t irq = env.apb_read(R_IRQ_STATUS);
   if (bits == 1) {
     c.check(env.apb_read(stat_ecc_ce(INACT_SOURCE)) > 0, "STAT_CE of INACT did not count the corrected words");
+    c.check(env.apb_read(R_STAT_ECC_CE) > 0, "STAT_ECC_CE did not count the corrected words");
+    c.check(env.apb_read(R_STAT_ECC_UE) == 0, "STAT_ECC_UE counted a single-bit flip");
+    c.check(irq & IRQ_ECC_CE, "IRQ_STATUS.ECC_CORRECTED not set");
   } else {
-    std::vector<uint8_t> bitmap(stopped.size());
-    env.axi.memory.read_block(job.desc.unrec_addr, bitmap.data(), bitmap.size());
-    uint32_t ones = 0;
-    for (uint8_t byte : bitmap) ones += static_cast<uint32_t>(__builtin_popcount(byte));
-    c.check(bitmap == stopped || bitmap == all_sources(code.k),
-            "unrecovered bitmap of the failed RESUME is neither every source nor its erased set");
-    c.check(job.record.unrecovered == ones, "record unrecovered differs from its bitmap");
     c.check(env.apb_read(stat_ecc_ue(INACT_SOURCE)) > 0, "STAT_UE of INACT did not count the uncorrectable word");
+    c.check(env.apb_read(R_STAT_ECC_UE) > 0, "STAT_ECC_UE did not count the uncorrectable word");
+    c.check(irq & IRQ_ECC_UE, "IRQ_STATUS.ECC_UNCORRECTED not set");
+    std::vector<uint8_t> scratch_after(scratch.size), out_after(pen::STATE_AREA_BYTES);
+    env.axi.memory.read_block(scratch.base, scratch_after.data(), scratch_after.size());
+    env.axi.memory.read_block(desc.state_out, out_after.data(), out_after.size());
+    c.check(block_image(env, block) == block_before, "the failed RESUME wrote into its block");
+    c.check(scratch_after == scratch_before, "the failed RESUME wrote its scratch area or generation word");
+    c.check(out_after == out_before, "the failed RESUME wrote state-out");
 
     // state-in is still live
     Job& again = chain.post(desc);
