@@ -566,12 +566,23 @@ void finish_coding(const Descriptor& desc, const Code& code, const MemView& mem,
     Range header{st.addr, STATE_HDR_BYTES};
     Range rest{st.addr + bitmaps, img.bytes() - bitmaps};
     Range word{st.word_addr, BEAT_BYTES};
-    p.writes.push_back({st.addr, W_STATE, 0, std::vector<uint8_t>(doc.begin(), doc.begin() + 0x3C)});
+    const bool rest_error = any_overlap(faults.write_errors, rest);
+    const bool header_error = any_overlap(faults.write_errors, header);
     p.writes.push_back({st.addr + bitmaps, W_STATE, 0, std::vector<uint8_t>(doc.begin() + bitmaps, doc.end())});
-    p.free_writes.push_back({st.addr + 0x3C, 4});
     if (img.body_beats) p.free_writes.push_back({st.addr + body, 16ull * img.body_beats});
-    if (any_overlap(faults.write_errors, rest) || any_overlap(faults.write_errors, header)) {
+
+    // No header follows an error on the bitmaps or the body
+    if (!rest_error) {
+      p.writes.push_back({st.addr, W_STATE, 0, std::vector<uint8_t>(doc.begin(), doc.begin() + 0x3C)});
+      p.free_writes.push_back({st.addr + 0x3C, 4});
+    }
+
+    // A failed image leaves its writes permitted only, and its segments
+    // count as not written
+    if (rest_error || header_error) {
       fail();
+      p.writes_required = false;
+      p.written.clear();
     } else if (any_overlap(faults.write_errors, word)) {
       fail();
       st.word_open = true;

@@ -1559,6 +1559,11 @@ void test_resume_errors() {
     check(p.record.outcome == OUT_BUS_ERROR && !p.record.kept && p.record.recovered == 0 &&
               p.record.newly_determined == 0 && !p.state.word_open,
           "write error on the state-out body: " + p.record.to_string());
+    bool header = false;
+    for (const WriteChunk& w : p.writes) header |= w.kind == W_STATE && w.addr == AREA_B;
+    for (const Range& w : p.free_writes) header |= w.overlaps({AREA_B, STATE_HDR_BYTES});
+    check(!p.writes_required && p.written.empty() && !header,
+          "write error on the state-out body still requires its writes or permits the header");
     s.eng.apply(p);
     Prediction again = s.eng.probe(r);
     std::string diff = good.record.compare(again.record, F_SEQUENCE | F_CYCLES | F_PHASE);

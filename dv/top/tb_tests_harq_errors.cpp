@@ -209,9 +209,7 @@ TB_TEST(harq_slverr_state_write) {
   host.faults.write_errors.clear();
   expect_outcome(failed, pen::OUT_BUS_ERROR);
   c.check(!failed.pred.state.kept, "test setup: the model keeps the image");
-  // The image header is never written after a body error, and the segments
-  // count as not written, so none of the predicted writes is required
-  failed.pred.writes_required = false;
+  c.check(!failed.pred.writes_required, "test setup: the model requires the writes of the failed image");
   host.wait_all();
   chain.settle(failed);
   c.check(env.axi.errors[0].injected == 1, "the state-out write error was not injected");
