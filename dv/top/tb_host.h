@@ -59,7 +59,7 @@ enum Reg : uint32_t {
   R_STAT_ECC_SRC   = 0x100    // corrected, then uncorrectable, a SEC-DED source
 };
 
-constexpr uint32_t STAT_OUTCOMES = 12;
+constexpr uint32_t STAT_OUTCOMES = 13;
 constexpr uint32_t ECC_SOURCES   = 7;
 inline uint32_t stat_outcome(uint32_t code) { return R_STAT_OUTCOME + 4 * code; }
 inline uint32_t stat_ecc_ce(uint32_t source) { return R_STAT_ECC_SRC + 8 * source; }

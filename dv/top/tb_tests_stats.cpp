@@ -75,7 +75,7 @@ void check_job_counters(Env& env, const Host& host) {
   static const char* const OUTCOME_NAMES[STAT_OUTCOMES] = {
       "COMPLETE", "PARTIAL",         "CRC_ERROR",         "BUS_ERROR",     "ECC_ERROR", "ABORTED",
       "BAD_DESC", "PROFILE_INVALID", "SCRATCH_TOO_SMALL", "POOL_CONFLICT", "NOT_FOUND",
-      "ERRORS_DETECTED"};
+      "ERRORS_DETECTED", "BAD_STATE"};
   Tally sum = tally(host);
   expect_counter(env, "STAT_JOBS", R_STAT_JOBS, sum.jobs);
   expect_counter(env, "STAT_FAILED", R_STAT_FAILED, sum.failed);
