@@ -657,18 +657,20 @@ check_bad_descriptor        ENCODE with CHECK: BAD_DESCRIPTOR and no read of
 check_abort_check_pass      ABORT with 16 reads in flight in a CHECK job without
                             erasures, whose data phase is all residual sums
 check_abort_location,       ABORT or reset once JOB_STATUS shows the location
-check_reset_location        phase of a located error on the team code
-                            (section 7): the target ends ABORTED without
-                            reading its block again, or after the reset, with
-                            JOB_STATUS zero, a fresh CHECK job locates
+check_reset_location        phase of a located error on the team code with
+                            64-byte segments (section 7): the target ends
+                            ABORTED without reading its block again, or after
+                            the reset, with JOB_STATUS zero, a fresh CHECK job
+                            locates
 check_halt_location,        ring error (a record write error of a reload posted
 check_halt_commit           ahead, whose write response is held) once JOB_STATUS
                             shows the location phase of a located error on the
-                            team code, or once the commit of a CHECK job
-                            without errors has begun: the job is discarded
-                            without a record and starts no second attempt, a
-                            job halted in location leaves its block unchanged,
-                            and a fresh CHECK job locates after recovery
+                            team code with 64-byte segments, or once the commit
+                            of such a CHECK job without errors has begun: the
+                            job is discarded without a record and starts no
+                            second attempt, a job halted in location leaves its
+                            block unchanged, and a fresh CHECK job locates after
+                            recovery
 check_flip1_label,          single and double flip of the located segment's
 check_flip2_label           word of the check label RAM from the start of
                             location: result unchanged with STAT_CE_PEEL, or
@@ -2091,8 +2093,8 @@ Bug  Change                               Test                            Result
                                                                           of ``pen_jobq``, and with
                                                                           assertions off by the wait for
                                                                           the halt, which timed out
-2    halt in the scratch check keeps the  ``halt_scratch_check``          killed as bug 1
-     state
+2    halt in the scratch check keeps the  ``halt_scratch_check``          killed by ``e_exec_done`` of the
+     state                                                                job queue checker
 3    halt at the end of failed-segment    ``halt_mark``                   killed as bug 1
      marking keeps the state
 4    bus error at the end of a commit     ``commit_bus_error``            killed, COMPLETE records where
@@ -2102,11 +2104,9 @@ Bug  Change                               Test                            Result
 6    RS CHECK job that lost only parity   ``rscheck_parity_no_scratch``   killed, SCRATCH_TOO_SMALL where
      and has no residual check not sent                                   the model gives COMPLETE
      to its bitmap
-7    halt in the scratch check ignored    ``halt_scratch_check``          not killed: the job then runs
-                                                                          its data phase and is halted at
-                                                                          its end, which the interface
-                                                                          specification permits and the
-                                                                          ports do not tell apart
+7    halt in the scratch check ignored    ``halt_scratch_check``          killed: the job halted in
+                                                                          SCRATCH shows DATA and issues
+                                                                          41 data-phase requests
 8    location shown as DATA in            ``rscheck_abort_location``,     killed, JOB_STATUS never shows
      JOB_STATUS                           ``rscheck_reset_location``,     location
                                           ``rscheck_flip2_matrix``
@@ -2124,14 +2124,12 @@ Bug  Change                               Test                            Result
                                                                           table form
 ===  ===================================  ==============================  ================================
 
-The results of bugs 2 and 7 were obtained with the earlier form of
-``halt_scratch_check``, which searched for the last release without a
-segment read. The interface specification now places the halt by the phase
-that JOB_STATUS shows (section 8), and the test was rewritten to check that
-rule in the SCRATCH cycle itself. Under bug 7 a job halted in SCRATCH would
-run its data phase, and the rewritten test fails on any data-phase request of
-such a job. The rewritten test has passed on the RTL of this
-release, and has not yet been run against bugs 2 and 7.
+The results of bugs 2 and 7 are those of the test as it now stands, which
+places the halt in the SCRATCH cycle by JOB_STATUS and STATUS reads
+(interface specification section 8). Bugs 2 and 7 were run on a Verilator
+build of the RTL with type-II hybrid ARQ. The earlier form of the test
+searched for the last release without a segment read and did not kill
+bug 7.
 
 14 Type-II hybrid ARQ: RS images, random chains and cycles
 ==========================================================
@@ -2273,5 +2271,9 @@ job as determined when the erased count is at most n − k. This is a
 deliberate test bug and not a row of the mutant table. On that copy the
 DECODE's image holds empty open and invalid sets where the model holds
 segments 3 and 9 in both, which ``check_state`` reports, and the RESUME then
-finds segment 9 outside the invalid set and writes nothing. The copy has not
-been run yet.
+finds segment 9 outside the invalid set and writes nothing. The copy was
+built with Verilator and run on seed 1 of ``rs_keep_singular_minor``,
+``rs_keep_no_inversion`` and ``rs_keep_dependent_columns``, and each of the
+three failed: the DECODE wrote no bitmap bit where the model sets one, and
+its image held empty open and invalid sets where the model holds the erased
+segments.

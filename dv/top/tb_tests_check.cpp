@@ -209,12 +209,16 @@ struct LocationCase {
   uint32_t segment = 0;
 };
 
+// Location works on labels whatever the segment size, so the jobs that
+// place a halt, abort, reset or flip in it use short segments
+constexpr uint32_t LOCATION_T = 64;
+
 Job& location_job(Env& env, Host& host, LocationCase& setup) {
   const pen::Code& code = case_code("ira_2048_1024");
-  setup.block = &setup.blocks.add(host, code, 1024, 1024, false, peelable_erasures(code, 200, env.rng));
+  setup.block = &setup.blocks.add(host, code, LOCATION_T, LOCATION_T, false, peelable_erasures(code, 200, env.rng));
   pen::ResidualInfo info = pen::residual_info(code, setup.block->erased);
   setup.segment = pick_locatable(code, info, env.rng, false);
-  Job& job = check_decode(host, 0, *setup.block, {stripe_error(setup.segment, 1024, 0, env.rng)}, 2);
+  Job& job = check_decode(host, 0, *setup.block, {stripe_error(setup.segment, LOCATION_T, 0, env.rng)}, 2);
   expect_check(job, pen::OUT_COMPLETE, 1, static_cast<int>(setup.segment));
   return job;
 }
@@ -1041,7 +1045,7 @@ void halt_check(Env& env, Host& host, HaltPoint point) {
     job = &location_job(env, host, setup);
   } else {
     const pen::Code& code = case_code("ira_2048_1024");
-    setup.block = &setup.blocks.add(host, code, 1024, 1024, false, peelable_erasures(code, 200, env.rng));
+    setup.block = &setup.blocks.add(host, code, LOCATION_T, LOCATION_T, false, peelable_erasures(code, 200, env.rng));
     job = &check_decode(host, 0, *setup.block, {}, 2);
     expect_check(*job, pen::OUT_COMPLETE, 0);
   }
