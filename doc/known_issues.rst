@@ -326,27 +326,53 @@ and are not faults of the design.
 7 Type-II hybrid ARQ
 ====================
 
-Type-II hybrid ARQ (interface specification section 11, units specification
-section 14) is specified but not yet built into the engine, so it is not a
-feature of this RTL.
+Type-II hybrid ARQ (interface specification section 11) is built and passes
+its top-level tests. The items below are limits of the design and of its
+verification.
 
-* The engine still takes only opcodes 1 to 4. A RESUME (opcode 5) ends with
-  BAD_DESCRIPTOR without running, and the KEEP flag is ignored, so a DECODE
-  with KEEP writes no state image. The counters STAT_OUT_BAD_STATE,
-  STAT_RESUME and STAT_KEPT are not mapped yet and read as unmapped
-  addresses, and VERSION is unchanged.
-* The reference model predicts KEEP and RESUME, and its self-test in
-  ``make test-model`` checks chains, images and every BAD_STATE cause
-  against galois and a second CRC. The harness checks of the feature are
-  exercised only by the monitor self-test ``harq_monitor`` on synthetic
-  writes, which is not in ``dv/top/tests.list``, and no top-level test of
-  the feature exists.
-* The state image unit ``pen_state`` is built and passes its own testbench
-  (``make test-state``) against models of its neighbours. It is not yet
-  instantiated in ``pen_top``, so it is linted, elaborated and covered as a
-  unit of its own, and it was synthesized alone but not laid out.
-* The tests that the review rows HQ1 to HQ18 of ``doc/design_review.rst``
-  name are planned, not written.
-* Once built, the partial values that a kept state leaves in the scratch
-  area carry no check beyond the memory's own ECC, so a corrupted value gives
-  wrong segments with valid trailers (review row HQ4).
+* The partial values that a kept state leaves in the scratch area carry no
+  check beyond the memory's own ECC, so a corrupted value gives wrong
+  segments with valid trailers (review row HQ4). ``harq_q_flip`` shows that
+  the written segment is then wrong in exactly the flipped bit.
+* KEEP and RESUME cannot be combined with CHECK, and ENCODE cannot keep a
+  state: such descriptors end with BAD_DESCRIPTOR.
+* A RESUME from an ERASURES image (RS profiles, and binary jobs with a
+  capacity flag) is a full decode of the set without a valid value, so it
+  reads every received segment again. ``make top-harq-cycles`` measures
+  130,101 cycles for RS (255, 223) with 32 segments decoded (review row HQ7).
+* A job with KEEP that the ring-error halt catches in its image write
+  finishes the write and is then discarded without a record (interface
+  specification section 8). Its image is then the live one, so the same job
+  posted again ends with BAD_STATE, and software has to resume from its
+  state-out image.
+* The sign-off of the feature is not complete. ``make synth``, ``make
+  eq-synth``, ``make gls`` and ``make pnr`` were not run on the RTL with the
+  feature, no mutant rows were drawn over its code, and ``make coverage`` was
+  run only inside ``.ci/run`` (README). The formal proofs of ``pen_state``
+  are bounded at 14 cycles from reset, which covers a clear and a load whose
+  header fails but no whole save or load (``doc/formal.rst``), and the rule
+  that a RESUME writes no work slot that state-in names is checked by the
+  assertions of ``pen_sched_resume`` in simulation only.
+* ``pen_sched`` grew from about 468,000 to 838,000 µm² in its unit build
+  (``make synth-pen_sched``), mostly the vector and transform queues and the
+  column rank table of the RESUME program, and ``pen_peel`` by about 29% of
+  its cells, mostly the queues of the RESUME steps.
+* The unit testbench of ``pen_peel`` runs its RESUME cases against a model
+  of ``pen_inact`` and ``pen_dense``, so the real INACT_VROW path and the
+  ``touched`` result are exercised at the top level only. The unit testbench
+  of ``pen_sched`` leaves out RESUMEs from an ERASURES image, RS jobs with
+  KEEP, ABORT during a RESUME and ECC errors on the record and variable state
+  reads of the RESUME program.
+* ``pen_inact`` passes at most one INACT_VROW every four cycles, so the
+  arrival rows of a RESUME cost about four cycles each instead of the two
+  that the units specification first estimated.
+* Of the review rows, HQ9, HQ11, HQ12 and HQ13 have no directed test of
+  their own, and HQ8, HQ10, HQ14, HQ15 and HQ16 are covered in part
+  (``doc/design_review.rst``).
+* ``random_mix_harq`` runs seeds 1 and 2 in the test list. Seeds 3 to 8 were
+  run once: seed 3 drew no RESUME that adds a pivot, which the test reports
+  as a failure of its own setup, and the others passed.
+* With the descriptor fetch and the loader both stalled, the data path keeps
+  eight read IDs, which sustain about 0.77 beat a cycle at a latency of
+  150 cycles (units specification section 6.4). The state requester holds no
+  ID during the data phase, so this limit is the same as before the feature.
