@@ -24,6 +24,7 @@ package pen_sched_pkg;
   localparam int unsigned PART_W = (IDX_W - HALF_W) + (STRIDE_W - STRIDE_HALF_W);
   localparam int unsigned PARTS = 4;
   localparam int unsigned ADDR_HALF_W = ADDR_W / 2;
+  localparam int unsigned ADDR_HIGH_W = ADDR_W - ADDR_HALF_W;
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned WORD_BITS = DATA_W;
   localparam int unsigned WORD_BIT_W = $clog2(WORD_BITS);
@@ -164,6 +165,22 @@ package pen_sched_pkg;
   typedef logic [5:0][ADDR_W-1:0] terms_t;
   typedef logic [1:0][ADDR_W-1:0] save_row_t;
 
+  // An address with its low half summed and the carry out of that half, and
+  // its high half still a carry-save row
+  typedef struct packed {
+    logic                        carry;
+    logic [ADDR_HALF_W-1:0]      low;
+    logic [1:0][ADDR_HIGH_W-1:0] high;
+  } split_sum_t;
+
+  // Sum stage of the RS and RESUME programs, between the multiply stage and
+  // the last stage, which adds the high halves
+  typedef struct packed {
+    op_req_t    op;
+    split_sum_t addr;
+    split_sum_t dest;
+  } op_sum_t;
+
   // ==========================================================================
   // Address sums
   // ==========================================================================
@@ -188,32 +205,56 @@ package pen_sched_pkg;
     return row;
   endfunction
 
+  // Six terms reduced to a carry-save row
+  function automatic save_row_t save_terms(input terms_t term);
+    save_row_t row_a;
+    save_row_t row_b;
+    save_row_t row_c;
+    row_a = carry_save(term[0], term[1], term[2]);
+    row_b = carry_save(term[3], term[4], term[5]);
+    row_c = carry_save(row_a[1], row_a[0], row_b[1]);
+    return carry_save(row_c[1], row_c[0], row_b[0]);
+  endfunction
+
   // Six terms summed by carry-save rows and then by two halves, the upper
   // one with and without the carry of the lower. The halves are separate
   // adders so that no carry chain spans the address. Synthesis built such a
   // chain just inside its own estimate, and the netlist missed 12.5 ns.
   function automatic logic [ADDR_W-1:0] sum_terms(input terms_t term);
-    save_row_t                        row_a;
-    save_row_t                        row_b;
-    save_row_t                        row_c;
-    save_row_t                        row_d;
+    save_row_t                        row;
     logic      [       ADDR_HALF_W:0] low;
     // bit 0 only carries the 1 in
     /* verilator lint_off UNUSEDSIGNAL */
     logic      [ADDR_W-ADDR_HALF_W:0] high;
     logic      [ADDR_W-ADDR_HALF_W:0] high_carry;
     /* verilator lint_on UNUSEDSIGNAL */
-    row_a      = carry_save(term[0], term[1], term[2]);
-    row_b      = carry_save(term[3], term[4], term[5]);
-    row_c      = carry_save(row_a[1], row_a[0], row_b[1]);
-    row_d      = carry_save(row_c[1], row_c[0], row_b[0]);
-    low        = {1'b0, row_d[1][ADDR_HALF_W-1:0]} + {1'b0, row_d[0][ADDR_HALF_W-1:0]};
-    high       = {row_d[1][ADDR_W-1:ADDR_HALF_W], 1'b0} + {row_d[0][ADDR_W-1:ADDR_HALF_W], 1'b0};
-    high_carry = {row_d[1][ADDR_W-1:ADDR_HALF_W], 1'b1} + {row_d[0][ADDR_W-1:ADDR_HALF_W], 1'b1};
+    row        = save_terms(term);
+    low        = {1'b0, row[1][ADDR_HALF_W-1:0]} + {1'b0, row[0][ADDR_HALF_W-1:0]};
+    high       = {row[1][ADDR_W-1:ADDR_HALF_W], 1'b0} + {row[0][ADDR_W-1:ADDR_HALF_W], 1'b0};
+    high_carry = {row[1][ADDR_W-1:ADDR_HALF_W], 1'b1} + {row[0][ADDR_W-1:ADDR_HALF_W], 1'b1};
     return {
       low[ADDR_HALF_W] ? high_carry[ADDR_W-ADDR_HALF_W:1] : high[ADDR_W-ADDR_HALF_W:1],
       low[ADDR_HALF_W-1:0]
     };
+  endfunction
+
+  // Six terms summed up to the carry out of the low half
+  function automatic split_sum_t split_sum(input terms_t term);
+    save_row_t                  row;
+    logic       [ADDR_HALF_W:0] low;
+    split_sum_t                 split;
+    row           = save_terms(term);
+    low           = {1'b0, row[1][ADDR_HALF_W-1:0]} + {1'b0, row[0][ADDR_HALF_W-1:0]};
+    split.carry   = low[ADDR_HALF_W];
+    split.low     = low[ADDR_HALF_W-1:0];
+    split.high[1] = row[1][ADDR_W-1:ADDR_HALF_W];
+    split.high[0] = row[0][ADDR_W-1:ADDR_HALF_W];
+    return split;
+  endfunction
+
+  // The high half added with the carry of the low half
+  function automatic logic [ADDR_W-1:0] join_sum(input split_sum_t split);
+    return {split.high[1] + split.high[0] + ADDR_HIGH_W'(split.carry), split.low};
   endfunction
 
   // Partial products placed at their weights

@@ -67,90 +67,94 @@ module pen_sched_resume
   // ==========================================================================
 
   // job shape
-  logic                        commit_r;
-  logic      [      CNT_W-1:0] touched_r;
-  logic      [    INACT_W-1:0] pivots_count_r;
-  logic      [      IDX_W-1:0] erased_r;
-  logic      [      IDX_W-1:0] temp_base_r;
-  gf2_vec_t                    pivots_r;
+  logic                         commit_r;
+  logic       [      CNT_W-1:0] touched_r;
+  logic       [    INACT_W-1:0] pivots_count_r;
+  logic       [      IDX_W-1:0] erased_r;
+  logic       [      IDX_W-1:0] temp_base_r;
+  gf2_vec_t                     pivots_r;
 
   // prefix counts of the pivots, as item numbers of the columns
-  logic      [    INACT_W-1:0] col_item_r     [INACT_MAX];
-  logic      [RANK_STEP_W-1:0] rank_step_r;
-  logic      [    INACT_W-1:0] rank_run_r;
-  logic                        rank_ready;
-  logic      [ RANK_LANES-1:0] rank_bits;
+  logic       [    INACT_W-1:0] col_item_r     [INACT_MAX];
+  logic       [RANK_STEP_W-1:0] rank_step_r;
+  logic       [    INACT_W-1:0] rank_run_r;
+  logic                         rank_ready;
+  logic       [ RANK_LANES-1:0] rank_bits;
 
   // entries from the list reads
-  logic                        item_valid;
-  res_item_t                   item_head;
-  logic                        item_pop;
-  logic                        dqf_valid;
-  gf2_vec_t                    dqf_head;
-  logic                        vec_valid;
-  res_vec_t                    vec_head;
-  logic                        fetch_quiet;
+  logic                         item_valid;
+  res_item_t                    item_head;
+  logic                         item_pop;
+  logic                         dqf_valid;
+  gf2_vec_t                     dqf_head;
+  logic                         vec_valid;
+  res_vec_t                     vec_head;
+  logic                         fetch_quiet;
 
   // generator
-  res_gen_e                    gen_r;
-  res_gen_e                    gen_nxt;
-  logic                        acc_r;
-  logic                        acc_nxt;
-  gf2_vec_t                    bits_r;
-  gf2_vec_t                    bits_nxt;
-  logic                        pick_valid_r;
-  logic                        pick_valid_nxt;
-  logic      [      COL_W-1:0] pick_col_r;
-  logic      [      COL_W-1:0] pick_col_nxt;
-  logic      [      COL_W-1:0] bits_low;
-  logic      [      REC_W-1:0] item_r;
-  logic      [      REC_W-1:0] item_nxt;
-  logic      [      REC_W-1:0] item_base;
-  logic                        acc_now;
-  res_walk_e                   head_walk;
-  rec_t                        head_rec;
-  logic                        head_ready;
-  logic                        head_src;
-  logic                        head_newly;
-  logic                        head_written;
-  logic                        head_skip;
-  logic                        head_bad;
-  logic      [      IDX_W-1:0] named_index;
-  logic      [      IDX_W-1:0] other_index;
-  logic      [    INACT_W-1:0] term_item;
-  logic      [      REC_W-1:0] term_distance;
-  logic                        term_near;
-  logic      [     SLOT_W-1:0] target_slot;
-  logic      [     LANE_W-1:0] target_lane;
-  logic                        last_stripe;
-  logic      [    BEATS_W-1:0] stripe_beats;
-  logic      [   OFFSET_W-1:0] stripe_offset;
-  op_req_t                     op_blank;
-  op_req_t                     op_arrival;
-  op_req_t                     op_part;
-  op_req_t                     op_term;
-  op_req_t                     op_clear;
-  op_req_t                     op_store;
-  op_req_t                     op_copy;
-  op_req_t                     op_end;
+  res_gen_e                     gen_r;
+  res_gen_e                     gen_nxt;
+  logic                         acc_r;
+  logic                         acc_nxt;
+  gf2_vec_t                     bits_r;
+  gf2_vec_t                     bits_nxt;
+  logic                         pick_valid_r;
+  logic                         pick_valid_nxt;
+  logic       [      COL_W-1:0] pick_col_r;
+  logic       [      COL_W-1:0] pick_col_nxt;
+  logic       [      COL_W-1:0] bits_low;
+  logic       [      REC_W-1:0] item_r;
+  logic       [      REC_W-1:0] item_nxt;
+  logic       [      REC_W-1:0] item_base;
+  logic                         acc_now;
+  res_walk_e                    head_walk;
+  rec_t                         head_rec;
+  logic                         head_ready;
+  logic                         head_src;
+  logic                         head_newly;
+  logic                         head_written;
+  logic                         head_skip;
+  logic                         head_bad;
+  logic       [      IDX_W-1:0] named_index;
+  logic       [      IDX_W-1:0] other_index;
+  logic       [    INACT_W-1:0] term_item;
+  logic       [      REC_W-1:0] term_distance;
+  logic                         term_near;
+  logic       [     SLOT_W-1:0] target_slot;
+  logic       [     LANE_W-1:0] target_lane;
+  logic                         last_stripe;
+  logic       [    BEATS_W-1:0] stripe_beats;
+  logic       [   OFFSET_W-1:0] stripe_offset;
+  op_req_t                      op_blank;
+  op_req_t                      op_arrival;
+  op_req_t                      op_part;
+  op_req_t                      op_term;
+  op_req_t                      op_clear;
+  op_req_t                      op_store;
+  op_req_t                      op_copy;
+  op_req_t                      op_end;
 
   // address pipeline
-  logic                        req_valid_r;
-  logic                        req_valid_nxt;
-  op_req_t                     req_r;
-  op_req_t                     req_nxt;
-  logic                        mul_valid_r;
-  op_part_t                    mul_r;
-  logic                        out_valid_r;
-  xop_t                        out_r;
-  logic      [     ADDR_W-1:0] base_addr;
-  terms_t                      addr_terms;
-  terms_t                      dest_terms;
-  logic      [     ADDR_W-1:0] addr_sum;
-  logic      [     ADDR_W-1:0] dest_sum;
-  logic                        out_advance;
-  logic                        mul_advance;
-  logic                        req_free;
+  logic                         req_valid_r;
+  logic                         req_valid_nxt;
+  op_req_t                      req_r;
+  op_req_t                      req_nxt;
+  logic                         mul_valid_r;
+  op_part_t                     mul_r;
+  logic                         sum_valid_r;
+  op_sum_t                      sum_r;
+  logic                         out_valid_r;
+  xop_t                         out_r;
+  logic       [     ADDR_W-1:0] base_addr;
+  terms_t                       addr_terms;
+  terms_t                       dest_terms;
+  split_sum_t                   addr_split;
+  split_sum_t                   dest_split;
+  logic       [     ADDR_W-1:0] addr_sum;
+  logic                         out_advance;
+  logic                         mul_advance;
+  logic                         sum_advance;
+  logic                         req_free;
 
   // ==========================================================================
   // Job shape
@@ -519,12 +523,14 @@ module pen_sched_resume
 
   assign req_free    = !req_valid_r || mul_advance;
   assign out_advance = !out_valid_r || i_op_ready;
-  assign mul_advance = !mul_valid_r || out_advance;
+  assign sum_advance = !sum_valid_r || out_advance;
+  assign mul_advance = !mul_valid_r || sum_advance;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_valid_r <= 1'b0;
       mul_valid_r <= 1'b0;
+      sum_valid_r <= 1'b0;
       out_valid_r <= 1'b0;
     end else begin
       if (req_free) begin
@@ -533,8 +539,11 @@ module pen_sched_resume
       if (mul_advance) begin
         mul_valid_r <= req_valid_r;
       end
+      if (sum_advance) begin
+        sum_valid_r <= mul_valid_r;
+      end
       if (out_advance) begin
-        out_valid_r <= mul_valid_r;
+        out_valid_r <= sum_valid_r;
       end
     end
   end
@@ -562,29 +571,44 @@ module pen_sched_resume
 
   assign addr_terms = {mul_r.base, ADDR_W'(mul_r.op.offset), place_parts(mul_r.prod)};
   assign dest_terms = {mul_r.dest_base, ADDR_W'(0), place_parts(mul_r.dest_prod)};
-  assign addr_sum   = sum_terms(addr_terms);
-  assign dest_sum   = sum_terms(dest_terms);
+
+  // The low half of each address is summed in a stage of its own and the high
+  // half in the last stage, so that no carry chain spans the address. With
+  // the whole sum in the last stage, synthesis built a 40-bit chain there,
+  // which missed 12.5 ns in the netlist of pen_top. An operation therefore
+  // reaches the port four cycles after it is made.
+  assign addr_split = split_sum(addr_terms);
+  assign dest_split = split_sum(dest_terms);
+
+  always_ff @(posedge i_clk) begin
+    if (sum_advance) begin
+      sum_r.op   <= mul_r.op;
+      sum_r.addr <= addr_split;
+      sum_r.dest <= dest_split;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (out_advance) begin
-      out_r.kind        <= mul_r.op.kind;
-      out_r.addr        <= addr_sum;
-      out_r.dest        <= dest_sum;
-      out_r.beats       <= mul_r.op.beats;
-      out_r.seg         <= mul_r.op.seg;
-      out_r.stripe      <= mul_r.op.stripe;
-      out_r.crc         <= mul_r.op.crc;
-      out_r.last_stripe <= mul_r.op.last_stripe;
-      out_r.chain       <= mul_r.op.chain;
-      out_r.src_slot    <= mul_r.op.src_slot;
-      out_r.grp         <= mul_r.op.grp;
-      out_r.imm         <= mul_r.op.imm;
+      out_r.kind        <= sum_r.op.kind;
+      out_r.addr        <= join_sum(sum_r.addr);
+      out_r.dest        <= join_sum(sum_r.dest);
+      out_r.beats       <= sum_r.op.beats;
+      out_r.seg         <= sum_r.op.seg;
+      out_r.stripe      <= sum_r.op.stripe;
+      out_r.crc         <= sum_r.op.crc;
+      out_r.last_stripe <= sum_r.op.last_stripe;
+      out_r.chain       <= sum_r.op.chain;
+      out_r.src_slot    <= sum_r.op.src_slot;
+      out_r.grp         <= sum_r.op.grp;
+      out_r.imm         <= sum_r.op.imm;
     end
   end
 
   assign o_op_valid = out_valid_r && i_rst_n;
-  assign o_op       = out_r;
-  assign o_idle     = fetch_quiet && !item_valid && !req_valid_r && !mul_valid_r && !out_valid_r;
+  assign o_op = out_r;
+  assign o_idle     = fetch_quiet && !item_valid && !req_valid_r && !mul_valid_r && !sum_valid_r
+                      && !out_valid_r;
 
   // ==========================================================================
   // Assertions
@@ -644,9 +668,18 @@ module pen_sched_resume
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     made && (req_nxt.kind == XOP_END) |-> fetch_quiet && !vec_valid && !dqf_valid);
 
+  assign addr_sum = join_sum(addr_split);
+
   a_addr_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     mul_valid_r |-> addr_sum == mul_r.base + ADDR_W'(mul_r.op.offset)
                     + ADDR_W'(PROD_W'(mul_r.op.index) * PROD_W'(i_job.stride)));
+
+  // The sum stage holds its operation while the last stage is stalled
+  a_sum_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sum_valid_r && !out_advance |=> sum_valid_r && $stable(
+      sum_r
+  ));
 
 endmodule

@@ -57,107 +57,112 @@ module pen_sched_rs
   // ==========================================================================
 
   // sequencing
-  rs_state_e                                   state_r;
-  rs_state_e                                   state_nxt;
-  phase_e                                      phase_r;
-  logic                                        err_r;
-  logic                                        abort_r;
-  logic                                        err_now;
-  logic                                        stop;
-  logic                                        encode;
-  logic                                        parity_wanted;
-  logic                                        scratch_home;
-  logic                                        seg_step;
-  logic                                        grp_step;
-  logic                                        grp_clear;
-  logic                                        tgt_step;
-  logic                                        fed;
-  logic                                        stripe_done;
-  rs_state_e                                   stripe_state;
-  rs_state_e                                   fetched_state;
+  rs_state_e                                    state_r;
+  rs_state_e                                    state_nxt;
+  phase_e                                       phase_r;
+  logic                                         err_r;
+  logic                                         abort_r;
+  logic                                         err_now;
+  logic                                         stop;
+  logic                                         encode;
+  logic                                         parity_wanted;
+  logic                                         scratch_home;
+  logic                                         seg_step;
+  logic                                         grp_step;
+  logic                                         grp_clear;
+  logic                                         tgt_step;
+  logic                                         fed;
+  logic                                         stripe_done;
+  rs_state_e                                    stripe_state;
+  rs_state_e                                    fetched_state;
 
   // variable walk
-  logic                                        var_req_valid_r;
-  logic      [      IDX_W-1:0]                 var_req_r;
-  logic      [   CREDIT_W-1:0]                 var_out_r;
-  logic                                        var_issue;
-  logic                                        var_take;
-  logic      [     RS_COL_W:0]                 wk_next_r;
-  logic      [     RS_COL_W:0]                 wk_rsp_r;
-  logic                                        walk_end;
-  logic      [      ERA_W-1:0]                 era_cnt_r;
+  logic                                         var_req_valid_r;
+  logic       [      IDX_W-1:0]                 var_req_r;
+  logic       [   CREDIT_W-1:0]                 var_out_r;
+  logic                                         var_issue;
+  logic                                         var_take;
+  logic       [     RS_COL_W:0]                 wk_next_r;
+  logic       [     RS_COL_W:0]                 wk_rsp_r;
+  logic                                         walk_end;
+  logic       [      ERA_W-1:0]                 era_cnt_r;
   // One bit for every 8-bit index, so that no read passes the end
-  logic      [2**RS_COL_W-1:0]                 erased_r;
-  logic      [   RS_R_MAX-1:0][  RS_COL_W-1:0] tgt_seg_r;
-  logic      [   RS_R_MAX-1:0]                 computed_r;
-  logic      [   RS_R_MAX-1:0]                 written_r;
-  logic      [   RS_R_MAX-1:0]                 resid_lanes;
-  logic      [   RS_R_MAX-1:0]                 lanes;
-  logic      [     TCNT_W-1:0]                 tgt_cnt;
-  logic      [     GROUPS-1:0]                 active;
-  logic      [   RS_GRP_W-1:0]                 last_grp;
-  logic      [   RS_GRP_W-1:0]                 last_active;
-  logic      [      TGT_W-1:0]                 last_tgt;
-  logic      [      TGT_W-1:0]                 last_test;
+  logic       [2**RS_COL_W-1:0]                 erased_r;
+  logic       [   RS_R_MAX-1:0][  RS_COL_W-1:0] tgt_seg_r;
+  logic       [   RS_R_MAX-1:0]                 computed_r;
+  logic       [   RS_R_MAX-1:0]                 written_r;
+  logic       [   RS_R_MAX-1:0]                 resid_lanes;
+  logic       [   RS_R_MAX-1:0]                 lanes;
+  logic       [     TCNT_W-1:0]                 tgt_cnt;
+  logic       [     GROUPS-1:0]                 active;
+  logic       [   RS_GRP_W-1:0]                 last_grp;
+  logic       [   RS_GRP_W-1:0]                 last_active;
+  logic       [      TGT_W-1:0]                 last_tgt;
+  logic       [      TGT_W-1:0]                 last_test;
 
   // residual checks and the early end
-  logic      [   RS_RES_W-1:0]                 resid_r;
-  logic                                        halt_r;
-  logic                                        keep_r;
-  logic                                        drain;
-  logic                                        bare;
+  logic       [   RS_RES_W-1:0]                 resid_r;
+  logic                                         halt_r;
+  logic                                         keep_r;
+  logic                                         drain;
+  logic                                         bare;
 
   // program position
-  logic      [   STRIPE_W-1:0]                 stripe_r;
-  logic      [   RS_COL_W-1:0]                 seg_r;
-  logic      [   RS_GRP_W-1:0]                 grp_r;
-  logic      [      TGT_W-1:0]                 tgt_r;
-  logic                                        first_r;
-  logic                                        last_seg;
-  logic                                        last_stripe;
-  logic      [    BEATS_W-1:0]                 stripe_beats;
-  logic      [   OFFSET_W-1:0]                 stripe_offset;
+  logic       [   STRIPE_W-1:0]                 stripe_r;
+  logic       [   RS_COL_W-1:0]                 seg_r;
+  logic       [   RS_GRP_W-1:0]                 grp_r;
+  logic       [      TGT_W-1:0]                 tgt_r;
+  logic                                         first_r;
+  logic                                         last_seg;
+  logic                                         last_stripe;
+  logic       [    BEATS_W-1:0]                 stripe_beats;
+  logic       [   OFFSET_W-1:0]                 stripe_offset;
 
   // recovery matrix column
-  logic                                        m_req_valid_r;
-  gfm_req_t                                    m_req_r;
-  logic      [     RS_GRP_W:0]                 m_out_r;
-  logic      [   RS_GRP_W-1:0]                 rsp_grp_r;
-  logic      [     GROUPS-1:0][LANES*GF_W-1:0] words_r;
-  logic                                        nonzero_r;
-  logic                                        m_take;
-  logic                                        m_issue;
-  logic                                        column_in;
-  logic      [      LANES-1:0]                 rsp_mask;
-  logic      [ LANES*GF_W-1:0]                 rsp_lanes;
+  logic                                         m_req_valid_r;
+  gfm_req_t                                     m_req_r;
+  logic       [     RS_GRP_W:0]                 m_out_r;
+  logic       [   RS_GRP_W-1:0]                 rsp_grp_r;
+  logic       [     GROUPS-1:0][LANES*GF_W-1:0] words_r;
+  logic                                         nonzero_r;
+  logic                                         m_take;
+  logic                                         m_issue;
+  logic                                         column_in;
+  logic       [      LANES-1:0]                 rsp_mask;
+  logic       [ LANES*GF_W-1:0]                 rsp_lanes;
 
   // operation templates
-  op_req_t                                     op_blank;
-  op_req_t                                     op_fetch;
-  op_req_t                                     op_clear;
-  op_req_t                                     op_store;
-  op_req_t                                     op_test;
-  op_req_t                                     op_bare;
-  op_req_t                                     op_copy;
-  op_req_t                                     op_end;
-  logic                                        emit;
-  op_req_t                                     emit_op;
+  op_req_t                                      op_blank;
+  op_req_t                                      op_fetch;
+  op_req_t                                      op_clear;
+  op_req_t                                      op_store;
+  op_req_t                                      op_test;
+  op_req_t                                      op_bare;
+  op_req_t                                      op_copy;
+  op_req_t                                      op_end;
+  logic                                         emit;
+  op_req_t                                      emit_op;
 
   // address pipeline
-  logic                                        req_valid_r;
-  op_req_t                                     req_r;
-  logic                                        mul_valid_r;
-  op_part_t                                    mul_r;
-  logic                                        out_valid_r;
-  xop_t                                        out_r;
-  logic      [     ADDR_W-1:0]                 base_addr;
-  terms_t                                      addr_terms;
-  terms_t                                      dest_terms;
-  logic      [     ADDR_W-1:0]                 addr_sum;
-  logic      [     ADDR_W-1:0]                 dest_sum;
-  logic                                        out_advance;
-  logic                                        mul_advance;
-  logic                                        req_free;
+  logic                                         req_valid_r;
+  op_req_t                                      req_r;
+  logic                                         mul_valid_r;
+  op_part_t                                     mul_r;
+  logic                                         sum_valid_r;
+  op_sum_t                                      sum_r;
+  logic                                         out_valid_r;
+  xop_t                                         out_r;
+  logic       [     ADDR_W-1:0]                 base_addr;
+  terms_t                                       addr_terms;
+  terms_t                                       dest_terms;
+  split_sum_t                                   addr_split;
+  split_sum_t                                   dest_split;
+  logic       [     ADDR_W-1:0]                 addr_sum;
+  logic       [     ADDR_W-1:0]                 dest_sum;
+  logic                                         out_advance;
+  logic                                         mul_advance;
+  logic                                         sum_advance;
+  logic                                         req_free;
 
   // ==========================================================================
   // Job shape
@@ -691,13 +696,15 @@ module pen_sched_rs
   // ==========================================================================
 
   assign out_advance = !out_valid_r || i_op_ready;
-  assign mul_advance = !mul_valid_r || out_advance;
+  assign sum_advance = !sum_valid_r || out_advance;
+  assign mul_advance = !mul_valid_r || sum_advance;
   assign req_free    = !req_valid_r || mul_advance;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_valid_r <= 1'b0;
       mul_valid_r <= 1'b0;
+      sum_valid_r <= 1'b0;
       out_valid_r <= 1'b0;
     end else begin
       if (req_free) begin
@@ -706,8 +713,11 @@ module pen_sched_rs
       if (mul_advance) begin
         mul_valid_r <= req_valid_r;
       end
+      if (sum_advance) begin
+        sum_valid_r <= mul_valid_r;
+      end
       if (out_advance) begin
-        out_valid_r <= mul_valid_r;
+        out_valid_r <= sum_valid_r;
       end
     end
   end
@@ -737,23 +747,37 @@ module pen_sched_rs
 
   assign addr_terms = {mul_r.base, ADDR_W'(mul_r.op.offset), place_parts(mul_r.prod)};
   assign dest_terms = {mul_r.dest_base, ADDR_W'(0), place_parts(mul_r.dest_prod)};
-  assign addr_sum   = sum_terms(addr_terms);
-  assign dest_sum   = sum_terms(dest_terms);
+
+  // The low half of each address is summed in a stage of its own and the high
+  // half in the last stage, so that no carry chain spans the address. With
+  // the whole sum in the last stage, synthesis built a 40-bit chain there,
+  // which missed 12.5 ns in the netlist of pen_top. An operation therefore
+  // reaches the port four cycles after it is made.
+  assign addr_split = split_sum(addr_terms);
+  assign dest_split = split_sum(dest_terms);
+
+  always_ff @(posedge i_clk) begin
+    if (sum_advance) begin
+      sum_r.op   <= mul_r.op;
+      sum_r.addr <= addr_split;
+      sum_r.dest <= dest_split;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (out_advance) begin
-      out_r.kind        <= mul_r.op.kind;
-      out_r.addr        <= addr_sum;
-      out_r.dest        <= dest_sum;
-      out_r.beats       <= mul_r.op.beats;
-      out_r.seg         <= mul_r.op.seg;
-      out_r.stripe      <= mul_r.op.stripe;
-      out_r.crc         <= mul_r.op.crc;
-      out_r.last_stripe <= mul_r.op.last_stripe;
-      out_r.chain       <= mul_r.op.chain;
-      out_r.src_slot    <= mul_r.op.src_slot;
-      out_r.grp         <= mul_r.op.grp;
-      out_r.imm         <= mul_r.op.imm;
+      out_r.kind        <= sum_r.op.kind;
+      out_r.addr        <= join_sum(sum_r.addr);
+      out_r.dest        <= join_sum(sum_r.dest);
+      out_r.beats       <= sum_r.op.beats;
+      out_r.seg         <= sum_r.op.seg;
+      out_r.stripe      <= sum_r.op.stripe;
+      out_r.crc         <= sum_r.op.crc;
+      out_r.last_stripe <= sum_r.op.last_stripe;
+      out_r.chain       <= sum_r.op.chain;
+      out_r.src_slot    <= sum_r.op.src_slot;
+      out_r.grp         <= sum_r.op.grp;
+      out_r.imm         <= sum_r.op.imm;
     end
   end
 
@@ -855,6 +879,9 @@ module pen_sched_rs
   logic [ADDR_W-1:0] addr_whole;
   logic [ADDR_W-1:0] dest_whole;
 
+  assign addr_sum = join_sum(addr_split);
+  assign dest_sum = join_sum(dest_split);
+
   assign addr_whole = mul_r.base + ADDR_W'(mul_r.op.offset)
                       + ADDR_W'(PROD_W'(mul_r.op.index) * PROD_W'(i_job.stride));
   assign dest_whole = mul_r.dest_base + ADDR_W'(PROD_W'(mul_r.op.dest_index) * PROD_W'(i_job.stride));
@@ -864,6 +891,13 @@ module pen_sched_rs
 
   a_dest_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_valid_r |-> dest_sum == dest_whole);
+
+  // The sum stage holds its operation while the last stage is stalled
+  a_sum_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sum_valid_r && !out_advance |=> sum_valid_r && $stable(
+      sum_r
+  ));
 
   // Only a COPY has a destination, so the others sum to zero there
   a_dest_copy_only :

@@ -89,6 +89,7 @@ module pen_state_save
   localparam int unsigned BEAT_SHIFT = $clog2(STRB_W);
   localparam int unsigned HCNT_W = $clog2(STATE_HDR_BEATS + 1);
   localparam logic [ADDR_W-1:0] BODY_OFFSET = ADDR_W'(STATE_HDR_BEATS * STRB_W);
+  localparam int unsigned STEP_W = WBEATS_W + BEAT_SHIFT;
 
   // ==========================================================================
   // Declarations
@@ -227,6 +228,7 @@ module pen_state_save
   logic         [                WBEATS_W-1:0]                 cmd_beats_r;
   logic         [                  ADDR_W-1:0]                 cmd_addr_r;
   logic                                                        advance_r;
+  logic         [                  STEP_W-1:0]                 step_r;
   logic                                                        cmd_present;
   logic                                                        cmd_take;
   logic         [               BUF_CNT_W-1:0]                 owed_r;
@@ -899,7 +901,10 @@ module pen_state_save
   // The body address is summed in the cycle after the start, and the next
   // command address in the cycle after a command is taken, both from
   // registers. No command can be presented in either cycle, before the walks
-  // have built beats or while the taken command still owes its beats.
+  // have built beats or while the taken command still owes its beats. The
+  // step of either sum is registered with its flag, so that the address
+  // adder has one operand. The adder shared by both steps missed 12.5 ns
+  // from the flags in the netlist of pen_top.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       body_addr_r <= 1'b0;
@@ -907,6 +912,14 @@ module pen_state_save
     end else begin
       body_addr_r <= i_start && (state_r == SV_IDLE);
       advance_r   <= cmd_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start && (state_r == SV_IDLE)) begin
+      step_r <= STEP_W'(BODY_OFFSET);
+    end else if (cmd_take) begin
+      step_r <= STEP_W'({cmd_beats_r, BEAT_SHIFT'(0)});
     end
   end
 
@@ -920,10 +933,8 @@ module pen_state_save
       cmd_addr_r <= i_job.state_out;
     end else if ((state_r == SV_GEN) && !gen_pushed_r) begin
       cmd_addr_r <= i_job.scratch_base;
-    end else if (body_addr_r) begin
-      cmd_addr_r <= cmd_addr_r + BODY_OFFSET;
-    end else if (advance_r) begin
-      cmd_addr_r <= cmd_addr_r + ADDR_W'({cmd_beats_r, BEAT_SHIFT'(0)});
+    end else if (body_addr_r || advance_r) begin
+      cmd_addr_r <= cmd_addr_r + ADDR_W'(step_r);
     end
   end
 
@@ -956,6 +967,14 @@ module pen_state_save
 
   a_no_command_at_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) body_addr_r || advance_r |-> !cmd_present);
+
+  a_step_body :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    body_addr_r |-> ADDR_W'(step_r) == BODY_OFFSET);
+
+  a_step_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    advance_r |-> step_r == {cmd_beats_r, BEAT_SHIFT'(0)});
 
   a_no_abort_in_save :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r != SV_IDLE) && !clear_r |-> !i_abort);

@@ -332,6 +332,8 @@ module pen_xeng
   logic                  rd_load;
   logic                  rd_done_beat;
   logic    [BEATS_W-1:0] rd_chunk;
+  logic    [BEATS_W-1:0] rd_chunk_r;
+  logic    [BEATS_W-1:0] rd_rest;
 
   /* verilator lint_off PINCONNECTEMPTY */
   pen_fifo #(
@@ -354,6 +356,7 @@ module pen_xeng
 
   assign rjob_pop = !rd_active_r && !rjob_empty && !error;
   assign rd_chunk = rd_left_r > BEATS_W'(RD_BURST_MAX) ? BEATS_W'(RD_BURST_MAX) : rd_left_r;
+  assign rd_rest = rd_left_r - rd_chunk_r;
   assign rd_load  = rd_active_r && !error && (!rd_valid_r || i_rd_req_ready) &&
       rd_out_r < RCRED_W'(RD_OUTSTANDING);
   assign rd_done_beat = i_rd_rsp_valid && o_rd_rsp_ready && i_rd_rsp.last;
@@ -365,7 +368,7 @@ module pen_xeng
     end else begin
       if (rjob_pop) begin
         rd_active_r <= 1'b1;
-      end else if (rd_load && rd_left_r == rd_chunk) begin
+      end else if (rd_load && rd_left_r == rd_chunk_r) begin
         rd_active_r <= 1'b0;
       end else if (error) begin
         rd_active_r <= 1'b0;
@@ -378,16 +381,21 @@ module pen_xeng
     end
   end
 
+  // The burst length is registered with the beats left, so that the address
+  // adder starts from a register instead of the length compare. The compare
+  // in front of the adder missed 12.5 ns in the netlist of pen_top.
   always_ff @(posedge i_clk) begin
     if (rjob_pop) begin
-      rd_addr_r <= rjob_addr;
-      rd_left_r <= rjob_beats;
+      rd_addr_r  <= rjob_addr;
+      rd_left_r  <= rjob_beats;
+      rd_chunk_r <= (rjob_beats > BEATS_W'(RD_BURST_MAX)) ? BEATS_W'(RD_BURST_MAX) : rjob_beats;
     end else if (rd_load) begin
-      rd_addr_r <= rd_addr_r + ADDR_W'({rd_chunk, 4'b0000});
-      rd_left_r <= rd_left_r - rd_chunk;
+      rd_addr_r  <= rd_addr_r + ADDR_W'({rd_chunk_r, 4'b0000});
+      rd_left_r  <= rd_rest;
+      rd_chunk_r <= (rd_rest > BEATS_W'(RD_BURST_MAX)) ? BEATS_W'(RD_BURST_MAX) : rd_rest;
     end
     if (rd_load) begin
-      rd_req_r <= '{addr: rd_addr_r, beats: rd_chunk};
+      rd_req_r <= '{addr: rd_addr_r, beats: rd_chunk_r};
     end
   end
 
@@ -746,6 +754,9 @@ module pen_xeng
   a_rd_req_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_req_valid |-> o_rd_req.beats != 0 && o_rd_req.beats <= BEATS_W'(RD_BURST_MAX));
+
+  a_rd_chunk_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_active_r |-> rd_chunk_r == rd_chunk);
 
   a_rd_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_out_r <= RCRED_W'(RD_OUTSTANDING));
