@@ -436,13 +436,15 @@ module pen_state_save
     end
   end
 
-  // Bitmap beats, bits at n and above zero
+  // Bitmap beats, bits at n and above zero. A stop can leave a beat
+  // assembled and responses in flight can add to it, so every operation
+  // start clears the assembly, or a clear would push that beat.
   assign asm_push = asm_full_r && (walk_r != WK_BODY) && buf_room && !stop_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       asm_full_r <= 1'b0;
-    end else if ((i_start && (state_r == SV_IDLE)) || asm_push) begin
+    end else if (begin_op || asm_push) begin
       asm_full_r <= 1'b0;
     end else if (var_rsp_take && (walk_r != WK_BODY) &&
                  ((rsp_idx_r[BITMAP_BEAT_W-1:0] == '1) ||
@@ -452,7 +454,7 @@ module pen_state_save
   end
 
   always_ff @(posedge i_clk) begin
-    if ((i_start && (state_r == SV_IDLE)) || asm_push) begin
+    if (begin_op || asm_push) begin
       asm_r <= '0;
     end else if (var_rsp_take && (walk_r != WK_BODY)) begin
       asm_r[rsp_idx_r[BITMAP_BEAT_W-1:0]] <= (walk_r == WK_INVALID) ? invalid_bit : open_bit;
@@ -577,12 +579,14 @@ module pen_state_save
                       !free_pending_r &&
                       ((fill_r == GROUP_W'(GROUP_ENTRIES)) || body_inputs_done);
 
+  // Reductions that return after a stop still fill the group, which the
+  // next operation start empties
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fill_r        <= '0;
       emit_active_r <= 1'b0;
       emit_pos_r    <= '0;
-    end else if ((i_start && (state_r == SV_IDLE)) || stop) begin
+    end else if (begin_op || stop) begin
       fill_r        <= '0;
       emit_active_r <= 1'b0;
       emit_pos_r    <= '0;
@@ -1028,5 +1032,13 @@ module pen_state_save
 
   a_buf_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_push |-> buf_room);
+
+  a_start_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    begin_op |=> !asm_full_r && (asm_r == '0) && (fill_r == '0) && !emit_active_r);
+
+  a_clear_no_walk_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    clear_r && (state_r != SV_IDLE) |-> !walk_push);
 
 endmodule

@@ -1877,6 +1877,80 @@ int main(int argc, char **argv) {
   }
 
   // ------------------------------------------------------------------------
+  // Clear and save after a save stopped with a bitmap beat assembled
+  // ------------------------------------------------------------------------
+  {
+    const Beat old_gen = gen_beat(0xBEEF0002u, 0x87654321u);
+
+    // The stopped save must report its error, and the clear after it must
+    // write one beat of zeros at the scratch base (interface section 11.8)
+    auto stop_then_clear = [&](const std::string &name, const SaveSetup &s, const Faults &f,
+                               uint64_t seed) {
+      b.rng.seed(seed);
+      b.job = s.job;
+      b.vstate_ = s.vstate;
+      b.vecs_ = s.vecs;
+      b.dense = s.dense;
+      b.faults = f;
+      Result saved = b.run(Op::SAVE, s.save_kind, s.erased, s.inact, s.source);
+      b.faults = Faults();
+      if (!saved.done) b.fail("stopped save did not finish");
+      if (!saved.fault_seen) b.fail("the fault was not reached");
+      if (!saved.ecc_error || saved.bus_error) b.fail("stopped save error flag");
+
+      b.mem_write(s.job.scratch_base, old_gen);
+      Result cleared = b.run(Op::CLEAR);
+      if (!cleared.done) b.fail("clear did not finish");
+      if (cleared.bad || cleared.bus_error || cleared.ecc_error) b.fail("clear reported a flag");
+      if (b.writes.size() != 1) b.fail(std::to_string(b.writes.size()) + " clear writes");
+      for (const auto &w : b.writes)
+        if (w.addr != s.job.scratch_base || w.beats != 1) b.fail("clear wrote elsewhere");
+      if (b.mem_read(s.job.scratch_base) != Beat{}) b.fail("generation word not cleared");
+      finish_case(b, tally, name, std::to_string(cleared.cycles) + " cycles");
+    };
+
+    // n of 1, the first response completes the only bitmap beat
+    {
+      std::mt19937_64 rng(8950);
+      SaveSetup one = make_save(rng, 1, KIND_ELIM, OPC_DECODE, PROF_BINARY);
+      Faults f;
+      f.var_ecc_rsp = 0;
+      stop_then_clear("clear_after_var_ecc_n1", one, f, 8951);
+    }
+
+    // the responses that complete the first and the last bitmap beat, and
+    // vector errors with reductions in flight
+    std::mt19937_64 rng(8960);
+    SaveSetup s = make_save(rng, 150, KIND_ELIM, OPC_DECODE, PROF_BINARY);
+    const int open = int(expect_save(s).opens.size());
+    for (int at : {127, s.job.n - 1, 2 * s.job.n - 1}) {
+      Faults f;
+      f.var_ecc_rsp = at;
+      stop_then_clear("clear_after_var_ecc_at_" + std::to_string(at), s, f, 8961 + uint64_t(at));
+    }
+    for (int v : {0, open / 2, open - 1}) {
+      Faults f;
+      f.vr_ecc_rsp = v;
+      stop_then_clear("clear_after_vector_ecc_at_" + std::to_string(v), s, f, 8970 + uint64_t(v));
+    }
+
+    // a save after a save stopped in the same place
+    Faults f;
+    f.var_ecc_rsp = 127;
+    b.rng.seed(8990);
+    b.job = s.job;
+    b.vstate_ = s.vstate;
+    b.vecs_ = s.vecs;
+    b.dense = s.dense;
+    b.faults = f;
+    Result stopped = b.run(Op::SAVE, s.save_kind, s.erased, s.inact, s.source);
+    b.faults = Faults();
+    if (!stopped.done || !stopped.ecc_error) b.fail("stopped save error flag");
+    finish_case(b, tally, "save_stopped_at_127");
+    save_case("save_after_stopped_save", s, 8991);
+  }
+
+  // ------------------------------------------------------------------------
   // Reset in mid-stream, and an operation in the first cycle after it
   // ------------------------------------------------------------------------
   {
