@@ -426,24 +426,23 @@ The table below gives the tasks of ``formal/pen_state.sby``. The harness
 bitmap is one beat, and keeps state-out and the generation word apart from
 the area of state-in for a RESUME, as the descriptor check of ``pen_jobq``
 does. Times are those of one run of the three tasks through their result
-targets on commit ``c79ce92``, two at a time, on the shared build machine.
+targets on commit ``3f70a96``, three at a time, on the shared build machine.
 
 ===================  ====================  ===================  ==========  ==========
 Task                 Restriction           Kind                 Engine      Time
 ===================  ====================  ===================  ==========  ==========
-``state.bmc``        none                  bounded, 14 cycles   bmc3        FAIL, 33 s
-``state.bmc_clean``  no clear after a      bounded, 14 cycles   bmc3        86 s
+``state.bmc``        none                  bounded, 14 cycles   bmc3        109 s
+``state.bmc_clean``  no clear after a      bounded, 14 cycles   bmc3        115 s
                      save stopped by an
                      error
-``state.cover``      none                  cover, 14 cycles     smtbmc      8 s
+``state.cover``      none                  cover, 14 cycles     smtbmc      11 s
 ===================  ====================  ===================  ==========  ==========
 
-``state.bmc`` fails on ``p_save_gen_once`` at step 8, on the design fault of
-the known issues (a clear after a save that an error stopped while a bitmap
-beat was assembled writes that beat). ``formal.mk`` lists it in
-``FORMAL_KNOWN``, so its FAIL is tallied as a known failure and does not fail
-``make formal``. ``state.bmc_clean`` leaves that case out, so that the
-other properties are checked to the full depth.
+``state.bmc`` found that a clear after a save that an error stopped while a
+bitmap beat was assembled wrote that beat (``p_save_gen_once`` at step 8).
+``pen_state_save`` now empties the bitmap assembly and the group of every
+operation, clear or save, at its start, and ``state.bmc`` passes.
+``state.bmc_clean`` leaves the sequence out and is kept as the run without it.
 
 The depth is small. Each cycle adds about 64,000 variables of the 128-bit
 datapath, and bmc3 took about 35 seconds for the last step. A clear ends by cycle 5
@@ -451,7 +450,7 @@ and a load whose header fails by cycle 11, and the cover task reaches both
 and the first bitmap beat of a save. A whole save, its header and
 generation word, and the vector writes of a load come later than cycle 14,
 so their properties are checked there only in simulation. The checker is
-bound into ``make test-state``, whose 269 cases passed with it, and into
+bound into ``make test-state``, whose 278 cases passed with it, and into
 the top-level testbench.
 
 3 Environment

@@ -14,20 +14,6 @@ empty. On the release RTL ``make test`` passed 2,037 tests with none failed,
 and on the RTL with errors-and-erasures decoding 3,547 with none failed, in
 the ``.ci/run`` of a clean clone of commit ``df9fc92``.
 
-The formal task ``state.bmc`` fails, on a fault of ``pen_state_save``. A
-save stopped by an error (an uncorrectable variable state word, or a write
-error) in the cycle that completes a bitmap beat leaves ``asm_full_r`` set,
-because only a save start clears it. The next clear, the generation clear
-of a DECODE with KEEP, then pushes that stale bitmap beat as well: it enters
-the write buffer in place of the zero beat, or ahead of it, so the
-generation word at the scratch base is written with bitmap bits instead of
-zeros, against interface section 11.8. The counterexample (``p_save_gen_once``
-at step 8, n of 1) is a save whose first variable state response carries
-``i_var_rsp_ecc``, then a clear in the cycle of its ``o_done``. The expected
-clear beat is zero, and the beat built is the assembly register. The task
-stays in ``make formal`` as a known failure (``FORMAL_KNOWN``), and
-``state.bmc_clean`` checks the other properties without that sequence.
-
 The top-level testbench does not build on this branch: the C++ compiler
 rejects three calls of ``members`` in ``dv/top/tb_tests_keep_rs.cpp`` as
 ambiguous, after the RTL and the checkers have been read without error. No

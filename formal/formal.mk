@@ -28,7 +28,7 @@ FORMAL_PROOFS := \
 # Tasks that fail on a fault of the design listed in doc/known_issues.rst.
 # Their FAIL is tallied apart and does not fail the target, and any other
 # status of theirs does.
-FORMAL_KNOWN := state.bmc
+FORMAL_KNOWN :=
 
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_PROOFS)))
 
