@@ -1028,6 +1028,32 @@ RS CHECK DECODE that lost only      c_rs_check_parity_no_scratch    rscheck_pari
 parity, without a scratch slot
 RESUME ending BAD_STATE             c_harq_bad_state                harq_bad_state,
                                                                     harq_r2_r3
+ELIM and ERASURES image written     c_harq_save_elim,               harq_resume_complete,
+                                    c_harq_save_erasures            harq_erasures_chain,
+                                                                    harq_rs_chain
+state-in refused by each check of   c_harq_bad_magic,               harq_bad_state,
+its header, of its generation       c_harq_bad_version,             harq_r2_r3
+word and of its CRC                 c_harq_bad_kind,
+                                    c_harq_bad_elim_rs,
+                                    c_harq_bad_profile,
+                                    c_harq_bad_identity,
+                                    c_harq_bad_n, c_harq_bad_k,
+                                    c_harq_bad_seg_size,
+                                    c_harq_bad_stride,
+                                    c_harq_bad_block_base,
+                                    c_harq_bad_scratch_base,
+                                    c_harq_bad_flags,
+                                    c_harq_bad_body_beats,
+                                    c_harq_bad_gen_word,
+                                    c_harq_bad_gen_crc,
+                                    c_harq_bad_gen_zero,
+                                    c_harq_bad_image_crc
+retry in a RESUME                   c_harq_resume_retry             harq_crc_retry
+arrival outside the open set, ELIM  c_harq_outside_open_elim,       harq_arrival_classes
+and ERASURES image                  c_harq_outside_open_erasures
+RESUME that determines nothing      c_harq_resume_nothing           harq_resume_nothing
+RESUME that completes the block     c_harq_resume_complete          harq_resume_complete,
+                                                                    harq_chain_two_areas
 ==================================  ==============================  ====================
 
 The CHECK points are sampled on the ports of ``pen_jobq`` (``o_peel_locate``,
@@ -1044,11 +1070,46 @@ limit. The halt and commit points are sampled on the phase sequencer of
 point is the end of an RS inversion of a CHECK job with no scratch slot that
 goes straight to the bitmap phase.
 
+The points of type-II hybrid ARQ are sampled inside ``pen_state`` and
+``pen_peel`` and on the phase sequencer of ``pen_jobq``, as listed below.
+
+=================================  ==========================================
+Labels                             Condition
+=================================  ==========================================
+c_harq_save_elim,                  ``o_done`` of ``u_save`` for a save, not a
+c_harq_save_erasures               clear, without a bus or ECC error, by the
+                                   kind of the image
+c_harq_bad_magic to                the compare register of that check in
+c_harq_bad_gen_zero                ``u_load`` (``check_ok_r``) is clear when
+                                   the compares are combined, without a stop
+c_harq_bad_image_crc               the load ends with the CRC of the image
+                                   read different from its CRC field
+c_harq_resume_retry                the structure phase of a RESUME ends with
+                                   ``attempt`` above 0
+c_harq_resume_nothing              the structure phase of a RESUME ends
+                                   without an error, halt or stop, with no
+                                   new pivot and no newly determined segment
+                                   (ELIM image) or no resolved variable
+                                   (ERASURES image)
+c_harq_outside_open_elim           ``u_resume`` takes an arrival that is not
+                                   open and did not fail its CRC
+c_harq_outside_open_erasures       the intake walk of a RESUME from an
+                                   ERASURES image meets an arrival whose
+                                   variable is not in the invalid set
+c_harq_resume_complete             the record of a RESUME with outcome
+                                   COMPLETE
+=================================  ==========================================
+
+An image that was never written fails most checks at once, so the point of
+a check counts only on an image whose magic, version and kind pass, and the
+points of these three only when the other two pass. Other checks can fail
+with it. A wrong scratch base, for example, also reads a generation word
+that differs. A failed check in the load after the last attempt of a RESUME
+that ended with a CRC failure counts as well, although that job ends with
+CRC_ERROR.
+
 The cases below are not cover points, because ``pen_cover.sv`` cannot tell
-them apart on the nets between the units. The cases of type-II hybrid ARQ
-need the kind of the image written, the failed check of state-in, the opcode
-of the running job and the new pivot, arrival and newly determined counts of
-its result on those nets. Each named test builds its case
+them apart on the nets between the units. Each named test builds its case
 directly and checks its own setup, and ``make coverage`` does not report them.
 
 ==========================================  ==================================
@@ -1067,14 +1128,6 @@ reset at a random point of a mixed job      random_mix
 stream
 one chosen word of every RAM, single and    flip1_*, flip2_*
 double flip
-ELIM and ERASURES image written             harq_resume_complete,
-                                            harq_erasures_chain, harq_rs_chain
-BAD_STATE for each check of state-in        harq_bad_state, harq_r2_r3
-retry in a RESUME                           harq_crc_retry
-arrival outside the open set                harq_arrival_classes
-RESUME that determines nothing              harq_resume_nothing
-RESUME that completes the block             harq_resume_complete,
-                                            harq_chain_two_areas
 ==========================================  ==================================
 
 5 Acceptance measurements

@@ -63,6 +63,8 @@ module pen_cover
   // ==========================================================================
 
   localparam int unsigned OUT_W = 5;
+  localparam int unsigned STATE_CHECKS = 17;
+  localparam int unsigned FORM_CHECKS = 3;
 
   logic             reset_prev_r;
   logic [OUT_W-1:0] reads_out_r;
@@ -95,6 +97,12 @@ module pen_cover
   logic             rs_locating_r;
   logic             rs_loc_stopped_r;
   logic             rs_loc_done;
+  logic             save_clean;
+  logic             load_decide;
+  logic [ FORM_CHECKS-1:0] form_ok;
+  logic [STATE_CHECKS-1:0] check_failed;
+  logic             resume_peel_end;
+  logic             resume_peel_error;
 
   assign ar_fire     = o_arvalid && i_arready;
   assign r_last_fire = i_rvalid && o_rready && i_rlast;
@@ -110,6 +118,33 @@ module pen_cover
                        u_jobq.i_sched_res.check_error && !u_jobq.i_sched_res.crc_error;
   assign loc_done    = locating_r && u_jobq.i_peel_done;
   assign rs_loc_done = rs_locating_r && u_jobq.i_gfinv_done;
+
+  // type-II hybrid ARQ, from pen_state and the phase sequencer of pen_jobq
+  assign save_clean   = u_state.u_save.o_done && !u_state.u_save.clear_r &&
+                        !u_state.u_save.bus_error_r && !u_state.u_save.ecc_error_r;
+  assign load_decide = (u_state.u_load.state_r == pen_state_pkg::LD_DECIDE) && !u_state.u_load.stop;
+
+  // An image that was never written fails most checks at once. A check
+  // therefore counts only on an image whose magic, version and kind pass,
+  // and each of these three only when the other two pass.
+  assign form_ok = u_state.u_load.check_ok_r[FORM_CHECKS-1:0];
+
+  always_comb begin
+    for (int check = 0; check < STATE_CHECKS; check++) begin
+      if (check < FORM_CHECKS) begin
+        check_failed[check] = load_decide && (form_ok == ~FORM_CHECKS'(1 << check));
+      end else begin
+        check_failed[check] = load_decide && (&form_ok) && !u_state.u_load.check_ok_r[check];
+      end
+    end
+  end
+
+  assign resume_peel_end   = (u_jobq.u_exec.state_r == EX_PEEL) && u_jobq.u_exec.i_peel_done &&
+                             u_jobq.u_exec.resume;
+  assign resume_peel_error = u_jobq.u_exec.i_halt || u_jobq.u_exec.stopping ||
+                             u_jobq.u_exec.i_peel_sum.bus_error || u_jobq.u_exec.i_peel_sum.ecc_error ||
+                             u_jobq.u_exec.i_resume_sum.bus_error ||
+                             u_jobq.u_exec.i_resume_sum.ecc_error;
 
   always_ff @(posedge i_clk) begin
     reset_prev_r <= !i_rst_n;
@@ -323,6 +358,48 @@ module pen_cover
 
   // type-II hybrid ARQ, from the records
   `PEN_COVER_RUN(c_harq_bad_state, jq_evt.done && (jq_evt.outcome == outcome_e'(8'h0C)))
+  `PEN_COVER_RUN(c_harq_resume_complete, jq_evt.done && jq_evt.resume && (jq_evt.outcome == OUT_COMPLETE))
+
+  // images written without error, by kind
+  `PEN_COVER_RUN(c_harq_save_elim, save_clean && (u_state.u_save.kind_r == STATE_ELIM))
+  `PEN_COVER_RUN(c_harq_save_erasures, save_clean && (u_state.u_save.kind_r == STATE_ERASURES))
+
+  // checks of state-in, from the compare registers of pen_state_load
+  `PEN_COVER_RUN(c_harq_bad_magic, check_failed[0])
+  `PEN_COVER_RUN(c_harq_bad_version, check_failed[1])
+  `PEN_COVER_RUN(c_harq_bad_kind, check_failed[2])
+  `PEN_COVER_RUN(c_harq_bad_elim_rs, check_failed[3])
+  `PEN_COVER_RUN(c_harq_bad_profile, check_failed[4])
+  `PEN_COVER_RUN(c_harq_bad_identity, check_failed[5])
+  `PEN_COVER_RUN(c_harq_bad_n, check_failed[6])
+  `PEN_COVER_RUN(c_harq_bad_k, check_failed[7])
+  `PEN_COVER_RUN(c_harq_bad_seg_size, check_failed[8])
+  `PEN_COVER_RUN(c_harq_bad_stride, check_failed[9])
+  `PEN_COVER_RUN(c_harq_bad_block_base, check_failed[10])
+  `PEN_COVER_RUN(c_harq_bad_scratch_base, check_failed[11])
+  `PEN_COVER_RUN(c_harq_bad_flags, check_failed[12])
+  `PEN_COVER_RUN(c_harq_bad_body_beats, check_failed[13])
+  `PEN_COVER_RUN(c_harq_bad_gen_word, check_failed[14])
+  `PEN_COVER_RUN(c_harq_bad_gen_crc, check_failed[15])
+  `PEN_COVER_RUN(c_harq_bad_gen_zero, check_failed[16])
+  `PEN_COVER_RUN(c_harq_bad_image_crc,
+                 (u_state.u_load.state_r == pen_state_pkg::LD_END) && u_state.u_load.finish &&
+                 (u_state.u_load.i_crc != u_state.u_load.hdr.crc))
+
+  // structure phase of a RESUME
+  `PEN_COVER_RUN(c_harq_resume_retry, resume_peel_end && (u_jobq.u_exec.job_r.attempt != '0))
+  `PEN_COVER_RUN(c_harq_resume_nothing,
+                 resume_peel_end && !resume_peel_error &&
+                 (u_jobq.u_exec.elim ?
+                  ((u_jobq.u_exec.i_resume_sum.new_pivots == '0) &&
+                   (u_jobq.u_exec.i_resume_sum.determined == '0)) :
+                  (u_jobq.u_exec.i_peel_sum.resolved == '0)))
+  `PEN_COVER_RUN(c_harq_outside_open_elim,
+                 u_peel.u_resume.arrive_take && !u_peel.u_resume.word_head.failed &&
+                 !u_peel.u_resume.open)
+  `PEN_COVER_RUN(c_harq_outside_open_erasures,
+                 u_peel.u_intake.intake_go && u_peel.u_intake.i_erasures && !u_peel.u_intake.decode &&
+                 u_peel.u_intake.arrived && !u_peel.u_intake.old_erased)
 
 `undef PEN_COVER
 `undef PEN_COVER_RUN
