@@ -116,9 +116,12 @@ are SVA ``cover property`` statements in ``dv/coverage/pen_cover.sv``. The
 coverage build binds the module into ``pen_top`` by name, so its ports
 connect to the nets between the units without a change to the RTL. The
 signals it takes from inside a unit (the descriptor checks of
-``pen_jobq_fetch``, the scrubber grants of ``pen_codemem`` and the fence of
-``pen_xeng``) are named hierarchically, so that a renamed signal stops the
-build rather than losing its point. Small trackers in the same module follow
+``pen_jobq_fetch``, the phase sequencer ``pen_jobq_exec``, the scrubber
+grants of ``pen_codemem``, the fence of ``pen_xeng``, the arrival intake of
+``pen_peel_intake`` and ``pen_peel_resume``, and the save and check
+registers of ``pen_state_save`` and ``pen_state_load``) are named
+hierarchically, so that a renamed signal stops the build rather than losing
+its point. Small trackers in the same module follow
 the phase of the running job, the outstanding reads at the AXI port and the
 record writes.
 
@@ -129,12 +132,12 @@ it stands for. A listed point that is missing from the data or was never hit,
 or a point in the data that is not listed, fails the target.
 
 Several plan points are split into one cover point for each case they name
-(each ring, requester, job phase and SEC-DED source). Two points are
-measured through a condition that can be seen from the nets between units:
-"determined variable depending on a free inactive one" is covered as a
-rank-deficient structure phase that still determines variables, and "reset
-in the dense step" as a reset during the data phase of a job with
-inactivations.
+(each ring, requester, job phase, SEC-DED source, image kind and check of
+state-in). Two points are measured through a condition that can be seen from
+the nets between units: "determined variable depending on a free inactive
+one" is covered as a rank-deficient structure phase that still determines
+variables, and "reset in the dense step" as a reset during the data phase of
+a job with inactivations.
 
 3 Exclusions
 ============
@@ -295,6 +298,97 @@ on a coverage build of the top-level testbench, run by
 measured. ``make coverage`` now also runs the unit testbench of
 ``pen_sched`` (section 1). Its build and run were checked alone with ``make
 cov-sched``, and no full ``make coverage`` run has included it yet.
+
+4.2 Points of type-II hybrid ARQ
+--------------------------------
+
+The 26 points of type-II hybrid ARQ were measured on commit ``d1b770c``
+alone, not by a whole ``make coverage``. The top-level testbench was built as
+``cov-top`` builds it, and ``run_top.sh`` ran with three jobs the 34 lines of
+``tests.list`` whose test is ``harq_*``, ``rs_keep_*`` or
+``random_mix_harq``. All 32 runs passed, apart from ``harq_flip1_restore``
+and ``harq_flip2_restore`` of ``known_failures.list``, which hand over no
+data. Line and branch figures were not taken from this run, and other tests
+of the list were not run with these points. The table below gives the points
+that were hit and the tests that hit them.
+
+================================  ====  ===================================
+Label                             Hits  Tests
+================================  ====  ===================================
+c_harq_bad_state                    20  harq_bad_state, harq_r2_r3,
+                                        harq_abort_save, harq_reset_*
+c_harq_resume_complete              45  harq_resume_complete,
+                                        harq_chain_two_areas and 25 more
+c_harq_save_elim                    81  harq_resume_complete and 26 more
+c_harq_save_erasures                21  harq_erasures_chain, harq_rs_chain,
+                                        rs_keep_*, random_mix_harq
+c_harq_bad_magic                     1  harq_bad_state
+c_harq_bad_identity                  1  harq_bad_state
+c_harq_bad_seg_size                  1  harq_bad_state
+c_harq_bad_stride                    1  harq_bad_state
+c_harq_bad_block_base                1  harq_bad_state
+c_harq_bad_scratch_base              1  harq_bad_state
+c_harq_bad_flags                     2  harq_bad_state
+c_harq_bad_body_beats                1  harq_bad_state
+c_harq_bad_gen_word                  5  harq_bad_state, harq_r2_r3,
+                                        harq_abort_save,
+                                        harq_reset_header_word,
+                                        harq_reset_record
+c_harq_bad_gen_crc                   5  as c_harq_bad_gen_word
+c_harq_bad_image_crc                 1  harq_bad_state
+c_harq_resume_retry                  1  harq_crc_retry
+c_harq_resume_nothing               28  harq_resume_nothing, harq_rs_chain,
+                                        rs_keep_*, random_mix_harq and 3
+                                        more
+c_harq_outside_open_elim            16  harq_arrival_classes,
+                                        harq_resume_nothing,
+                                        random_mix_harq
+c_harq_outside_open_erasures         2  random_mix_harq (seeds 1 and 2)
+================================  ====  ===================================
+
+``harq_bad_state`` reaches each check that it corrupts on an image of its
+own chain. The loads of ``harq_reset_*`` that end with BAD_STATE read an
+image that was never written, which fails most checks together, magic
+included, so they count only in ``c_harq_bad_state`` (the rule is given in
+``doc/verification.rst`` section 4).
+
+Seven points were not hit, so ``make coverage`` fails on them until tests
+reach them. The table below gives, for each, the test that should reach it
+and why it does not. The top-level tests were not changed.
+
+==========================  =====================  ============================
+Label                       Test                   Reason not hit
+==========================  =====================  ============================
+c_harq_bad_version          harq_bad_state         it corrupts the magic, the
+                                                   body and the body length of
+                                                   the header, never the
+                                                   version
+c_harq_bad_kind             harq_bad_state         it never writes a kind
+                                                   other than ELIM or ERASURES
+c_harq_bad_elim_rs          harq_bad_state,        ``harq_bad_state`` runs a
+                            harq_rs_chain          binary profile only, and
+                                                   the RS chains keep ERASURES
+                                                   images, so no RESUME on an
+                                                   RS slot reads an ELIM image
+c_harq_bad_profile          harq_bad_state         its descriptor edits change
+                                                   T, stride, block base,
+                                                   scratch base, TRAILERS and
+                                                   RESTORE_PARITY, never the
+                                                   profile slot
+c_harq_bad_n,               harq_bad_state         the code that makes the
+c_harq_bad_k                                       slot stale has the same n
+                                                   (64) and k (32) as the
+                                                   chain, so only the identity
+                                                   differs
+c_harq_bad_gen_zero         harq_bad_state         no image is written with
+                                                   generation 0, and the test
+                                                   does not edit the
+                                                   generation field
+==========================  =====================  ============================
+
+``harq_arrival_classes`` keeps an ELIM image only, so
+``c_harq_outside_open_erasures`` rests on the two seeds of
+``random_mix_harq``.
 
 5 Running
 =========
