@@ -14,11 +14,6 @@ empty. On the release RTL ``make test`` passed 2,037 tests with none failed,
 and on the RTL with errors-and-erasures decoding 3,547 with none failed, in
 the ``.ci/run`` of a clean clone of commit ``df9fc92``.
 
-The top-level testbench does not build on this branch: the C++ compiler
-rejects three calls of ``members`` in ``dv/top/tb_tests_keep_rs.cpp`` as
-ambiguous, after the RTL and the checkers have been read without error. No
-top-level test could be run with the checker of ``pen_state`` bound.
-
 
 2 Targets
 =========
