@@ -320,7 +320,7 @@ verification.
 * A RESUME from an ERASURES image (RS profiles, and binary jobs with a
   capacity flag) is a full decode of the set without a valid value, so it
   reads every received segment again. ``make top-harq-cycles`` measures
-  130,101 cycles for RS (255, 223) with 32 segments decoded (review row HQ7).
+  130,102 cycles for RS (255, 223) with 32 segments decoded (review row HQ7).
 * A job with KEEP that the ring-error halt catches in its image write
   finishes the write and is then discarded without a record (interface
   specification section 8). Its image is then the live one, so the same job

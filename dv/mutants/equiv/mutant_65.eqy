@@ -3,8 +3,8 @@
 # ============================================================================
 
 # Both sides wrap pen_jobq in pen_jobq_load_env, which passes o_slot_busy
-# only while a load runs and every earlier queued or running job is a DECODE
-# or ENCODE. That job condition holds whenever a load runs, by
+# only while a load runs and every earlier queued or running job is a DECODE,
+# ENCODE or RESUME. That job condition holds whenever a load runs, by
 # p_load_earlier_coding of the job queue checker, which the formal target
 # proves by induction. Every other port of the unit is compared as it is.
 # The unit's own vector differs between the sides outside those cycles, so
@@ -19,14 +19,14 @@
 splitnets off
 
 [gold]
-read_slang --ignore-assertions gold/pen_pkg.sv gold/pen_jobq_pkg.sv gold/pen_jobq_fetch.sv gold/pen_jobq_cpl.sv gold/pen_jobq_exec.sv gold/pen_jobq.sv gold/pen_jobq_load_env.sv --top pen_jobq_load_env
+read_slang --ignore-assertions gold/pen_pkg.sv gold/pen_jobq_pkg.sv gold/pen_jobq_fetch.sv gold/pen_jobq_cpl.sv gold/pen_jobq_exec.sv gold/pen_jobq_keep.sv gold/pen_jobq_overlap.sv gold/pen_jobq.sv gold/pen_jobq_load_env.sv --top pen_jobq_load_env
 prep -top pen_jobq_load_env
 flatten
 memory_map
 opt_clean
 
 [gate]
-read_slang --ignore-assertions gate/pen_pkg.sv gate/pen_jobq_pkg.sv gate/pen_jobq_fetch.sv gate/pen_jobq_cpl.sv gate/pen_jobq_exec.sv gate/pen_jobq.sv gate/pen_jobq_load_env.sv --top pen_jobq_load_env
+read_slang --ignore-assertions gate/pen_pkg.sv gate/pen_jobq_pkg.sv gate/pen_jobq_fetch.sv gate/pen_jobq_cpl.sv gate/pen_jobq_exec.sv gate/pen_jobq_keep.sv gate/pen_jobq_overlap.sv gate/pen_jobq.sv gate/pen_jobq_load_env.sv --top pen_jobq_load_env
 prep -top pen_jobq_load_env
 flatten
 memory_map

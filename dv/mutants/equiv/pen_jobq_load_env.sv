@@ -3,10 +3,10 @@
 // ============================================================================
 
 // o_slot_busy is passed only while a load runs and every queued or running
-// job posted before it is a DECODE or ENCODE. The loader samples the vector
-// only in its check state, which lies inside the load, and the job condition
-// is p_load_earlier_coding of pen_jobq_sva, proved by the jobq tasks of the
-// formal target. Outside these cycles the vector reads zero.
+// job posted before it is a DECODE, ENCODE or RESUME. The loader samples
+// the vector only in its check state, which lies inside the load, and the
+// job condition is p_load_earlier_coding of pen_jobq_sva, proved by the jobq
+// tasks of the formal target. Outside these cycles the vector reads zero.
 module pen_jobq_load_env
   import pen_pkg::*;
   import pen_jobq_pkg::*;
@@ -129,7 +129,8 @@ module pen_jobq_load_env
       if ((pos < load_pos) &&
           ((u_jobq.ctx_state_r[ctx] == CTX_QUEUED) || (u_jobq.ctx_state_r[ctx] == CTX_RUN)) &&
           (u_jobq.ctx_desc_r[ctx].opcode != OPC_DECODE) &&
-          (u_jobq.ctx_desc_r[ctx].opcode != OPC_ENCODE)) begin
+          (u_jobq.ctx_desc_r[ctx].opcode != OPC_ENCODE) &&
+          (u_jobq.ctx_desc_r[ctx].opcode != OPC_RESUME)) begin
         earlier_coding = 1'b0;
       end
     end
