@@ -817,3 +817,52 @@ row says otherwise, and states what is not covered.
        (unit specification sections 8.11 and 12.9). The figure of 7,500 for
        a DECODE of the union is the plan's estimate and was not recomputed.
      - ``make top-harq-cycles`` (harq_cycles_team and harq_cycles_union).
+
+6 Review of the continuous-integration and margin changes
+==========================================================
+
+The changes that sized the CI run, widened the timing margins and added the
+JOB_STATUS register were reviewed against the specification by a reviewer
+who had no part in them. The two faults that the review could show are
+listed in the table below, with the tests that cover them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - CM1
+     - An RS profile whose systematic table has a singular 2 × 2 minor, and
+       a DECODE with KEEP that erases those two source columns with
+       n − k ≥ 2. The inversion leaves a column without a pivot, so both
+       segments stay unwritten and are listed in the bitmap, but the image
+       marks them valid because the erased count is at most n − k. A later
+       RESUME then takes the unwritten segments as received.
+     - high
+     - The erased segments of an RS job are determined together, exactly
+       when the last attempt ran the inversion and it found every pivot. A
+       job that runs no inversion keeps its whole erased set open and
+       invalid (interface specification section 11.2, unit specification
+       section 14.3). The reference model follows the same rule, checked
+       with galois on tables with singular minors and dependent columns.
+     - rs_keep_singular_minor, rs_keep_dependent_columns,
+       rs_keep_no_inversion, each run against a copy of the RTL that keeps
+       the count rule, on which all three fail (``doc/verification.rst``
+       section 14.4), and ``make test-state``.
+   * - CM2
+     - A copy of the RTL without the halt branch of the scratch check passes
+       ``halt_scratch_check``, because the specification let a halted job
+       run its data phase and the test only searched for the last release
+       without a segment read.
+     - low
+     - The interface specification (section 8) now places the halt in the
+       first cycle in which STATUS.RING_ERROR reads as set: the job finishes
+       the phase that JOB_STATUS shows and starts no other, so a job in
+       SCRATCH issues no request of its data phase.
+     - halt_scratch_check, which places the halt in the SCRATCH cycle by
+       JOB_STATUS and STATUS reads and fails on the copy without the branch
+       (``doc/verification.rst`` section 13.3, bug 7).
