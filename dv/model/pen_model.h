@@ -464,6 +464,28 @@ enum StateKind : uint8_t {
   STATE_ERASURES = 2
 };
 
+// Checks of state-in, one bit each in StatePrediction::bad_state_checks
+enum StateCheck : uint32_t {
+  SC_MAGIC        = 1u << 0,
+  SC_VERSION      = 1u << 1,
+  SC_KIND         = 1u << 2,
+  SC_ELIM_RS      = 1u << 3,
+  SC_PROFILE      = 1u << 4,
+  SC_IDENTITY     = 1u << 5,
+  SC_N            = 1u << 6,
+  SC_K            = 1u << 7,
+  SC_SEG_SIZE     = 1u << 8,
+  SC_STRIDE       = 1u << 9,
+  SC_BLOCK_BASE   = 1u << 10,
+  SC_SCRATCH_BASE = 1u << 11,
+  SC_FLAGS        = 1u << 12,
+  SC_BODY_BEATS   = 1u << 13,
+  SC_GEN_WORD     = 1u << 14,
+  SC_GEN_CRC      = 1u << 15,
+  SC_GEN_ZERO     = 1u << 16,
+  SC_IMAGE_CRC    = 1u << 17
+};
+
 // Documented part of a state image. The body is private to the engine and
 // only its length is known.
 struct StateImage {
@@ -637,6 +659,7 @@ struct StatePrediction {
   std::vector<uint32_t> newly;      // open segments of state-in newly determined, counted
                                     // in the record for an ELIM image only
   uint32_t bad_state_cause = 0;     // 1-based index of the failed check, 0 when none
+  uint32_t bad_state_checks = 0;    // every failed check of the header, or the image CRC
   bool     held_slots = false;      // BAD_DESCRIPTOR: fewer than 1 + 2E slots for an open ELIM chain
   // exact is false where the specification leaves the outcome open (a write
   // error on the generation word of the image read)

@@ -443,25 +443,42 @@ void Model::predict_resume(const Descriptor& desc, const Code& code, const MemVi
     word_crc = get32(w + 4);
   }
 
-  // Header checks of section 11.7, in its order
-  bool resolvable = code.kind == KIND_BINARY || in.kind != STATE_ELIM;
-  bool same_job = in.trailers == desc.trailers && in.restore_parity == desc.restore_parity &&
-                  in.seg_size == desc.seg_size && in.stride == desc.stride && in.block_base == desc.block_base &&
-                  in.scratch_base == desc.scratch_base;
-  bool body_ok = in.kind == STATE_ERASURES ? in.body_beats == 0 : in.body_beats <= STATE_BODY_MAX;
+  // Header checks of section 11.7, each on its own
+  uint32_t& checks = st.bad_state_checks;
+  bool from_memory = !st.in_pending;
+  bool valid_kind = in.kind == STATE_ELIM || in.kind == STATE_ERASURES;
+  if (from_memory && in.magic != STATE_MAGIC) checks |= SC_MAGIC;
+  if (from_memory && in.version != STATE_VERSION) checks |= SC_VERSION;
+  if (from_memory && !valid_kind) checks |= SC_KIND;
+  if (code.kind != KIND_BINARY && in.kind == STATE_ELIM) checks |= SC_ELIM_RS;
+  if (in.profile != desc.profile) checks |= SC_PROFILE;
+  if (in.identity != slot.identity) checks |= SC_IDENTITY;
+  if (in.n != n) checks |= SC_N;
+  if (in.k != k) checks |= SC_K;
+  if (in.seg_size != desc.seg_size) checks |= SC_SEG_SIZE;
+  if (in.stride != desc.stride) checks |= SC_STRIDE;
+  if (in.block_base != desc.block_base) checks |= SC_BLOCK_BASE;
+  if (in.scratch_base != desc.scratch_base) checks |= SC_SCRATCH_BASE;
+  if (in.trailers != desc.trailers || in.restore_parity != desc.restore_parity) checks |= SC_FLAGS;
+  if ((in.kind == STATE_ERASURES && in.body_beats != 0) || (in.kind == STATE_ELIM && in.body_beats > STATE_BODY_MAX))
+    checks |= SC_BODY_BEATS;
+  if (word_generation != in.generation) checks |= SC_GEN_WORD;
+  if (in.generation == 0) checks |= SC_GEN_ZERO;
+
   // An image and word from memory must agree on the CRC too. Where either
   // is still to be written by a job in flight, that job writes both.
-  bool word_ok = in.generation != 0 && word_generation == in.generation &&
-                 (word_pending || st.in_pending || word_crc == in.crc);
-  if (!identified || !resolvable) {
+  if (!word_pending && !st.in_pending && word_crc != in.crc) checks |= SC_GEN_CRC;
+
+  // Groups of the checks, in the order of section 11.7
+  if (!identified || (checks & (SC_MAGIC | SC_VERSION | SC_KIND | SC_ELIM_RS))) {
     st.bad_state_cause = 1;
-  } else if (in.profile != desc.profile || in.identity != slot.identity || in.n != n || in.k != k) {
+  } else if (checks & (SC_PROFILE | SC_IDENTITY | SC_N | SC_K)) {
     st.bad_state_cause = 2;
-  } else if (!same_job) {
+  } else if (checks & (SC_SEG_SIZE | SC_STRIDE | SC_BLOCK_BASE | SC_SCRATCH_BASE | SC_FLAGS)) {
     st.bad_state_cause = 3;
-  } else if (!body_ok) {
+  } else if (checks & SC_BODY_BEATS) {
     st.bad_state_cause = 4;
-  } else if (!word_ok) {
+  } else if (checks & (SC_GEN_WORD | SC_GEN_CRC | SC_GEN_ZERO)) {
     st.bad_state_cause = 5;
   }
   if (st.bad_state_cause) {
@@ -482,6 +499,7 @@ void Model::predict_resume(const Descriptor& desc, const Code& code, const MemVi
     in.parse_bitmaps(bytes.data() + STATE_HDR_BYTES);
     if (state_crc(bytes.data(), bytes.size()) != in.crc) {
       st.bad_state_cause = 6;
+      st.bad_state_checks = SC_IMAGE_CRC;
       unknown(OUT_BAD_STATE);
       return;
     }

@@ -1260,8 +1260,12 @@ bool all_bits(const Prediction& p, uint32_t k) {
   return p.record.unrecovered == k;
 }
 
-void expect_bad_state(Engine& eng, const Descriptor& r, uint32_t cause, const std::string& what, uint32_t k) {
+void expect_bad_state(Engine& eng, const Descriptor& r, uint32_t cause, const std::string& what, uint32_t k,
+                      uint32_t checks = 0) {
   Prediction p = eng.probe(r);
+  check(!checks || p.state.bad_state_checks == checks,
+        "BAD_STATE " + what + ": checks " + std::to_string(p.state.bad_state_checks) + ", expected " +
+            std::to_string(checks));
   check(p.record.outcome == OUT_BAD_STATE && p.state.bad_state_cause == cause && all_bits(p, k) &&
             p.writes.size() == 1 && p.writes[0].kind == W_BITMAP && !p.record.kept && p.record.attempts == 1 &&
             p.record.recovered == 0,
@@ -1277,7 +1281,8 @@ void test_bad_state() {
         "the RESUME before any corruption passes: " + good.record.to_string());
 
   // Header fields, each with a valid CRC so that only the field decides
-  auto corrupt = [&](size_t offset, uint8_t flip, uint32_t cause, const char* what, bool fix_crc = true) {
+  auto corrupt = [&](size_t offset, uint8_t flip, uint32_t cause, const char* what, uint32_t checks,
+                     bool fix_crc = true) {
     std::vector<uint8_t> bad = s.image;
     bad[offset] ^= flip;
     if (fix_crc) {
@@ -1287,29 +1292,43 @@ void test_bad_state() {
       s.eng.mem.write_block(SCRATCH_BASE, generation_word(s.first.state.image.generation, crc));
     }
     s.eng.mem.write_block(AREA_A, bad);
-    expect_bad_state(s.eng, r, cause, what, k);
+    expect_bad_state(s.eng, r, cause, what, k, checks);
     s.eng.mem.write_block(AREA_A, s.image);
     uint32_t crc = state_crc(s.image.data(), s.image.size());
     s.eng.mem.write_block(SCRATCH_BASE, generation_word(s.first.state.image.generation, crc));
   };
-  corrupt(0x00, 0x01, 1, "magic");
-  corrupt(0x04, 0x02, 1, "version");
-  corrupt(0x05, 0x02, 1, "kind 3");
-  corrupt(0x06, 0x01, 2, "profile slot");
-  corrupt(0x0C, 0x10, 2, "identity");
-  corrupt(0x10, 0x01, 2, "n");
-  corrupt(0x13, 0x01, 2, "k");
-  corrupt(0x14, 0x10, 3, "T");
-  corrupt(0x18, 0x10, 3, "stride");
-  corrupt(0x21, 0x01, 3, "block base");
-  corrupt(0x2C, 0x01, 3, "scratch base");
-  corrupt(0x07, 0x01, 3, "TRAILERS");
-  corrupt(0x07, 0x02, 3, "RESTORE_PARITY");
-  corrupt(0x39, 0x20, 4, "ELIM body above 5,121 beats");
-  corrupt(0x08, 0x01, 5, "generation against the word");
-  corrupt(0x40, 0x01, 6, "invalid bitmap under the CRC", false);
-  corrupt(s.image.size() - 3, 0x40, 6, "body under the CRC", false);
-  corrupt(0x3C, 0x01, 5, "CRC field against the word", false);
+  corrupt(0x00, 0x01, 1, "magic", SC_MAGIC);
+  corrupt(0x04, 0x02, 1, "version", SC_VERSION);
+  corrupt(0x05, 0x02, 1, "kind 3", SC_KIND);
+  corrupt(0x06, 0x01, 2, "profile slot", SC_PROFILE);
+  corrupt(0x0C, 0x10, 2, "identity", SC_IDENTITY);
+  corrupt(0x10, 0x01, 2, "n", SC_N);
+  corrupt(0x13, 0x01, 2, "k", SC_K);
+  corrupt(0x14, 0x10, 3, "T", SC_SEG_SIZE);
+  corrupt(0x18, 0x10, 3, "stride", SC_STRIDE);
+  corrupt(0x21, 0x01, 3, "block base", SC_BLOCK_BASE);
+  corrupt(0x2C, 0x01, 3, "scratch base", SC_SCRATCH_BASE);
+  corrupt(0x07, 0x01, 3, "TRAILERS", SC_FLAGS);
+  corrupt(0x07, 0x02, 3, "RESTORE_PARITY", SC_FLAGS);
+  corrupt(0x39, 0x20, 4, "ELIM body above 5,121 beats", SC_BODY_BEATS);
+  corrupt(0x08, 0x01, 5, "generation against the word", SC_GEN_WORD | SC_GEN_ZERO);
+  corrupt(0x40, 0x01, 6, "invalid bitmap under the CRC", SC_IMAGE_CRC, false);
+  corrupt(s.image.size() - 3, 0x40, 6, "body under the CRC", SC_IMAGE_CRC, false);
+  corrupt(0x3C, 0x01, 5, "CRC field against the word", SC_GEN_CRC, false);
+
+  // Generation 0 in both the header and the word fails that check alone
+  {
+    std::vector<uint8_t> bad = s.image;
+    for (int i = 0; i < 4; i++) bad[0x08 + i] = 0;
+    uint32_t crc = state_crc(bad.data(), bad.size());
+    for (int i = 0; i < 4; i++) bad[0x3C + i] = uint8_t(crc >> (8 * i));
+    s.eng.mem.write_block(AREA_A, bad);
+    s.eng.mem.write_block(SCRATCH_BASE, generation_word(0, crc));
+    expect_bad_state(s.eng, r, 5, "generation 0", k, SC_GEN_ZERO);
+    s.eng.mem.write_block(AREA_A, s.image);
+    s.eng.mem.write_block(SCRATCH_BASE, generation_word(s.first.state.image.generation,
+                                                        state_crc(s.image.data(), s.image.size())));
+  }
 
   // An ERASURES image with a body, and an ELIM image on an RS profile
   {
@@ -1347,7 +1366,7 @@ void test_bad_state() {
     Descriptor x = coding(OP_RESUME, 0, 64, false);
     x.state_in = AREA_A;
     write_bitmap(eng.mem, BITMAP_BASE, std::vector<uint8_t>(rs.n, 0));
-    expect_bad_state(eng, x, 1, "ELIM image on an RS profile", rs.k);
+    expect_bad_state(eng, x, 1, "ELIM image on an RS profile", rs.k, SC_ELIM_RS);
     img.kind = STATE_ERASURES;
     img.body_beats = 0;
     bytes = assemble_state(img, {});
@@ -1396,7 +1415,7 @@ void test_bad_state() {
     s.eng.load(s.code, 1, IMAGE_BASE + 0x180000, 20000, 20000);
     Descriptor x = r;
     x.profile = 1;
-    expect_bad_state(s.eng, x, 2, "same code in another slot", k);
+    expect_bad_state(s.eng, x, 2, "same code in another slot", k, SC_PROFILE);
     s.eng.load(s.code, 0, IMAGE_BASE, 0, 0);
   }
 }
