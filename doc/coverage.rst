@@ -386,6 +386,12 @@ c_harq_bad_gen_zero         harq_bad_state         no image is written with
                                                    generation field
 ==========================  =====================  ============================
 
+The test ``harq_bad_state_header`` was later added to reach these seven
+points, with one RESUME for each check, which the model confirms is the only
+check that fails. It passed on seed 1 in both builds of the top-level
+testbench, and the coverage build has not been run with it, so the table above
+still stands until the next measurement.
+
 ``harq_arrival_classes`` keeps an ELIM image only, so
 ``c_harq_outside_open_erasures`` rests on the two seeds of
 ``random_mix_harq``.

@@ -889,6 +889,15 @@ harq_bad_state                 BAD_STATE for a flipped body bit, a wrong magic, 
                                image reloaded at other offsets keeps the chain valid.
                                STAT_RESUME, STAT_KEPT and STAT_OUT_* of BAD_STATE are
                                then cleared by a write with one strobe
+harq_bad_state_header          BAD_STATE for each remaining check of the header,
+                               each failing alone: version, kind, n and k of the
+                               header, generation 0 in the header and the word,
+                               the same image loaded in slot 1, an ELIM image on
+                               an RS slot (header edited to name that slot) and
+                               another code of other n and k in the slot. Every
+                               RESUME lists all k sources, writes nothing else and
+                               leaves state-in and the word. The chain then
+                               completes, and STAT_OUT_* of BAD_STATE counts 8
 harq_slverr_state_read,        SLVERR once on the state-in body read (BUS_ERROR with
 harq_slverr_state_write        every bit set) and on the state-out body write
                                (BUS_ERROR, no generation word), then the same RESUME
@@ -1037,13 +1046,14 @@ at the end of a commit              c_commit_ecc_error              commit_ecc_e
 RS CHECK DECODE that lost only      c_rs_check_parity_no_scratch    rscheck_parity_no_scratch
 parity, without a scratch slot
 RESUME ending BAD_STATE             c_harq_bad_state                harq_bad_state,
+                                                                    harq_bad_state_header,
                                                                     harq_r2_r3
 ELIM and ERASURES image written     c_harq_save_elim,               harq_resume_complete,
                                     c_harq_save_erasures            harq_erasures_chain,
                                                                     harq_rs_chain
 state-in refused by each check of   c_harq_bad_magic,               harq_bad_state,
-its header, of its generation       c_harq_bad_version,             harq_r2_r3
-word and of its CRC                 c_harq_bad_kind,
+its header, of its generation       c_harq_bad_version,             harq_bad_state_header,
+word and of its CRC                 c_harq_bad_kind,                harq_r2_r3
                                     c_harq_bad_elim_rs,
                                     c_harq_bad_profile,
                                     c_harq_bad_identity,

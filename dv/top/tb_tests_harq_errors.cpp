@@ -32,6 +32,15 @@ void toggle(pen::SparseMemory& mem, uint64_t addr, uint8_t mask) {
   mem.write(addr, static_cast<uint8_t>(mem.read(addr) ^ mask));
 }
 
+void put32(pen::SparseMemory& mem, uint64_t addr, uint32_t value) {
+  for (uint32_t b = 0; b < 4; b++) mem.write(addr + b, static_cast<uint8_t>(value >> (8 * b)));
+}
+
+void put16(pen::SparseMemory& mem, uint64_t addr, uint32_t value) {
+  mem.write(addr, static_cast<uint8_t>(value));
+  mem.write(addr + 1, static_cast<uint8_t>(value >> 8));
+}
+
 // A chain of small_ira with open sources and parity, its DECODE done
 struct Setup {
   Blocks       blocks;
@@ -148,6 +157,129 @@ TB_TEST(harq_bad_state) {
     uint32_t value = env.apb_read(offset);
     c.check(value == 0, "counter " + hex(offset) + " reads " + hex(value) + " after a write");
   }
+}
+
+// ============================================================================
+// BAD_STATE causes of the header, one check each
+// ============================================================================
+
+namespace {
+
+// A RESUME that the model refuses on exactly the given checks of state-in
+Job& refuse(HarqChain& chain, const pen::Descriptor& desc, uint32_t checks, const std::string& what) {
+  Checker& c = checker();
+  Env& env = chain.host.env;
+  c.note("state-in refused: " + what);
+  Job& job = chain.post(desc);
+  expect_outcome(job, pen::OUT_BAD_STATE);
+  c.check(job.pred.state.bad_state_checks == checks,
+          "test setup: " + what + " fails checks " + hex(job.pred.state.bad_state_checks) + ", the test intends " +
+              hex(checks));
+  chain.host.wait_all();
+  chain.settle(job);
+
+  // Every source listed, by the k of the slot
+  uint32_t k = chain.host.model.slot(desc.profile).code.k;
+  std::vector<uint8_t> bitmap(pen::bitmap_bytes(k));
+  env.axi.memory.read_block(desc.unrec_addr, bitmap.data(), bitmap.size());
+  c.check(job.done && job.record.outcome == pen::OUT_BAD_STATE,
+          what + ": outcome " + pen::outcome_name(job.record.outcome) + ", expected BAD_STATE");
+  c.check(bitmap == all_sources(k), what + ": the unrecovered bitmap does not list all " + std::to_string(k) + " sources");
+  c.check(!job.record.kept && job.record.recovered == 0 && job.record.restored == 0,
+          what + ": KEPT or written segments in the record");
+  return job;
+}
+
+}  // namespace
+
+TB_TEST(harq_bad_state_header) {
+  (void)args;
+  bring_up(host);
+  Checker& c = checker();
+  pen::SparseMemory& memory = env.axi.memory;
+  Setup setup;
+  Block& block = open_block(env, host, setup, 64, 96, false);
+  const pen::Code& code = *block.code;
+  HarqMonitor monitor(host);
+  HarqChain chain(host, monitor, block);
+  chain.start(0, wide_slots(code));
+  const uint64_t in = chain.live;
+  const uint64_t word = chain.head->desc.scratch_base;
+  c.check(chain.image().kind == pen::STATE_ELIM, "test setup: the DECODE keeps no ELIM image");
+  std::vector<uint8_t> header(pen::STATE_HDR_BYTES);
+  memory.read_block(in, header.data(), header.size());
+  std::vector<uint8_t> generation(pen::BEAT_BYTES);
+  memory.read_block(word, generation.data(), generation.size());
+  auto restore = [&]() {
+    memory.write_block(in, header);
+    memory.write_block(word, generation);
+  };
+  uint32_t refused = 0;
+
+  // Header fields edited without a new CRC, which the header checks never reach
+  toggle(memory, in + 0x04, 0x02);
+  refuse(chain, chain.next({}), pen::SC_VERSION, "version 3");
+  refused++;
+  restore();
+  toggle(memory, in + 0x05, 0x02);
+  refuse(chain, chain.next({}), pen::SC_KIND, "kind 3");
+  refused++;
+  restore();
+  toggle(memory, in + 0x10, 0x01);
+  refuse(chain, chain.next({}), pen::SC_N, "n of the header");
+  refused++;
+  restore();
+  toggle(memory, in + 0x12, 0x01);
+  refuse(chain, chain.next({}), pen::SC_K, "k of the header");
+  refused++;
+  restore();
+
+  // Generation 0 in the word as well, so that the word still agrees with the header
+  put32(memory, in + 0x08, 0);
+  put32(memory, word, 0);
+  refuse(chain, chain.next({}), pen::SC_GEN_ZERO, "generation 0");
+  refused++;
+  restore();
+
+  // The same profile image in slot 1 has the identity, n and k of slot 0
+  host.load_profile(1, code, 4000, 2000);
+  host.wait_all();
+  pen::Descriptor other_slot = chain.next({});
+  other_slot.profile = 1;
+  refuse(chain, other_slot, pen::SC_PROFILE, "profile slot 1 against 0");
+  refused++;
+
+  // ELIM image on an RS slot, the header made to name that slot
+  const pen::Code& rs = case_code("rs_64_56_sys");
+  host.load_profile(2, rs, 8000, 8000);
+  host.wait_all();
+  c.check(rs.n == code.n, "test setup: the RS code has another n than the chain");
+  memory.write(in + 0x06, static_cast<uint8_t>((header[0x06] & ~0x03u) | 2u));
+  put32(memory, in + 0x0C, host.model.slot(2).identity);
+  put16(memory, in + 0x12, rs.k);
+  pen::Descriptor on_rs = chain.next({});
+  on_rs.profile = 2;
+  refuse(chain, on_rs, pen::SC_ELIM_RS, "ELIM image on an RS profile");
+  restore();
+  refused++;
+
+  // Another binary code of other n and k in the chain's slot
+  static pen::Code smaller = make_code(SHAPE_IRA, 48, 20, 313);
+  host.load_profile(0, smaller, 0, 0);
+  host.wait_all();
+  refuse(chain, chain.next({}), pen::SC_IDENTITY | pen::SC_N | pen::SC_K, "another code in the slot");
+  refused++;
+
+  // The chain's code back in its slot, and the untouched chain resumes
+  host.load_profile(0, code, 200, 300);
+  host.wait_all();
+  std::vector<uint32_t> arrivals = completing(code, chain.image().invalid, parity_first(code, chain.image()), false);
+  run(chain, chain.next(arrivals), pen::OUT_COMPLETE);
+  chain.check_end();
+  check_harq_counters(env, host);
+  uint32_t counted = env.apb_read(stat_outcome(pen::OUT_BAD_STATE));
+  c.check(counted == refused, "STAT_OUT_BAD_STATE is " + std::to_string(counted) + ", expected " +
+                                  std::to_string(refused));
 }
 
 // ============================================================================
