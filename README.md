@@ -103,24 +103,33 @@ Built and tested at the top level:
   The record reports the residual checks, the located segments and the last
   one, and STAT_LOCATED counts them. The limits of the method are listed in
   [doc/known_issues.rst](doc/known_issues.rst) section 6.
+* Type-II hybrid ARQ. A DECODE with the KEEP flag that ends COMPLETE or
+  PARTIAL writes a state image (a documented header, the bitmaps of the
+  segments without a valid value and of those whose arrival adds
+  information, and the reduced elimination state of the open variables) and
+  a generation word in its scratch area. A RESUME reads the image back,
+  checks its CRC, profile identity, generation and descriptor fields (or
+  ends BAD_STATE), takes the newly arrived segments as received, continues
+  the elimination with the rows they add, and writes every segment that
+  becomes determined, reading no received segment other than the arrivals.
+  RESUMEs chain over two state areas, and other jobs may run between them.
+  RS profiles and jobs beyond capacity keep ERASURES images, from which a
+  RESUME decodes the remaining set in full. The limits are listed in
+  [doc/known_issues.rst](doc/known_issues.rst) section 7.
 
-Release 1.0 and errors-and-erasures decoding are on this branch, with the
-JOB_STATUS register, wider margins in the ring address and profile loader
-adders, and a continuous-integration run sized from the cores it finds.
-Every feature of the first release is built and tested, and every acceptance
-target of the requirements is met. On the release 1.0 RTL every sign-off
-step passed: lint, the tests, elaboration, coverage, formal proofs and
-mutants, synthesis, the netlist checks and the layout of each unit. The RTL
-of this branch passes the six stages of `.ci/run`, the coverage stage once
-its count by source position was in place (below). Every unit whose
-RTL or ports changed since the release was synthesized, laid out and proved
-again on it, and the netlist of `pen_top` meets 12.5 ns, is proved equal to
-its RTL and passes the gate-level checks ([syn/README.rst](syn/README.rst)
-sections 5.8 and 5.9). Type-II hybrid ARQ (KEEP and RESUME) is specified in
-[doc/interface.rst](doc/interface.rst) section 11, and its reference model
-and its state image unit `pen_state` are built and tested on their own, but
-the engine does not run it yet: a RESUME ends BAD_DESCRIPTOR and KEEP is
-ignored ([doc/known_issues.rst](doc/known_issues.rst) section 7).
+Release 1.0, errors-and-erasures decoding and type-II hybrid ARQ are on this
+branch. Every feature of the first release is built and tested, and every
+acceptance target of the requirements is met. On the release 1.0 RTL every
+sign-off step passed: lint, the tests, elaboration, coverage, formal proofs
+and mutants, synthesis, the netlist checks and the layout of each unit. The
+RTL with type-II hybrid ARQ passes the six stages of `.ci/run` (below), and
+its netlist of `pen_top` for layout meets 12.5 ns and is proved equal to its
+RTL (`make synth-layout`, `make eq-synth`, [syn/README.rst](syn/README.rst)
+section 5.10). The rest of the sign-off of that feature has not been run:
+`make synth`, `make gls` and `make pnr` of the changed units, mutant rows
+over its code, and proofs of `pen_state` beyond 14 cycles from reset
+([doc/known_issues.rst](doc/known_issues.rst) section 7). The layout and
+gate-level figures below are of the RTL before the feature.
 [doc/known_issues.rst](doc/known_issues.rst) lists what was not run, the aims
 of the project that are not met, the limits of the design and the limits of
 verification.
@@ -185,22 +194,26 @@ source position counted once ([doc/coverage.rst](doc/coverage.rst) section
 
 The acceptance measurements run in full only in `make top-cycles`, outside
 `.ci/run`, which keeps a two-pattern sample of the recovery measurement
-at 16-byte segments. `make top-cycles` was run on the RTL of this branch
-(below).
+at 16-byte segments. Its runs on the RTL with type-II hybrid ARQ are given
+below.
 
 ## Measured results
 
-The acceptance figures below were measured by `make top-cycles` on the RTL
-of this branch, built with `TOP_TOOL=verilator`, with the
-150-cycle memory model, on the team's (2,048, 1,024) IRA code and on RS (255,
-223). The other rows are of the release RTL unless the row says otherwise.
+The acceptance figures below were measured with the 150-cycle memory model
+on the team's (2,048, 1,024) IRA code and on RS (255, 223), built with
+`TOP_TOOL=verilator`. On the RTL with type-II hybrid ARQ the decode, encode
+and RS runs of `make top-cycles` (`accept_decode`, `accept_encode` and
+`accept_rs`) were run by `make top-run`, and the 1,000 recovery patterns were
+not run again, so that row is of the RTL before the feature, whose
+structure phase of a DECODE the feature does not change. The other rows are
+of the release RTL unless the row says otherwise.
 
 | Measurement | Result | Target | Measured by |
 |---|---|---|---|
 | IRA decode, ε = 0.40, 1,024-byte segments | 329,920 cycles (structure phase 7,579) | under 800,000 | `make top-cycles` |
 | IRA encode, 1,024-byte segments | 460,326 cycles | under 500,000 | `make top-cycles` |
 | whole-block recovery at ε = 0.44 | 998 of 1,000 | at least 99% | `make top-cycles` |
-| RS (255, 223), 32 erased 1,024-byte segments | 127,476 cycles (structure phase 10,349) | under 150,000 | `make top-cycles` |
+| RS (255, 223), 32 erased 1,024-byte segments | 127,477 cycles (structure phase 10,350) | under 150,000 | `make top-cycles` |
 | peeling rate, team code at ε = 0.40 | 1.81 cycles a peeled edge | one edge every two cycles | `make test-peel` |
 | location phase of CHECK decoding, team code at ε = 0.40, ideal lookup ports | 16,311 and 16,240 cycles (two patterns) | none set | `make test-peel` |
 | sustained read rate, 16 reads, 150-cycle latency | 1.000 beat a cycle | at least 0.95 | `make test-axi` |
@@ -208,12 +221,13 @@ of this branch, built with `TOP_TOOL=verilator`, with the
 | line and branch coverage, RTL of this branch | 98.9% of lines and 98.4% of branches, every unit at least 96.8%, 93 of 93 cover points hit ([doc/coverage.rst](doc/coverage.rst) section 1.1 gives the count of branches) | at least 90% | `make coverage` |
 | formal proofs, RTL with errors-and-erasures decoding | 43 of 43 tasks proved | every task | `make formal` |
 | mutants, RTL with errors-and-erasures decoding | 58 live rows of 66 killed or proved equivalent, none survived, none waived, 8 with their lines gone ([doc/verification.rst](doc/verification.rst) section 13) | every row killed or proved, at most two waived | `make mutants` |
-| netlist of `pen_top` for layout, slack at 12.5 ns as written | 0.038 ns on the release RTL, 0.080 ns on the RTL with errors-and-erasures decoding, 0.383 ns on the RTL of this branch | no negative slack | `make synth-layout` |
-| netlist of `pen_top` equal to its RTL | equivalent, on all three RTLs | proved | `make eq-synth` |
-| netlist of `pen_top` from unknown values, and one top-level test on it | control outputs known after reset, `inactivation` passed, on all three RTLs, `rs_15_11` and `rscheck_one` on the second and `ring_base_carry` and `status_phases` on the third by `make gls-test GLS_TEST=NAME` | pass | `make gls` |
+| netlist of `pen_top` for layout, slack at 12.5 ns as written | 0.038 ns on the release RTL, 0.080 ns on the RTL with errors-and-erasures decoding, 0.383 ns on the RTL with the margin work, 0.266 ns on the RTL with type-II hybrid ARQ | no negative slack | `make synth-layout` |
+| netlist of `pen_top` equal to its RTL | equivalent, on all four RTLs | proved | `make eq-synth` |
+| netlist of `pen_top` from unknown values, and one top-level test on it | control outputs known after reset, `inactivation` passed, on all three RTLs, `rs_15_11` and `rscheck_one` on the second and `ring_base_carry` and `status_phases` on the third by `make gls-test GLS_TEST=NAME`, not run on the RTL with type-II hybrid ARQ | pass | `make gls` |
 
 The figures of CHECK decoding below were measured by
-`make top-check-cycles` on the same build, with the 150-cycle memory model
+`make top-check-cycles` on the RTL before type-II hybrid ARQ, with the
+150-cycle memory model
 and 1,024-byte segments. The IRA runs decode the team code at ε = 0.40 with
 trailers, and the RS runs decode RS (255, 223) with ten erased segments and
 no trailers. Each DECODE with CHECK takes a copy of the block that was first
@@ -225,6 +239,22 @@ decoded without it. The requirements give no target for this mode.
 | DECODE with CHECK, no wrong segment | 419,503 cycles, 216 residual checks (structure phase 8,607) | 139,348 cycles, 22 residual checks (structure phase 9,545) | `make top-check-cycles` |
 | DECODE with CHECK, one wrong received segment | 713,272 cycles, two attempts, one segment located | 182,241 cycles, two attempts, one segment located | `make top-check-cycles` |
 | DECODE with CHECK of a block with no erasures | 438,830 cycles, 1,024 residual checks | not measured | `make top-check-cycles` |
+
+The figures of type-II hybrid ARQ below were measured by
+`make top-harq-cycles` on the RTL with the feature, built with
+`TOP_TOOL=verilator`, with the 150-cycle memory model and 1,024-byte
+segments. The team code is decoded at an erasure rate near 0.47 with KEEP,
+and the RESUME takes eight parity segments of the image's open bitmap as
+arrivals. Every job is checked against the model. The requirements give no
+target for this mode.
+
+| Measurement | Result | Measured by |
+|---|---|---|
+| IRA DECODE with KEEP, 980 erased | 634,215 cycles, PARTIAL, 32 inactivations, rank 24, 641 open, image of 839 beats | `make top-harq-cycles` |
+| IRA RESUME with eight parity arrivals, no KEEP | 181,901 cycles, 7 new pivots, 319 newly determined, 150 source segments written | `make top-harq-cycles` |
+| IRA DECODE of the same union, 972 erased | 635,369 cycles | `make top-harq-cycles` |
+| RS (255, 223) DECODE with KEEP, 34 erased | 2,656 cycles, more than n − k erased so nothing determined, ERASURES image of 8 beats | `make top-harq-cycles` |
+| RS (255, 223) RESUME with two arrivals, 32 decoded | 130,102 cycles, every received segment read again | `make top-harq-cycles` |
 
 The 1,000 patterns of the recovery measurement run as eight shards of 125,
 which `make top-cycles` sums. 404 of them needed inactivation, with 3,191
@@ -288,12 +318,13 @@ table below gives the worst slacks in ns as `make pnr` printed them;
 | `pen_sched` | 39,810 | 0 | 2.319 | 0.367 | 0.154 | 0 | 0 | merged | equivalent |
 | `pen_xeng` | 205,821 | 31 | 0.813 | 0.771 | 0.229 | 0 | 0 | merged | equivalent |
 
-On the RTL of this branch `make pnr` was run again for every unit whose
-RTL or ports changed since the release, with the results in the table below
+On the RTL with the margin work, before type-II hybrid ARQ, `make pnr` was
+run again for every unit whose RTL or ports changed since the release, with
+the results in the table below
 ([syn/README.rst](syn/README.rst) sections 5.8 and 5.9). Every layout routes
 every net with no router DRC violation and no negative slack, has its GDS
 merged and its routed netlist proved equal to its RTL. `pen_codemem` was
-laid out on commit `70da918`, whose RTL of that unit is the final one.
+laid out on commit `70da918`, whose RTL of that unit was then the final one.
 `pen_peel` needed a macro halo of 30 µm, which `syn/config.mk` now sets,
 because its wider job port moved the placement of its RAM tiles, and its
 figures are of `make pnr PNR_LAYOUTS=pen_peel` with that setting.
@@ -308,8 +339,11 @@ figures are of `make pnr PNR_LAYOUTS=pen_peel` with that setting.
 | `pen_sched` | 42,976 | 2.719 | 0.390 | 0.178 |
 | `pen_xeng` | 211,234 | 0.815 | 0.968 | 0.214 |
 
-The kit's DRC and LVS decks, gate-level simulation of the routed netlists
-and a layout of the whole block were not run.
+No unit was laid out on the RTL with type-II hybrid ARQ, which changes
+`pen_state` (new), `pen_jobq`, `pen_axi`, `pen_codemem`, `pen_regs`,
+`pen_peel`, `pen_inact`, `pen_dense`, `pen_sched` and `pen_xeng`. The kit's
+DRC and LVS decks, gate-level simulation of the routed netlists and a layout
+of the whole block were not run.
 
 ## Documents
 
