@@ -41,17 +41,25 @@ reference model gives the same table with more patterns (``make model-cer``).
 ==========
 
 Every sign-off step of the requirements passes on the release RTL
-(``syn/README.rst`` sections 3 and 4). On the RTL of this branch, every unit
-whose RTL or ports changed since the release was synthesized, laid out and
-proved again, and the netlist of ``pen_top`` was built, proved and simulated
-at gate level (``syn/README.rst`` sections 5.8 and 5.9).
+(``syn/README.rst`` sections 3 and 4). On the RTL with the margin work,
+before type-II hybrid ARQ, every unit whose RTL or ports changed since the
+release was synthesized, laid out and proved again, and the netlist of
+``pen_top`` was built, proved and simulated at gate level (``syn/README.rst``
+sections 5.8 and 5.9). On the RTL with type-II hybrid ARQ only the netlist
+of ``pen_top`` for layout was built and proved equal to its RTL, with
+0.266 ns of slack (``syn/README.rst`` section 5.10), and section 7 lists the
+steps that were not run.
 The points below fall short of an aim of the project, not of a requirement,
 or were not run.
 
 * The netlist of ``pen_top`` for layout keeps less than the 1 ns of slack
-  that section 1.1 of ``syn/README.rst`` aims at: 0.383 ns on the RTL of
-  this branch, with 26 endpoints below 1 ns, the worst in the record cycle
-  count of ``pen_jobq`` (``make synth-layout``). It has no negative slack.
+  that section 1.1 of ``syn/README.rst`` aims at: 0.266 ns on the RTL with
+  type-II hybrid ARQ, with 34 endpoints below 1 ns, the worst from the
+  dispatch register of ``pen_jobq`` through the descriptor select into the
+  partial products of the overlap checks (``make synth-layout``). Two
+  attempts on that RTL gave −0.003 ns and 0.266 ns, from −0.034 ns as
+  integrated. Before the feature it kept 0.383 ns, with 26 endpoints below
+  1 ns, the worst in the record cycle count of ``pen_jobq``. It has no negative slack.
   The wide adders of ``pen_jobq_cpl``, ``pen_jobq_fetch`` and
   ``pen_codemem_load`` that limited it before were rebuilt, and their paths
   now keep more than 1 ns, so ``pen_jobq`` (1.480 ns) and ``pen_codemem``
