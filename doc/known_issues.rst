@@ -241,8 +241,8 @@ this release.
   a slot arriving between the write of its shape and the end of its load.
   The profile hazards of ``pen_jobq`` keep it so, and the assertion
   ``a_row_base_held`` checks it in simulation. No proof covers it.
-* ``pen_codemem``, ``pen_sched`` and ``pen_sched_rs`` have no testbench of
-  their own and are tested at the top level only.
+* ``pen_codemem`` has no testbench of its own and is tested at the top level
+  only, its profile identity included.
 * The reference model predicts a CHECK job exactly only where the location
   does not depend on the basis of H' (section 12 of ``doc/verification.rst``).
   Two wrong segments with different error bytes in one stripe and a retry
