@@ -429,7 +429,10 @@ module pen_state_sva
   logic [IORD_W-1:0]                      ordinal_r;
   logic [DATA_W-1:0]                      entries_r;
   logic [1:0]                             entry_pos_r;
+  // The reserved bits of an entry word carry nothing to check
+  /* verilator lint_off UNUSEDSIGNAL */
   state_entry_t                           entry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [DATA_W-1:0]                      free_beat_r;
   logic                                   free_seen_r;
   logic [AREA_W-1:0]                      data_addr;
