@@ -302,28 +302,35 @@ cov-sched``, and no full ``make coverage`` run has included it yet.
 4.2 Points of type-II hybrid ARQ
 --------------------------------
 
-The 26 points of type-II hybrid ARQ were measured on commit ``d1b770c``
-alone, not by a whole ``make coverage``. The top-level testbench was built as
-``cov-top`` builds it, and ``run_top.sh`` ran with three jobs the 34 lines of
-``tests.list`` whose test is ``harq_*``, ``rs_keep_*`` or
-``random_mix_harq``. All 32 runs passed, apart from ``harq_flip1_restore``
-and ``harq_flip2_restore`` of ``known_failures.list``, which hand over no
-data. Line and branch figures were not taken from this run, and other tests
-of the list were not run with these points. The table below gives the points
-that were hit and the tests that hit them.
+The 36 points of type-II hybrid ARQ were measured with every other point by
+the coverage stage of a ``.ci/run`` of commit ``549b81f``. That stage stopped
+on the build of the ``pen_state`` testbench, because the checker of
+``pen_state`` left the reserved bits of an entry word unread under
+``-Wall``. Once that was waived (commit ``91345f7``), the ``pen_state``
+source was run again on the same data and ``make cov-report`` passed, with
+119 of 119 cover points hit. The table below gives the hits of the points of
+the feature and the tests that reach them.
 
 ================================  ====  ===================================
 Label                             Hits  Tests
 ================================  ====  ===================================
-c_harq_bad_state                    20  harq_bad_state, harq_r2_r3,
+c_harq_bad_state                    28  harq_bad_state,
+                                        harq_bad_state_header, harq_r2_r3,
                                         harq_abort_save, harq_reset_*
-c_harq_resume_complete              45  harq_resume_complete,
-                                        harq_chain_two_areas and 25 more
-c_harq_save_elim                    81  harq_resume_complete and 26 more
+c_harq_resume_complete              48  harq_resume_complete,
+                                        harq_chain_two_areas and more
+c_harq_save_elim                    87  most harq_* tests
 c_harq_save_erasures                21  harq_erasures_chain, harq_rs_chain,
                                         rs_keep_*, random_mix_harq
 c_harq_bad_magic                     1  harq_bad_state
-c_harq_bad_identity                  1  harq_bad_state
+c_harq_bad_version                   1  harq_bad_state_header
+c_harq_bad_kind                      1  harq_bad_state_header
+c_harq_bad_elim_rs                   1  harq_bad_state_header
+c_harq_bad_profile                   1  harq_bad_state_header
+c_harq_bad_identity                  2  harq_bad_state,
+                                        harq_bad_state_header
+c_harq_bad_n                         2  harq_bad_state_header
+c_harq_bad_k                         2  harq_bad_state_header
 c_harq_bad_seg_size                  1  harq_bad_state
 c_harq_bad_stride                    1  harq_bad_state
 c_harq_bad_block_base                1  harq_bad_state
@@ -335,64 +342,24 @@ c_harq_bad_gen_word                  5  harq_bad_state, harq_r2_r3,
                                         harq_reset_header_word,
                                         harq_reset_record
 c_harq_bad_gen_crc                   5  as c_harq_bad_gen_word
+c_harq_bad_gen_zero                  1  harq_bad_state_header
 c_harq_bad_image_crc                 1  harq_bad_state
 c_harq_resume_retry                  1  harq_crc_retry
 c_harq_resume_nothing               28  harq_resume_nothing, harq_rs_chain,
-                                        rs_keep_*, random_mix_harq and 3
-                                        more
+                                        rs_keep_*, random_mix_harq and more
 c_harq_outside_open_elim            16  harq_arrival_classes,
                                         harq_resume_nothing,
                                         random_mix_harq
 c_harq_outside_open_erasures         2  random_mix_harq (seeds 1 and 2)
 ================================  ====  ===================================
 
-``harq_bad_state`` reaches each check that it corrupts on an image of its
-own chain. The loads of ``harq_reset_*`` that end with BAD_STATE read an
-image that was never written, which fails most checks together, magic
-included, so they count only in ``c_harq_bad_state`` (the rule is given in
-``doc/verification.rst`` section 4).
-
-Seven points were not hit, so ``make coverage`` fails on them until tests
-reach them. The table below gives, for each, the test that should reach it
-and why it does not. The top-level tests were not changed.
-
-==========================  =====================  ============================
-Label                       Test                   Reason not hit
-==========================  =====================  ============================
-c_harq_bad_version          harq_bad_state         it corrupts the magic, the
-                                                   body and the body length of
-                                                   the header, never the
-                                                   version
-c_harq_bad_kind             harq_bad_state         it never writes a kind
-                                                   other than ELIM or ERASURES
-c_harq_bad_elim_rs          harq_bad_state,        ``harq_bad_state`` runs a
-                            harq_rs_chain          binary profile only, and
-                                                   the RS chains keep ERASURES
-                                                   images, so no RESUME on an
-                                                   RS slot reads an ELIM image
-c_harq_bad_profile          harq_bad_state         its descriptor edits change
-                                                   T, stride, block base,
-                                                   scratch base, TRAILERS and
-                                                   RESTORE_PARITY, never the
-                                                   profile slot
-c_harq_bad_n,               harq_bad_state         the code that makes the
-c_harq_bad_k                                       slot stale has the same n
-                                                   (64) and k (32) as the
-                                                   chain, so only the identity
-                                                   differs
-c_harq_bad_gen_zero         harq_bad_state         no image is written with
-                                                   generation 0, and the test
-                                                   does not edit the
-                                                   generation field
-==========================  =====================  ============================
-
-The test ``harq_bad_state_header`` was later added to reach these seven
-points, with one RESUME for each check, which the model confirms is the only
-check that fails. It passed on seed 1 in both builds of the top-level
-testbench, and the coverage build has not been run with it, so the table above
-still stands until the next measurement.
-
-``harq_arrival_classes`` keeps an ELIM image only, so
+The test names in the table come from runs of the tests of the feature
+alone with these points. ``harq_bad_state`` and ``harq_bad_state_header``
+reach each check that they corrupt on an image of their own chain. The loads
+of ``harq_reset_*`` that end with BAD_STATE read an image that was never
+written, which fails most checks together, magic included, so they count
+only in ``c_harq_bad_state`` (the rule is given in ``doc/verification.rst``
+section 4). ``harq_arrival_classes`` keeps an ELIM image only, so
 ``c_harq_outside_open_erasures`` rests on the two seeds of
 ``random_mix_harq``.
 
