@@ -302,7 +302,7 @@ cov-sched``, and no full ``make coverage`` run has included it yet.
 4.2 Points of type-II hybrid ARQ
 --------------------------------
 
-The 36 points of type-II hybrid ARQ were measured with every other point by
+The 26 points of type-II hybrid ARQ were measured with every other point by
 the coverage stage of a ``.ci/run`` of commit ``549b81f``. That stage stopped
 on the build of the ``pen_state`` testbench, because the checker of
 ``pen_state`` left the reserved bits of an entry word unread under
