@@ -163,22 +163,28 @@ this release.
 5 Verification
 ==============
 
-* ``.ci/run`` took 79 minutes of wall time and 176 CPU-minutes in a clean
-  clone of commit ``b1fcd63`` on the 8-core machine (README), while layouts,
-  equivalence proofs and a second CI run loaded the machine two to eight
-  times over. Its wall time on an unloaded 8-core machine, against the aim of
-  30 minutes, and on a 2-core machine, against the CI limit of 120 minutes,
-  was not measured. Its 176 CPU-minutes need at least 22 minutes on eight
-  cores and 88 on two. The top-level tests cost 84 of the 90 CPU-minutes of
-  the test stage, because the simulator runs the whole list about five times
-  slower than the Verilator coverage build (``cost.txt`` of each run), and
-  single tests up to about twenty times slower than the plain Verilator
-  build.
-* In that run the coverage stage failed on the branch figure of
+* ``.ci/run`` misses its aims of 30 minutes of wall time and 200
+  CPU-minutes on the RTL with type-II hybrid ARQ: a clean clone of commit
+  ``91345f7`` on the 8-core machine with no other work running took
+  35.8 minutes and 240.0 CPU-minutes (test 113.5, coverage 37.7, formal
+  12.6, mutants 75.6), where the RTL before the feature took 24.8 minutes
+  and 185 CPU-minutes. The tests of the feature cost about 7 CPU-minutes in
+  the test stage, of which ``harq_erasures_chain`` takes 160 seconds. The
+  rest of the growth is the larger design, which every top-level simulation
+  and every mutant row now runs. One attempt was made: the six location
+  tests of CHECK decoding now use 64-byte segments, which took them from
+  about 1,300 CPU-seconds to a few tens. The heaviest tests left are
+  ``accept_encode``, ``rs_255_223``, ``rscheck_one``, ``random_mix_rscheck``
+  and ``harq_erasures_chain`` (``cost.txt`` of the run). On a 2-core
+  machine its 240 CPU-minutes need at least 120 minutes, the whole CI
+  limit. Run before, ``.ci/run`` in a clean clone
+  of commit ``b1fcd63`` took 79 minutes and 176 CPU-minutes on a machine
+  loaded by other work.
+* In the run of commit ``b1fcd63`` the coverage stage failed on the branch figure of
   ``pen_sched`` (83.3 %), counted before the rule that counts each source
   position once. The rule was checked by ``make cov-report`` on the data of
   that run, not by a whole ``make coverage``.
-* ``sched.bmc`` took 1,614 s of its 1,800 s limit in that run, under that
+* ``sched.bmc`` took 1,614 s of its 1,800 s limit in the run of ``b1fcd63``, under that
   load (279 s on an idle machine).
 * The recovery measurement runs its 1,000 patterns only in ``make
   top-cycles``, and ``.ci/run`` keeps a sample of two patterns where it
@@ -193,9 +199,10 @@ this release.
   128 columns, but that size is not proved. Mutant 15 is proved equivalent
   at full size. Mutants 3, 4 and 16 are killed by assertions that restate a
   pipeline rule of their module.
-* The lines of mutants 7, 18, 26, 27, 28, 29, 33 and 42 are gone from the
-  RTL, so ``make mutants`` reports them as line gone, and 58 of 66 rows
-  remain live.
+* The lines of mutants 7, 18, 21, 26, 27, 28, 29, 33 and 42 are gone from
+  the RTL, so ``make mutants`` reports them as line gone, and 57 of 66 rows
+  remain live. The line of mutant 21 went with the dispatch changes of
+  type-II hybrid ARQ in ``pen_jobq``.
   Their rows stay in the table. The line of mutant 29 went with the store
   flag of ``pen_sched_gen`` when CHECK decoding was added, so ``pen_sched``
   keeps one live row (30).

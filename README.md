@@ -169,28 +169,24 @@ coverage side by side, then formal and mutants. It sizes every job count
 from the cores that `nproc` reports, and prints each stage's wall and CPU
 minutes (user and system time of the stage's processes). It gives itself a
 fresh home folder when `HOME` is unset or empty. The table below gives the
-figures of a whole `.ci/run` in a clean clone of commit `b1fcd63` with an
-empty `HOME` on the 8-core machine. That commit has the RTL of this branch.
-Later commits change documents, the coverage report, the bind of one
-checker and the segment size of one test. The machine was loaded two to
-eight times over by layouts, equivalence proofs and a second CI run during
-it, so its wall times are long and its CPU times are the figures to compare.
-The coverage stage failed there on the branch figure of `pen_sched` alone
-(83.3%), because each copy of a coverage point was counted separately and
-the `pen_sched` testbench, new in that stage, added copies. With each
-source position counted once ([doc/coverage.rst](doc/coverage.rst) section
-1.1), `make cov-report` on the same data passed with the figures below.
+figures of a whole `.ci/run` in a clean clone of commit `91345f7`, which has
+the RTL and tests of type-II hybrid ARQ, with an empty `HOME` on the 8-core
+machine with no other work running. Later commits change documents only. The
+run passed every stage, but took 35.8 minutes and 240.0 CPU-minutes, against
+the aims of 30 minutes and 200 CPU-minutes, which the run before the feature
+met with 24.8 and 185 ([doc/known_issues.rst](doc/known_issues.rst) section
+5).
 
 | Stage | Result | Wall minutes | CPU minutes | Make target |
 |---|---|---|---|---|
 | setup | pass | 0.2 | 0.2 | packages, `make check-tools` |
-| lint | pass | 1.1 | 0.3 | `make lint` |
-| elab | pass | 0.1 | 0.0 | `make elab` |
-| test | pass | 59.0 | 90.2 | `make test` |
-| coverage | pass after the count by source position | 47.1 | 31.1 | `make coverage` |
-| formal | pass | 26.9 | 9.0 | `make formal` |
-| mutants | pass | 31.9 | 45.2 | `make mutants` |
-| total | | 79.2 | 176.0 | `.ci/run` |
+| lint | pass | 1.1 | 0.4 | `make lint` |
+| elab | pass | 0.0 | 0.0 | `make elab` |
+| test | pass | 22.4 | 113.5 | `make test` |
+| coverage | pass | 18.9 | 37.7 | `make coverage` |
+| formal | pass | 5.2 | 12.6 | `make formal` |
+| mutants | pass | 16.7 | 75.6 | `make mutants` |
+| total | | 35.8 | 240.0 | `.ci/run` |
 
 The acceptance measurements run in full only in `make top-cycles`, outside
 `.ci/run`, which keeps a two-pattern sample of the recovery measurement
@@ -217,10 +213,10 @@ of the release RTL unless the row says otherwise.
 | peeling rate, team code at ε = 0.40 | 1.81 cycles a peeled edge | one edge every two cycles | `make test-peel` |
 | location phase of CHECK decoding, team code at ε = 0.40, ideal lookup ports | 16,311 and 16,240 cycles (two patterns) | none set | `make test-peel` |
 | sustained read rate, 16 reads, 150-cycle latency | 1.000 beat a cycle | at least 0.95 | `make test-axi` |
-| tests, RTL of this branch | 8,435 passed, 0 failed, no known failure (3,547 on the RTL with errors-and-erasures decoding, 2,037 on the release RTL) | every test | `make test` |
-| line and branch coverage, RTL of this branch | 98.9% of lines and 98.4% of branches, every unit at least 96.8%, 93 of 93 cover points hit ([doc/coverage.rst](doc/coverage.rst) section 1.1 gives the count of branches) | at least 90% | `make coverage` |
-| formal proofs, RTL with errors-and-erasures decoding | 43 of 43 tasks proved | every task | `make formal` |
-| mutants, RTL with errors-and-erasures decoding | 58 live rows of 66 killed or proved equivalent, none survived, none waived, 8 with their lines gone ([doc/verification.rst](doc/verification.rst) section 13) | every row killed or proved, at most two waived | `make mutants` |
+| tests, RTL with type-II hybrid ARQ | 8,964 passed, 0 failed, no known failure (8,435 on the RTL before it, 3,547 on the RTL with errors-and-erasures decoding, 2,037 on the release RTL) | every test | `make test` |
+| line and branch coverage, RTL with type-II hybrid ARQ | 98.7% of lines and 98.2% of branches, every unit at least 96.8% of lines and 93.9% of branches (`pen_jobq`), `pen_state` 99.8% and 100%, 119 of 119 cover points hit ([doc/coverage.rst](doc/coverage.rst) section 1.1 gives the count of branches) | at least 90% | `make coverage` |
+| formal proofs, RTL with type-II hybrid ARQ | 46 of 46 tasks passed, the three tasks of `pen_state` bounded at 14 cycles ([doc/formal.rst](doc/formal.rst)) | every task | `make formal` |
+| mutants, RTL with type-II hybrid ARQ | 57 live rows of 66 killed or proved equivalent, none survived, none waived, 9 with their lines gone ([doc/verification.rst](doc/verification.rst) section 13); no row drawn over the code of the feature | every row killed or proved, at most two waived | `make mutants` |
 | netlist of `pen_top` for layout, slack at 12.5 ns as written | 0.038 ns on the release RTL, 0.080 ns on the RTL with errors-and-erasures decoding, 0.383 ns on the RTL with the margin work, 0.266 ns on the RTL with type-II hybrid ARQ | no negative slack | `make synth-layout` |
 | netlist of `pen_top` equal to its RTL | equivalent, on all four RTLs | proved | `make eq-synth` |
 | netlist of `pen_top` from unknown values, and one top-level test on it | control outputs known after reset, `inactivation` passed, on all three RTLs, `rs_15_11` and `rscheck_one` on the second and `ring_base_carry` and `status_phases` on the third by `make gls-test GLS_TEST=NAME`, not run on the RTL with type-II hybrid ARQ | pass | `make gls` |
