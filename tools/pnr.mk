@@ -11,7 +11,7 @@ PNR_CORES   ?= 4
 # Layouts: the units one by one, at full size (syn/README.rst gives the
 # reason); PNR_LAYOUTS=pen_top lays out the whole block
 PNR_LAYOUTS ?= pen_regs pen_jobq pen_axi pen_codemem pen_peel pen_inact \
-               pen_dense pen_gfinv pen_sched pen_xeng
+               pen_dense pen_gfinv pen_sched pen_xeng pen_state
 
 # Netlist: the gatesyn build for layout where synth.mk has one (its stages
 # guide eqcheck), else the build for speed

@@ -11,7 +11,7 @@ SYNTH_THREADS ?= $(NPROC)
 
 # Units built alone, at full size
 SYNTH_UNITS := pen_regs pen_jobq pen_axi pen_codemem pen_peel pen_inact pen_dense \
-               pen_gfinv pen_sched pen_xeng pen_ecc_sp pen_ecc_tp
+               pen_gfinv pen_sched pen_xeng pen_state pen_ecc_sp pen_ecc_tp
 
 # The RAM wrappers are built at the largest single-port macro array (variable
 # state) and at the reorder buffer shape
