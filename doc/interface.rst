@@ -91,9 +91,11 @@ o_irq          out   1      level interrupt, active high
 2.1 APB slave
 -------------
 
-The slave follows APB4. Every access completes with zero wait states. A read
-or write of an address that is not in the register map completes with
-``o_pslverr`` high, reads zero and changes nothing. A write to a read-only
+The slave follows APB4. Every access completes with zero wait states, except
+an access held over a reset (section 2.3). A read or write of an address that
+is not in the register map completes with ``o_pslverr`` high, reads zero and
+changes nothing. An address whose two low bits are not zero is not in the
+register map. A write to a read-only
 register also completes with ``o_pslverr`` high and changes nothing. A write
 to a ring base or size register while ``CTRL.ENABLE`` is set or
 ``STATUS.IDLE`` is clear completes with ``o_pslverr`` high and changes
@@ -126,8 +128,8 @@ While ``i_rst_n`` is low, ``o_pready`` is low, every AXI valid output is low,
 accepted on either port in a cycle in which ``i_rst_n`` is low. The first APB
 access may start in the first cycle after ``i_rst_n`` rises and completes as
 usual. A transfer whose setup phase came before or during the reset, and whose
-access phase is still held when ``i_rst_n`` rises, completes with PSLVERR and
-has no effect, because its setup phase was lost.
+access phase is still held when ``i_rst_n`` rises, completes with PSLVERR
+after one wait state and has no effect, because its setup phase was lost.
 
 Reset returns every register to the value in section 3, empties the job
 contexts, invalidates all four profile slots, clears the statistics and

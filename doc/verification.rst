@@ -117,7 +117,8 @@ AXI ordering                no read or write overlaps an outstanding write,
                             write data leads its address by one burst at most
 AXI handshakes              valid and payload hold until ready, RREADY and
                             BREADY high out of reset
-APB                         every access completes with zero wait states
+APB                         every access completes with zero wait states,
+                            except an access held over a reset
 reset                       from the second reset cycle on, no valid, ready,
                             PREADY or interrupt is high
 trailer reads               before the job has read a trailer that fails its
