@@ -205,11 +205,13 @@ given and ignored by the engine, which uses the index modulo the ring size.
 ----------------------
 
 Setting ``CTRL.ENABLE`` starts fetching. Clearing it stops the fetch of new
-descriptors. Jobs already fetched run to completion and their records are
-written as usual. ``STATUS.BUSY`` is set while any context holds a job or any
-transaction is outstanding. ``STATUS.IDLE`` is set when ``CTRL.ENABLE`` is
-clear and ``STATUS.BUSY`` is clear. ``STATUS.CONTEXTS`` counts the contexts
-in use (0 to 8). ``STATUS.PROFILE_VALID`` has one bit per profile slot.
+descriptors. A descriptor read requested before the write may still be
+issued, and its jobs run. Jobs already fetched run to completion and their
+records are written as usual. ``STATUS.BUSY`` is set while any context
+holds a job or any transaction is outstanding. ``STATUS.IDLE`` is set when
+``CTRL.ENABLE`` is clear and ``STATUS.BUSY`` is clear. ``STATUS.CONTEXTS``
+counts the contexts in use (0 to 8). ``STATUS.PROFILE_VALID`` has one bit per
+profile slot.
 
 Writing SQ_BASE_LO, SQ_BASE_HI or SQ_SIZE resets SQ_HEAD and SQ_TAIL to 0.
 Writing CQ_BASE_LO, CQ_BASE_HI or CQ_SIZE resets CQ_HEAD to 0 with phase 1
@@ -826,7 +828,9 @@ The rules below fix the outcome wherever requests meet on one resource.
 * An ABORT acts when it is fetched. A target that is queued completes with
   ABORTED without running. A target that is running stops issuing requests,
   drains its outstanding reads, lets its issued write bursts complete and
-  completes with ABORTED. A DECODE, ENCODE or RESUME then writes its
+  completes with ABORTED. Bursts of commands that it had already passed to
+  the AXI master may still be issued, but no request of a later phase.
+  A DECODE, ENCODE or RESUME then writes its
   unrecovered bitmap by the rule of section 7.2 for failed and aborted jobs,
   and counts no segment as written. An aborted load that had started leaves its slot
   invalid, and one that had not started leaves the slot unchanged. An ABORT
