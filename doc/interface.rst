@@ -113,9 +113,9 @@ beats for reads and 64 beats for writes, and never cross a 4 KiB boundary.
 Every address is 16-byte aligned. ``o_rready`` and ``o_bready`` are high
 whenever the block is out of reset, because buffer space is reserved before
 a read is issued. The write address of a burst is issued only once all its
-data is held on chip, and the first data beat of a burst follows its address
-handshake. A beat whose strobes are not all set is written only where
-the strobe is one.
+data is held on chip, and the first data beat of a burst is offered in a cycle
+after its address handshake. A beat whose strobes are not all set is written
+only where the strobe is one.
 
 A response of SLVERR or DECERR is an error. EXOKAY is treated as OKAY. The
 effect of an error on each requester is given in section 8.

@@ -487,7 +487,7 @@ issue, so ``o_rready`` stays high. Free IDs are granted round-robin between
 requesters with a command pending. Each requester has an in-order list of its
 IDs, and beats are delivered from the head ID of each list, one beat a cycle
 in total. Writes use IDs 0 to 7, one per outstanding burst, with the address
-issued ahead of or with its first data beat. ``o_idle`` is high when nothing
+handshake ahead of its first data beat. ``o_idle`` is high when nothing
 is outstanding or buffered. ``o_bus_err_cnt`` counts error responses seen in
 the cycle (a read burst counts once).
 

@@ -114,7 +114,9 @@ AXI transfers               16-byte beats, INCR, cache 0011, prot 000,
 AXI concurrency             at most 16 reads and 8 writes outstanding, one ID
                             per outstanding transaction, write IDs 0 to 7
 AXI ordering                no read or write overlaps an outstanding write,
-                            write data leads its address by one burst at most
+                            and no write beat is offered before the cycle
+                            after its address handshake (assertion
+                            ``p_w_after_aw`` of ``pen_axi_wr_sva``)
 AXI handshakes              valid and payload hold until ready, RREADY and
                             BREADY high out of reset
 APB                         every access completes with zero wait states,
