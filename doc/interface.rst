@@ -542,7 +542,8 @@ Code  Name                Meaning
 ====  ==================  =====================================================
 0x00  COMPLETE            every requested segment was written
 0x01  PARTIAL             some erased source segment, or erased parity segment
-                          requested by RESTORE_PARITY, was not determined
+                          requested by RESTORE_PARITY or, for an ENCODE, any
+                          parity segment, was not determined
 0x02  CRC_ERROR           a received segment failed its CRC after the last
                           permitted attempt
 0x03  BUS_ERROR           an AXI error response
@@ -559,9 +560,10 @@ Code  Name                Meaning
                           or disagrees with the descriptor (section 11.7)
 ====  ==================  =====================================================
 
-An ENCODE is COMPLETE when every parity segment was written. A DECODE is
-COMPLETE when every erased source segment was written and, with
-RESTORE_PARITY, every erased parity segment. A RESUME is COMPLETE by the same
+An ENCODE is COMPLETE when every parity segment was written, and PARTIAL
+when some parity segment was not determined. A DECODE is COMPLETE when every
+erased source segment was written and, with RESTORE_PARITY, every erased
+parity segment. A RESUME is COMPLETE by the same
 rule applied to its erased set (section 11.4). A capacity flag may be set on a
 COMPLETE or PARTIAL record. A LOAD_PROFILE is COMPLETE when the slot became
 valid. An ABORT is COMPLETE when it found its target.
