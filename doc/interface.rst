@@ -33,9 +33,9 @@ reset (``i_rst_n``) shared by the engine and both ports.
 The top module is ``pen_top``. Its ports are listed in the table below. Every
 output is driven from a register except ``o_pready``, ``o_prdata`` and
 ``o_pslverr``, which are decoded in the access phase, and ``o_rready`` and
-``o_bready``. The AXI valid outputs are registers gated with ``i_rst_n``, and
-``o_rready`` and ``o_bready`` are ``i_rst_n`` itself, so all of them are low
-in the first cycle of reset.
+``o_bready``. The AXI valid outputs and ``o_irq`` are registers gated with
+``i_rst_n``, and ``o_rready`` and ``o_bready`` are ``i_rst_n`` itself, so all
+of them are low in the first cycle of reset.
 
 =============  ====  =====  ==========================================
 Port           Dir   Width  Function
