@@ -234,6 +234,14 @@ this release.
   ABORT's own descriptor read takes one of the 16 read IDs, so the test
   checks that at least two data reads are still out when the ABORT is
   fetched, not that 16 are.
+* A reading of the tests finds three rules of the interface specification
+  untested. An APB address whose two low bits are not zero (section 2.1) is
+  never driven, because ``reg_access`` and the register unit testbench use
+  word addresses only. The one wait state of an access held over a reset
+  (section 2.3) is not counted, because ``reg_reset_held_access`` checks
+  only PSLVERR and that nothing changed. No ENCODE that ends PARTIAL
+  (section 6.1) is run, because the codes that the harness builds or loads
+  for ENCODE jobs have parity columns of full rank.
 * The harness does not poll JOB_STATUS while it judges trailer reads, so it
   judges a second read of a trailer beat within one attempt only until the
   job's first failing trailer has been read. After that, only the number of reads of each beat
