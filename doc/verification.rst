@@ -118,7 +118,7 @@ AXI ordering                no read or write overlaps an outstanding write,
 AXI handshakes              valid and payload hold until ready, RREADY and
                             BREADY high out of reset
 APB                         every access completes with zero wait states
-reset                       from the second reset cycle on, no valid, ready,
+reset                       from the first reset cycle on, no valid, ready,
                             PREADY or interrupt is high
 trailer reads               before the job has read a trailer that fails its
                             CRC, no trailer beat of a segment and no beat of
@@ -1322,8 +1322,6 @@ mirrored in ``doc/known_issues.rst``.
 
 Where the specification leaves a choice, the testbench decides as follows.
 
-* The cycle in which ``i_rst_n`` falls is not checked for quiet outputs,
-  because a synchronous reset acts only at the next clock edge.
 * A descriptor read error is tested with one descriptor posted at a time, so
   the failing burst holds exactly one descriptor.
 * ``attempts``, ``inactivations`` and ``rank`` are compared with the model

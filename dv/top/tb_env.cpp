@@ -401,22 +401,29 @@ Env::Env(uint64_t seed, int argc, char** argv)
 
 Env::~Env() { dut->final(); }
 
+// Sampled before the clock edge, so the cycle in which i_rst_n falls is
+// checked as well
 void Env::check_reset_outputs() {
-  // A synchronous reset takes effect at the first clock edge, so the cycle
-  // in which i_rst_n falls is not checked.
   if (!in_reset_) return;
-  Checker& c = checker();
-  if (reset_cycles_ < 1) {
-    // AXI valid and ready outputs are gated with i_rst_n, and so is PREADY
-    bool gated = !dut->o_pready && !dut->o_arvalid && !dut->o_awvalid && !dut->o_wvalid &&
-                 !dut->o_rready && !dut->o_bready;
-    if (check_first_reset_cycle)
-      c.check(gated, "a gated output is active in the first reset cycle (cycle " + std::to_string(cycle) + ")");
-    return;
-  }
-  bool quiet = !dut->o_pready && !dut->o_arvalid && !dut->o_awvalid && !dut->o_wvalid &&
-               !dut->o_rready && !dut->o_bready && !dut->o_irq;
-  c.check(quiet, "an output is active during reset (cycle " + std::to_string(cycle) + ")");
+  reset_cycles_checked++;
+  struct Output {
+    const char* name;
+    bool        high;
+  };
+  const Output outputs[] = {
+      {"o_pready",  dut->o_pready != 0},
+      {"o_arvalid", dut->o_arvalid != 0},
+      {"o_awvalid", dut->o_awvalid != 0},
+      {"o_wvalid",  dut->o_wvalid != 0},
+      {"o_rready",  dut->o_rready != 0},
+      {"o_bready",  dut->o_bready != 0},
+      {"o_irq",     dut->o_irq != 0},
+  };
+  std::string high;
+  for (const Output& output : outputs)
+    if (output.high) high += std::string(" ") + output.name;
+  checker().check(high.empty(), "high in reset cycle " + std::to_string(reset_cycles_ + 1) + " (cycle " +
+                                    std::to_string(cycle) + "):" + high);
 }
 
 void Env::tick() {

@@ -237,8 +237,7 @@ class Env {
 
   // Drives inputs in every reset cycle, after the memory model
   std::function<void(Vpen_top&, uint32_t)> reset_stimulus;
-  // Also checks the gated outputs in the cycle in which i_rst_n falls
-  bool                              check_first_reset_cycle = false;
+  uint64_t                          reset_cycles_checked = 0;
 
   void tick();
   void run(uint64_t cycles) {

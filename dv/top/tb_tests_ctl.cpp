@@ -120,7 +120,6 @@ void reset_in_phase(Env& env, Host& host, Phase phase) {
          " reads and " + std::to_string(env.axi.writes_outstanding()) + " writes outstanding");
 
   // An APB write and every AXI valid and ready input are driven throughout reset
-  env.check_first_reset_cycle = true;
   env.reset_stimulus = [](Vpen_top& dut, uint32_t cycle) {
     dut.i_psel = 1;
     dut.i_penable = cycle & 1;
@@ -141,7 +140,6 @@ void reset_in_phase(Env& env, Host& host, Phase phase) {
   };
   env.reset(2 + env.rng.below(6));
   env.reset_stimulus = nullptr;
-  env.check_first_reset_cycle = false;
   env.dut->i_psel = 0;
   env.dut->i_penable = 0;
   env.axi.slow_reads.clear();

@@ -458,7 +458,6 @@ void Mix::reset_in_traffic() {
 
   // an APB write and every AXI input may be driven during reset
   if (rng_.chance(0.5)) {
-    env_.check_first_reset_cycle = true;
     env_.reset_stimulus = [](Vpen_top& dut, uint32_t cycle) {
       dut.i_psel = 1;
       dut.i_penable = cycle & 1;
@@ -480,7 +479,6 @@ void Mix::reset_in_traffic() {
   }
   env_.reset(2 + rng_.below(6));
   env_.reset_stimulus = nullptr;
-  env_.check_first_reset_cycle = false;
   env_.dut->i_psel = 0;
   env_.dut->i_penable = 0;
   bus_errors_base_ = env_.axi.error_responses;
