@@ -511,6 +511,25 @@ read_error_image_bitmap         SLVERR on a profile image read and on an erasure
                                 bitmap read: the load ends BUS_ERROR with its slot
                                 invalid, the DECODE BUS_ERROR with every bitmap bit
                                 set, and the next jobs run
+stop_crc_bitmap_bus_error,      DECODE of a (60, 30) IRA code, T = 256, with
+stop_crc_bitmap_abort,          TRAILERS and RESTORE_PARITY at retry limit 0, source
+stop_crc_bitmap_ecc             a and three parities erased and received source b,
+                                read first, failing its CRC. Once b's trailer has
+                                returned the job is stopped by SLVERR on the next
+                                block read, by an ABORT met in DATA, or by a double
+                                flip in the reorder buffer: bits a and b listed,
+                                unrecovered 2, CRC failures 1, block unchanged, one
+                                erasure bitmap read, and JOB_STATUS from DATA to
+                                BITMAP and RECORD only
+stop_crc_bitmap_rs              the SLVERR case on RS (40, 8) with T = 256
+irq_low_in_reset                resets of one and five cycles with ``o_irq`` high
+                                from a record with the IRQ flag: the reset check
+                                runs in every reset cycle and ``o_irq`` is low in
+                                each
+check_flag_load_abort           ABORT with CHECK of a queued and of a completed job,
+                                and LOAD_PROFILE with CHECK: the records of the same
+                                jobs without the flag, and a DECODE on the loaded
+                                slot as the model predicts
 accept_decode                   IRA decode at ε = 0.40, T = 1,024, trailers
 accept_encode                   IRA encode, T = 1,024, trailers
 accept_recovery                 whole-block recovery at ε = 0.44, T = 16
@@ -1346,15 +1365,28 @@ Where the specification leaves a choice, the testbench decides as follows.
   ordinal changes, which is its ``INACT_UNIT`` write. The word address is
   taken to be the ordinal.
 * After an ABORT of a running job or an uncorrectable SRAM word, the
-  unrecovered bitmap is expected to list every erased source segment, since
-  no segment counts as written. When the uncorrectable word stops the
-  structure phase, the erasure set counts as unknown and all k bits are
-  expected.
+  unrecovered bitmap is expected to list every erased source segment and
+  every source segment that failed its CRC, since no segment counts as
+  written. When the uncorrectable word stops the structure phase, the
+  erasure set counts as unknown and all k bits are expected.
+* The model's bitmap of a stopped job takes every CRC failure of the job's
+  last attempt as seen. A test therefore stops a job whose trailer fails
+  only once that trailer has been read. The ``stop_crc_bitmap`` tests return
+  reads in issue order and slow every block read but those of segment b by
+  400 cycles, so that b's trailer has also passed the reorder buffer when
+  the stop arrives.
+* A reorder buffer word of a burst that returns in order is read out before
+  a sticky flip is applied again after its write. ``stop_crc_bitmap_ecc``
+  therefore flips beat 0 of the second block read after b's trailer, which
+  is not slowed and waits in the reorder buffer behind the first.
 * An ABORT of a running job is expected to stop its segment reads within
   200 cycles of the ABORT descriptor's read data, and a descriptor posted
   beside a data phase to be read within four read latencies. The
   specification gives neither bound, and both follow from the round-robin
-  grant of read IDs with pipeline slack.
+  grant of read IDs with pipeline slack. The ``stop_crc_bitmap`` tests hold
+  a data read error and an uncorrectable reorder buffer word to the same
+  200 cycles, counted from the return of the failing burst, or of the burst
+  that the flipped one waits behind.
 * The gather buffer flip ends with the first write of the job, to a segment
   or to scratch, because the bitmap beat passes through the same buffer. Whether a bitmap beat found
   uncorrectable there is written is not stated (the bitmap is written for

@@ -359,6 +359,7 @@ void AxiMem::sample(Vpen_top& dut, uint64_t cycle, bool in_reset, bool check_rea
     burst.sent++;
     read_beats++;
     if (burst.sent == burst.beats) {
+      returned.push_back({cycle, burst.id, burst.addr, burst.beats, burst.resp[0]});
       rbursts_.erase(rbursts_.begin() + r_current_);
       r_current_ = -1;
     }

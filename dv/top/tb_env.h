@@ -142,6 +142,7 @@ class AxiMem {
   std::vector<SlowRule>  slow_reads;
   pen::Range             b_hold;   // responses to writes overlapping it held, size 0 holds none
   std::vector<ReadLog>   reads;
+  std::vector<ReadLog>   returned;   // cycle of the last beat handed over
   WriteJudge*            judge = nullptr;
   std::function<void(uint64_t cycle)> on_cycle;
 
