@@ -259,6 +259,12 @@ this release.
   300,000 searched sets.
 * The model assumes no collision of label sums in the engine's basis, whose
   probability is near n / 2^32 for a single error.
+* The model does not know when a job is stopped relative to its trailer
+  reads. Its bitmap of a stopped job lists every source that fails its CRC
+  in the last attempt, which is wrong for a stop that comes before that
+  trailer is read, and a read error that it is told of is taken to come
+  before every failing trailer of its attempt. The tests avoid both cases
+  (``doc/verification.rst`` section 7).
 * Two cover points of the test plan are measured through a condition on the
   nets between units rather than inside the unit ("determined variable
   depending on a free inactive one", "reset in the dense step"), as

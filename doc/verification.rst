@@ -1370,8 +1370,10 @@ Where the specification leaves a choice, the testbench decides as follows.
   written. When the uncorrectable word stops the structure phase, the
   erasure set counts as unknown and all k bits are expected.
 * The model's bitmap of a stopped job takes every CRC failure of the job's
-  last attempt as seen. A test therefore stops a job whose trailer fails
-  only once that trailer has been read. The ``stop_crc_bitmap`` tests return
+  last attempt as seen, and a read error that the model is told of ends its
+  attempt before any trailer of that attempt is compared. A test therefore
+  stops a job whose trailer fails only once that trailer has been read, and
+  gives the model no read error in an attempt with a failing trailer. The ``stop_crc_bitmap`` tests return
   reads in issue order and slow every block read but those of segment b by
   400 cycles, so that b's trailer has also passed the reorder buffer when
   the stop arrives.
