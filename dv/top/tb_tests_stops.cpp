@@ -246,6 +246,12 @@ void stop_case(Env& env, Host& host, Stop stop, bool rs) {
          ", the stop at cycle " + std::to_string(stop_back));
   c.check(trailer_back && stop_back > trailer_back, "test setup: the stop did not return after the trailer of " +
                                                         std::to_string(b));
+  for (size_t r = reads_from; r < env.axi.reads.size(); r++) {
+    pen::Range burst{env.axi.reads[r].addr, env.axi.reads[r].beats * 16ull};
+    if (!segments.overlaps(burst)) continue;
+    c.check(own.overlaps(burst), "test setup: the first block read is not of segment " + std::to_string(b));
+    break;
+  }
   if (rule != SIZE_MAX) c.check(env.axi.errors[rule].injected == 1, "test setup: no SLVERR was given");
   if (stop == STOP_ECC) {
     uint32_t uncorrectable = env.apb_read(stat_ecc_ue(0));
