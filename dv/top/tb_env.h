@@ -142,6 +142,7 @@ class AxiMem {
   std::vector<SlowRule>  slow_reads;
   pen::Range             b_hold;   // responses to writes overlapping it held, size 0 holds none
   std::vector<ReadLog>   reads;
+  std::vector<ReadLog>   returned;   // cycle of the last beat handed over
   WriteJudge*            judge = nullptr;
   std::function<void(uint64_t cycle)> on_cycle;
 
@@ -237,8 +238,7 @@ class Env {
 
   // Drives inputs in every reset cycle, after the memory model
   std::function<void(Vpen_top&, uint32_t)> reset_stimulus;
-  // Also checks the gated outputs in the cycle in which i_rst_n falls
-  bool                              check_first_reset_cycle = false;
+  uint64_t                          reset_cycles_checked = 0;
 
   void tick();
   void run(uint64_t cycles) {
