@@ -377,6 +377,22 @@ rs_abort_inversion              ABORT 1,200, 1,800 and 6,000 cycles after the
                                 inversion: ABORTED with no segment read, the block
                                 unchanged and every source bit of the bitmap set,
                                 then a fresh RS job
+rs_abort_data_chain             RS (40, 8) with sources 1 and 5 and five parity
+                                segments erased, RESTORE_PARITY, T = 128 to 512,
+                                ABORT 0 to 200 cycles after JOB_STATUS shows DATA
+                                in five jobs, three of them with block reads
+                                slowed by 400 or 1,000 cycles: ABORTED with the
+                                model's bitmap, every written segment at its
+                                codeword value, then a fresh RS job
+rs_table_ue_invalidates         two bits flipped in every table word of an RS
+                                (40, 8) slot, then in every word of a binary
+                                (48, 24) slot: the DECODE on the slot ends
+                                ECC_ERROR with every source listed, STAT_UE of
+                                CODEMEM and ECC_UNCORRECTED set, PROFILE_VALID
+                                loses the slot once the record is visible, the
+                                next DECODE on it ends PROFILE_INVALID. The
+                                binary slot stays valid while the RS slot is lost.
+                                Reloads of both slots then decode
 review_undetermined_member      directed (32, 16) codes in which a peeled variable
                                 that is not determined feeds a later determined
                                 entry, or the syndrome of a leftover row, with and
