@@ -855,7 +855,7 @@ last bitmap must list the rest (``check_chain``). The write monitor
 steps and the work slots of every job, and each test compares STAT_RESUME,
 STAT_KEPT and the BAD_STATE outcome counter with its records
 (``check_harq_counters``). Apart from harq_erasures_chain, the binary tests use
-codes of 64 and 96 segments and segments of 32 to 256 bytes. The tests are listed in the table below.
+codes of 60 to 96 segments and segments of 32 to 256 bytes. The tests are listed in the table below.
 
 =============================  =======================================================
 Test                           Checks
@@ -890,6 +890,14 @@ harq_abort_restore,            an ABORT while state-in loads, in the data phase 
 harq_abort_data,               while the image is written, then the same RESUME
 harq_abort_save                posted again: it completes, or ends BAD_STATE after
                                the image written under the ABORT became live
+harq_abort_resume_structure    a RESUME with KEEP of about 60% of the open segments
+                               of a (60, 30) chain, run once without KEEP, then
+                               aborted 100 to 800 cycles after its descriptor
+                               read in eight placements and posted again after
+                               each: ABORTED, every source listed after a stop in
+                               STATE_LOAD or STRUCTURE and the sources of X after
+                               a stop in DATA (section 7), state-in and the word
+                               unchanged. The RESUME posted last completes
 harq_r2_r3                     R1 (A to B), R2 (B to A) failing SCRATCH_TOO_SMALL
                                and R3 (A to B) behind it ending BAD_STATE, then a
                                RESUME from B
@@ -914,6 +922,15 @@ harq_bad_state_header          BAD_STATE for each remaining check of the header,
                                RESUME lists all k sources, writes nothing else and
                                leaves state-in and the word. The chain then
                                completes, and STAT_OUT_* of BAD_STATE counts 8
+harq_state_in_index_flip       state-in of a (60, 30) chain with bit 5 of byte 1 of
+                               body beat 1 flipped (index bit 13 of the first
+                               entry), an ordinal bit 11, a vector column 127,
+                               bit 15 of the open and erased counts, bit 7 of the
+                               inactivations and free columns, and several of
+                               these at once: BAD_STATE with all k sources
+                               listed, no KEPT, block, scratch area, word,
+                               state-in and state-out unchanged, then the image
+                               as written completes the chain
 harq_slverr_state_read,        SLVERR once on the state-in body read (BUS_ERROR with
 harq_slverr_state_write        every bit set) and on the state-out body write
                                (BUS_ERROR, no generation word), then the same RESUME
@@ -1431,6 +1448,20 @@ Where the specification leaves a choice, the testbench decides as follows.
   program of one stripe of its (128, 64) code is far longer than the 16
   reads and two operations that ``pen_sched`` can run ahead of the engine,
   so the stripe being issued is the failing one or the next.
+* An aborted RESUME is placed by JOB_STATUS read every two cycles. A stop
+  seen in SCRATCH or DATA must list the sources of X, and a stop in
+  STATE_LOAD or STRUCTURE every source. The one-cycle SCRATCH phase can fall
+  between two reads, so ``harq_abort_resume_structure`` first runs the same
+  RESUME without KEEP and without ABORT. A STATE_LOAD or STRUCTURE that ended
+  16 or more cycles short of its length there was cut by the ABORT and must
+  list every source. Otherwise either list is accepted, with ``unrecovered``
+  equal to the bits of the bitmap.
+* The body of an ELIM image is private to the engine. ``harq_state_in_index_flip``
+  takes its layout from unit specification section 14.3 (free column beat,
+  then an entry beat of four 32-bit entries before the vectors of those
+  entries) and takes bits 13:0 of an entry as the segment index and bits
+  25:14 as the ordinal of its work slots. Both are checked against the image
+  that the DECODE wrote before any bit is flipped.
 * ``pen_regs.h`` is expected to name the new counters
   ``PEN_STAT_LOCATED`` and ``PEN_STAT_OUT_ERRORS_DETECTED``, after the
   pattern of the other counters.
