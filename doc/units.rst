@@ -155,7 +155,9 @@ with ECC_ERROR through its own result.
 passes the ring and control registers to ``pen_jobq`` as ``o_cfg`` and
 counts the events of ``i_jq_evt``, ``i_bus_err_cnt`` and the SEC-DED inputs
 into the statistics. ``o_cfg.sq_reset`` and ``o_cfg.cq_reset`` pulse for one
-cycle when a ring base or size register is written. ``o_irq`` is a register. STAT_LOCATED
+cycle when a ring base or size register is written. ``o_irq`` is a register
+gated with ``i_rst_n``, like ``o_pready``, and is low in every reset cycle.
+STAT_LOCATED
 adds ``i_jq_evt.located`` of every record, and STAT_OUT_ERRORS_DETECTED
 (0x0CC) counts the outcome 0x0B. JOB_STATUS (0x070) is read straight from
 the ``job_*`` fields of ``i_jq_stat``, which ``pen_jobq`` drives from

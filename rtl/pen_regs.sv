@@ -577,7 +577,7 @@ module pen_regs
   end
 
   assign o_scrub_interval = scrub_r;
-  assign o_irq            = irq_r;
+  assign o_irq            = irq_r && i_rst_n;
 
   // APB protection and the record's bus error flag carry no information here.
   // AXI error responses are counted from i_bus_err_cnt instead.
@@ -594,6 +594,9 @@ module pen_regs
   // no transfer completes in reset
   a_pready_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
+
+  a_irq_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_irq);
 
   a_pslverr_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> i_psel && i_penable);
