@@ -573,6 +573,15 @@ reads the column-order edge RAM at the slot's edge base plus ``offset`` and
 returns the word and its ``ecc_error`` bit in request order, one a cycle,
 without backpressure. It shares the priority of the lookups.
 
+An uncorrectable word returned to a job clears the valid bit of the slot it
+was read for, whether it is a pointer or entry of a lookup or a table word.
+The slot of each read is carried along its pipeline for this. The clear passes
+through one register, and ``o_prof`` shows the slot invalid two cycles after
+the word leaves the RAM. The job that read the word fails through its
+``ecc_error`` bit. No other coding job can be running on the slot, and only
+the scrubber pulses ``o_slot_lost``. An uncorrectable pointer word read back
+by the loader fails the load with ECC_ERROR and leaves the slot invalid.
+
 The loader keeps the profile identity of interface section 11.10. Every beat
 that it takes on read port 1, header and body, passes one 128-bit CRC step
 (``pen_xeng_crc128``) into a register preset to 0xFFFFFFFF at the start of

@@ -146,6 +146,10 @@ module pen_codemem
   logic       [    PROF_W-1:0] col_bad_slot;
   logic                        row_bad_valid;
   logic       [    PROF_W-1:0] row_bad_slot;
+  logic                        tab_bad_valid;
+  logic       [    PROF_W-1:0] tab_bad_slot;
+  logic       [  PROFILES-1:0] slot_bad;
+  logic       [  PROFILES-1:0] slot_bad_r;
   logic                        slot_start;
   logic                        slot_shape;
   logic                        slot_ready;
@@ -267,9 +271,18 @@ module pen_codemem
     end
   end
 
+  // Slot of each table read, for the invalidation
+  logic [1:0][PROF_W-1:0] tab_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    tab_slot_r <= {tab_slot_r[0], i_tab_req.slot};
+  end
+
   assign o_tab_req_ready = !col_edge_req && i_rst_n;
   assign o_tab_rsp_valid = col_rvalid && tab_read_r[1];
   assign o_tab_rsp       = '{data: col_rdata, ecc_error: col_ue};
+  assign tab_bad_valid   = o_tab_rsp_valid && col_ue;
+  assign tab_bad_slot    = tab_slot_r[1];
 
   pen_ecc_sp #(
       .DEPTH(EDGES),
@@ -442,6 +455,31 @@ module pen_codemem
   // Profile slots
   // ==========================================================================
 
+  // Uncorrectable words found by jobs
+  always_comb begin
+    slot_bad = '0;
+    if (col_bad_valid) begin
+      slot_bad[col_bad_slot] = 1'b1;
+    end
+    if (row_bad_valid) begin
+      slot_bad[row_bad_slot] = 1'b1;
+    end
+    if (tab_bad_valid) begin
+      slot_bad[tab_bad_slot] = 1'b1;
+    end
+  end
+
+  // The slot is invalidated one cycle after the word leaves the decoder, to
+  // keep the syndrome logic off the valid flops. The job that read the word
+  // holds its slot for far longer, so no job can be dispatched to it meanwhile.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_bad_r <= '0;
+    end else begin
+      slot_bad_r <= slot_bad;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int unsigned s = 0; s < PROFILES; s++) begin
@@ -466,8 +504,7 @@ module pen_codemem
         if (slot_ready && (slot == PROF_W'(s))) begin
           o_prof[s].identity <= slot_info.identity;
         end
-        if ((col_bad_valid && (col_bad_slot == PROF_W'(s))) ||
-            (row_bad_valid && (row_bad_slot == PROF_W'(s))) || o_slot_lost[s]) begin
+        if (slot_bad_r[s] || o_slot_lost[s]) begin
           o_prof[s].valid <= 1'b0;
         end
       end
@@ -518,6 +555,20 @@ module pen_codemem
 
   a_tab_rsp_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tab_gnt |=> ##1 o_tab_rsp_valid);
+
+  a_tab_slot_carried :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tab_gnt |=> ##1 (tab_bad_slot == $past(
+      i_tab_req.slot, 2
+  )));
+
+  for (genvar s = 0; s < PROFILES; s++) begin : g_slot_assert
+    a_bad_word_invalidates :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_bad[s] |=> ##1 !o_prof[s].valid);
+
+    a_valid_from_load :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !o_prof[s].valid && !(slot_ready && (slot == PROF_W'(s))) |=> !o_prof[s].valid);
+  end
 
   a_load_done_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_done |-> !$isunknown(
