@@ -118,7 +118,7 @@ AXI ordering                no read or write overlaps an outstanding write,
 AXI handshakes              valid and payload hold until ready, RREADY and
                             BREADY high out of reset
 APB                         every access completes with zero wait states
-reset                       from the second reset cycle on, no valid, ready,
+reset                       from the first reset cycle on, no valid, ready,
                             PREADY or interrupt is high
 trailer reads               before the job has read a trailer that fails its
                             CRC, no trailer beat of a segment and no beat of
@@ -511,6 +511,25 @@ read_error_image_bitmap         SLVERR on a profile image read and on an erasure
                                 bitmap read: the load ends BUS_ERROR with its slot
                                 invalid, the DECODE BUS_ERROR with every bitmap bit
                                 set, and the next jobs run
+stop_crc_bitmap_bus_error,      DECODE of a (60, 30) IRA code, T = 256, with
+stop_crc_bitmap_abort,          TRAILERS and RESTORE_PARITY at retry limit 0, source
+stop_crc_bitmap_ecc             a and three parities erased and received source b,
+                                read first, failing its CRC. Once b's trailer has
+                                returned the job is stopped by SLVERR on the next
+                                block read, by an ABORT met in DATA, or by a double
+                                flip in the reorder buffer: bits a and b listed,
+                                unrecovered 2, CRC failures 1, block unchanged, one
+                                erasure bitmap read, and JOB_STATUS from DATA to
+                                BITMAP and RECORD only
+stop_crc_bitmap_rs              the SLVERR case on RS (40, 8) with T = 256
+irq_low_in_reset                resets of one and five cycles with ``o_irq`` high
+                                from a record with the IRQ flag: the reset check
+                                runs in every reset cycle and ``o_irq`` is low in
+                                each
+check_flag_load_abort           ABORT with CHECK of a queued and of a completed job,
+                                and LOAD_PROFILE with CHECK: the records of the same
+                                jobs without the flag, and a DECODE on the loaded
+                                slot as the model predicts
 accept_decode                   IRA decode at ε = 0.40, T = 1,024, trailers
 accept_encode                   IRA encode, T = 1,024, trailers
 accept_recovery                 whole-block recovery at ε = 0.44, T = 16
@@ -1322,8 +1341,6 @@ mirrored in ``doc/known_issues.rst``.
 
 Where the specification leaves a choice, the testbench decides as follows.
 
-* The cycle in which ``i_rst_n`` falls is not checked for quiet outputs,
-  because a synchronous reset acts only at the next clock edge.
 * A descriptor read error is tested with one descriptor posted at a time, so
   the failing burst holds exactly one descriptor.
 * ``attempts``, ``inactivations`` and ``rank`` are compared with the model
@@ -1348,15 +1365,30 @@ Where the specification leaves a choice, the testbench decides as follows.
   ordinal changes, which is its ``INACT_UNIT`` write. The word address is
   taken to be the ordinal.
 * After an ABORT of a running job or an uncorrectable SRAM word, the
-  unrecovered bitmap is expected to list every erased source segment, since
-  no segment counts as written. When the uncorrectable word stops the
-  structure phase, the erasure set counts as unknown and all k bits are
-  expected.
+  unrecovered bitmap is expected to list every erased source segment and
+  every source segment that failed its CRC, since no segment counts as
+  written. When the uncorrectable word stops the structure phase, the
+  erasure set counts as unknown and all k bits are expected.
+* The model's bitmap of a stopped job takes every CRC failure of the job's
+  last attempt as seen, and a read error that the model is told of ends its
+  attempt before any trailer of that attempt is compared. A test therefore
+  stops a job whose trailer fails only once that trailer has been read, and
+  gives the model no read error in an attempt with a failing trailer. The ``stop_crc_bitmap`` tests return
+  reads in issue order and slow every block read but those of segment b by
+  400 cycles, so that b's trailer has also passed the reorder buffer when
+  the stop arrives.
+* A reorder buffer word of a burst that returns in order is read out before
+  a sticky flip is applied again after its write. ``stop_crc_bitmap_ecc``
+  therefore flips beat 0 of the second block read after b's trailer, which
+  is not slowed and waits in the reorder buffer behind the first.
 * An ABORT of a running job is expected to stop its segment reads within
   200 cycles of the ABORT descriptor's read data, and a descriptor posted
   beside a data phase to be read within four read latencies. The
   specification gives neither bound, and both follow from the round-robin
-  grant of read IDs with pipeline slack.
+  grant of read IDs with pipeline slack. The ``stop_crc_bitmap`` tests hold
+  a data read error and an uncorrectable reorder buffer word to the same
+  200 cycles, counted from the return of the failing burst, or of the burst
+  that the flipped one waits behind.
 * The gather buffer flip ends with the first write of the job, to a segment
   or to scratch, because the bitmap beat passes through the same buffer. Whether a bitmap beat found
   uncorrectable there is written is not stated (the bitmap is written for
