@@ -155,7 +155,9 @@ with ECC_ERROR through its own result.
 passes the ring and control registers to ``pen_jobq`` as ``o_cfg`` and
 counts the events of ``i_jq_evt``, ``i_bus_err_cnt`` and the SEC-DED inputs
 into the statistics. ``o_cfg.sq_reset`` and ``o_cfg.cq_reset`` pulse for one
-cycle when a ring base or size register is written. ``o_irq`` is a register. STAT_LOCATED
+cycle when a ring base or size register is written. ``o_irq`` is a register
+gated with ``i_rst_n``, like ``o_pready``, and is low in every reset cycle.
+STAT_LOCATED
 adds ``i_jq_evt.located`` of every record, and STAT_OUT_ERRORS_DETECTED
 (0x0CC) counts the outcome 0x0B. JOB_STATUS (0x070) is read straight from
 the ``job_*`` fields of ``i_jq_stat``, which ``pen_jobq`` drives from
@@ -570,6 +572,15 @@ A table port serves ``pen_gfinv``. A request ``tab_req_t {slot, offset}``
 reads the column-order edge RAM at the slot's edge base plus ``offset`` and
 returns the word and its ``ecc_error`` bit in request order, one a cycle,
 without backpressure. It shares the priority of the lookups.
+
+An uncorrectable word returned to a job clears the valid bit of the slot it
+was read for, whether it is a pointer or entry of a lookup or a table word.
+The slot of each read is carried along its pipeline for this. The clear passes
+through one register, and ``o_prof`` shows the slot invalid two cycles after
+the word leaves the RAM. The job that read the word fails through its
+``ecc_error`` bit. No other coding job can be running on the slot, and only
+the scrubber pulses ``o_slot_lost``. An uncorrectable pointer word read back
+by the loader fails the load with ECC_ERROR and leaves the slot invalid.
 
 The loader keeps the profile identity of interface section 11.10. Every beat
 that it takes on read port 1, header and body, passes one 128-bit CRC step
