@@ -166,7 +166,7 @@ module pen_jobq_fv
         assume (!u_dut.u_jobq_sva.abort_eval_r);
       end
       if (u_dut.fill_valid && !u_dut.fill_done && u_dut.fill_desc.flags.check) begin
-        assume (u_dut.fill_desc.opcode == OPC_DECODE);
+        assume ((u_dut.fill_desc.opcode != OPC_ENCODE) && (u_dut.fill_desc.opcode != OPC_RESUME));
       end
       if (u_dut.fill_valid && !u_dut.fill_done && u_dut.fill_desc.flags.keep
           && (u_dut.fill_desc.opcode != OPC_LOAD) && (u_dut.fill_desc.opcode != OPC_ABORT)) begin

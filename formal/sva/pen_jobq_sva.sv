@@ -297,10 +297,12 @@ module pen_jobq_sva
   e_fill_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_fill_valid || (fill_r != alloc_r));
 
-  e_fill_check_decode :
+  // CHECK is refused with ENCODE and RESUME, and ignored with LOAD_PROFILE
+  // and ABORT
+  e_fill_check_opcode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_fill_valid && !i_fill_done && i_fill_desc.flags.check)
-      || (i_fill_desc.opcode == OPC_DECODE));
+      || ((i_fill_desc.opcode != OPC_ENCODE) && (i_fill_desc.opcode != OPC_RESUME)));
 
   e_fill_after_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(abort_eval_r && i_fill_valid));
@@ -360,6 +362,12 @@ module pen_jobq_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_alloc == alloc_r) && (i_fill == fill_r) && (i_disp == disp_r) && (i_cpl == cpl_r));
 
+  // A coding job that runs with CHECK is a DECODE
+  p_coding_check_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_coding_go && i_ctx_desc[disp_idx].flags.check)
+      || (i_ctx_desc[disp_idx].opcode == OPC_DECODE));
+
   // A context is free exactly when no job of the window holds it
   for (genvar ctx = 0; ctx < CONTEXTS; ctx++) begin : g_ctx
     logic [CTX_W-1:0] offset;
@@ -394,7 +402,9 @@ module pen_jobq_sva
     h_ctx_check :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !fetched || ((i_ctx_desc[ctx].flags.check == check_r[ctx])
-                     && (!check_r[ctx] || decided_r[ctx] || (opcode_r[ctx] == OPC_DECODE))));
+                     && (!check_r[ctx] || decided_r[ctx]
+                         || ((opcode_r[ctx] != OPC_ENCODE) && (opcode_r[ctx] != OPC_RESUME)))
+                     && (!(check_r[ctx] && coded_r[ctx]) || (opcode_r[ctx] == OPC_DECODE))));
 
     h_ctx_started :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
