@@ -86,7 +86,10 @@ lets every request it has issued complete, discards read data, and then
 answers with its ``done`` pulse as it would after an error, with no error
 flag. A unit that is idle ignores it. ``pen_sched`` ends its program with an
 END at the next operation boundary, so that ``pen_xeng`` drains and answers
-``done``, and ``pen_sched`` answers ``done`` after it.
+``done``, and ``pen_sched`` answers ``done`` after it. A FETCH or SLOT chain
+that the program has begun is finished before the END, on this and on every
+other stop, because ``pen_xeng`` would take an END inside a chain as one of
+its groups.
 
 3 SEC-DED RAM wrapper (pen_edac)
 ================================

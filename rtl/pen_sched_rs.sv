@@ -142,6 +142,8 @@ module pen_sched_rs
   op_req_t                                      op_end;
   logic                                         emit;
   op_req_t                                      emit_op;
+  logic                                         made;
+  logic                                         chain_made_r;
 
   // address pipeline
   logic                                         req_valid_r;
@@ -686,8 +688,25 @@ module pen_sched_rs
       default: begin
       end
     endcase
-    if ((err_r || abort_r) && (state_r != RS_END)) begin
+
+    // A stop keeps the groups of a chain already begun, because pen_xeng
+    // takes every operation up to the chain's last group as one unit. An END
+    // inside the chain would be taken as one of its groups.
+    if ((err_r || abort_r) && (state_r != RS_END) && !chain_made_r) begin
       emit = 1'b0;
+    end
+  end
+
+  // Chain flag of the last operation made
+  assign made = req_free && emit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chain_made_r <= 1'b0;
+    end else if (i_start) begin
+      chain_made_r <= 1'b0;
+    end else if (made) begin
+      chain_made_r <= emit_op.chain;
     end
   end
 
@@ -839,10 +858,6 @@ module pen_sched_rs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     accept && chain_open_r |-> o_op.kind inside {XOP_FETCH, XOP_SLOT});
 
-  logic made;
-
-  assign made = req_free && emit;
-
   a_targets_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == RS_READ |-> tgt_cnt <= TCNT_W'(RS_R_MAX));
@@ -870,6 +885,14 @@ module pen_sched_rs
   a_drain_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     made && drain && (grp_r == '0) |-> emit_op.kind inside {XOP_END, XOP_TEST});
+
+  a_stop_closes_chain_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    made && (err_r || abort_r) |-> (emit_op.kind == XOP_END) || chain_made_r);
+
+  a_end_after_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    made && (emit_op.kind == XOP_END) |-> !chain_made_r);
 
   a_bare_read_after_halt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
