@@ -1794,7 +1794,14 @@ Target                  Content
                         segments in index order, and the stream rule on the
                         variable state and operation ports, with random
                         stalls of both, zero columns and a stripe that no
-                        column feeds
+                        column feeds. Stopped programs: RS DECODE jobs whose
+                        chains have eight groups, aborted after each of
+                        their first 40 operations and at groups that leave
+                        a chain open, an uncorrectable recovery matrix
+                        word, and binary DECODE jobs aborted or stopped by
+                        an uncorrectable record or variable state word. The
+                        stream must end with one END outside any chain, and
+                        at most six operations may start after the stop
 ``make test-scrub``     ``pen_scrub``: every word of every valid slot read and
                         none outside, single errors written back once,
                         a double error losing its slot, a load between a

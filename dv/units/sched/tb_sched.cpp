@@ -262,6 +262,14 @@ struct Setup {
   std::vector<std::vector<uint8_t>> m;  // RS recovery matrix [column][target]
   int var_stall = 0;                    // percent of cycles without ready
   int op_stall = 0;
+
+  // stops: ABORT raised once this many operations are accepted, or at the
+  // first accepted group after them that leaves its chain open
+  int abort_after = -1;
+  bool abort_in_chain = false;
+  int m_ecc_column = -1;  // matrix words of this column uncorrectable
+  int var_ecc_index = -1;
+  int rec_ecc_word = -1;
 };
 
 struct Outcome {
@@ -270,6 +278,8 @@ struct Outcome {
   uint64_t cycles = 0;
   std::vector<Op> ops;
   std::vector<uint32_t> var_reads;
+  int stop_ops = -1;  // operations accepted when the stop was raised
+  bool stop_in_chain = false;
 };
 
 uint32_t stripes_of(uint32_t seg_size) { return (seg_size + 255) / 256; }
@@ -406,6 +416,7 @@ class Bench {
  private:
   void idle_inputs() {
     top_->i_start = 0;
+    top_->i_abort = 0;
     top_->i_rec_req_ready = 0;
     top_->i_rec_rsp_valid = 0;
     top_->i_rec_var = 0;
@@ -430,6 +441,7 @@ class Bench {
     top_->i_vr_rsp_valid = 0;
     top_->i_vr_rsp_ecc = 0;
     top_->i_m_rsp_valid = 0;
+    top_->i_m_ecc = 0;
     top_->i_op_ready = 0;
     top_->i_xdone = 0;
   }
@@ -529,6 +541,12 @@ Outcome Bench::run_phase(const Setup &setup, int phase, Engine &engine) {
   bool op_held = false;
   Op op_held_value;
   int xdone_in = -1;
+  bool aborted = false;
+  auto stop_seen = [&](bool in_chain) {
+    if (out.stop_ops >= 0) return;
+    out.stop_ops = int(out.ops.size());
+    out.stop_in_chain = in_chain;
+  };
   uint64_t start = cycle_;
   std::uniform_int_distribution<int> percent(0, 99);
 
@@ -539,15 +557,23 @@ Outcome Bench::run_phase(const Setup &setup, int phase, Engine &engine) {
     top_->i_vr_ready = percent(rng_) >= setup.var_stall;
     top_->i_op_ready = percent(rng_) >= setup.op_stall;
 
+    bool chain_open = !out.ops.empty() && out.ops.back().chain;
+    top_->i_abort = aborted;
     top_->i_rec_rsp_valid = !rec_rsp.empty() && rec_rsp.front().first <= cycle_;
+    top_->i_rec_ecc = 0;
     if (top_->i_rec_rsp_valid) {
       uint32_t word = rec_rsp.front().second;
       top_->i_rec_var = word < setup.record.size() ? setup.record[word].first : 0;
       top_->i_rec_chk = word < setup.record.size() ? setup.record[word].second : 0;
+      top_->i_rec_ecc = int(word) == setup.rec_ecc_word;
+      if (top_->i_rec_ecc) stop_seen(chain_open);
     }
     top_->i_var_rsp_valid = !var_rsp.empty() && var_rsp.front().first <= cycle_;
+    top_->i_var_ecc = 0;
     if (top_->i_var_rsp_valid) {
       uint32_t index = var_rsp.front().second;
+      top_->i_var_ecc = int(index) == setup.var_ecc_index;
+      if (top_->i_var_ecc) stop_seen(chain_open);
       VarState state = index < setup.vars.size() ? setup.vars[index] : VarState{};
       top_->i_var_erased = state.erased;
       top_->i_var_resolved = state.resolved;
@@ -580,12 +606,15 @@ Outcome Bench::run_phase(const Setup &setup, int phase, Engine &engine) {
       top_->i_vr_rsp_ecc = int(ordinal) == setup.vr_ecc_ordinal;
     }
     top_->i_m_rsp_valid = !m_rsp.empty() && m_rsp.front().first <= cycle_;
+    top_->i_m_ecc = 0;
     if (top_->i_m_rsp_valid) {
       uint32_t column = m_rsp.front().second >> 8;
       uint32_t group = m_rsp.front().second & 0xff;
       uint32_t coef = 0;
       for (int lane = 0; lane < LANES; ++lane) coef |= uint32_t(setup.m[column][group * LANES + lane]) << (lane * GF_W);
       top_->i_m_coef = coef;
+      top_->i_m_ecc = int(column) == setup.m_ecc_column;
+      if (top_->i_m_ecc) stop_seen(chain_open);
     }
     top_->i_xdone = xdone_in == 0;
     if (xdone_in >= 0) --xdone_in;
@@ -647,6 +676,12 @@ Outcome Bench::run_phase(const Setup &setup, int phase, Engine &engine) {
       out.ops.push_back(now);
       engine.execute(now);
       if (now.kind == XOP_END) xdone_in = 3;
+      // the ABORT is held until done, as the job queue holds it
+      if (!aborted && setup.abort_after >= 0 && int(out.ops.size()) > setup.abort_after &&
+          (!setup.abort_in_chain || now.chain) && now.kind != XOP_END) {
+        aborted = true;
+        stop_seen(now.chain);
+      }
     }
 
     out.done = top_->o_done;
@@ -680,8 +715,7 @@ Outcome Bench::run_phase(const Setup &setup, int phase, Engine &engine) {
 // RS DECODE
 // ============================================================================
 
-bool run_rs(Bench &bench, const RsJob &job) {
-  bench.clear_failures();
+Setup rs_setup(const RsJob &job) {
   Setup setup;
   setup.name = job.name;
   setup.kind = KIND_RS;
@@ -699,7 +733,12 @@ bool run_rs(Bench &bench, const RsJob &job) {
     setup.vars[job.erased[t]].erased = true;
     setup.vars[job.erased[t]].ordinal = t;
   }
+  return setup;
+}
 
+bool run_rs(Bench &bench, const RsJob &job) {
+  bench.clear_failures();
+  Setup setup = rs_setup(job);
   std::vector<Op> want = expected_rs_program(job);
   Engine engine;
   engine.values = false;
@@ -1055,6 +1094,79 @@ bool run_decode(Bench &bench, const DecodeCase &c, std::mt19937 &rng) {
               bench.failures() ? "FAIL" : "pass", c.erased, s.inactivations, s.rank, s.rec_first, s.rec_len, checked,
               out.ops.size(), static_cast<unsigned long long>(out.cycles));
   return bench.failures() == 0;
+}
+
+// ============================================================================
+// Stops in the data phase
+// ============================================================================
+
+// Two registers carry a stop to a program, and its address pipeline holds at
+// most four operations, so at most six operations that were under way when
+// the stop was raised may still start after it
+constexpr int STOP_LAG = 6;
+
+enum StopKind { STOP_ABORT, STOP_ECC };
+
+// The stream of a stopped phase ends with one END that never falls inside an
+// open chain, and after the stop nothing starts beyond the operations already
+// under way, while an open chain may still be closed by its own groups
+bool check_stopped(Bench &bench, const std::string &name, const Outcome &out, StopKind kind) {
+  if (out.stop_ops < 0) bench.fail("the stop was never raised");
+  bool open = false;
+  int started = 0;
+  int closing = 0;
+  for (size_t position = 0; position < out.ops.size(); ++position) {
+    const Op &op = out.ops[position];
+    if (open && op.kind == XOP_END) {
+      bench.fail("END inside an open chain, after operation " + std::to_string(position - 1) + ": " +
+                 describe(out.ops[position - 1]));
+    } else if (open && op.kind != XOP_FETCH && op.kind != XOP_SLOT) {
+      bench.fail("open chain continued by " + describe(op));
+    }
+    if (out.stop_ops >= 0 && position >= size_t(out.stop_ops)) {
+      if (open && op.kind != XOP_END) {
+        ++closing;
+      } else if (!open && op.kind != XOP_END) {
+        ++started;
+      }
+    }
+    open = op.chain;
+  }
+  if (started > STOP_LAG) {
+    bench.fail(std::to_string(started) + " operations started after the stop, more than " + std::to_string(STOP_LAG));
+  }
+  if (out.done && out.ecc_error != (kind == STOP_ECC)) {
+    bench.fail(std::string("ECC error ") + (out.ecc_error ? "reported after an ABORT" : "not reported"));
+  }
+  std::printf("%-34s %s stop at op %d%s, %d started and %d chain groups after it, ops=%zu cycles=%llu\n", name.c_str(),
+              bench.failures() ? "FAIL" : "pass", out.stop_ops, out.stop_in_chain ? " in a chain" : "", started,
+              closing, out.ops.size(), static_cast<unsigned long long>(out.cycles));
+  return bench.failures() == 0;
+}
+
+// Counts in in_chain the stops raised inside a chain of the accepted stream
+bool run_rs_stop(Bench &bench, const RsJob &job, const Setup &setup, StopKind kind, int *in_chain) {
+  bench.clear_failures();
+  Engine engine;
+  engine.values = false;
+  Outcome out = bench.run_phase(setup, PH_DATA, engine);
+  if (in_chain && out.stop_in_chain) ++*in_chain;
+  return check_stopped(bench, job.name, out, kind);
+}
+
+enum DecodeStop { BY_ABORT, BY_RECORD_ECC, BY_STATE_ECC };
+
+// The record word or state word of entry at, or an ABORT after at operations
+bool run_decode_stop(Bench &bench, const DecodeCase &c, std::mt19937 &rng, DecodeStop by, int at) {
+  bench.clear_failures();
+  DecodeModel model = build_decode(c, rng);
+  Setup &s = model.setup;
+  if (by == BY_ABORT) s.abort_after = at;
+  if (by == BY_RECORD_ECC) s.rec_ecc_word = at;
+  if (by == BY_STATE_ECC) s.var_ecc_index = s.record[at].first;
+  Engine engine;
+  Outcome out = bench.run_phase(s, PH_DATA, engine);
+  return check_stopped(bench, c.name, out, by == BY_ABORT ? STOP_ABORT : STOP_ECC);
 }
 
 // ============================================================================
@@ -1583,6 +1695,75 @@ int main(int argc, char **argv) {
     c.restore_parity = r(0, 1);
     c.stall = r(0, 60);
     tally(run_resume(bench, c, rng));
+  }
+
+  // --------------------------------------------------------------------------
+  // Stops in the data phase
+  // --------------------------------------------------------------------------
+
+  // RS chains of eight groups, with an ABORT raised after each of the first
+  // operations in turn, every third one at a group that leaves its chain open
+  {
+    RsJob job = make_rs("rs_abort", 48, 16, 32, 400);
+    job.restore_parity = true;
+    int in_chain = 0;
+    for (int after = 0; after < 40; ++after) {
+      for (int stall : {0, 50}) {
+        RsJob run = job;
+        run.name = "rs_abort_op" + std::to_string(after) + "_stall" + std::to_string(stall);
+        run.op_stall = stall;
+        run.var_stall = stall / 2;
+        Setup setup = rs_setup(run);
+        setup.abort_after = after;
+        setup.abort_in_chain = (after % 3) == 1;
+        tally(run_rs_stop(bench, run, setup, STOP_ABORT, &in_chain));
+      }
+    }
+    for (int after : {100, 160, 200}) {
+      RsJob run = job;
+      run.name = "rs_abort_chain_op" + std::to_string(after);
+      run.op_stall = 75;
+      Setup setup = rs_setup(run);
+      setup.abort_after = after;
+      setup.abort_in_chain = true;
+      tally(run_rs_stop(bench, run, setup, STOP_ABORT, &in_chain));
+    }
+    std::printf("%-34s %s %d aborts raised inside a chain\n", "rs_abort_in_chain", in_chain ? "pass" : "FAIL",
+                in_chain);
+    tally(in_chain > 0);
+  }
+
+  // An uncorrectable matrix word stops the RS program between two chains,
+  // because every word of a column has returned before its chain starts
+  {
+    RsJob job = make_rs("rs_matrix_ecc", 40, 8, 20, 256);
+    job.restore_parity = true;
+    for (uint32_t column = 0, received = 0; column < job.n && received < 3; ++column) {
+      if (std::binary_search(job.erased.begin(), job.erased.end(), column)) continue;
+      RsJob run = job;
+      run.name = "rs_matrix_ecc_column" + std::to_string(column);
+      run.op_stall = 40;
+      Setup setup = rs_setup(run);
+      setup.m_ecc_column = column;
+      tally(run_rs_stop(bench, run, setup, STOP_ECC, nullptr));
+      ++received;
+    }
+  }
+
+  // Binary DECODE stopped by an ABORT, and by an uncorrectable record or
+  // variable state word
+  {
+    DecodeCase c;
+    c.erased = 40;
+    c.stall = 30;
+    for (int after : {0, 5, 23, 60}) {
+      c.name = "decode_abort_op" + std::to_string(after);
+      tally(run_decode_stop(bench, c, rng, BY_ABORT, after));
+    }
+    c.name = "decode_record_ecc";
+    tally(run_decode_stop(bench, c, rng, BY_RECORD_ECC, 7));
+    c.name = "decode_state_ecc";
+    tally(run_decode_stop(bench, c, rng, BY_STATE_ECC, 5));
   }
 
   std::printf("%d passed, %d failed\n", passed, failed);

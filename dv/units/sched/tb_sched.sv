@@ -22,6 +22,7 @@ module tb_sched
     input  logic [  ADDR_W-1:0] i_scratch_base,
     input  logic [         1:0] i_phase,
     input  logic                i_start,
+    input  logic                i_abort,
     output logic                o_done,
     output logic                o_ecc_error,
 
@@ -96,6 +97,7 @@ module tb_sched
     output logic [  RS_GRP_W-1:0] o_m_group,
     input  logic                  i_m_rsp_valid,
     input  logic [LANES*GF_W-1:0] i_m_coef,
+    input  logic                  i_m_ecc,
 
     // symbol operations
     output logic                    o_op_valid,
@@ -195,7 +197,7 @@ module tb_sched
   end
 
   assign row_rsp = '{index: i_row_index, last: i_row_last, empty: i_row_empty, ecc_error: 1'b0};
-  assign m_rsp   = '{coef: i_m_coef, ecc_error: 1'b0};
+  assign m_rsp   = '{coef: i_m_coef, ecc_error: i_m_ecc};
 
   pen_sched u_dut (
       .i_clk          (i_clk),
@@ -207,7 +209,7 @@ module tb_sched
       .i_unknown      (1'b0),
       .o_done         (o_done),
       .o_res          (res),
-      .i_abort        (1'b0),
+      .i_abort        (i_abort),
       .i_rs_ok        (1'b1),
       .i_rs_residual  ('0),
       .i_peel_sum     (peel_sum),
