@@ -518,7 +518,7 @@ class Bench {
 
   // data-phase reader
   std::deque<int> rec_out_, var_out_;
-  int rec_next_ = 0, var_next_ = 0;
+  int rec_next_ = -1, var_next_ = -1;
   bool rec_req_on_ = false, var_req_on_ = false;
 
   void dump() {
