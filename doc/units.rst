@@ -1054,7 +1054,9 @@ and ``o_sum``. In ``o_sum``, ``erased`` and ``erased_source`` count X,
 data-phase ports of section 8.4 then serve ``pen_sched`` and, after the
 bitmap phase, ``pen_state``, which ``pen_top`` joins with ``pen_gfinv`` by
 OR on the variable state port. An uncorrectable word fails the phase with
-ECC_ERROR, and an abort stops it as section 2.5 describes.
+ECC_ERROR, and an abort stops it as section 2.5 describes. Commands already
+queued for ``pen_inact`` when the phase stops are still sent, each held until
+it is taken, and the unit answers ``done`` only once ``pen_inact`` is idle.
 
 The ELIM phase costs two cycles a segment for the sweep, and two cycles an
 arrival, the arrival bitmap read and the reduction of the arrival rows

@@ -1583,6 +1583,10 @@ erasure bitmap read port and of the column and row lookup ports of
 (``binary_structure`` and its peeling in ``dv/model/pen_model_struct.cpp``),
 which is built into the harness. Every run starts from random flop and RAM
 state with assertions on. Ports see random backpressure, latency and gaps.
+RESUME phases from an ELIM image run against a harness model of
+``pen_inact`` and ``pen_dense``, which also checks that every command offered
+to it stays offered, unchanged, until it is taken, in every phase including
+stopped ones.
 
 The harness checks the rules below after every phase that ends without an
 injected error or abort.
@@ -1708,6 +1712,12 @@ locate_abort_*,            location, each then a checked location
 locate_reset_*
 team_code_locate_p40_*     location cost on the team code at 0.40 with ideal
                            ports
+resume_elim_abort_vrow_*,  ``i_abort`` 0 to 12 cycles after the first arrival
+resume_elim_abort_at_*     row, and 0 to 800 cycles after the start, of an
+                           ELIM RESUME whose arrivals are 60% of the open set,
+                           with ``pen_inact`` ready in 30% of cycles, then a
+                           checked phase. No command is left with the model
+                           after ``done``
 =========================  ===================================================
 
 The rates of ``rate_*`` and ``team_code_*`` are given in the README with the

@@ -443,6 +443,10 @@ module pen_inact
       i_cmd
   ));
 
+  // A start clears the row and test outputs, so it must find them empty
+  a_start_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !i_cmd_valid && cmd_quiet);
+
   a_read_returns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s2_term_r || s2_test_r || s2_label_r || s2_vrow_r || s2_vr_r |-> ram_rvalid);

@@ -244,6 +244,7 @@ module pen_peel
   logic                      mode_eras_r;
   logic                      rsm_go;
   logic                      rsm_run;
+  logic                      rsm_cmd_own;
   logic                      rsm_done;
   logic                      rsm_idle;
   logic                      rsm_err;
@@ -1067,8 +1068,8 @@ module pen_peel
   assign o_row_req_valid = elim_row_req_valid || loc_row_req_valid;
   assign o_row_req = loc_run ? loc_row_req : elim_row_req;
   assign o_row_rsp_ready = elim_row_rsp_ready || loc_row_rsp_ready;
-  assign o_cmd_valid = loc_run ? loc_cmd_valid : (rsm_run ? rsm_cmd_valid : elim_cmd_valid);
-  assign o_cmd = loc_run ? loc_cmd : (rsm_run ? rsm_cmd : elim_cmd);
+  assign o_cmd_valid = loc_run ? loc_cmd_valid : (rsm_cmd_own ? rsm_cmd_valid : elim_cmd_valid);
+  assign o_cmd = loc_run ? loc_cmd : (rsm_cmd_own ? rsm_cmd : elim_cmd);
   assign o_dq_valid = elim_dq_valid || loc_dq_valid || rsm_dq_valid;
   assign o_dq_index = loc_run ? loc_dq_index : (rsm_run ? rsm_dq_index : elim_dq_index);
 
@@ -1112,8 +1113,12 @@ module pen_peel
     end
   end
 
-  assign rsm_go  = (state_r == ST_INTAKE) && mode_elim_r && !stop;
+  assign rsm_go = (state_r == ST_INTAKE) && mode_elim_r && !stop;
   assign rsm_run = (state_r == ST_RESUME);
+
+  // Commands that the RESUME phase offered before a stop are still sent
+  // while the unit drains
+  assign rsm_cmd_own = rsm_run || ((state_r == ST_DRAIN) && mode_elim_r);
 
   pen_peel_resume u_resume (
       .i_clk          (i_clk),
@@ -1151,7 +1156,7 @@ module pen_peel
       .o_col          (rsm_col),
       .o_cmd_valid    (rsm_cmd_valid),
       .o_cmd          (rsm_cmd),
-      .i_cmd_ready    (i_cmd_ready && rsm_run),
+      .i_cmd_ready    (i_cmd_ready && rsm_cmd_own),
       .i_inact_idle   (i_inact_idle),
       .i_rank         (i_rank),
       .i_test_valid   (i_test_valid && mode_elim_r),
@@ -1267,7 +1272,7 @@ module pen_peel
     |-> rsm_run);
 
   a_resume_cmd_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsm_cmd_valid |-> rsm_run);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsm_cmd_valid |-> rsm_cmd_own);
 
   a_one_list_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(list_valid && rsm_list_valid));

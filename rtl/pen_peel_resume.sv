@@ -218,6 +218,8 @@ module pen_peel_resume
   // ==========================================================================
 
   // A stop drops every queued item, so nothing of it reaches a later phase.
+  // Commands to pen_inact are the exception: once offered they are held
+  // until taken, and the phase is idle only when pen_inact has run them.
   assign clear = i_go || i_stop;
 
   assign arrive_end = (beats_r == beats_total_r) && !scan_valid_r && !onehot_valid_r && !pick_valid_r
@@ -524,7 +526,7 @@ module pen_peel_resume
   ) u_cmd_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_flush(clear),
+      .i_flush(1'b0),
       .i_push (cmd_push),
       .i_data (cmd_in),
       .i_pop  (cmd_fire),
@@ -543,7 +545,7 @@ module pen_peel_resume
     o_cmd.tag     = cmd_head[IDX_W-1:0];
   end
 
-  assign o_cmd_valid = cmd_valid && !i_stop && i_rst_n;
+  assign o_cmd_valid = cmd_valid && i_rst_n;
   assign cmd_fire    = o_cmd_valid && i_cmd_ready;
 
   always_ff @(posedge i_clk) begin
@@ -753,8 +755,9 @@ module pen_peel_resume
   // ==========================================================================
 
   assign o_done = done_r;
-  assign o_idle = !rd_s1_r && !rd_s2_r && !lr_s1_r && !lr_s2_r && !dq_s1_r && (tests_out_r == '0);
-  assign o_err  = (rd_s2_r && i_var_rsp_ecc) || (lr_s2_r && i_rec_rsp_ecc);
+  assign o_idle = !rd_s1_r && !rd_s2_r && !lr_s1_r && !lr_s2_r && !dq_s1_r && (tests_out_r == '0)
+                  && !cmd_valid && i_inact_idle;
+  assign o_err = (rd_s2_r && i_var_rsp_ecc) || (lr_s2_r && i_rec_rsp_ecc);
 
   always_comb begin
     o_sum            = '0;
@@ -784,6 +787,15 @@ module pen_peel_resume
 
   a_cmd_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_push |-> cmd_free != '0);
+
+  a_cmd_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cmd_valid && !i_cmd_ready |=> o_cmd_valid && $stable(
+      o_cmd
+  ));
+
+  a_go_no_cmd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_go |-> !cmd_valid);
 
   a_src_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dq_s1_r |-> src_free != '0);

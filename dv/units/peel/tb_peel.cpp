@@ -385,6 +385,7 @@ struct Job {
     std::vector<int> slot;              // state_slot_t of an open variable
     std::vector<Vec> vec;               // reduced vector of an open variable
     int abort_after_test = -1;          // cycles after the first TEST at which i_abort is raised
+    int abort_after_vrow = -1;          // cycles after the first VROW at which i_abort is raised
     int flip_var = -1;                  // variable whose word gets two flipped bits after the load
     bool flip_fail = false;             // the same for the failed-segment words of the arrivals
     bool inact_err = false;             // pen_inact reports an uncorrectable vector at the first VROW
@@ -513,6 +514,11 @@ class Bench {
   InactModel im_;
   bool vs_fire_ = false;
   uint64_t first_test_cycle_ = 0;
+  uint64_t first_vrow_cycle_ = 0;
+  struct HeldCmd {
+    bool valid = false;
+    int op = 0, ordinal = 0, tag = 0;
+  } held_cmd_;
   bool load_state(const Job &job);
   bool run_resume(const Job &job);
 
@@ -540,6 +546,7 @@ class Bench {
     var_out_.clear();
     rec_req_on_ = var_req_on_ = false;
     dense_.start();
+    held_cmd_ = HeldCmd();
   }
 
   void idle_inputs() {
@@ -757,6 +764,13 @@ void Bench::sample(const Job &job, Fires &f) {
   req_row_slot_ = top_->o_row_slot;
   vs_fire_ = top_->i_vs_wr_valid && top_->o_vs_wr_ready;
   if (model_) {
+    // A command offered and not taken stays offered, unchanged
+    HeldCmd now{static_cast<bool>(top_->o_cmd_valid), top_->o_cmd_op, top_->o_cmd_ordinal, top_->o_cmd_tag};
+    if (held_cmd_.valid && (!now.valid || now.op != held_cmd_.op || now.ordinal != held_cmd_.ordinal ||
+                            now.tag != held_cmd_.tag))
+      im_.fault = "command to pen_inact withdrawn or changed before it was taken";
+    held_cmd_ = now;
+    held_cmd_.valid = now.valid && !f.cmd;
     if (f.cmd) {
       int op = top_->o_cmd_op, ord = top_->o_cmd_ordinal, tag = top_->o_cmd_tag;
       if (op != CMD_VROW && op != CMD_TEST) im_.fault = "command " + std::to_string(op) + " in a RESUME phase";
@@ -766,6 +780,7 @@ void Bench::sample(const Job &job, Fires &f) {
       im_.ops.push_back({op, ord, tag, due});
       (op == CMD_VROW ? im_.vrows : im_.tests).push_back({ord, tag});
       if (op == CMD_TEST && im_.tests.size() == 1) first_test_cycle_ = cycle_;
+      if (op == CMD_VROW && im_.vrows.size() == 1) first_vrow_cycle_ = cycle_;
     }
     if (f.dq) {
       im_.dq_log.push_back(top_->o_dq_index);
@@ -1463,8 +1478,11 @@ bool Bench::run_resume(const Job &job) {
   uint64_t limit = 20000 + 40ull * code.n;
   bool done = false, aborted = false;
   while (!done && cycle_ - start < limit) {
-    bool abort_now = rs.abort_after_test >= 0 && !im_.tests.empty() &&
-                     cycle_ - first_test_cycle_ >= static_cast<uint64_t>(rs.abort_after_test);
+    bool abort_now = (rs.abort_after_test >= 0 && !im_.tests.empty() &&
+                      cycle_ - first_test_cycle_ >= static_cast<uint64_t>(rs.abort_after_test)) ||
+                     (rs.abort_after_vrow >= 0 && !im_.vrows.empty() &&
+                      cycle_ - first_vrow_cycle_ >= static_cast<uint64_t>(rs.abort_after_vrow)) ||
+                     (job.abort_after >= 0 && cycle_ - start >= static_cast<uint64_t>(job.abort_after));
     top_->i_abort = abort_now;
     aborted |= abort_now;
     if (rs.inact_err && !im_.vrows.empty()) im_.err = true;
@@ -1488,6 +1506,7 @@ bool Bench::run_resume(const Job &job) {
   bool tests_left = !im_.results.empty();
   for (const auto &op : im_.ops) tests_left |= op.op == CMD_TEST;
   if (tests_left) fail("done with test results outstanding");
+  if (!im_.ops.empty()) fail("done with commands left in pen_inact");
   for (int i = 0; i < 8; ++i) tick(job);
   im_.err = false;
   if (!im_.fault.empty()) fail(im_.fault);
@@ -1501,6 +1520,7 @@ bool Bench::run_resume(const Job &job) {
 
   bool want_ecc = rs.flip_var >= 0 || rs.flip_fail || rs.inact_err;
   if (rs.abort_after_test >= 0 && !aborted) fail("the sweep was not reached for the abort");
+  if (rs.abort_after_vrow >= 0 && !aborted) fail("no arrival row was sent for the abort");
   if (bus_error) fail("bus_error");
   if (aborted && ecc_error) fail("error flag after an abort");
   if (!aborted && want_ecc != ecc_error) fail("ecc_error " + std::to_string(ecc_error));
@@ -2610,6 +2630,34 @@ int main(int argc, char **argv) {
     return job;
   };
 
+  // Stops of an ELIM RESUME with pen_inact often not ready, so that a
+  // command is on offer when the stop comes
+  auto resume_stops = [&](const Code &code, const std::string &prefix) {
+    Job job = resume_job(prefix + "resume_elim_stops", code);
+    if (!elim_image(job, 0.52)) {
+      tally(false);
+      return;
+    }
+    int open = 0;
+    for (int v = 0; v < code.n; ++v) open += job.rs.open[v];
+    arrive(job, std::max(1, open * 6 / 10), 1, 1);
+    job.knobs.port_pct = 30;
+    for (int after : {0, 1, 2, 4, 7, 12}) {
+      Job a = job;
+      a.name = prefix + "resume_elim_abort_vrow_" + std::to_string(after);
+      a.rs.abort_after_vrow = after;
+      tally(bench.resume(a));
+    }
+    for (int after : {0, 20, 60, 150, 300, 500, 800}) {
+      Job a = job;
+      a.name = prefix + "resume_elim_abort_at_" + std::to_string(after);
+      a.abort_after = after;
+      tally(bench.resume(a));
+    }
+    job.name = prefix + "resume_elim_after_aborts";
+    tally(bench.resume(job));
+  };
+
   std::deque<Code> resume_codes;
   for (int i = 0; i < 6; ++i) {
     int n = r(160, 520);
@@ -2727,6 +2775,8 @@ int main(int argc, char **argv) {
       }
     }
   }
+
+  resume_stops(resume_codes[4], "");
 
   // a DECODE straight after RESUME phases
   tally(bench.run(base_job("decode_after_resume", resume_codes[3], false, 0.45)));
