@@ -999,6 +999,12 @@ also clears the failed-segment word of its segment. The load writes the word
 of every segment, so the store is clear when the phase starts, and neither
 intake needs a walk of its own to clear it.
 
+A word whose index is n or more comes only from a corrupted image. It is
+taken and dropped, and writes neither the variable state nor the
+failed-segment store. A corrupted index therefore never reaches a word outside
+the job's segments, also in a build whose RAMs hold fewer words than an index
+can name, and the image CRC then fails the load.
+
 A phase is a RESUME when ``i_job.opcode`` is RESUME. It is a RESUME from
 an ELIM image when ``i_state_info.kind`` is ELIM and the profile is binary,
 and from an ERASURES image otherwise. ``i_state_info`` is not used by any

@@ -1583,7 +1583,9 @@ erasure bitmap read port and of the column and row lookup ports of
 (``binary_structure`` and its peeling in ``dv/model/pen_model_struct.cpp``),
 which is built into the harness. Every run starts from random flop and RAM
 state with assertions on. Ports see random backpressure, latency and gaps.
-RESUME phases from an ELIM image run against a harness model of
+The target also builds the testbench at the reduced size of the layout build
+(``LINT_PARAMS_reduced`` of the Makefile), which runs the ``reduced_*`` cases
+alone. RESUME phases from an ELIM image run against a harness model of
 ``pen_inact`` and ``pen_dense``, which also checks that every command offered
 to it stays offered, unchanged, until it is taken, in every phase including
 stopped ones.
@@ -1718,6 +1720,15 @@ resume_elim_abort_at_*     row, and 0 to 800 cycles after the start, of an
                            with ``pen_inact`` ready in 30% of cycles, then a
                            checked phase. No command is left with the model
                            after ``done``
+resume_elim_load_index_*   a state load word at index v + 8,192, for a
+                           variable v that is not open, among the open
+                           entries. The variable state and failed-segment
+                           words at that index modulo the RAM depth must not
+                           change, and the phase must give the result of the
+                           load without that word
+reduced_*                  three ELIM RESUMEs, the two groups above and a
+                           DECODE, in the reduced-size build, where index
+                           v + 8,192 names the word of variable v
 =========================  ===================================================
 
 The rates of ``rate_*`` and ``team_code_*`` are given in the README with the

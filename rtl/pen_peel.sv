@@ -236,6 +236,7 @@ module pen_peel
 
   // state load and RESUME
   logic                      vs_wr_fire;
+  logic                      vs_wr_keep;
   logic                      vs_wr_valid_r;
   logic        [  IDX_W-1:0] vs_wr_index_r;
   vstate_t                   vs_wr_r;
@@ -624,7 +625,7 @@ module pen_peel
       .o_rd_rsp_ready  (o_rd_rsp_ready),
       .i_crc_fail_valid(i_crc_fail_valid || loc_set_valid),
       .i_crc_fail_seg  (loc_set_valid ? loc_set_seg : i_crc_fail_seg),
-      .i_clear_valid   (vs_wr_fire && !i_job.crc_erase),
+      .i_clear_valid   (vs_wr_keep && !i_job.crc_erase),
       .i_clear_seg     (i_vs_wr_index),
       .i_probe_valid   (rsm_fail_rd_valid),
       .i_probe_seg     (rsm_fail_rd_index),
@@ -1086,11 +1087,16 @@ module pen_peel
                          && i_rst_n;
   assign vs_wr_fire = i_vs_wr_valid && o_vs_wr_ready;
 
+  // A word of a corrupted image can name a segment at or past n, or past
+  // the RAM. It is taken and dropped, and the image CRC rejects the load.
+  assign vs_wr_keep = vs_wr_fire && (CNT_W'(i_vs_wr_index) < i_job.n)
+                      && (CNT_W'(i_vs_wr_index) < CNT_W'(SEGS));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       vs_wr_valid_r <= 1'b0;
     end else begin
-      vs_wr_valid_r <= vs_wr_fire;
+      vs_wr_valid_r <= vs_wr_keep;
     end
   end
 
@@ -1261,7 +1267,8 @@ module pen_peel
     vs_wr_fire || vs_wr_valid_r |-> state_r == ST_IDLE);
 
   a_load_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) vs_wr_fire |-> CNT_W'(i_vs_wr_index) < CNT_W'(SEGS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    vs_wr_valid_r |-> CNT_W'(vs_wr_index_r) < i_job.n && CNT_W'(vs_wr_index_r) < CNT_W'(SEGS));
 
   a_load_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vs_wr_valid_r |-> !var_ext_valid);

@@ -38,6 +38,7 @@ constexpr int STATE_ELIM = 1;
 constexpr int STATE_ERASURES = 2;
 constexpr int NO_SOURCE = 0x3fff;
 constexpr int CMD_VROW = 7;
+constexpr int SEG_MAX = 16384;
 constexpr int ERASED_MAX = 4096;
 constexpr int INACT_MAX = 128;
 constexpr int BEAT_BITS = 128;
@@ -386,6 +387,7 @@ struct Job {
     std::vector<Vec> vec;               // reduced vector of an open variable
     int abort_after_test = -1;          // cycles after the first TEST at which i_abort is raised
     int abort_after_vrow = -1;          // cycles after the first VROW at which i_abort is raised
+    int stray_index = -1;               // extra load write amid the open entries, at n or above
     int flip_var = -1;                  // variable whose word gets two flipped bits after the load
     bool flip_fail = false;             // the same for the failed-segment words of the arrivals
     bool inact_err = false;             // pen_inact reports an uncorrectable vector at the first VROW
@@ -513,6 +515,7 @@ class Bench {
   bool model_ = false;
   InactModel im_;
   bool vs_fire_ = false;
+  std::string stray_fault_;
   uint64_t first_test_cycle_ = 0;
   uint64_t first_vrow_cycle_ = 0;
   struct HeldCmd {
@@ -1292,6 +1295,7 @@ bool Bench::load_state(const Job &job) {
   const Job::Resume &rs = job.rs;
   std::vector<std::pair<int, uint32_t>> writes;
   for (int v = 0; v < code.n; ++v) writes.push_back({v, rs.invalid[v] ? 0xd0000000u : 0u});
+  size_t stray_at = writes.size();
   if (rs.kind == STATE_ELIM) {
     for (int v = 0; v < code.n; ++v) {
       if (!rs.open[v]) continue;
@@ -1299,10 +1303,33 @@ bool Bench::load_state(const Job &job) {
       writes.push_back({v, w});
     }
   }
+  // A write at n or above, as a corrupted body entry gives, amid the open
+  // entries. It must reach neither the variable RAM nor the failed-segment
+  // store, also where the RAMs hold fewer words than an index can name.
+  if (rs.stray_index >= 0) {
+    stray_at += (writes.size() - stray_at) / 2;
+    writes.insert(writes.begin() + static_cast<long>(stray_at), {rs.stray_index, 0x80000000u | 0x3fffu});
+  }
+  struct Word {
+    int array, word;
+    std::vector<int> bits;
+  };
+  std::vector<Word> watched;
+  auto snapshot = [&](Word &w) {
+    w.bits.clear();
+    for (int b = 0; b < pen_ram_width(w.array); ++b) w.bits.push_back(pen_ram_peek(w.array, w.word, b));
+  };
   top_->i_crc_erase = job.crc_erase;
   size_t next = 0;
   uint64_t limit = cycle_ + 100 + 8ull * writes.size();
   while (next < writes.size() && cycle_ < limit) {
+    if (next == stray_at && rs.stray_index >= 0 && watched.empty()) {
+      for (const char *ram : {"u_var.", "u_fail_ram"}) {
+        int array = pen_ram_find(ram);
+        watched.push_back({array, rs.stray_index % pen_ram_depth(array), {}});
+        snapshot(watched.back());
+      }
+    }
     top_->i_vs_wr_valid = pct(85);
     top_->i_vs_wr_index = writes[next].first;
     top_->i_vs_wr = writes[next].second;
@@ -1311,6 +1338,14 @@ bool Bench::load_state(const Job &job) {
   }
   top_->i_vs_wr_valid = 0;
   if (next < writes.size()) return false;
+  for (int i = 0; i < 2; ++i) tick(job);
+  for (Word &w : watched) {
+    std::vector<int> before = w.bits;
+    snapshot(w);
+    if (w.bits != before)
+      stray_fault_ = "load write at index " + std::to_string(rs.stray_index) + " reached word " +
+                     std::to_string(w.word) + " of " + pen_ram_name(w.array);
+  }
   if (!job.crc_erase) std::fill(fail_store_.begin(), fail_store_.begin() + code.n, 0);
   return true;
 }
@@ -1436,6 +1471,7 @@ bool Bench::run_resume(const Job &job) {
   model_ = true;
   top_->i_model = 1;
 
+  stray_fault_.clear();
   if (!load_state(job)) return quit("state load not taken");
   ResumeExpect ex = resume_expect(code, job, fail_store_);
   if (!ex.fault.empty()) return quit("test setup: " + ex.fault);
@@ -1521,6 +1557,7 @@ bool Bench::run_resume(const Job &job) {
   bool want_ecc = rs.flip_var >= 0 || rs.flip_fail || rs.inact_err;
   if (rs.abort_after_test >= 0 && !aborted) fail("the sweep was not reached for the abort");
   if (rs.abort_after_vrow >= 0 && !aborted) fail("no arrival row was sent for the abort");
+  if (!stray_fault_.empty()) fail(stray_fault_);
   if (bus_error) fail("bus_error");
   if (aborted && ecc_error) fail("error flag after an abort");
   if (!aborted && want_ecc != ecc_error) fail("ecc_error " + std::to_string(ecc_error));
@@ -1966,6 +2003,159 @@ int main(int argc, char **argv) {
     }
     return &codes.back();
   };
+
+  // ELIM image of a random erasure pattern within capacity: the open set is
+  // the undetermined erased set, and the vector of an open variable is its
+  // bits in the null vectors of the erased columns, one free column each,
+  // placed on random inactive columns. Some determined parity segments stay
+  // invalid, as after a DECODE without RESTORE_PARITY.
+  auto elim_image = [&](Job &job, double p) {
+    const Code &code = *job.code;
+    pen::Code pc = to_model(code);
+    for (int tries = 0; tries < 400; ++tries) {
+      std::vector<uint8_t> e = random_erasures(rng, code.n, p);
+      pen::BinaryStructure b = pen::binary_structure(pc, e);
+      if (b.cap_erasures || b.cap_inact) continue;
+      std::vector<std::vector<uint32_t>> basis = pen::gf2_null_space(pc, e);
+      if (basis.empty() || basis.size() > 120) continue;
+      Job::Resume &rs = job.rs;
+      rs = Job::Resume();
+      rs.on = true;
+      rs.kind = STATE_ELIM;
+      rs.inact = std::min(INACT_MAX, static_cast<int>(basis.size()) + r(0, 3));
+      rs.open.assign(code.n, 0);
+      rs.invalid.assign(code.n, 0);
+      rs.ordinal.assign(code.n, -1);
+      rs.slot.assign(code.n, 0);
+      rs.vec.assign(code.n, Vec());
+      std::vector<int> cols(rs.inact);
+      for (int j = 0; j < rs.inact; ++j) cols[j] = j;
+      std::shuffle(cols.begin(), cols.end(), rng);
+      for (size_t f = 0; f < basis.size(); ++f) {
+        for (uint32_t v : basis[f]) {
+          rs.vec[v][cols[f]] = true;
+          rs.open[v] = 1;
+        }
+      }
+      int ord = 0;
+      for (int v = 0; v < code.n; ++v) {
+        if (rs.open[v] != (e[v] && b.ml_state[v] != pen::VS_DETERMINED)) {
+          std::printf("FAIL test setup: null space and rank rule disagree on variable %d\n", v);
+          return false;
+        }
+        if (rs.open[v]) {
+          rs.ordinal[v] = ord++;
+          rs.slot[v] = (r(0, 2) << 12) | r(0, 4095);
+        }
+        rs.invalid[v] = rs.open[v] || (e[v] && v >= code.k && pct_rand(rng, 60));
+      }
+      return true;
+    }
+    std::printf("FAIL test setup: no ELIM image found\n");
+    return false;
+  };
+
+  // Arrivals drawn from the open set, the invalid segments that are not
+  // open, and the segments outside the invalid set
+  auto arrive = [&](Job &job, int from_open, int from_invalid, int from_outside) {
+    const Code &code = *job.code;
+    std::vector<int> open, invalid, outside;
+    for (int v = 0; v < code.n; ++v) {
+      if (job.rs.kind == STATE_ELIM && job.rs.open[v]) {
+        open.push_back(v);
+      } else if (job.rs.invalid[v]) {
+        invalid.push_back(v);
+      } else {
+        outside.push_back(v);
+      }
+    }
+    job.erased.assign(code.n, 0);
+    auto take = [&](std::vector<int> &from, int count) {
+      std::shuffle(from.begin(), from.end(), rng);
+      for (int i = 0; i < count && i < static_cast<int>(from.size()); ++i) job.erased[from[i]] = 1;
+    };
+    take(open, from_open);
+    take(invalid, from_invalid);
+    take(outside, from_outside);
+    std::vector<int> list;
+    for (int v = 0; v < code.n; ++v)
+      if (job.erased[v]) list.push_back(v);
+    return list;
+  };
+
+  auto resume_job = [&](const std::string &name, const Code &code) {
+    Job job = base_job(name, code, false, 0.0);
+    return job;
+  };
+
+  // Stops of an ELIM RESUME with pen_inact often not ready, so that a
+  // command is on offer when the stop comes, then load writes at n or above
+  auto resume_stops = [&](const Code &code, const std::string &prefix) {
+    Job job = resume_job(prefix + "resume_elim_stops", code);
+    if (!elim_image(job, 0.52)) {
+      tally(false);
+      return;
+    }
+    int open = 0;
+    for (int v = 0; v < code.n; ++v) open += job.rs.open[v];
+    arrive(job, std::max(1, open * 6 / 10), 1, 1);
+    job.knobs.port_pct = 30;
+    for (int after : {0, 1, 2, 4, 7, 12}) {
+      Job a = job;
+      a.name = prefix + "resume_elim_abort_vrow_" + std::to_string(after);
+      a.rs.abort_after_vrow = after;
+      tally(bench.resume(a));
+    }
+    for (int after : {0, 20, 60, 150, 300, 500, 800}) {
+      Job a = job;
+      a.name = prefix + "resume_elim_abort_at_" + std::to_string(after);
+      a.abort_after = after;
+      tally(bench.resume(a));
+    }
+    job.name = prefix + "resume_elim_after_aborts";
+    tally(bench.resume(job));
+
+    // Bit 13 of the index set above a variable that is not open, which
+    // lands past n in a full-size RAM and on the variable itself in one of
+    // 1,024 words
+    for (int invalid = 0; invalid < 2; ++invalid) {
+      Job a = job;
+      a.name = prefix + "resume_elim_load_index_" + (invalid ? "invalid" : "outside");
+      int v = -1;
+      for (int u = r(0, code.n / 2); u < code.n - 2 && v < 0; ++u)
+        if (!a.rs.open[u] && static_cast<bool>(a.rs.invalid[u]) == static_cast<bool>(invalid)) v = u;
+      if (v < 0) {
+        std::printf("FAIL %s: test setup, no variable found\n", a.name.c_str());
+        tally(false);
+        continue;
+      }
+      a.rs.stray_index = v | 0x2000;
+      tally(bench.resume(a));
+    }
+  };
+
+  // A reduced-size build runs the RESUME cases alone, with codes that fit
+  if (pen_ram_depth(pen_ram_find("u_var.")) < SEG_MAX) {
+    std::deque<Code> small;
+    for (int i = 0; i < 3; ++i) {
+      int n = r(160, 520);
+      small.push_back(i % 2 ? make_ira(rng, n, n / 2) : make_ldpc(rng, n, n / 2));
+    }
+    for (int i = 0; i < 3; ++i) {
+      Job job = resume_job("reduced_resume_elim_" + std::to_string(i), small[i]);
+      if (!elim_image(job, 0.5)) {
+        tally(false);
+        continue;
+      }
+      arrive(job, r(1, 10), r(0, 2), r(0, 3));
+      tally(bench.resume(job));
+    }
+    resume_stops(small[2], "reduced_");
+    tally(bench.run(base_job("reduced_decode_after_resume", small[1], false, 0.45)));
+    bench.write_coverage();
+    std::printf("%d passed, %d failed\n", passed, failed);
+    return failed ? 1 : 0;
+  }
 
   // random decodes and encodes, back to back
   for (int i = 0; i < 120; ++i) {
@@ -2545,118 +2735,6 @@ int main(int argc, char **argv) {
   // ==========================================================================
   // RESUME phases
   // ==========================================================================
-
-  // ELIM image of a random erasure pattern within capacity: the open set is
-  // the undetermined erased set, and the vector of an open variable is its
-  // bits in the null vectors of the erased columns, one free column each,
-  // placed on random inactive columns. Some determined parity segments stay
-  // invalid, as after a DECODE without RESTORE_PARITY.
-  auto elim_image = [&](Job &job, double p) {
-    const Code &code = *job.code;
-    pen::Code pc = to_model(code);
-    for (int tries = 0; tries < 400; ++tries) {
-      std::vector<uint8_t> e = random_erasures(rng, code.n, p);
-      pen::BinaryStructure b = pen::binary_structure(pc, e);
-      if (b.cap_erasures || b.cap_inact) continue;
-      std::vector<std::vector<uint32_t>> basis = pen::gf2_null_space(pc, e);
-      if (basis.empty() || basis.size() > 120) continue;
-      Job::Resume &rs = job.rs;
-      rs = Job::Resume();
-      rs.on = true;
-      rs.kind = STATE_ELIM;
-      rs.inact = std::min(INACT_MAX, static_cast<int>(basis.size()) + r(0, 3));
-      rs.open.assign(code.n, 0);
-      rs.invalid.assign(code.n, 0);
-      rs.ordinal.assign(code.n, -1);
-      rs.slot.assign(code.n, 0);
-      rs.vec.assign(code.n, Vec());
-      std::vector<int> cols(rs.inact);
-      for (int j = 0; j < rs.inact; ++j) cols[j] = j;
-      std::shuffle(cols.begin(), cols.end(), rng);
-      for (size_t f = 0; f < basis.size(); ++f) {
-        for (uint32_t v : basis[f]) {
-          rs.vec[v][cols[f]] = true;
-          rs.open[v] = 1;
-        }
-      }
-      int ord = 0;
-      for (int v = 0; v < code.n; ++v) {
-        if (rs.open[v] != (e[v] && b.ml_state[v] != pen::VS_DETERMINED)) {
-          std::printf("FAIL test setup: null space and rank rule disagree on variable %d\n", v);
-          return false;
-        }
-        if (rs.open[v]) {
-          rs.ordinal[v] = ord++;
-          rs.slot[v] = (r(0, 2) << 12) | r(0, 4095);
-        }
-        rs.invalid[v] = rs.open[v] || (e[v] && v >= code.k && pct_rand(rng, 60));
-      }
-      return true;
-    }
-    std::printf("FAIL test setup: no ELIM image found\n");
-    return false;
-  };
-
-  // Arrivals drawn from the open set, the invalid segments that are not
-  // open, and the segments outside the invalid set
-  auto arrive = [&](Job &job, int from_open, int from_invalid, int from_outside) {
-    const Code &code = *job.code;
-    std::vector<int> open, invalid, outside;
-    for (int v = 0; v < code.n; ++v) {
-      if (job.rs.kind == STATE_ELIM && job.rs.open[v]) {
-        open.push_back(v);
-      } else if (job.rs.invalid[v]) {
-        invalid.push_back(v);
-      } else {
-        outside.push_back(v);
-      }
-    }
-    job.erased.assign(code.n, 0);
-    auto take = [&](std::vector<int> &from, int count) {
-      std::shuffle(from.begin(), from.end(), rng);
-      for (int i = 0; i < count && i < static_cast<int>(from.size()); ++i) job.erased[from[i]] = 1;
-    };
-    take(open, from_open);
-    take(invalid, from_invalid);
-    take(outside, from_outside);
-    std::vector<int> list;
-    for (int v = 0; v < code.n; ++v)
-      if (job.erased[v]) list.push_back(v);
-    return list;
-  };
-
-  auto resume_job = [&](const std::string &name, const Code &code) {
-    Job job = base_job(name, code, false, 0.0);
-    return job;
-  };
-
-  // Stops of an ELIM RESUME with pen_inact often not ready, so that a
-  // command is on offer when the stop comes
-  auto resume_stops = [&](const Code &code, const std::string &prefix) {
-    Job job = resume_job(prefix + "resume_elim_stops", code);
-    if (!elim_image(job, 0.52)) {
-      tally(false);
-      return;
-    }
-    int open = 0;
-    for (int v = 0; v < code.n; ++v) open += job.rs.open[v];
-    arrive(job, std::max(1, open * 6 / 10), 1, 1);
-    job.knobs.port_pct = 30;
-    for (int after : {0, 1, 2, 4, 7, 12}) {
-      Job a = job;
-      a.name = prefix + "resume_elim_abort_vrow_" + std::to_string(after);
-      a.rs.abort_after_vrow = after;
-      tally(bench.resume(a));
-    }
-    for (int after : {0, 20, 60, 150, 300, 500, 800}) {
-      Job a = job;
-      a.name = prefix + "resume_elim_abort_at_" + std::to_string(after);
-      a.abort_after = after;
-      tally(bench.resume(a));
-    }
-    job.name = prefix + "resume_elim_after_aborts";
-    tally(bench.resume(job));
-  };
 
   std::deque<Code> resume_codes;
   for (int i = 0; i < 6; ++i) {

@@ -61,8 +61,19 @@ $(PEEL_BUILD)/simv: $(PEEL_DEPS)
 	$(SIM_VERILATE) $(PEEL_FLAGS) -Mdir $(PEEL_BUILD)/obj $(PEEL_RTL) -F dv/models/models.f \
 	  $(PEEL_DIR)/tb_peel.sv $(PEEL_CPP) -o ../simv
 
-test-peel: $(PEEL_BUILD)/simv
-	$(PEEL_BUILD)/simv $(PEEL_RUN_ARGS) $(UNIT_ARGS)
+# The same testbench at the reduced size of the layout build runs the RESUME
+# cases alone
+PEEL_REDUCED_BUILD  := build/peel_reduced
+PEEL_REDUCED_PARAMS := $(filter -GSEGS=% -GCHKS=% -GRECORDS=%,$(LINT_PARAMS_reduced))
+
+$(PEEL_REDUCED_BUILD)/simv: $(PEEL_DEPS)
+	@mkdir -p $(PEEL_REDUCED_BUILD)
+	$(SIM_VERILATE) $(PEEL_FLAGS) $(PEEL_REDUCED_PARAMS) -Mdir $(PEEL_REDUCED_BUILD)/obj $(PEEL_RTL) \
+	  -F dv/models/models.f $(PEEL_DIR)/tb_peel.sv $(PEEL_CPP) -o ../simv
+
+test-peel: $(PEEL_BUILD)/simv $(PEEL_REDUCED_BUILD)/simv
+	$(PEEL_BUILD)/simv $(PEEL_RUN_ARGS) $(UNIT_ARGS); full=$$?; \
+	$(PEEL_REDUCED_BUILD)/simv $(PEEL_RUN_ARGS) $(UNIT_ARGS) && exit $$full
 
 # Same testbench under Verilator, with line and branch coverage
 $(PEEL_BUILD)/vl/simv: $(PEEL_DEPS)
