@@ -412,7 +412,8 @@ Property                       Rule                                            I
                                units section 14.2
 ``p_load_write_after_check``   no variable state or vector write before the    CRC and header
                                header and generation word have passed, and     checks
-                               none after a stop
+                               after a stop none but one still presented
+                               from before it
 ``p_load_clean_done``          a load ends without ``bad`` or an error only    CRC and header
                                after every beat was delivered and the CRC      checks
                                register, compared in the cycle before, equals

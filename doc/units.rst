@@ -2337,10 +2337,12 @@ A request that is already presented when a stop comes stays valid until it
 is taken, as section 2.1 requires, and its beats or its response are then
 awaited. The first cause of a stop decides the flags, and later error
 responses are ignored. ``i_abort`` is taken from the cycle after the start
-pulse. While a load drains, its queues are flushed and its variable state
-and vector writes are held back. While a save drains, the queues of its body
-are flushed. ``o_done`` of a stopped operation follows the last response of
-its requests, also the variable state, vector and reduce responses of a save.
+pulse. While a load drains, its queues are flushed, and the only variable
+state or vector write that it presents is one presented before the stop.
+While a save drains, the queues of its body are flushed once no vector read
+or reduction made from them is still presented. ``o_done`` of a stopped
+operation follows the last response of its requests, also the variable state,
+vector and reduce responses of a save.
 
 14.5 Ports
 ----------
@@ -2471,7 +2473,12 @@ a_no_request_after_stop           load        no read request rises while the lo
 a_two_data_commands               load        the bitmaps and body need at most two commands
 a_data_after_check                load        a bitmap or body read follows a header that passed
 a_writes_in_data                  load        variable state and vector writes only while the
-                                              bitmaps and body are parsed
+                                              bitmaps and body are parsed, or while the load
+                                              drains
+a_writes_held                     load        a variable state write holds until taken, unchanged
+a_vectors_held                    load        a vector write holds until taken, unchanged
+a_no_write_after_stop             load        while the load drains, a write is presented only if
+                                              it was presented in the cycle before
 a_bitmap_in_range                 load        invalid bitmap words only for segments below n
 a_start_idle                      load, save  a start only while the block is idle
 a_beat_counted                    load        no CRC step past the beats of the image
@@ -2482,6 +2489,9 @@ a_clear_one_beat                  save        a clear presents one beat at the s
 a_clear_zero_beat                 save        the beat of a clear is zero
 a_cmd_complete                    save        a command is presented with all its beats on chip
 a_cmd_held                        save        a write command holds until taken, unchanged
+a_var_req_held                    save        a variable state read holds until taken, unchanged
+a_vr_held                         save        a vector read holds until taken, unchanged
+a_red_held                        save        a reduction holds until taken, unchanged
 a_beats_follow                    save        a write beat holds until taken, unchanged
 a_header_after_body               save        the header command follows every body response
 a_gen_after_header                save        the generation word command follows the header

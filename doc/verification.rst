@@ -1841,7 +1841,9 @@ Target                  Content
                         loads and clears at many cycles, reset in mid-load,
                         mid-save and mid-clear with an operation in the first
                         cycle after it, and neighbours always and seldom
-                        ready
+                        ready. Every request to a neighbour must stay
+                        presented, unchanged, until it is taken, also across
+                        a stop
 ``make test-model``     the reference model: record fields, structure phases
                         against the rank rule with galois, RS root and
                         systematic tables, capacity rules, and CHECK

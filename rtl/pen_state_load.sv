@@ -154,6 +154,10 @@ module pen_state_load
   logic                                           vw_out_valid;
   logic                                           vw_out_empty;
   logic         [      OUT_CNT_W-1:0]             vw_free;
+  logic                                           vs_offer;
+  logic                                           vw_offer;
+  logic                                           vs_held_r;
+  logic                                           vw_held_r;
   logic                                           vs_want;
   logic                                           vw_want;
   logic                                           vs_take;
@@ -217,7 +221,7 @@ module pen_state_load
         end
       end
       LD_DRAIN: begin
-        if (!req_valid_r && none_out) begin
+        if (!req_valid_r && none_out && !vs_held_r && !vw_held_r) begin
           state_nxt = LD_IDLE;
           finish    = 1'b1;
         end
@@ -440,7 +444,8 @@ module pen_state_load
 
   // The queues are flushed while the load drains, from the cycle after a
   // stop, so that no response of a neighbour steers their wide registers.
-  // Their output valids are held low in that state.
+  // No write is offered in that state, except one that was on offer when the
+  // stop came, which stays until it is taken.
   assign draining  = (state_r == LD_DRAIN);
   assign take_push = beat_valid_r && (state_r == LD_DATA);
   assign take_pop  = take_valid && parse_ready && !draining;
@@ -622,10 +627,10 @@ module pen_state_load
   ) u_vs_out (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_flush(draining),
+      .i_flush(draining && !vs_held_r),
       .i_push (vs_take),
       .i_data (vs_in),
-      .i_pop  (vs_out_valid && !draining && i_vs_wr_ready),
+      .i_pop  (vs_offer && i_vs_wr_ready),
       .o_valid(vs_out_valid),
       .o_data (vs_out),
       .o_empty(vs_out_empty),
@@ -639,10 +644,10 @@ module pen_state_load
   ) u_vw_out (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_flush(draining),
+      .i_flush(draining && !vw_held_r),
       .i_push (vw_take),
       .i_data (vw_in),
-      .i_pop  (vw_out_valid && !draining && i_vw_ready),
+      .i_pop  (vw_offer && i_vw_ready),
       .o_valid(vw_out_valid),
       .o_data (vw_out),
       .o_empty(vw_out_empty),
@@ -650,10 +655,23 @@ module pen_state_load
       .o_free (vw_free)
   );
 
-  assign o_vs_wr_valid = vs_out_valid && !draining && i_rst_n;
+  assign vs_offer = vs_out_valid && (!draining || vs_held_r);
+  assign vw_offer = vw_out_valid && (!draining || vw_held_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vs_held_r <= 1'b0;
+      vw_held_r <= 1'b0;
+    end else begin
+      vs_held_r <= vs_offer && !i_vs_wr_ready;
+      vw_held_r <= vw_offer && !i_vw_ready;
+    end
+  end
+
+  assign o_vs_wr_valid = vs_offer && i_rst_n;
   assign o_vs_wr_index = vs_out.index;
   assign o_vs_wr       = vs_out.word;
-  assign o_vw_valid    = vw_out_valid && !draining && i_rst_n;
+  assign o_vw_valid    = vw_offer && i_rst_n;
   assign o_vw_ordinal  = vw_out.ordinal;
   assign o_vw_vec      = vw_out.vec;
 
@@ -727,7 +745,31 @@ module pen_state_load
   a_writes_in_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_vs_wr_valid || o_vw_valid) |-> (state_r == LD_DATA) || (state_r == LD_HCRC)
-                                      || (state_r == LD_END));
+                                      || (state_r == LD_END) || (state_r == LD_DRAIN));
+
+  a_writes_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_vs_wr_valid && !i_vs_wr_ready |=> o_vs_wr_valid && $stable(
+      o_vs_wr_index
+  ) && $stable(
+      o_vs_wr
+  ));
+
+  a_vectors_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_vw_valid && !i_vw_ready |=> o_vw_valid && $stable(
+      o_vw_ordinal
+  ) && $stable(
+      o_vw_vec
+  ));
+
+  a_no_write_after_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == LD_DRAIN) |-> (!o_vs_wr_valid || $past(
+      o_vs_wr_valid
+  )) && (!o_vw_valid || $past(
+      o_vw_valid
+  )));
 
   a_bitmap_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -131,6 +131,9 @@ module pen_state_save
   logic                                                        var_take;
   logic                                                        var_rsp_take;
   logic                                                        var_issue_ok;
+  logic                                                        var_held_r;
+  logic                                                        vr_held_r;
+  logic                                                        red_held_r;
   logic                                                        walk_reads_done;
   logic                                                        determined;
   logic                                                        written;
@@ -300,7 +303,7 @@ module pen_state_save
       end
       SV_STOP: begin
         if ((var_out_r == '0) && (vr_out_r == '0) && (red_out_r == '0) && !cmd_valid_r
-            && (owed_r == '0) && (rsp_out_r == '0)) begin
+            && (owed_r == '0) && (rsp_out_r == '0) && !var_held_r && !vr_held_r && !red_held_r) begin
           state_nxt = SV_IDLE;
           finish    = 1'b1;
         end
@@ -384,6 +387,23 @@ module pen_state_save
     end else begin
       var_issue_ok = var_issue_ok && !asm_full_r &&
                      (idx_r[IDX_W:BITMAP_BEAT_W] == rsp_idx_r[IDX_W:BITMAP_BEAT_W]);
+    end
+    if (var_held_r) begin
+      var_issue_ok = 1'b1;
+    end
+  end
+
+  // A read or reduction offered before a stop stays on offer until it is
+  // taken. Its answer is counted and dropped, and SV_STOP waits for it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      var_held_r <= 1'b0;
+      vr_held_r  <= 1'b0;
+      red_held_r <= 1'b0;
+    end else begin
+      var_held_r <= var_issue_ok && !i_var_req_ready;
+      vr_held_r  <= vr_want && !i_vr_ready;
+      red_held_r <= red_want && !i_red_ready;
     end
   end
 
@@ -476,7 +496,8 @@ module pen_state_save
 
   // The three queues of the body are flushed from the cycle after a stop, so
   // that no response steers their wide registers. What enters them in the
-  // stop cycle is flushed with the rest.
+  // stop cycle is flushed with the rest. The open and vector queues keep
+  // their heads while a request made from them is still on offer.
   assign open_push = var_rsp_take && (walk_r == WK_BODY) && open_bit && !stop_r;
 
   pen_fifo #(
@@ -485,7 +506,7 @@ module pen_state_save
   ) u_open (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_flush(stop_r),
+      .i_flush(stop_r && !vr_held_r),
       .i_push (open_push),
       .i_data (open_in),
       .i_pop  (vr_take),
@@ -497,8 +518,8 @@ module pen_state_save
   );
 
   // Vector reads, with room held for every response
-  assign vr_want      = open_valid && !stop_r && !pend_full &&
-                        (32'(vr_out_r) + VEC_DEPTH - 32'(vec_free) < VEC_DEPTH);
+  assign vr_want      = vr_held_r || (open_valid && !stop_r && !pend_full &&
+                        (32'(vr_out_r) + VEC_DEPTH - 32'(vec_free) < VEC_DEPTH));
   assign o_vr_valid = vr_want && i_rst_n;
   assign o_vr_ordinal = open_head.ordinal;
   assign vr_take = vr_want && i_vr_ready;
@@ -527,7 +548,7 @@ module pen_state_save
   ) u_vec (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_flush(stop_r),
+      .i_flush(stop_r && !red_held_r),
       .i_push (vec_push),
       .i_data (i_vr_rsp),
       .i_pop  (red_take),
@@ -540,9 +561,9 @@ module pen_state_save
 
   // Reductions, with room held in the group for every result
   assign o_red_valid = red_want && i_rst_n;
-  assign red_want    = vec_valid && !stop_r && !emit_active_r &&
+  assign red_want    = red_held_r || (vec_valid && !stop_r && !emit_active_r &&
                        ((GROUP_W + 1)'(red_out_r) + (GROUP_W + 1)'(fill_r) <
-                        (GROUP_W + 1)'(GROUP_ENTRIES));
+                        (GROUP_W + 1)'(GROUP_ENTRIES)));
   assign o_red_vec = vec_head;
   assign red_take = red_want && i_red_ready;
 
@@ -1000,6 +1021,24 @@ module pen_state_save
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(
       o_wr_req
+  ));
+
+  a_var_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_var_req_valid && !i_var_req_ready |=> o_var_req_valid && $stable(
+      o_var_req
+  ));
+
+  a_vr_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_vr_valid && !i_vr_ready |=> o_vr_valid && $stable(
+      o_vr_ordinal
+  ));
+
+  a_red_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_red_valid && !i_red_ready |=> o_red_valid && $stable(
+      o_red_vec
   ));
 
   a_beats_follow :

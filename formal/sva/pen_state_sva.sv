@@ -921,11 +921,27 @@ module pen_state_sva
       !vw_take || ((vwq_count_r != '0) && ({i_vw_ordinal, i_vw_vec} == vwq_r[vwq_rd_r])));
 
   // No write into pen_peel or pen_inact for a header that failed its checks,
-  // nor after a stop
+  // and after a stop none but a write still on offer from before it
+  logic vs_offered_r;
+  logic vw_offered_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vs_offered_r <= 1'b0;
+      vw_offered_r <= 1'b0;
+    end else begin
+      vs_offered_r <= i_vs_wr_valid && !i_vs_wr_ready;
+      vw_offered_r <= i_vw_valid && !i_vw_ready;
+    end
+  end
+
   p_load_write_after_check :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_vs_wr_valid || i_vw_valid)
-      || (loading && (rcv_r > COUNT_W'(STATE_HDR_BEATS)) && header_ok && !stopped_r));
+      (!i_vs_wr_valid
+       || (loading && (rcv_r > COUNT_W'(STATE_HDR_BEATS)) && header_ok && (!stopped_r || vs_offered_r)))
+      && (!i_vw_valid
+          || (loading && (rcv_r > COUNT_W'(STATE_HDR_BEATS)) && header_ok
+              && (!stopped_r || vw_offered_r))));
 
   // A load ends clean only once every beat has been delivered and the CRC
   // of the image equals the header field

@@ -626,6 +626,25 @@ class Bench {
 
   int errors_seen_ = 0;
 
+  // requests to pen_peel, pen_inact and pen_dense offered and not taken in
+  // the last step, with their fields
+  struct Offer {
+    bool held = false;
+    std::vector<uint8_t> fields;
+  };
+  Offer vs_offer_, var_offer_, vw_offer_, vr_offer_, red_offer_;
+  void hold_check(Offer &offer, const char *port, bool valid, bool taken, std::vector<uint8_t> fields) {
+    if (offer.held && (!valid || fields != offer.fields)) fail(std::string(port) + " request withdrawn or changed");
+    offer.held = valid && !taken;
+    offer.fields = std::move(fields);
+  }
+  static std::vector<uint8_t> fields_of(std::initializer_list<uint32_t> words, const Beat &wide = Beat{}) {
+    std::vector<uint8_t> f(wide.begin(), wide.end());
+    for (uint32_t w : words)
+      for (int b = 0; b < 4; ++b) f.push_back(uint8_t(w >> (8 * b)));
+    return f;
+  }
+
   // events of the last step
   bool fault_now_ = false;
   bool step_rd_req_valid_ = false;
@@ -692,6 +711,19 @@ void Bench::step() {
   bool vw = t->o_vw_valid && t->i_vw_ready;
   bool vr = t->o_vr_valid && t->i_vr_ready;
   bool red = t->o_red_valid && t->i_red_ready;
+
+  if (in_reset) {
+    for (Offer *o : {&vs_offer_, &var_offer_, &vw_offer_, &vr_offer_, &red_offer_}) o->held = false;
+  } else {
+    hold_check(vs_offer_, "variable state write", t->o_vs_wr_valid, vs,
+               fields_of({uint32_t(t->o_vs_wr_index), uint32_t(t->o_vs_wr)}));
+    hold_check(var_offer_, "variable state read", t->o_var_req_valid, var_req,
+               fields_of({uint32_t(t->o_var_req)}));
+    hold_check(vw_offer_, "vector write", t->o_vw_valid, vw,
+               fields_of({uint32_t(t->o_vw_ordinal)}, get_wide(t->o_vw_vec)));
+    hold_check(vr_offer_, "vector read", t->o_vr_valid, vr, fields_of({uint32_t(t->o_vr_ordinal)}));
+    hold_check(red_offer_, "reduction", t->o_red_valid, red, fields_of({}, get_wide(t->o_red_vec)));
+  }
 
   step_rd_req_valid_ = t->o_rd_req_valid;
   step_wr_req_valid_ = t->o_wr_req_valid;
