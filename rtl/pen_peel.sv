@@ -236,6 +236,7 @@ module pen_peel
 
   // state load and RESUME
   logic                      vs_wr_fire;
+  logic                      vs_wr_keep;
   logic                      vs_wr_valid_r;
   logic        [  IDX_W-1:0] vs_wr_index_r;
   vstate_t                   vs_wr_r;
@@ -244,6 +245,7 @@ module pen_peel
   logic                      mode_eras_r;
   logic                      rsm_go;
   logic                      rsm_run;
+  logic                      rsm_cmd_own;
   logic                      rsm_done;
   logic                      rsm_idle;
   logic                      rsm_err;
@@ -623,7 +625,7 @@ module pen_peel
       .o_rd_rsp_ready  (o_rd_rsp_ready),
       .i_crc_fail_valid(i_crc_fail_valid || loc_set_valid),
       .i_crc_fail_seg  (loc_set_valid ? loc_set_seg : i_crc_fail_seg),
-      .i_clear_valid   (vs_wr_fire && !i_job.crc_erase),
+      .i_clear_valid   (vs_wr_keep && !i_job.crc_erase),
       .i_clear_seg     (i_vs_wr_index),
       .i_probe_valid   (rsm_fail_rd_valid),
       .i_probe_seg     (rsm_fail_rd_index),
@@ -1067,8 +1069,8 @@ module pen_peel
   assign o_row_req_valid = elim_row_req_valid || loc_row_req_valid;
   assign o_row_req = loc_run ? loc_row_req : elim_row_req;
   assign o_row_rsp_ready = elim_row_rsp_ready || loc_row_rsp_ready;
-  assign o_cmd_valid = loc_run ? loc_cmd_valid : (rsm_run ? rsm_cmd_valid : elim_cmd_valid);
-  assign o_cmd = loc_run ? loc_cmd : (rsm_run ? rsm_cmd : elim_cmd);
+  assign o_cmd_valid = loc_run ? loc_cmd_valid : (rsm_cmd_own ? rsm_cmd_valid : elim_cmd_valid);
+  assign o_cmd = loc_run ? loc_cmd : (rsm_cmd_own ? rsm_cmd : elim_cmd);
   assign o_dq_valid = elim_dq_valid || loc_dq_valid || rsm_dq_valid;
   assign o_dq_index = loc_run ? loc_dq_index : (rsm_run ? rsm_dq_index : elim_dq_index);
 
@@ -1085,11 +1087,16 @@ module pen_peel
                          && i_rst_n;
   assign vs_wr_fire = i_vs_wr_valid && o_vs_wr_ready;
 
+  // A word of a corrupted image can name a segment at or past n, or past
+  // the RAM. It is taken and dropped, and the image CRC rejects the load.
+  assign vs_wr_keep = vs_wr_fire && (CNT_W'(i_vs_wr_index) < i_job.n)
+                      && (CNT_W'(i_vs_wr_index) < CNT_W'(SEGS));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       vs_wr_valid_r <= 1'b0;
     end else begin
-      vs_wr_valid_r <= vs_wr_fire;
+      vs_wr_valid_r <= vs_wr_keep;
     end
   end
 
@@ -1112,8 +1119,12 @@ module pen_peel
     end
   end
 
-  assign rsm_go  = (state_r == ST_INTAKE) && mode_elim_r && !stop;
+  assign rsm_go = (state_r == ST_INTAKE) && mode_elim_r && !stop;
   assign rsm_run = (state_r == ST_RESUME);
+
+  // Commands that the RESUME phase offered before a stop are still sent
+  // while the unit drains
+  assign rsm_cmd_own = rsm_run || ((state_r == ST_DRAIN) && mode_elim_r);
 
   pen_peel_resume u_resume (
       .i_clk          (i_clk),
@@ -1151,7 +1162,7 @@ module pen_peel
       .o_col          (rsm_col),
       .o_cmd_valid    (rsm_cmd_valid),
       .o_cmd          (rsm_cmd),
-      .i_cmd_ready    (i_cmd_ready && rsm_run),
+      .i_cmd_ready    (i_cmd_ready && rsm_cmd_own),
       .i_inact_idle   (i_inact_idle),
       .i_rank         (i_rank),
       .i_test_valid   (i_test_valid && mode_elim_r),
@@ -1256,7 +1267,8 @@ module pen_peel
     vs_wr_fire || vs_wr_valid_r |-> state_r == ST_IDLE);
 
   a_load_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) vs_wr_fire |-> CNT_W'(i_vs_wr_index) < CNT_W'(SEGS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    vs_wr_valid_r |-> CNT_W'(vs_wr_index_r) < i_job.n && CNT_W'(vs_wr_index_r) < CNT_W'(SEGS));
 
   a_load_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vs_wr_valid_r |-> !var_ext_valid);
@@ -1267,7 +1279,7 @@ module pen_peel
     |-> rsm_run);
 
   a_resume_cmd_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsm_cmd_valid |-> rsm_run);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsm_cmd_valid |-> rsm_cmd_own);
 
   a_one_list_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(list_valid && rsm_list_valid));
