@@ -10,6 +10,12 @@
 set STRIP_MIN   200.0
 set TILE_HALO   30.0
 
+# A short opening between closed stretches faces the channel of a tile pair,
+# whose data wires already fill it, so it is closed to the ports as well.
+# The clock pin alone may still take one, because its single wire costs
+# little there and a distant clock pin lengthens every input's hold repair.
+set OPEN_MIN    300.0
+
 # The clock pin is placed on the open stretch nearest the middle of its
 # sinks, to keep the trunk of the clock tree short. Every input path must be
 # delayed for hold by the insertion delay of the tree.
@@ -49,47 +55,59 @@ foreach inst [$block getInsts] {
   if {$die_y1 - $y1 < $STRIP_MIN} { dict lappend closed top    $along_x }
 }
 
-# Overlapping stretches of one edge merged
-set exclude {}
-set open    [dict create]
-dict for {edge spans} $closed {
-  if {$edge eq "left" || $edge eq "right"} {
-    set limit [list $die_y0 $die_y1]
-  } else {
-    set limit [list $die_x0 $die_x1]
-  }
-
+# Stretches of one edge merged where they overlap or leave less than gap
+# between them or to a corner
+proc merge_spans {spans limit gap} {
+  lassign $limit start end
   set merged {}
   foreach span [lsort -real -index 0 $spans] {
     lassign $span low high
-    set low  [expr {max($low, [lindex $limit 0])}]
-    set high [expr {min($high, [lindex $limit 1])}]
-    if {[llength $merged] && $low <= [lindex $merged end 1]} {
+    set low  [expr {max($low, $start)}]
+    set high [expr {min($high, $end)}]
+    if {$low - $start < $gap} {
+      set low $start
+    }
+    if {$end - $high < $gap} {
+      set high $end
+    }
+    if {[llength $merged] && $low <= [lindex $merged end 1] + $gap} {
       lset merged end 1 [expr {max($high, [lindex $merged end 1])}]
     } else {
       lappend merged [list $low $high]
     }
   }
+  return $merged
+}
 
-  foreach span $merged {
-    lappend exclude -exclude [format "%s:%.2f-%.2f" $edge {*}$span]
-  }
-
-  # Open stretches between them
-  set start [lindex $limit 0]
+# Open stretches between the closed ones
+proc open_spans {merged limit} {
+  lassign $limit start end
+  set open {}
   foreach span $merged {
     if {[lindex $span 0] > $start} {
-      dict lappend open $edge [list $start [lindex $span 0]]
+      lappend open [list $start [lindex $span 0]]
     }
     set start [lindex $span 1]
   }
-  if {$start < [lindex $limit 1]} {
-    dict lappend open $edge [list $start [lindex $limit 1]]
+  if {$start < $end} {
+    lappend open [list $start $end]
   }
+  return $open
 }
 
-puts "pen_codemem_pins: [join $exclude]"
-set ::env(PLACE_PINS_ARGS) [concat [env_var_or_empty PLACE_PINS_ARGS] $exclude]
+set limits [dict create \
+  left   [list $die_y0 $die_y1] \
+  right  [list $die_y0 $die_y1] \
+  bottom [list $die_x0 $die_x1] \
+  top    [list $die_x0 $die_x1]]
+
+set port_closed [dict create]
+set clock_open  [dict create]
+dict for {edge spans} $closed {
+  set limit [dict get $limits $edge]
+  dict set port_closed $edge [merge_spans $spans $limit $OPEN_MIN]
+  dict set clock_open  $edge [open_spans [merge_spans $spans $limit 0.0] $limit]
+}
 
 # ============================================================================
 # Clock pin
@@ -113,7 +131,7 @@ set center_y [expr {$sum_y / $sinks}]
 
 # Nearest point of an open stretch, by wire length
 set best {}
-dict for {edge spans} $open {
+dict for {edge spans} $clock_open {
   switch $edge {
     left    { set across [expr {$center_x - $die_x0}]; set along $center_y }
     right   { set across [expr {$die_x1 - $center_x}]; set along $center_y }
@@ -136,9 +154,31 @@ if {![llength $best]} {
   error "pen_codemem_pins: no open stretch of edge for $CLOCK_PORT"
 }
 
-lassign $best length edge point
-set region [format "%s:%.2f-%.2f" $edge \
-  [expr {$point - $CLOCK_SPAN}] [expr {$point + $CLOCK_SPAN}]]
+lassign $best length clock_edge point
+set clock_low  [expr {$point - $CLOCK_SPAN}]
+set clock_high [expr {$point + $CLOCK_SPAN}]
+set region [format "%s:%.2f-%.2f" $clock_edge $clock_low $clock_high]
 puts [format "pen_codemem_pins: %s at %s, %.0f um from the middle of %d sinks" \
   $CLOCK_PORT $region $length $sinks]
 set_io_pin_constraint -pin_names $CLOCK_PORT -region $region
+
+# ============================================================================
+# Exclusions
+# ============================================================================
+
+# The clock's own stretch is cut out of the closed span that holds it
+set exclude {}
+dict for {edge spans} $port_closed {
+  foreach span $spans {
+    lassign $span low high
+    if {$edge eq $clock_edge && $low < $clock_low && $clock_high < $high} {
+      lappend exclude -exclude [format "%s:%.2f-%.2f" $edge $low $clock_low]
+      lappend exclude -exclude [format "%s:%.2f-%.2f" $edge $clock_high $high]
+    } else {
+      lappend exclude -exclude [format "%s:%.2f-%.2f" $edge $low $high]
+    }
+  }
+}
+
+puts "pen_codemem_pins: [join $exclude]"
+set ::env(PLACE_PINS_ARGS) [concat [env_var_or_empty PLACE_PINS_ARGS] $exclude]
