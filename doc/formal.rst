@@ -321,7 +321,11 @@ pen_jobq_fv        invariants of the registers of ``pen_jobq_exec`` (state,
                    queue's halt against the checker (``h_exec_state``,
                    ``h_exec_stop``, ``h_exec_peel``, ``h_exec_sched``,
                    ``h_exec_check``). They make the exec tasks inductive and
-                   read registers that the other job queue tasks cut away
+                   read registers that the other job queue tasks cut away.
+                   In the exec tasks a data or location phase that ends
+                   stopped or failed is followed by the writing pass of the
+                   bitmap with ``failed`` set and ``unknown`` clear, so that
+                   the failed segments are listed (``h_stop_known_set``)
 pen_sched_gen_fv   invariants of the generator's registers: no operation or
                    pending close outside a phase, exactly one END in the
                    pipeline after the walk's END, an open entry of the data
@@ -353,8 +357,8 @@ jobq.c4_cover        ABORT of a queued, a running coding and a running load
                      after the sequence numbers wrapped
 jobq.c2_exec_cover   a failing residual check followed by location and a
                      commit, by ERRORS_DETECTED and its record, and by an
-                     attempt without residual checks, with ``pen_jobq_exec``
-                     kept
+                     attempt without residual checks, and a data or location
+                     phase ended by a stop, with ``pen_jobq_exec`` kept
 sched.gen_cover      a STORE of the data phase, one of a short last stripe
                      and a COPY of the commit, at the generator
 sched.cover          a STORE of the data phase and a COPY of the commit of a

@@ -232,10 +232,16 @@ bitmap phase and its check pass.
 #. Bitmap phase, then the record. A failed or aborted job runs the writing
    pass (PH_BITMAP) at once, with ``failed`` set, or ``unknown`` when the
    erasure set is not known (erasure bitmap unreadable, structure phase
-   failed or aborted). Any other job runs the check pass (PH_BITMAP_CHECK)
-   first, which walks the variable state as the writing pass does and writes
-   nothing. An ECC error in the check pass fails the job with ECC_ERROR, and
-   the writing pass follows with ``failed``. It sets the bit of every erased
+   failed or aborted). With ``failed`` and not ``unknown`` the pass also
+   lists the segments of the failed-segment store of ``pen_peel`` (section
+   8.4), which holds every segment that failed its CRC or was located in an
+   attempt of the job. A segment that failed in a data phase that then ended
+   stopped or with an error is not erased in the variable state of that
+   attempt, and it reaches the bitmap this way, with no further phase. Any
+   other job runs the check pass (PH_BITMAP_CHECK) first, which walks the
+   variable state as the writing pass does and writes nothing. An ECC error
+   in the check pass fails the job with ECC_ERROR, and the writing pass
+   follows with ``failed``. It sets the bit of every erased
    source and of every source whose variable state word cannot be read. The
    unreadable word is read, and its event counted, once in each pass. The
    writing pass is never repeated. An ECC or bus error in a writing pass run
@@ -295,7 +301,9 @@ after the first, whatever caused it.
   carries the located count to ``pen_regs``.
 * An ABORT or a lost slot during the location phase stops it like any other
   phase, and the bitmap phase follows with ``failed``, because the erasure set
-  is known.
+  is known. A location that answers ``LOC_ONE`` in the cycle of the stop has
+  marked its segment, so the located count and the last located segment take
+  it, and the bitmap lists it. ``located`` can then equal ``attempts``.
 
 The ports below are added to ``pen_jobq`` for RS location.
 
@@ -786,6 +794,22 @@ through ``i_rec_req`` and ``i_var_req``. Responses come in request order with
 no backpressure, and a requester keeps at most four requests outstanding.
 ``o_rec_rsp_ecc`` and ``o_var_rsp_ecc`` mark an uncorrectable word.
 
+While ``i_var_failed`` is high, a variable state read also reads the bit of
+its segment in the failed-segment store (section 8.5) through the store's
+probe port, which is free while the unit is idle. The bit returns with the
+word, two cycles after the request, and is ORed into ``erased`` of
+``o_var_rsp``. An uncorrectable store word sets ``o_var_rsp_ecc`` and is
+counted in ``o_ecc_ue``. ``pen_top`` drives ``i_var_failed`` while
+``pen_jobq`` has PH_BITMAP in ``o_sched_phase`` with ``o_sched_failed`` set
+and ``o_sched_unknown`` clear, which is only in the writing pass of a failed
+job whose erasure set is known.
+
+==============  ====  ======  ================================================
+Port            Dir   Type    Function
+==============  ====  ======  ================================================
+i_var_failed    in    logic   failed segments read as erased on ``o_var_rsp``
+==============  ====  ======  ================================================
+
 8.5 Failed segments
 -------------------
 
@@ -799,7 +823,11 @@ with ``i_job.crc_erase`` clear writes zero to the bit of every segment of the
 job, so no bit of an earlier job is ever read. An intake with
 ``i_job.crc_erase`` set reads the bits in index order, up to four ahead of the
 variable walk. The bits of all earlier attempts of the job are therefore
-seen, and an uncorrectable word fails the phase with ECC_ERROR.
+seen, and an uncorrectable word fails the phase with ECC_ERROR. The bits of
+the last attempt reach the bitmap of a failed job through ``i_var_failed``
+(section 8.4). Every bit that the job reads was written by the job, because
+the intake of its first attempt, or for a RESUME its first state load,
+completes before any later read.
 
 8.6 RS jobs
 -----------
@@ -937,7 +965,8 @@ failed-segment store is set before ``o_done``, so the next attempt with
 ``crc_erase`` erases it. An uncorrectable word in any RAM read by the phase,
 or in a row list, sets ``ecc_error`` and ``LOC_NONE``, and no bit is set.
 ``i_abort`` stops the phase as section 2.5 describes, with ``LOC_NONE`` and
-no bit set.
+no bit set, unless the segment has already been marked. The phase then
+still answers ``LOC_ONE``.
 
 A label word is read and written by a single-port SEC-DED RAM, so an update
 takes two cycles. A read of a word whose write is still in the pipeline gets
@@ -1643,8 +1672,10 @@ END. It answers ``done`` once the walk has ended and every variable state read
 has returned, with ``ecc_error`` set when a word was uncorrectable and the
 other error flags clear. With ``i_failed`` no erased variable counts as
 written, so every erased or failed source bit is set and the recovered and
-restored counts are 0, also for segments committed before an abort. These
-counts in ``o_res`` are valid after the bitmap phase only. With ``i_unknown`` no variable state is read, all k bits are set
+restored counts are 0, also for segments committed before an abort. The
+failed segments of the last data phase come with the variable state words,
+marked erased by ``pen_peel`` (section 8.4). These counts in ``o_res`` are
+valid after the bitmap phase only. With ``i_unknown`` no variable state is read, all k bits are set
 and ``incomplete`` is set.
 
 12.6 New ports

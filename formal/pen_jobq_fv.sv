@@ -342,6 +342,36 @@ module pen_jobq_fv
                 && (!u_dut.u_exec.done_r || outcome_ok || u_dut.halted_r))));
   end
 
+  // Stops and errors after the structure phase, with the coding job unit
+  // kept. A data or location phase that ends stopped or failed leads to the
+  // writing pass of the bitmap with the erasure set known, which lists the
+  // failed-segment store with it.
+  if (EXEC_KEPT) begin : g_stop
+    logic data_stop_r;
+
+    always_ff @(posedge i_clk) begin
+      data_stop_r <= i_rst_n && !u_dut.u_exec.i_halt
+          && (((u_dut.u_exec.state_r == EX_DATA) && i_sched_done
+               && (u_dut.u_exec.stopping || i_sched_res.bus_error || i_sched_res.ecc_error))
+              || ((u_dut.u_exec.state_r == EX_LOCATE) && u_dut.u_exec.loc_done
+                  && (u_dut.u_exec.stopping || !u_dut.u_exec.loc_one)));
+    end
+
+    // An unknown erasure set is only ever handed to the writing pass
+    h_stop_known_set :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (!u_dut.u_exec.unknown_r
+         || (u_dut.u_exec.failed_r
+             && ((u_dut.u_exec.state_r == EX_BITMAP) || (u_dut.u_exec.state_r == EX_IDLE))))
+        && (!data_stop_r
+            || ((u_dut.u_exec.state_r == EX_BITMAP) && u_dut.u_exec.failed_r && !u_dut.u_exec.unknown_r
+                && u_dut.u_exec.sched_start_r && (u_dut.u_exec.sched_phase_r == PH_BITMAP))));
+
+    c_stop_data_bitmap :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        data_stop_r && u_dut.u_exec.stop_r);
+  end
+
   // CHECK attempts, with the coding job unit kept
   if (EXEC_KEPT) begin : g_check
     logic located_r;

@@ -110,6 +110,7 @@ module pen_jobq_exec
   logic                     check_small;
   logic                     loc_done;
   loc_res_t                 loc;
+  logic                     loc_one;
   logic        [NEED_W-1:0] scratch_need;
   logic        [ SUM_W-1:0] crc_sum;
   logic                     bitmap_go;
@@ -165,6 +166,7 @@ module pen_jobq_exec
   // Location result of the running unit
   assign loc_done = binary ? i_peel_done : i_gfinv_done;
   assign loc = binary ? i_peel_loc : i_gfinv_loc;
+  assign loc_one = (loc.match == LOC_ONE) && !loc.ecc_error;
 
   // Stop from outside (ABORT or a profile word lost to the scrubber)
   logic     stopping;
@@ -504,11 +506,17 @@ module pen_jobq_exec
             outcome_nxt = halt_outcome;
             done_nxt    = 1'b1;
             state_nxt   = EX_IDLE;
-          end else if (stopping || loc.ecc_error || (loc.match != LOC_ONE)) begin
+          end else if (stopping || !loc_one) begin
             if (stopping) begin
               outcome_nxt = stopping_outcome;
             end else begin
               outcome_nxt = loc.ecc_error ? OUT_ECC_ERROR : OUT_ERRORS_DET;
+            end
+            // A segment located as the stop came is marked, and the bitmap
+            // lists it
+            if (loc_one) begin
+              res_nxt.located      = res_r.located + 1'b1;
+              res_nxt.last_located = loc.seg;
             end
             failed_nxt = 1'b1;
             bitmap_go  = 1'b1;
@@ -853,9 +861,29 @@ module pen_jobq_exec
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == EX_DATA) && i_sched_done |-> job_r.flags.check || !i_sched_res.check_error);
 
+  // Every located segment starts an attempt, unless a stop ends the job
   a_located_below_attempts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r != EX_IDLE |-> 8'(res_r.located) < res_r.attempts);
+    state_r != EX_IDLE |-> (8'(res_r.located) < res_r.attempts) ||
+      ((8'(res_r.located) == res_r.attempts) && stop_r && failed_r && (state_r == EX_BITMAP)));
+
+  a_located_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == EX_LOCATE) && loc_done && loc_one && !i_halt |->
+      (res_nxt.located == res_r.located + 1'b1) && (res_nxt.last_located == loc.seg));
+
+  // A data or location phase that ends stopped or failed leaves the erasure
+  // set known, so the writing pass lists the failed segments with it
+  a_data_stop_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == EX_DATA) && i_sched_done && !i_halt &&
+      (stopping || i_sched_res.bus_error || i_sched_res.ecc_error) |->
+      bitmap_go && failed_nxt && !unknown_nxt);
+
+  a_locate_stop_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == EX_LOCATE) && loc_done && !i_halt && (stopping || !loc_one) |->
+      bitmap_go && failed_nxt && !unknown_nxt);
 
   a_check_fields_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

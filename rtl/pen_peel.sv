@@ -62,6 +62,7 @@ module pen_peel
     output logic                o_var_rsp_valid,
     output vstate_t             o_var_rsp,
     output logic                o_var_rsp_ecc,
+    input  logic                i_var_failed,
 
     // row list lookups of the elimination walks
     output logic    o_row_req_valid,
@@ -176,6 +177,9 @@ module pen_peel
   logic                      var_ext_ecc;
   logic                      var_int_s1_r;
   logic                      var_int_s2_r;
+  logic                      fail_merge;
+  logic                      fail_merge_s1_r;
+  logic                      fail_merge_s2_r;
   logic                      rec_ext_valid;
   logic        [  REC_W-1:0] rec_ext_index;
   logic                      rec_ext_ready;
@@ -625,8 +629,8 @@ module pen_peel
       .i_crc_fail_seg  (loc_set_valid ? loc_set_seg : i_crc_fail_seg),
       .i_clear_valid   (vs_wr_fire && !i_job.crc_erase),
       .i_clear_seg     (i_vs_wr_index),
-      .i_probe_valid   (rsm_fail_rd_valid),
-      .i_probe_seg     (rsm_fail_rd_index),
+      .i_probe_valid   (rsm_fail_rd_valid || fail_merge),
+      .i_probe_seg     (fail_merge ? i_var_req : rsm_fail_rd_index),
       .o_probe_bit     (probe_bit),
       .o_var_rd_valid  (intake_var_rd_valid),
       .o_var_rd_index  (intake_var_rd_index),
@@ -831,8 +835,28 @@ module pen_peel
 
   assign o_var_req_ready = (state_r == ST_IDLE) && !i_vs_wr_valid && !vs_wr_valid_r && i_rst_n;
   assign o_var_rsp_valid = var_ext_rsp_valid && !var_int_s2_r;
-  assign o_var_rsp       = var_ext_rsp;
-  assign o_var_rsp_ecc   = var_ext_ecc && !var_int_s2_r;
+
+  // With i_var_failed a read also takes the failed-segment bit of its
+  // segment, through the probe port of the store, which is free while the
+  // unit is idle. Both RAMs answer two cycles later.
+  assign fail_merge = i_var_failed && i_var_req_valid && o_var_req_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fail_merge_s1_r <= 1'b0;
+      fail_merge_s2_r <= 1'b0;
+    end else begin
+      fail_merge_s1_r <= fail_merge;
+      fail_merge_s2_r <= fail_merge_s1_r;
+    end
+  end
+
+  always_comb begin
+    o_var_rsp        = var_ext_rsp;
+    o_var_rsp.erased = var_ext_rsp.erased || (fail_merge_s2_r && probe_bit);
+  end
+
+  assign o_var_rsp_ecc = (var_ext_ecc && !var_int_s2_r) || (fail_merge_s2_r && fail_ue);
 
   // ==========================================================================
   // Ripple queue and record RAM
@@ -1260,6 +1284,14 @@ module pen_peel
 
   a_load_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vs_wr_valid_r |-> !var_ext_valid);
+
+  a_merge_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fail_merge |-> !rsm_fail_rd_valid && !i_crc_fail_valid && !loc_set_valid);
+
+  a_merge_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fail_merge_s2_r |-> var_ext_rsp_valid && !var_int_s2_r);
 
   a_resume_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -252,7 +252,8 @@ module pen_peel_locate
       loc_nxt      = '0;
     end else if (i_start) begin
       loc_nxt = '0;
-    end else if (running && (step_r != LS_DRAIN) && stop) begin
+    end else if (running && (step_r != LS_DRAIN) && (step_r != LS_SET) && stop) begin
+      // LS_SET marks the segment, so a stop there still reports it
       step_nxt = LS_DRAIN;
     end else begin
       unique case (step_r)
@@ -805,5 +806,9 @@ module pen_peel_locate
   a_matches_received :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_done && o_loc.match != LOC_NONE |-> !o_loc.ecc_error);
+
+  a_set_reported :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_set_valid |=> o_done && (o_loc.match == LOC_ONE));
 
 endmodule

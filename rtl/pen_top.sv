@@ -178,6 +178,7 @@ module pen_top
   logic                                   var_rsp_valid;
   vstate_t                                var_rsp;
   logic                                   var_rsp_ecc;
+  logic                                   var_failed;
   logic                                   sched_var_req_valid;
   logic       [IDX_W-1:0]                 sched_var_req;
   logic                                   gfinv_var_req_valid;
@@ -557,6 +558,7 @@ module pen_top
     .o_var_rsp_valid (var_rsp_valid),
     .o_var_rsp       (var_rsp),
     .o_var_rsp_ecc   (var_rsp_ecc),
+    .i_var_failed    (var_failed),
     .o_row_req_valid (peel_row_req_valid),
     .o_row_req       (peel_row_req),
     .i_row_req_ready (row_req_ready),
@@ -614,6 +616,11 @@ module pen_top
   end
 
   assign var_req_valid = sched_var_req_valid || gfinv_var_req_valid || state_var_req_valid;
+
+  // The writing pass of a failed job with a known erasure set also lists the
+  // segments of the failed-segment store, because a data phase that was
+  // stopped or failed leaves them out of the erased set of its attempt.
+  assign var_failed = (sched_phase == PH_BITMAP) && sched_failed && !sched_unknown;
 
   always_comb begin
     if (state_owns_r) begin
@@ -955,6 +962,17 @@ module pen_top
   a_check_fail_check_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     chk_fail_valid |-> job.flags.check);
+
+  // Failed segments are read only by the writing pass of the bitmap, once
+  // every one of them has been recorded
+  a_failed_reads_in_bitmap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    var_failed && var_req_valid |->
+      (jq_stat.job_phase == JP_BITMAP) && !state_owns_r && !gfinv_owns_r);
+
+  a_failed_store_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    var_failed && (jq_stat.job_phase == JP_BITMAP) |-> !crc_fail_valid);
 
   // Memory traffic of the coding job within the phases that JOB_STATUS shows
   a_erasure_reads_in_structure :

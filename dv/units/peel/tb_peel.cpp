@@ -52,6 +52,7 @@ constexpr int LOC_NONE = 0;
 constexpr int LOC_ONE = 1;
 constexpr int LOC_MANY = 2;
 constexpr int LS_COMPARE = 7;
+constexpr int LS_SET = 8;
 constexpr int ST_RESID = 8;
 constexpr int LOC_STEPS = 10;
 
@@ -370,6 +371,7 @@ struct Job {
   int need_overtake = 0;  // edges that must pass an older edge of the other bank
   bool crc_erase = false;        // a retry: segments that failed their CRC are erased
   std::vector<int> crc_failed;   // failures reported by the data phase before the start
+  std::vector<int> late_fails;   // failures reported after done, then read back with i_var_failed
   std::vector<int> stale_fails;  // failing checks of the previous data phase, the last in the cycle before the start
   Knobs knobs;
 
@@ -556,6 +558,7 @@ class Bench {
     top_->i_row_rsp_valid = 0;
     top_->i_rec_req_valid = 0;
     top_->i_var_req_valid = 0;
+    top_->i_var_failed = 0;
     top_->i_vs_wr_valid = 0;
     top_->i_m_test_valid = 0;
     top_->i_m_dq_rsp_valid = 0;
@@ -1232,6 +1235,30 @@ bool Bench::run(const Job &job) {
       }
     }
 
+    // Failures reported after the phase read back as erased with
+    // i_var_failed, with the failures of earlier attempts, and every other
+    // field of the word as before
+    if (!timeout && !job.late_fails.empty()) {
+      for (int v : job.late_fails) {
+        top_->i_crc_fail_valid = 1;
+        top_->i_crc_fail_seg = v;
+        tick(job);
+        fail_store_[v] = 1;
+      }
+      top_->i_crc_fail_valid = 0;
+      std::vector<std::pair<int, int>> no_recs;
+      std::vector<uint32_t> merged;
+      std::vector<uint8_t> no_rec_ecc, merged_ecc;
+      top_->i_var_failed = 1;
+      readback(job, 0, no_recs, merged, no_rec_ecc, merged_ecc, timeout);
+      top_->i_var_failed = 0;
+      if (timeout) fail("readback with the failed segments timed out");
+      for (int v = 0; v < code.n && !timeout; ++v) {
+        uint32_t want = vars[v] | (fail_store_[v] ? 1u << 31 : 0u);
+        if (merged[v] != want || merged_ecc[v]) fail("var " + std::to_string(v) + ": word with the failed segments");
+      }
+    }
+
     // The location phase runs last, because a reset in it clears the
     // shadow of pen_dense
     if (!timeout && job.check && !code.rs && job.loc.on && errors.empty()) locate(job, erased_set, fail);
@@ -1716,6 +1743,7 @@ void Bench::locate(const Job &job, const std::vector<uint8_t> &erased, const Fai
     bool rec = lc.bad_ram == "u_queue_ram";
     flip_words(lc.bad_ram.c_str(), rec ? top_->o_rec_len + top_->o_residual : code.n, 2);
   }
+  bool marked = false;
   top_->i_locate = 1;
   tick(job);
   top_->i_locate = 0;
@@ -1737,6 +1765,7 @@ void Bench::locate(const Job &job, const std::vector<uint8_t> &erased, const Fai
       flipped = true;
     }
     top_->i_abort = lc.abort_after >= 0 && cycle_ - start >= static_cast<uint64_t>(lc.abort_after);
+    marked |= top_->o_loc_step == LS_SET;
     loc_step_cycles_[top_->o_loc_step % LOC_STEPS]++;
     tick(job);
     done = top_->o_done;
@@ -1766,7 +1795,8 @@ void Bench::locate(const Job &job, const std::vector<uint8_t> &erased, const Fai
   if (!std::equal(std::begin(held), std::end(held), std::begin(after)))
     fail("structure-phase result changed by the location phase");
 
-  bool aborted = lc.abort_after >= 0;
+  // An abort that meets the mark of the segment still reports it
+  bool aborted = lc.abort_after >= 0 && !marked;
   bool want_ecc = lc.lab_flips >= 2 || lc.row_ecc_at >= 0 || !lc.bad_ram.empty();
   if (lc.lab_flips && !flipped) fail("the compare never started, no label flips applied");
   if (lc.lab_flips == 1 && ecc_ce_ == ce_before) fail("corrected label words not counted");
@@ -2214,6 +2244,7 @@ int main(int argc, char **argv) {
     again.name = "crc_attempt_2";
     again.crc_erase = true;
     again.crc_failed = {received[2]};
+    again.late_fails = {received[4], received[5]};
     tally(bench.run(again));
     Job fresh = first;
     fresh.name = "crc_next_job_clears";

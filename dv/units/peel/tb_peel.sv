@@ -99,6 +99,7 @@ module tb_peel
     output logic [ORD_W-1:0] o_var_ordinal,
     output logic [REC_W-1:0] o_var_rec_index,
     output logic             o_var_rsp_ecc,
+    input  logic             i_var_failed,
 
     // row list lookups
     output logic              o_row_req_valid,
@@ -308,6 +309,7 @@ module tb_peel
       .o_var_rsp_valid (o_var_rsp_valid),
       .o_var_rsp       (var_rsp),
       .o_var_rsp_ecc   (o_var_rsp_ecc),
+      .i_var_failed    (i_var_failed),
       .o_row_req_valid (o_row_req_valid),
       .o_row_req       (row_req),
       .i_row_req_ready (i_row_req_ready),
