@@ -388,6 +388,30 @@ review_failed_bitmap            CRC failure of source 7 on the last data read wi
                                 retry limit 0: CRC_ERROR, block unchanged, bitmap
                                 lists 5 and 7. SCRATCH_TOO_SMALL with erased
                                 sources, with and without trailers
+stop_bitmap_slverr              DECODE with TRAILERS and RESTORE_PARITY, T = 256, one
+                                erased source and three erased parity segments, and
+                                a received source whose payload fails its CRC, read
+                                early in the data phase. The block reads issued once
+                                its trailer is back get SLVERR: BUS_ERROR, CRC
+                                failures 1, and the bitmap and ``unrecovered`` list
+                                the erased and the failed source. ``+rs=1`` runs RS
+                                (64, 56), ``+check=1`` adds CHECK, and ``+retry=1``
+                                gives retry limit 1 with a second source corrupted
+                                after attempt 0 has read it, so that the stop follows
+                                its failure in attempt 1 and both are listed
+stop_bitmap_abort               as ``stop_bitmap_slverr``, with the later block reads
+                                slowed by 3,000 cycles and an ABORT fetched in DATA:
+                                ABORTED
+stop_bitmap_scrub               as ``stop_bitmap_abort``, with two flipped bits in a
+                                column RAM word of the slot, which the scrubber finds
+                                in DATA: ECC_ERROR
+stop_bitmap_resume              RESUME with TRAILERS and retry limit 0 whose lowest
+                                open source arrives with a bad payload, stopped by
+                                SLVERR or, with ``+abort=1``, by an ABORT once its
+                                trailer is back: the bitmap lists the sources of X
+                                and the failed arrival. ELIM image of the (32, 16)
+                                IRA code, or with ``+rs=1`` an ERASURES image of RS
+                                (64, 56) that lost n − k + 3 segments
 review_abort_record             ABORT fetched while write responses of the target's
                                 bitmap, then of its record, are held: NOT_FOUND,
                                 and the next DECODE completes
