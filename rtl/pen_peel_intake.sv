@@ -102,6 +102,8 @@ module pen_peel_intake
   logic    [     CNT_W-1:0] var_index_nxt;
   logic                     walk_left_r;
   logic                     source_r;
+  logic    [     CNT_W-1:0] last_var_r;
+  logic    [     CNT_W-1:0] last_source_r;
   logic    [     CNT_W-1:0] erased_r;
   logic    [     CNT_W-1:0] erased_nxt;
   logic    [     CNT_W-1:0] erased_source_r;
@@ -209,7 +211,7 @@ module pen_peel_intake
 
   assign erased_bit = base_erased || (fail_read && fail_head);
 
-  assign intake_last_bit = (var_index_r[BEAT_W-1:0] == '1) || (var_index_r == i_job.n - 1'b1);
+  assign intake_last_bit = (var_index_r[BEAT_W-1:0] == '1) || (var_index_r == last_var_r);
 
   assign intake_go = i_run && !i_stop && walk_left_r
                      && (!bitmap_walk || beat_valid_r) && (!fail_read || fail_valid)
@@ -274,17 +276,22 @@ module pen_peel_intake
 
   // The end of the walk and the end of the source segments are kept in
   // registers, so the counts of the job word do not reach the walk and the
-  // lookups in the same cycle.
+  // lookups in the same cycle. The last indices are taken at the flush for
+  // the same reason.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      walk_left_r <= 1'b0;
-      source_r    <= 1'b0;
+      walk_left_r   <= 1'b0;
+      source_r      <= 1'b0;
+      last_var_r    <= '0;
+      last_source_r <= '0;
     end else if (i_flush) begin
-      walk_left_r <= (i_job.n != '0);
-      source_r    <= (i_job.k != '0);
+      walk_left_r   <= (i_job.n != '0);
+      source_r      <= (i_job.k != '0);
+      last_var_r    <= i_job.n - 1'b1;
+      last_source_r <= i_job.k - 1'b1;
     end else if (intake_go) begin
-      walk_left_r <= (var_index_r != i_job.n - 1'b1);
-      source_r    <= source_r && (var_index_r != i_job.k - 1'b1);
+      walk_left_r <= (var_index_r != last_var_r);
+      source_r    <= source_r && (var_index_r != last_source_r);
     end
   end
 
@@ -522,5 +529,9 @@ module pen_peel_intake
 
   a_no_beat_after_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_stop) |-> !beat_valid_r);
+
+  a_last_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_run |-> (last_var_r == i_job.n - 1'b1) && (last_source_r == i_job.k - 1'b1));
 
 endmodule
