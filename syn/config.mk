@@ -60,6 +60,14 @@ export MACRO_PLACE_HALO   = 25 25
 ifeq ($(DESIGN_NAME),pen_peel)
 export MACRO_PLACE_HALO   = 30 30
 endif
+
+# The pin placer left the clock pin of pen_peel near a corner of its 5.5 mm
+# die, about 4.8 mm from the middle of its sinks. The hold repair of every
+# input then grew with the longer tree until it cost setup at the slow
+# corner, so the pin is placed nearest the sinks.
+ifeq ($(DESIGN_NAME),pen_peel)
+export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/pen_clock_pin.tcl
+endif
 export PDN_TCL            = $(SYN_DIR)/pen_pdn.tcl
 export TAPCELL_TCL        = $(SYN_DIR)/pen_tapcell.tcl
 
