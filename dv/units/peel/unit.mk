@@ -71,9 +71,18 @@ $(PEEL_REDUCED_BUILD)/simv: $(PEEL_DEPS)
 	$(SIM_VERILATE) $(PEEL_FLAGS) $(PEEL_REDUCED_PARAMS) -Mdir $(PEEL_REDUCED_BUILD)/obj $(PEEL_RTL) \
 	  -F dv/models/models.f $(PEEL_DIR)/tb_peel.sv $(PEEL_CPP) -o ../simv
 
+# Both sizes run, and their counts are summed on the last line
 test-peel: $(PEEL_BUILD)/simv $(PEEL_REDUCED_BUILD)/simv
-	$(PEEL_BUILD)/simv $(PEEL_RUN_ARGS) $(UNIT_ARGS); full=$$?; \
-	$(PEEL_REDUCED_BUILD)/simv $(PEEL_RUN_ARGS) $(UNIT_ARGS) && exit $$full
+	@set -o pipefail; status=0; \
+	$(PEEL_BUILD)/simv $(PEEL_RUN_ARGS) $(UNIT_ARGS) | tee $(PEEL_BUILD)/run.log || status=1; \
+	$(PEEL_REDUCED_BUILD)/simv $(PEEL_RUN_ARGS) $(UNIT_ARGS) | tee $(PEEL_REDUCED_BUILD)/run.log || status=1; \
+	: > $(PEEL_BUILD)/counts.txt; \
+	for log in $(PEEL_BUILD)/run.log $(PEEL_REDUCED_BUILD)/run.log; do \
+	  grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -1 >> $(PEEL_BUILD)/counts.txt || \
+	    { echo "$$log: no result line"; status=1; }; \
+	done; \
+	awk '{ p += $$1; f += $$3 } END { printf "%d passed, %d failed\n", p, f }' $(PEEL_BUILD)/counts.txt; \
+	exit $$status
 
 # Same testbench under Verilator, with line and branch coverage
 $(PEEL_BUILD)/vl/simv: $(PEEL_DEPS)
