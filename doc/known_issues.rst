@@ -45,20 +45,20 @@ Every sign-off step of the requirements passes on the release RTL
 before type-II hybrid ARQ, every unit whose RTL or ports changed since the
 release was synthesized, laid out and proved again, and the netlist of
 ``pen_top`` was built, proved and simulated at gate level (``syn/README.rst``
-sections 5.8 and 5.9). On the RTL with type-II hybrid ARQ only the netlist
-of ``pen_top`` for layout was built and proved equal to its RTL, with
-0.266 ns of slack (``syn/README.rst`` section 5.10), and section 7 lists the
-steps that were not run.
+sections 5.8 and 5.9). On the RTL with type-II hybrid ARQ every unit, with
+``pen_state``, was synthesized, laid out and proved again, and the netlist of
+``pen_top`` was built, proved and simulated at gate level (``syn/README.rst``
+section 5.11).
 The points below fall short of an aim of the project, not of a requirement,
 or were not run.
 
 * The netlist of ``pen_top`` for layout keeps less than the 1 ns of slack
-  that section 1.1 of ``syn/README.rst`` aims at: 0.266 ns on the RTL with
-  type-II hybrid ARQ, with 34 endpoints below 1 ns, the worst from the
-  dispatch register of ``pen_jobq`` through the descriptor select into the
-  partial products of the overlap checks (``make synth-layout``). Two
-  attempts on that RTL gave −0.003 ns and 0.266 ns, from −0.034 ns as
-  integrated. Before the feature it kept 0.383 ns, with 26 endpoints below
+  that section 1.1 of ``syn/README.rst`` aims at: 0.680 ns on the RTL with
+  type-II hybrid ARQ (commit ``b0bdc32``), with 13 endpoints below 1 ns, the
+  worst in the request register of ``pen_sched_resume`` and the label
+  transform of ``pen_dense`` (``make synth-layout``). An earlier build of
+  that feature's RTL kept 0.266 ns, after two attempts that gave −0.003 ns
+  and 0.266 ns from −0.034 ns as integrated. Before the feature it kept 0.383 ns, with 26 endpoints below
   1 ns, the worst in the record cycle count of ``pen_jobq``. It has no negative slack.
   The wide adders of ``pen_jobq_cpl``, ``pen_jobq_fetch`` and
   ``pen_codemem_load`` that limited it before were rebuilt, and their paths
@@ -77,8 +77,17 @@ or were not run.
   branch, because its wider job port moved the macro placer's arrangement.
   ``syn/config.mk`` raises its macro halo to 30 µm, with which ``make pnr``
   passed every check (``syn/README.rst`` section 5.9).
-* ``pen_axi``, ``pen_inact`` and ``pen_dense``, whose RTL this branch does
-  not change, were not synthesized or laid out again on it.
+* ``pen_codemem`` keeps 0.177 ns and ``pen_xeng`` 0.158 ns of setup slack at
+  the slow corner in their layouts, short of the 0.3 ns that the repairs aim
+  at, and ``pen_peel`` keeps 0.004 ns of hold slack at the slow corner
+  (``make pnr``, ``syn/README.rst`` section 5.11). The layout of
+  ``pen_codemem`` needed its pin openings at the tile channels closed, and
+  that of ``pen_peel`` its clock pin placed nearest its sinks, each after a
+  failed run.
+* The units were laid out on four commits (``syn/README.rst`` section
+  5.11). Each unit's files and the shared packages are the same on its
+  commit and on ``b0bdc32``, except the one assertion that ``pen_inact``
+  gained, and that unit was laid out on both.
 * ``xeng_claim_flip_once`` cannot run on the netlist, because it finds the
   stripe-claim RAM model by its RTL instance name, so the claim-word
   write-back is not exercised at gate level.
@@ -303,6 +312,28 @@ this release.
   1,800 seconds, and on the final RTL all 43 tasks passed, ``sched.bmc`` in
   279 seconds (``doc/formal.rst`` section 2). A machine loaded far more than
   that run could still reach the limit.
+* A state-in image holds 14-bit segment indices and 12-bit ordinals, so at
+  full size no flipped bit can put a body word past 16,384 segments or 4,096
+  open variables, and ``harq_state_in_index_flip`` reaches the out-of-range
+  header counts only. The dropped write of an out-of-range body word is
+  exercised by the unit testbench of ``pen_peel`` built at 1,024 segments
+  (``make test-peel``). A top-level build at that size ran the test once,
+  outside ``make test``.
+* In a build at 1,024 segments, a job on a code with more segments than the
+  build holds is not refused: ``team_code`` stops on the assertion
+  ``a_job_fits`` of that build. The full-size build, which ``make test``
+  runs, holds every code that a profile can describe. This was found by a
+  run at the reduced size and is not changed here.
+* An ABORT that reaches the engine within a few cycles of its target's
+  dispatch may find the target running rather than queued, so the target
+  runs its first phase and writes a bitmap before its ABORTED record.
+  Interface section 9 does not say which of the two a given cycle gives,
+  so ``harq_abort_resume_structure`` places its ABORTs 100 cycles or more
+  after the RESUME's descriptor read.
+* The ABORT of an RS data phase meets an open chain of the RS program only
+  while the program waits on the reads of a column, so
+  ``rs_abort_data_chain`` slows the block's reads by 1,000 cycles to place
+  its ABORTs there. Without the slowed reads the window is about two cycles.
 
 6 Limits of errors-and-erasures decoding
 ========================================
@@ -355,10 +386,9 @@ verification.
   specification section 8). Its image is then the live one, so the same job
   posted again ends with BAD_STATE, and software has to resume from its
   state-out image.
-* The sign-off of the feature is not complete. ``make synth``, ``make
-  eq-synth``, ``make gls`` and ``make pnr`` were not run on the RTL with the
-  feature, no mutant rows were drawn over its code, and ``make coverage`` was
-  run only inside ``.ci/run`` (README). The formal proofs of ``pen_state``
+* The sign-off of the feature is not complete. No mutant rows were drawn
+  over its code, and ``make coverage`` was run only inside ``.ci/run``
+  (README). The formal proofs of ``pen_state``
   are bounded at 14 cycles from reset, which covers a clear and a load whose
   header fails but no whole save or load (``doc/formal.rst``), and the rule
   that a RESUME writes no work slot that state-in names is checked by the

@@ -123,16 +123,14 @@ acceptance target of the requirements is met. On the release 1.0 RTL every
 sign-off step passed: lint, the tests, elaboration, coverage, formal proofs
 and mutants, synthesis, the netlist checks and the layout of each unit. The
 RTL with type-II hybrid ARQ passes the six stages of `.ci/run` (below), and
-its netlist of `pen_top` for layout meets 12.5 ns and is proved equal to its
-RTL (`make synth-layout`, `make eq-synth`, [syn/README.rst](syn/README.rst)
-section 5.10). The rest of the sign-off of that feature has not been run:
-`make synth`, `make gls` and `make pnr` of the changed units, mutant rows
-over its code, and proofs of `pen_state` beyond 14 cycles from reset
-([doc/known_issues.rst](doc/known_issues.rst) section 7). The layout and
-gate-level figures below are of the RTL before the feature.
-[doc/known_issues.rst](doc/known_issues.rst) lists what was not run, the aims
-of the project that are not met, the limits of the design and the limits of
-verification.
+on it `make synth`, `make synth-layout`, `make eq-synth`, `make gls` and
+`make pnr` of every unit, `pen_state` among them, passed
+([syn/README.rst](syn/README.rst) section 5.11). No mutant rows were drawn
+over the code of that feature, and the proofs of `pen_state` are bounded at
+14 cycles from reset ([doc/known_issues.rst](doc/known_issues.rst) section
+7). [doc/known_issues.rst](doc/known_issues.rst) lists what was not run, the
+aims of the project that are not met, the limits of the design and the
+limits of verification.
 
 ## Build and test
 
@@ -217,9 +215,9 @@ of the release RTL unless the row says otherwise.
 | line and branch coverage, RTL with type-II hybrid ARQ | 98.7% of lines and 98.2% of branches, every unit at least 96.8% of lines and 93.9% of branches (`pen_jobq`), `pen_state` 99.8% and 100%, 119 of 119 cover points hit ([doc/coverage.rst](doc/coverage.rst) section 1.1 gives the count of branches) | at least 90% | `make coverage` |
 | formal proofs, RTL with type-II hybrid ARQ | 46 of 46 tasks passed, the three tasks of `pen_state` bounded at 14 cycles ([doc/formal.rst](doc/formal.rst)) | every task | `make formal` |
 | mutants, RTL with type-II hybrid ARQ | 57 live rows of 66 killed or proved equivalent, none survived, none waived, 9 with their lines gone ([doc/verification.rst](doc/verification.rst) section 13); no row drawn over the code of the feature | every row killed or proved, at most two waived | `make mutants` |
-| netlist of `pen_top` for layout, slack at 12.5 ns as written | 0.038 ns on the release RTL, 0.080 ns on the RTL with errors-and-erasures decoding, 0.383 ns on the RTL with the margin work, 0.266 ns on the RTL with type-II hybrid ARQ | no negative slack | `make synth-layout` |
-| netlist of `pen_top` equal to its RTL | equivalent, on all four RTLs | proved | `make eq-synth` |
-| netlist of `pen_top` from unknown values, and one top-level test on it | control outputs known after reset, `inactivation` passed, on all three RTLs, `rs_15_11` and `rscheck_one` on the second and `ring_base_carry` and `status_phases` on the third by `make gls-test GLS_TEST=NAME`, not run on the RTL with type-II hybrid ARQ | pass | `make gls` |
+| netlist of `pen_top` for layout, slack at 12.5 ns as written | 0.038 ns on the release RTL, 0.080 ns on the RTL with errors-and-erasures decoding, 0.383 ns on the RTL with the margin work, 0.680 ns on the RTL with type-II hybrid ARQ (commit `b0bdc32`) | no negative slack | `make synth-layout` |
+| netlist of `pen_top` equal to its RTL | equivalent, on each RTL of the row above | proved | `make eq-synth` |
+| netlist of `pen_top` from unknown values, and one top-level test on it | control outputs known after reset, `inactivation` passed, on all three RTLs, `rs_15_11` and `rscheck_one` on the second and `ring_base_carry` and `status_phases` on the third by `make gls-test GLS_TEST=NAME`, control outputs known and `inactivation` passed on the RTL with type-II hybrid ARQ | pass | `make gls` |
 
 The figures of CHECK decoding below were measured by
 `make top-check-cycles` on the RTL before type-II hybrid ARQ, with the
@@ -335,11 +333,31 @@ figures are of `make pnr PNR_LAYOUTS=pen_peel` with that setting.
 | `pen_sched` | 42,976 | 2.719 | 0.390 | 0.178 |
 | `pen_xeng` | 211,234 | 0.815 | 0.968 | 0.214 |
 
-No unit was laid out on the RTL with type-II hybrid ARQ, which changes
-`pen_state` (new), `pen_jobq`, `pen_axi`, `pen_codemem`, `pen_regs`,
-`pen_peel`, `pen_inact`, `pen_dense`, `pen_sched` and `pen_xeng`. The kit's
-DRC and LVS decks, gate-level simulation of the routed netlists and a layout
-of the whole block were not run.
+On the RTL with type-II hybrid ARQ (commit `b0bdc32`), every unit, now
+with `pen_state`, was laid out again by `make pnr`, with the results in the
+table below ([syn/README.rst](syn/README.rst) section 5.11, which gives the
+commit of each run). Every layout routes every net with no router DRC
+violation and no negative slack, has its GDS merged and its routed netlist
+proved equal to its RTL. `pen_codemem` closes short pin openings in front of
+its tile channels, and `pen_peel` places its clock pin nearest its sinks
+(`syn/pen_codemem_pins.tcl`, `syn/pen_clock_pin.tcl`).
+
+| Unit | Cells | Setup slow | Hold slow | Hold fast |
+|---|---|---|---|---|
+| `pen_regs` | 12,639 | 1.600 | 0.270 | 0.168 |
+| `pen_jobq` | 42,745 | 2.920 | 0.312 | 0.150 |
+| `pen_axi` | 41,261 | 2.251 | 0.505 | 0.116 |
+| `pen_codemem` | 40,008 | 0.177 | 0.750 | 0.376 |
+| `pen_peel` | 63,178 | 0.794 | 0.004 | 0.115 |
+| `pen_inact` | 41,621 | 0.837 | 0.372 | 0.131 |
+| `pen_dense` | 408,506 | 1.165 | 0.598 | 0.181 |
+| `pen_gfinv` | 206,931 | 1.516 | 0.504 | 0.139 |
+| `pen_sched` | 79,585 | 2.151 | 0.396 | 0.174 |
+| `pen_xeng` | 215,956 | 0.158 | 0.856 | 0.274 |
+| `pen_state` | 51,456 | 3.292 | 0.406 | 0.158 |
+
+The kit's DRC and LVS decks, gate-level simulation of the routed netlists
+and a layout of the whole block were not run.
 
 ## Documents
 
