@@ -12,7 +12,10 @@ Peniche-FEC known issues
 No test is listed as a known failure, and ``dv/top/known_failures.list`` is
 empty. On the release RTL ``make test`` passed 2,037 tests with none failed,
 and on the RTL with errors-and-erasures decoding 3,547 with none failed, in
-the ``.ci/run`` of a clean clone of commit ``df9fc92``.
+the ``.ci/run`` of a clean clone of commit ``df9fc92``. On commit ``b0bdc32``
+``make test`` passed 9,113 tests with none failed (8,688 in its tally, which
+then counted only the reduced-size run of ``make test-peel`` and left out the
+425 tests of its full-size run; the tally now sums both).
 
 
 2 Targets

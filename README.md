@@ -167,7 +167,10 @@ coverage side by side, then formal and mutants. It sizes every job count
 from the cores that `nproc` reports, and prints each stage's wall and CPU
 minutes (user and system time of the stage's processes). It gives itself a
 fresh home folder when `HOME` is unset or empty. The table below gives the
-figures of a whole `.ci/run` in a clean clone of commit `91345f7`, which has
+figures of a whole `.ci/run` in a clean clone of commit `91345f7`, before the
+repairs of commit `b0bdc32`, whose new tests add about 12 short top-level
+runs and a second build of the `pen_peel` testbench; `.ci/run` was not run
+whole on the later commits. Commit `91345f7` has
 the RTL and tests of type-II hybrid ARQ, with an empty `HOME` on the 8-core
 machine with no other work running. Later commits change documents only. The
 run passed every stage, but took 35.8 minutes and 240.0 CPU-minutes, against
@@ -211,7 +214,7 @@ of the release RTL unless the row says otherwise.
 | peeling rate, team code at ε = 0.40 | 1.81 cycles a peeled edge | one edge every two cycles | `make test-peel` |
 | location phase of CHECK decoding, team code at ε = 0.40, ideal lookup ports | 16,311 and 16,240 cycles (two patterns) | none set | `make test-peel` |
 | sustained read rate, 16 reads, 150-cycle latency | 1.000 beat a cycle | at least 0.95 | `make test-axi` |
-| tests, RTL with type-II hybrid ARQ | 8,964 passed, 0 failed, no known failure (8,435 on the RTL before it, 3,547 on the RTL with errors-and-erasures decoding, 2,037 on the release RTL) | every test | `make test` |
+| tests, RTL with type-II hybrid ARQ | 9,113 passed, 0 failed, no known failure, on commit `b0bdc32` with its repairs, the full-size run of `make test-peel` added to the tally by hand (8,964 on `91345f7` before the repairs, 8,435 on the RTL before it, 3,547 on the RTL with errors-and-erasures decoding, 2,037 on the release RTL) | every test | `make test` |
 | line and branch coverage, RTL with type-II hybrid ARQ | 98.7% of lines and 98.2% of branches, every unit at least 96.8% of lines and 93.9% of branches (`pen_jobq`), `pen_state` 99.8% and 100%, 119 of 119 cover points hit ([doc/coverage.rst](doc/coverage.rst) section 1.1 gives the count of branches) | at least 90% | `make coverage` |
 | formal proofs, RTL with type-II hybrid ARQ | 46 of 46 tasks passed, the three tasks of `pen_state` bounded at 14 cycles ([doc/formal.rst](doc/formal.rst)) | every task | `make formal` |
 | mutants, RTL with type-II hybrid ARQ | 57 live rows of 66 killed or proved equivalent, none survived, none waived, 9 with their lines gone ([doc/verification.rst](doc/verification.rst) section 13); no row drawn over the code of the feature | every row killed or proved, at most two waived | `make mutants` |
