@@ -167,13 +167,12 @@ coverage side by side, then formal and mutants. It sizes every job count
 from the cores that `nproc` reports, and prints each stage's wall and CPU
 minutes (user and system time of the stage's processes). It gives itself a
 fresh home folder when `HOME` is unset or empty. The table below gives the
-figures of a whole `.ci/run` in a clean clone of commit `91345f7`, before the
-repairs of commit `b0bdc32`, whose new tests add about 12 short top-level
-runs and a second build of the `pen_peel` testbench; `.ci/run` was not run
-whole on the later commits. Commit `91345f7` has
-the RTL and tests of type-II hybrid ARQ, with an empty `HOME` on the 8-core
-machine with no other work running. Later commits change documents only. The
-run passed every stage, but took 35.8 minutes and 240.0 CPU-minutes, against
+figures of a whole `.ci/run` in a clean clone of commit `91345f7`, which has
+the RTL and tests of type-II hybrid ARQ before the repairs of commit
+`b0bdc32`, with an empty `HOME` on the 8-core machine with no other work
+running. The repairs add 24 short top-level runs and a build of the
+`pen_peel` testbench at the reduced size, and `.ci/run` was not run whole on
+them. The run passed every stage, but took 35.8 minutes and 240.0 CPU-minutes, against
 the aims of 30 minutes and 200 CPU-minutes, which the run before the feature
 met with 24.8 and 185 ([doc/known_issues.rst](doc/known_issues.rst) section
 5).
