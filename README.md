@@ -170,7 +170,7 @@ fresh home folder when `HOME` is unset or empty. The table below gives the
 figures of a whole `.ci/run` in a clean clone of commit `91345f7`, which has
 the RTL and tests of type-II hybrid ARQ before the repairs of commit
 `b0bdc32`, with an empty `HOME` on the 8-core machine with no other work
-running. The repairs add 24 short top-level runs and a build of the
+running. The repairs add 20 short top-level runs and a build of the
 `pen_peel` testbench at the reduced size, and `.ci/run` was not run whole on
 them. The run passed every stage, but took 35.8 minutes and 240.0 CPU-minutes, against
 the aims of 30 minutes and 200 CPU-minutes, which the run before the feature
