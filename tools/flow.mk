@@ -6,6 +6,10 @@
 SIM_VERILATE ?= poppy verilate
 VERILATOR    ?= verilator
 
+# C++ level of the harness in the simulator's builds, whose model of the RTL
+# is not compiled as C++. Verilator builds keep Verilator's own levels.
+SIM_OPT      := -CFLAGS -O2
+
 # Elaboration checks: latches, loops, undriven and multiply driven nets
 # $(1) top module, $(2) file list, $(3) work folder
 SRAM_STUBS  := syn/pen_sram_blackbox.v
