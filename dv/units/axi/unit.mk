@@ -35,7 +35,7 @@ AXI_DEPS := $(AXI_RTL) $(AXI_CPP) dv/models/pen_ram_flip.h dv/models/models.f \
 # pen_pkg holds parameters of units that this test does not build
 AXI_FLAGS := --cc --exe --build -j 4 --assert -Wall -Wno-UNUSEDPARAM \
   --x-assign unique --x-initial unique --top-module pen_axi \
-  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/models)"
+  -CFLAGS "-std=c++17 -I$(abspath dv/models)"
 
 AXI_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+5
 
@@ -44,7 +44,7 @@ TEST_TARGETS += test-axi
 .PHONY: test-axi test-axi-verilator lint-axi
 
 $(AXI_BUILD)/simv: $(AXI_DEPS)
-	$(SIM_VERILATE) $(AXI_FLAGS) -Mdir $(AXI_BUILD)/obj $(AXI_RTL) -F dv/models/models.f \
+	$(SIM_VERILATE) $(AXI_FLAGS) $(SIM_OPT) -Mdir $(AXI_BUILD)/obj $(AXI_RTL) -F dv/models/models.f \
 	  $(AXI_CPP) -o ../simv
 
 test-axi: $(AXI_BUILD)/simv

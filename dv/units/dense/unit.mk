@@ -15,7 +15,7 @@ DENSE_DEPS := $(DENSE_RTL) $(DENSE_CPP) $(DENSE_DIR)/tb_dense.sv dv/model/pen_mo
 # pen_pkg holds parameters of units that this test does not build
 DENSE_FLAGS := --cc --exe --build -j 4 --assert -Wall -Wno-UNUSEDPARAM \
   --x-assign unique --x-initial unique --top-module tb_dense \
-  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/model)"
+  -CFLAGS "-std=c++17 -I$(abspath dv/model)"
 
 DENSE_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+5
 DENSE_PYTHON   ?= python3
@@ -26,7 +26,7 @@ TEST_TARGETS += test-dense
 
 $(DENSE_BUILD)/simv: $(DENSE_DEPS)
 	@mkdir -p $(DENSE_BUILD)
-	$(SIM_VERILATE) $(DENSE_FLAGS) -Mdir $(DENSE_BUILD)/obj $(DENSE_RTL) \
+	$(SIM_VERILATE) $(DENSE_FLAGS) $(SIM_OPT) -Mdir $(DENSE_BUILD)/obj $(DENSE_RTL) \
 	  $(DENSE_DIR)/tb_dense.sv $(DENSE_CPP) -o ../simv
 
 # The simulation dumps every system it ran, and galois checks the model's

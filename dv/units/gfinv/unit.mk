@@ -30,7 +30,7 @@ GFINV_DEPS := $(GFINV_RTL) $(GFINV_CPP) $(GFINV_DIR)/tb_gfinv.sv dv/models/pen_r
 # pen_pkg holds parameters of units that this test does not build
 GFINV_FLAGS := --cc --exe --build -j 4 --assert -Wall -Wno-UNUSEDPARAM \
   --x-assign unique --x-initial unique --top-module tb_gfinv \
-  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/models) -I$(abspath dv/model)"
+  -CFLAGS "-std=c++17 -I$(abspath dv/models) -I$(abspath dv/model)"
 
 GFINV_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+7 +cases=$(abspath dv/tests/cases)
 
@@ -40,7 +40,7 @@ TEST_TARGETS += test-gfinv
 
 $(GFINV_BUILD)/simv: $(GFINV_DEPS)
 	@mkdir -p $(GFINV_BUILD)
-	$(SIM_VERILATE) $(GFINV_FLAGS) -Mdir $(GFINV_BUILD)/obj $(GFINV_RTL) -F dv/models/models.f \
+	$(SIM_VERILATE) $(GFINV_FLAGS) $(SIM_OPT) -Mdir $(GFINV_BUILD)/obj $(GFINV_RTL) -F dv/models/models.f \
 	  $(GFINV_DIR)/tb_gfinv.sv $(GFINV_CPP) -o ../simv
 
 # The unit's matrices are applied to codewords and the solutions checked by galois

@@ -24,7 +24,7 @@ INACT_DEPS := $(INACT_RTL) $(INACT_CPP) $(INACT_DIR)/tb_inact.sv dv/models/pen_r
 # pen_pkg holds parameters of units that this test does not build
 INACT_FLAGS := --cc --exe --build -j 2 --assert -Wall -Wno-UNUSEDPARAM \
   --x-assign unique --x-initial unique --top-module tb_inact $(abspath lint/waivers.vlt) \
-  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/models)"
+  -CFLAGS "-std=c++17 -I$(abspath dv/models)"
 
 INACT_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+13
 
@@ -34,7 +34,7 @@ TEST_TARGETS += test-inact
 
 $(INACT_BUILD)/simv: $(INACT_DEPS)
 	@mkdir -p $(INACT_BUILD)
-	$(SIM_VERILATE) $(INACT_FLAGS) -Mdir $(INACT_BUILD)/obj $(INACT_RTL) -F dv/models/models.f \
+	$(SIM_VERILATE) $(INACT_FLAGS) $(SIM_OPT) -Mdir $(INACT_BUILD)/obj $(INACT_RTL) -F dv/models/models.f \
 	  $(INACT_DIR)/tb_inact.sv $(INACT_CPP) -o ../simv
 
 test-inact: $(INACT_BUILD)/simv

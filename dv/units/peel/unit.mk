@@ -48,7 +48,7 @@ PEEL_DEPS := $(PEEL_RTL) $(PEEL_CPP) $(PEEL_DIR)/tb_peel.sv dv/models/pen_ram_fl
 # pen_pkg holds parameters of units that this test does not build
 PEEL_FLAGS := --cc --exe --build -j 4 --assert -Wall -Wno-UNUSEDPARAM \
   --x-assign unique --x-initial unique --top-module tb_peel $(abspath lint/waivers.vlt) \
-  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/models) -I$(abspath dv/model)"
+  -CFLAGS "-std=c++17 -I$(abspath dv/models) -I$(abspath dv/model)"
 
 PEEL_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11 +cases=$(abspath dv/tests/cases)
 
@@ -58,7 +58,7 @@ TEST_TARGETS += test-peel
 
 $(PEEL_BUILD)/simv: $(PEEL_DEPS)
 	@mkdir -p $(PEEL_BUILD)
-	$(SIM_VERILATE) $(PEEL_FLAGS) -Mdir $(PEEL_BUILD)/obj $(PEEL_RTL) -F dv/models/models.f \
+	$(SIM_VERILATE) $(PEEL_FLAGS) $(SIM_OPT) -Mdir $(PEEL_BUILD)/obj $(PEEL_RTL) -F dv/models/models.f \
 	  $(PEEL_DIR)/tb_peel.sv $(PEEL_CPP) -o ../simv
 
 test-peel: $(PEEL_BUILD)/simv

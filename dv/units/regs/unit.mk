@@ -15,7 +15,7 @@ REGS_DEPS := $(REGS_RTL) $(REGS_CPP) $(REGS_DIR)/tb_regs.sv $(REGS_DIR)/preload.
 # The control file makes the counter flops writable from the harness only
 REGS_FLAGS := --cc --exe --build -j 4 --assert -Wall -Wno-UNUSEDPARAM \
   --x-assign unique --x-initial unique --top-module tb_regs $(abspath $(REGS_DIR)/preload.vlt) \
-  -CFLAGS "-O2 -std=c++17"
+  -CFLAGS "-std=c++17"
 
 REGS_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+3
 
@@ -25,7 +25,7 @@ TEST_TARGETS += test-regs
 
 $(REGS_BUILD)/simv: $(REGS_DEPS)
 	@mkdir -p $(REGS_BUILD)
-	$(SIM_VERILATE) $(REGS_FLAGS) -Mdir $(REGS_BUILD)/obj $(REGS_RTL) $(REGS_DIR)/tb_regs.sv \
+	$(SIM_VERILATE) $(REGS_FLAGS) $(SIM_OPT) -Mdir $(REGS_BUILD)/obj $(REGS_RTL) $(REGS_DIR)/tb_regs.sv \
 	  $(REGS_CPP) -o ../simv
 
 test-regs: $(REGS_BUILD)/simv

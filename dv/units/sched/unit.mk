@@ -28,7 +28,7 @@ SCHED_DEPS := $(SCHED_RTL) $(SCHED_CPP) $(SCHED_DIR)/tb_sched.sv
 
 # pen_pkg holds parameters of units that this test does not build
 SCHED_FLAGS := --cc --exe --build -j 4 --assert -Wall -Wno-UNUSEDPARAM $(WAIVERS) \
-  --x-assign unique --x-initial unique --top-module tb_sched -CFLAGS "-O2 -std=c++17"
+  --x-assign unique --x-initial unique --top-module tb_sched -CFLAGS "-std=c++17"
 
 SCHED_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+7 +seed=1
 
@@ -38,7 +38,7 @@ TEST_TARGETS += test-sched
 
 $(SCHED_BUILD)/simv: $(SCHED_DEPS)
 	@mkdir -p $(SCHED_BUILD)
-	$(SIM_VERILATE) $(SCHED_FLAGS) -Mdir $(SCHED_BUILD)/obj $(SCHED_RTL) $(SCHED_DIR)/tb_sched.sv \
+	$(SIM_VERILATE) $(SCHED_FLAGS) $(SIM_OPT) -Mdir $(SCHED_BUILD)/obj $(SCHED_RTL) $(SCHED_DIR)/tb_sched.sv \
 	  $(SCHED_CPP) -o ../simv
 
 test-sched: $(SCHED_BUILD)/simv

@@ -15,7 +15,7 @@ SCRUB_DEPS := $(SCRUB_RTL) $(SCRUB_CPP) $(SCRUB_DIR)/tb_scrub.sv
 # pen_pkg holds parameters of units that this test does not build
 SCRUB_FLAGS := --cc --exe --build -j 4 --assert -Wall -Wno-UNUSEDPARAM \
   --x-assign unique --x-initial unique --top-module tb_scrub \
-  -CFLAGS "-O2 -std=c++17"
+  -CFLAGS "-std=c++17"
 
 SCRUB_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+9
 
@@ -25,7 +25,7 @@ TEST_TARGETS += test-scrub
 
 $(SCRUB_BUILD)/simv: $(SCRUB_DEPS)
 	@mkdir -p $(SCRUB_BUILD)
-	$(SIM_VERILATE) $(SCRUB_FLAGS) -Mdir $(SCRUB_BUILD)/obj $(SCRUB_RTL) $(SCRUB_DIR)/tb_scrub.sv \
+	$(SIM_VERILATE) $(SCRUB_FLAGS) $(SIM_OPT) -Mdir $(SCRUB_BUILD)/obj $(SCRUB_RTL) $(SCRUB_DIR)/tb_scrub.sv \
 	  $(SCRUB_CPP) -o ../simv
 
 test-scrub: $(SCRUB_BUILD)/simv

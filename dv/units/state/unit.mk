@@ -27,7 +27,7 @@ STATE_DEPS := $(STATE_RTL) $(STATE_CPP) $(STATE_DIR)/tb_state.sv
 # pen_pkg holds parameters of units that this test does not build
 STATE_FLAGS := --cc --exe --build -j 2 --assert -Wall -Wno-UNUSEDPARAM \
   --x-assign unique --x-initial unique --top-module tb_state $(abspath lint/waivers.vlt) \
-  -CFLAGS "-O2 -std=c++17"
+  -CFLAGS "-std=c++17"
 
 STATE_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+29
 
@@ -37,7 +37,7 @@ TEST_TARGETS += test-state
 
 $(STATE_BUILD)/simv: $(STATE_DEPS)
 	@mkdir -p $(STATE_BUILD)
-	$(SIM_VERILATE) $(STATE_FLAGS) -Mdir $(STATE_BUILD)/obj $(STATE_RTL) \
+	$(SIM_VERILATE) $(STATE_FLAGS) $(SIM_OPT) -Mdir $(STATE_BUILD)/obj $(STATE_RTL) \
 	  $(STATE_DIR)/tb_state.sv $(STATE_CPP) -o ../simv
 
 test-state: $(STATE_BUILD)/simv

@@ -39,7 +39,7 @@ XENG_DEPS := $(XENG_RTL) $(XENG_CPP) $(XENG_DIR)/tb_xeng.sv $(XENG_DIR)/observe.
 # control file makes CRC check state readable from the harness only.
 XENG_FLAGS := --cc --exe --build -j 4 --assert -Wall -Wno-UNUSEDPARAM \
   --x-assign unique --x-initial unique --top-module tb_xeng $(abspath $(XENG_DIR)/observe.vlt) \
-  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/models)"
+  -CFLAGS "-std=c++17 -I$(abspath dv/models)"
 
 XENG_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+7
 XENG_ARGS     ?=
@@ -49,7 +49,7 @@ TEST_TARGETS += test-xeng
 .PHONY: test-xeng test-xeng-verilator lint-xeng
 
 $(XENG_BUILD)/simv: $(XENG_DEPS)
-	$(SIM_VERILATE) $(XENG_FLAGS) -Mdir $(XENG_BUILD)/obj $(XENG_RTL) -F dv/models/models.f \
+	$(SIM_VERILATE) $(XENG_FLAGS) $(SIM_OPT) -Mdir $(XENG_BUILD)/obj $(XENG_RTL) -F dv/models/models.f \
 	  $(XENG_DIR)/tb_xeng.sv $(XENG_CPP) -o ../simv
 
 test-xeng: $(XENG_BUILD)/simv
