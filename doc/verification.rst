@@ -2000,7 +2000,10 @@ testbench's cycle watchdog. A build error or a wall-clock time-out is no
 kill. A row whose test reads ``equivalent`` is run by
 ``dv/mutants/equiv/run.sh`` instead, which proves it with eqy, and only a
 full proof counts. ``dv/mutants/equiv/proofs.txt`` gives the argument of each
-proof.
+proof. A top-level row whose fault hangs its test passes a cycle watchdog of a
+few times the test's length on the design in ``ARGS``. Row 30 stops every
+token push of ``pen_sched``, and ``decode_small`` runs under a watchdog of
+25,000 cycles, against 5,401 cycles on the design.
 
 13.1 Rows of CHECK decoding
 ---------------------------
