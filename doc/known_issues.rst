@@ -180,6 +180,26 @@ this release.
   limit. Run before, ``.ci/run`` in a clean clone
   of commit ``b1fcd63`` took 79 minutes and 176 CPU-minutes on a machine
   loaded by other work.
+* Two later changes cut the cost of ``.ci/run``, each measured alone with
+  two jobs on a machine shared with other work. The Verilator builds of the
+  coverage stage now use Verilator's own C++ levels instead of ``-O2``. A
+  whole ``make coverage`` with an empty compiler cache took 1,396
+  CPU-seconds instead of 1,904, with all 263 top-level runs passing in both
+  and identical coverage reports. Mutant 30 now runs under a cycle watchdog
+  of 25,000 cycles instead of 1,000,000, which took the row from 416 to 14
+  CPU-seconds (``dv/mutants/run.sh 30``). Together they save about 15 of the
+  240 CPU-minutes, so ``.ci/run`` is still expected to miss its aim of 200,
+  more so with further top-level tests. No whole ``.ci/run`` has been run on
+  them.
+* Most of the remaining cost cannot be cut by the build. On two jobs the
+  top-level tests of ``make test-top`` took 101 CPU-minutes. The simulator
+  runs about 2,200 cycles a CPU-second, and a profile of ``ring_wrap`` put
+  under 1% of it in the harness, so the harness's C++ level does not change
+  it. The same tests under coverage took 14.3 CPU-minutes. Of the 71
+  CPU-minutes of ``make mutants``, the eqy proofs of mutants 63, 65 and 55
+  took 27, 11 and 4, and rows 46 to 49 took about 140 CPU-seconds each,
+  because ``make test-peel`` stops at its first failing test only after
+  about 140 seconds of earlier tests.
 * In the run of commit ``b1fcd63`` the coverage stage failed on the branch figure of
   ``pen_sched`` (83.3 %), counted before the rule that counts each source
   position once. The rule was checked by ``make cov-report`` on the data of

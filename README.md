@@ -168,10 +168,17 @@ checks that the open tools are present, and runs lint, elab, test and
 coverage side by side, then formal and mutants. It sizes every job count
 from the cores that `nproc` reports, and prints each stage's wall and CPU
 minutes (user and system time of the stage's processes). It gives itself a
-fresh home folder when `HOME` is unset or empty. The table below gives the
+fresh home folder when `HOME` is unset or empty. Every build of a run shares
+one compiler cache under `build/`, from which a mutant copy of the top-level
+testbench took all 37 of its harness files. The Verilator builds of the
+coverage stage compile at Verilator's own C++ levels, and the simulator's
+builds compile the harness at `-O2`. The table below gives the
 figures of a whole `.ci/run` in a clean clone of commit `91345f7`, which has
 the RTL and tests of type-II hybrid ARQ, with an empty `HOME` on the 8-core
-machine with no other work running. Later commits change documents only. The
+machine with no other work running. Later commits change documents, the C++
+levels of the coverage builds and the watchdog of mutant 30, whose savings
+were measured stage by stage and not in a whole run
+([doc/known_issues.rst](doc/known_issues.rst) section 5). The
 run passed every stage, but took 35.8 minutes and 240.0 CPU-minutes, against
 the aims of 30 minutes and 200 CPU-minutes, which the run before the feature
 met with 24.8 and 185 ([doc/known_issues.rst](doc/known_issues.rst) section
