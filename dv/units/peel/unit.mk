@@ -68,7 +68,7 @@ PEEL_REDUCED_PARAMS := $(filter -GSEGS=% -GCHKS=% -GRECORDS=%,$(LINT_PARAMS_redu
 
 $(PEEL_REDUCED_BUILD)/simv: $(PEEL_DEPS)
 	@mkdir -p $(PEEL_REDUCED_BUILD)
-	$(SIM_VERILATE) $(PEEL_FLAGS) $(PEEL_REDUCED_PARAMS) -Mdir $(PEEL_REDUCED_BUILD)/obj $(PEEL_RTL) \
+	$(SIM_VERILATE) $(PEEL_FLAGS) $(SIM_OPT) $(PEEL_REDUCED_PARAMS) -Mdir $(PEEL_REDUCED_BUILD)/obj $(PEEL_RTL) \
 	  -F dv/models/models.f $(PEEL_DIR)/tb_peel.sv $(PEEL_CPP) -o ../simv
 
 # Both sizes run, and their counts are summed on the last line
