@@ -758,8 +758,14 @@ descriptor read error      the job completes with BUS_ERROR, opcode 0, tag 0
 descriptor ECC error       the job completes with ECC_ERROR, opcode 0, tag 0
 profile image read error   the load completes with BUS_ERROR, slot invalid
 erasure bitmap read error  the job completes with BUS_ERROR, all bitmap bits set
-data read or write error   the job drains its transactions and completes with
-                           BUS_ERROR
+data read or write error   until the job takes the error response, which it
+                           does in the order of its reads (of its writes for
+                           a write error), it may still issue requests of its
+                           data phase, and after that the bursts of commands
+                           already passed to the AXI master. It then drains
+                           its transactions, writes its unrecovered bitmap
+                           (section 7.2) and completes with BUS_ERROR, and it
+                           issues no other request of a later phase
 bitmap write error         the job completes with BUS_ERROR
 state image error          section 11.9
 record write error         the engine halts with STATUS.RING_ERROR

@@ -342,11 +342,12 @@ this release.
   exercised by the unit testbench of ``pen_peel`` built at 1,024 segments
   (``make test-peel``). A top-level build at that size ran the test once,
   outside ``make test``.
-* In a build at 1,024 segments, a job on a code with more segments than the
-  build holds is not refused: ``team_code`` stops on the assertion
-  ``a_job_fits`` of that build. The full-size build, which ``make test``
-  runs, holds every code that a profile can describe. This was found by a
-  run at the reduced size and is not changed here.
+* A build with smaller capacities does not check a profile's segment and
+  check counts against them. Such a profile is forbidden input for it (unit
+  specification, section 1), and a job on it stops the simulation on the
+  assertion ``a_job_fits``, as ``team_code`` does on the build at 1,024
+  segments. ``make test`` runs the full-size build, which holds every code
+  that a profile can describe.
 * An ABORT that reaches the engine within a few cycles of its target's
   dispatch may find the target running rather than queued, so the target
   runs its first phase and writes a bitmap before its ABORTED record.

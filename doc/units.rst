@@ -12,7 +12,8 @@ Peniche-FEC units
 The block is split into the units below. Shared types and parameters are in
 ``pen_pkg``, and ``pen_top`` connects the units by name. Every RAM sits behind
 the SEC-DED wrapper of ``pen_edac``. Capacities are parameters of ``pen_top``
-with full-size defaults.
+with full-size defaults. A build with smaller capacities takes only profiles
+within them, and others are forbidden input for it.
 
 ===========  ================================================================
 Unit         Function
