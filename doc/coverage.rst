@@ -363,6 +363,40 @@ section 4). ``harq_arrival_classes`` keeps an ELIM image only, so
 ``c_harq_outside_open_erasures`` rests on the two seeds of
 ``random_mix_harq``.
 
+4.3 The RTL with type-II hybrid ARQ
+-----------------------------------
+
+The figures below were measured by the coverage stage of a whole
+``.ci/run`` in a clean clone of commit ``43c7769``, the RTL with type-II
+hybrid ARQ and its repairs (``make coverage COV_JOBS=4``). Every unit source
+and all 283 top-level runs of ``tests.list`` passed and handed over their
+data, ``dv/top/known_failures.list`` was empty, and 119 of 119 cover points
+were hit. The target passed.
+
+=============  =======  =====  ========  ======  =========  ============
+Unit           Lines    Num    Branches  Num     Top lines  Top branches
+=============  =======  =====  ========  ======  =========  ============
+pen_regs       100.0 %    212  100.0 %       47    99.5 %     97.9 %
+pen_jobq        96.6 %    920   93.9 %      297    96.6 %     93.9 %
+pen_axi        100.0 %    450  100.0 %      191    99.8 %     99.5 %
+pen_codemem     97.2 %    581   98.4 %      434    97.1 %     97.9 %
+pen_peel        98.7 %   1578   98.1 %      482    98.2 %     97.9 %
+pen_inact       99.2 %    128  100.0 %       39    99.2 %    100.0 %
+pen_dense      100.0 %    104  100.0 %       61   100.0 %     98.4 %
+pen_gfinv      100.0 %    472  100.0 %      188    98.9 %     97.9 %
+pen_sched       98.3 %   1559   97.9 %      477    97.2 %     97.3 %
+pen_xeng       100.0 %    856   99.0 %     1043    99.1 %     97.5 %
+pen_edac       100.0 %     55  100.0 %      481   100.0 %    100.0 %
+pen_state       99.8 %    656  100.0 %      260    99.8 %     99.6 %
+common         100.0 %     64   96.9 %     1652   100.0 %     96.9 %
+total           98.7 %   7635   98.1 %     5652
+=============  =======  =====  ========  ======  =========  ============
+
+Two files are below 95 % within their units: ``pen_jobq_exec.sv`` (93.3 %
+of 418 lines, 88.0 % of 142 branches) and ``pen_peel_label.sv`` (62.0 % and
+50.0 %, its constant functions as in section 4). The code that this run did
+not reach was not listed region by region.
+
 5 Running
 =========
 

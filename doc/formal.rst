@@ -152,6 +152,12 @@ neither ready nor done in its check state, without the accepted request,
 fails ``jobq.c2`` at the induction step on ``e_load_check_in_load`` and
 ``p_load_check_wait``.
 
+On commit ``43c7769``, the RTL with type-II hybrid ARQ and its repairs, the
+formal stage of a whole ``.ci/run`` in a clean clone (eight jobs, beside the
+top-level tests) passed all 46 tasks. The longest were ``sched.bmc``
+(466 s), ``state.bmc_clean`` (384 s), ``state.bmc`` (355 s),
+``axi_rd.cover`` (271 s) and ``secded.w128`` (180 s).
+
 The rule of CHECK decoding that an attempt whose residual check failed is
 followed by no commit, no write to a block slot and no COMPLETE or PARTIAL
 record is proved by the tasks below. Each property is a concurrent assertion

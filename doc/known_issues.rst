@@ -12,10 +12,9 @@ Peniche-FEC known issues
 No test is listed as a known failure, and ``dv/top/known_failures.list`` is
 empty. On the release RTL ``make test`` passed 2,037 tests with none failed,
 and on the RTL with errors-and-erasures decoding 3,547 with none failed, in
-the ``.ci/run`` of a clean clone of commit ``df9fc92``. On commit ``b0bdc32``
-``make test`` passed 9,113 tests with none failed (8,688 in its tally, which
-then counted only the reduced-size run of ``make test-peel`` and left out the
-425 tests of its full-size run; the tally now sums both).
+the ``.ci/run`` of a clean clone of commit ``df9fc92``. On the RTL with
+type-II hybrid ARQ and its repairs it passed 9,113 tests with none failed,
+in the ``.ci/run`` of a clean clone of commit ``43c7769``.
 
 
 2 Targets
@@ -176,42 +175,38 @@ this release.
 ==============
 
 * ``.ci/run`` misses its aims of 30 minutes of wall time and 200
-  CPU-minutes on the RTL with type-II hybrid ARQ: a clean clone of commit
-  ``91345f7`` on the 8-core machine with no other work running took
-  35.8 minutes and 240.0 CPU-minutes (test 113.5, coverage 37.7, formal
-  12.6, mutants 75.6), where the RTL before the feature took 24.8 minutes
-  and 185 CPU-minutes. The tests of the feature cost about 7 CPU-minutes in
-  the test stage, of which ``harq_erasures_chain`` takes 160 seconds. The
-  rest of the growth is the larger design, which every top-level simulation
-  and every mutant row now runs. One attempt was made: the six location
-  tests of CHECK decoding now use 64-byte segments, which took them from
-  about 1,300 CPU-seconds to a few tens. The heaviest tests left are
-  ``accept_encode``, ``rs_255_223``, ``rscheck_one``, ``random_mix_rscheck``
-  and ``harq_erasures_chain`` (``cost.txt`` of the run). On a 2-core
-  machine its 240 CPU-minutes need at least 120 minutes, the whole CI
-  limit. Run before, ``.ci/run`` in a clean clone
-  of commit ``b1fcd63`` took 79 minutes and 176 CPU-minutes on a machine
-  loaded by other work.
-* Two later changes cut the cost of ``.ci/run``, each measured alone with
-  two jobs on a machine shared with other work. The Verilator builds of the
-  coverage stage now use Verilator's own C++ levels instead of ``-O2``. A
-  whole ``make coverage`` with an empty compiler cache took 1,396
-  CPU-seconds instead of 1,904, with all 263 top-level runs passing in both
-  and identical coverage reports. Mutant 30 now runs under a cycle watchdog
-  of 25,000 cycles instead of 1,000,000, which took the row from 416 to 14
-  CPU-seconds (``dv/mutants/run.sh 30``). Together they save about 15 of the
-  240 CPU-minutes, so ``.ci/run`` is still expected to miss its aim of 200,
-  more so with further top-level tests. No whole ``.ci/run`` has been run on
-  them.
-* Most of the remaining cost cannot be cut by the build. On two jobs the
-  top-level tests of ``make test-top`` took 101 CPU-minutes. The simulator
-  runs about 2,200 cycles a CPU-second, and a profile of ``ring_wrap`` put
-  under 1% of it in the harness, so the harness's C++ level does not change
-  it. The same tests under coverage took 14.3 CPU-minutes. Of the 71
+  CPU-minutes on the RTL with type-II hybrid ARQ. A clean clone of commit
+  ``43c7769``, run with an empty ``HOME`` on the 8-core machine with no other
+  work running, took 39.9 minutes and 260.6 CPU-minutes (test 131.4,
+  coverage 28.6, formal 14.8, mutants 85.0), where the RTL before the
+  feature took 24.8 minutes and 185 CPU-minutes. On a 2-core machine its
+  260 CPU-minutes need more than 120 minutes, the whole CI limit. The wall
+  time is that of the coverage stage followed by the mutants stage, in
+  which the eqy proof of mutant 63 took 26.4 minutes (2,181 CPU-seconds)
+  while the test stage ran beside it.
+* Two attempts cut the cost, and both are in that run. The six location
+  tests of CHECK decoding use 64-byte segments, which took them from about
+  1,300 CPU-seconds to a few tens. The Verilator builds of the coverage
+  stage use Verilator's own C++ levels instead of ``-O2``, so a whole
+  ``make coverage`` with an empty compiler cache, measured alone with two
+  jobs, took 1,396 CPU-seconds instead of 1,904 with identical reports, and
+  mutant 30 runs under a cycle watchdog of 25,000 cycles instead of
+  1,000,000, which took the row from 416 to 14 CPU-seconds
+  (``dv/mutants/run.sh 30``).
+* Most of the remaining cost cannot be cut by the build. The top-level
+  runs of ``make test-top`` took 120 CPU-minutes in that run, with eight
+  jobs beside the coverage stage, and 101 CPU-minutes in an earlier
+  measurement alone on two jobs. The 37 runs of type-II hybrid ARQ
+  (``harq_*``, ``rs_keep_*`` and ``random_mix_harq``) took 8.3 of the 120.
+  The simulator runs about 2,200 cycles a CPU-second, and a profile of
+  ``ring_wrap`` put under 1% of it in the harness, so the harness's C++
+  level does not change it. The heaviest runs are ``rscheck_one`` (two
+  seeds), ``accept_encode``, ``rs_255_223``, ``random_mix_rscheck`` and
+  ``accept_decode`` (``build/top/logs/cost.txt`` of the run). Of the 85
   CPU-minutes of ``make mutants``, the eqy proofs of mutants 63, 65 and 55
-  took 27, 11 and 4, and rows 46 to 49 took about 140 CPU-seconds each,
+  took 36, 14 and 4, and rows 46 to 49 took about 200 CPU-seconds each,
   because ``make test-peel`` stops at its first failing test only after
-  about 140 seconds of earlier tests.
+  the earlier tests.
 * In the run of commit ``b1fcd63`` the coverage stage failed on the branch figure of
   ``pen_sched`` (83.3 %), counted before the rule that counts each source
   position once. The rule was checked by ``make cov-report`` on the data of
@@ -332,9 +327,10 @@ this release.
 * In the ``make formal NPROC=2`` run on commit ``c35f27f``, on a machine
   with a load average of 13 to 30, ``secded.w128`` and ``sched.bmc`` reached
   the limit of 480 seconds then set for every task. The limit is now
-  1,800 seconds, and on the final RTL all 43 tasks passed, ``sched.bmc`` in
-  279 seconds (``doc/formal.rst`` section 2). A machine loaded far more than
-  that run could still reach the limit.
+  1,800 seconds, and on commit ``43c7769`` all 46 tasks passed in the
+  whole ``.ci/run`` of that commit, the longest, ``sched.bmc``, in 466 seconds
+  (``doc/formal.rst`` section 2). A machine loaded far more than that run
+  could still reach the limit.
 * A state-in image holds 14-bit segment indices and 12-bit ordinals, so at
   full size no flipped bit can put a body word past 16,384 segments or 4,096
   open variables, and ``harq_state_in_index_flip`` reaches the out-of-range

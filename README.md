@@ -122,12 +122,13 @@ branch. Every feature of the first release is built and tested, and every
 acceptance target of the requirements is met. On the release 1.0 RTL every
 sign-off step passed: lint, the tests, elaboration, coverage, formal proofs
 and mutants, synthesis, the netlist checks and the layout of each unit. The
-RTL with type-II hybrid ARQ passes the six stages of `.ci/run` (below), and
-on it `make synth`, `make synth-layout`, `make eq-synth`, `make gls` and
-`make pnr` of every unit, `pen_state` among them, passed
-([syn/README.rst](syn/README.rst) section 5.11). No mutant rows were drawn
-over the code of that feature, and the proofs of `pen_state` are bounded at
-14 cycles from reset ([doc/known_issues.rst](doc/known_issues.rst) section
+final RTL with type-II hybrid ARQ passed the six stages of `.ci/run` in a
+clean clone of commit `43c7769` (below), after which only documents changed.
+On the same RTL (commit `b0bdc32`) `make synth`, `make synth-layout`,
+`make eq-synth`, `make gls` and `make pnr` of every unit, `pen_state` among
+them, passed ([syn/README.rst](syn/README.rst) section 5.11). No mutant
+rows were drawn over the code of that feature, and the proofs of `pen_state`
+are bounded at 14 cycles from reset ([doc/known_issues.rst](doc/known_issues.rst) section
 7). [doc/known_issues.rst](doc/known_issues.rst) lists what was not run, the
 aims of the project that are not met, the limits of the design and the
 limits of verification.
@@ -163,37 +164,32 @@ The checks are listed below. `.ci/run` runs the first six of them.
 packages of `.ci/debian-packages`, among them `lcov` and `ccache`, and
 galois and reedsolo from PyPI in a virtual environment under `build/`),
 checks that the open tools are present, and runs lint, elab, test and
-coverage side by side, then formal and mutants. It sizes every job count
-from the cores that `nproc` reports, and prints each stage's wall and CPU
+coverage side by side, then formal and mutants beside the test stage once
+the other three have finished, so the stages' wall minutes overlap. It
+sizes every job count from the cores that `nproc` reports, and prints each stage's wall and CPU
 minutes (user and system time of the stage's processes). It gives itself a
 fresh home folder when `HOME` is unset or empty. Every build of a run shares
 one compiler cache under `build/`, from which a mutant copy of the top-level
 testbench took all 37 of its harness files. The Verilator builds of the
 coverage stage compile at Verilator's own C++ levels, and the simulator's
 builds compile the harness at `-O2`. The table below gives the
-figures of a whole `.ci/run` in a clean clone of commit `91345f7`, which has
-the RTL and tests of type-II hybrid ARQ before the repairs of commit
-`b0bdc32`, with an empty `HOME` on the 8-core machine with no other work
-running. The repairs add 20 short top-level runs and a build of the
-`pen_peel` testbench at the reduced size. Later commits change the C++
-levels of the coverage builds and the watchdog of mutant 30, whose savings
-were measured stage by stage ([doc/known_issues.rst](doc/known_issues.rst)
-section 5). `.ci/run` was not run whole on any of these. The run passed every
-stage, but took 35.8 minutes and 240.0 CPU-minutes, against
-the aims of 30 minutes and 200 CPU-minutes, which the run before the feature
-met with 24.8 and 185 ([doc/known_issues.rst](doc/known_issues.rst) section
-5).
+figures of a whole `.ci/run` in a clean clone of commit `43c7769`, which has
+the final RTL and tests, with an empty `HOME` on the 8-core machine with no
+other work running. The run passed every stage, but took 39.9 minutes and
+260.6 CPU-minutes, against the aims of 30 minutes and 200 CPU-minutes, which
+the run before type-II hybrid ARQ met with 24.8 and 185
+([doc/known_issues.rst](doc/known_issues.rst) section 5).
 
 | Stage | Result | Wall minutes | CPU minutes | Make target |
 |---|---|---|---|---|
-| setup | pass | 0.2 | 0.2 | packages, `make check-tools` |
-| lint | pass | 1.1 | 0.4 | `make lint` |
-| elab | pass | 0.0 | 0.0 | `make elab` |
-| test | pass | 22.4 | 113.5 | `make test` |
-| coverage | pass | 18.9 | 37.7 | `make coverage` |
-| formal | pass | 5.2 | 12.6 | `make formal` |
-| mutants | pass | 16.7 | 75.6 | `make mutants` |
-| total | | 35.8 | 240.0 | `.ci/run` |
+| setup | pass | 0.3 | 0.3 | packages, `make check-tools` |
+| lint | pass | 1.2 | 0.5 | `make lint` |
+| elab | pass | 0.1 | 0.0 | `make elab` |
+| test | pass | 30.8 | 131.4 | `make test` |
+| coverage | pass | 12.7 | 28.6 | `make coverage` |
+| formal | pass | 9.4 | 14.8 | `make formal` |
+| mutants | pass | 26.8 | 85.0 | `make mutants` |
+| total | | 39.9 | 260.6 | `.ci/run` |
 
 The acceptance measurements run in full only in `make top-cycles`, outside
 `.ci/run`, which keeps a two-pattern sample of the recovery measurement
@@ -220,10 +216,10 @@ of the release RTL unless the row says otherwise.
 | peeling rate, team code at ε = 0.40 | 1.81 cycles a peeled edge | one edge every two cycles | `make test-peel` |
 | location phase of CHECK decoding, team code at ε = 0.40, ideal lookup ports | 16,311 and 16,240 cycles (two patterns) | none set | `make test-peel` |
 | sustained read rate, 16 reads, 150-cycle latency | 1.000 beat a cycle | at least 0.95 | `make test-axi` |
-| tests, RTL with type-II hybrid ARQ | 9,113 passed, 0 failed, no known failure, on commit `b0bdc32` with its repairs, the full-size run of `make test-peel` added to the tally by hand (8,964 on `91345f7` before the repairs, 8,435 on the RTL before it, 3,547 on the RTL with errors-and-erasures decoding, 2,037 on the release RTL) | every test | `make test` |
-| line and branch coverage, RTL with type-II hybrid ARQ | 98.7% of lines and 98.2% of branches, every unit at least 96.8% of lines and 93.9% of branches (`pen_jobq`), `pen_state` 99.8% and 100%, 119 of 119 cover points hit ([doc/coverage.rst](doc/coverage.rst) section 1.1 gives the count of branches) | at least 90% | `make coverage` |
-| formal proofs, RTL with type-II hybrid ARQ | 46 of 46 tasks passed, the three tasks of `pen_state` bounded at 14 cycles ([doc/formal.rst](doc/formal.rst)) | every task | `make formal` |
-| mutants, RTL with type-II hybrid ARQ | 57 live rows of 66 killed or proved equivalent, none survived, none waived, 9 with their lines gone ([doc/verification.rst](doc/verification.rst) section 13); no row drawn over the code of the feature | every row killed or proved, at most two waived | `make mutants` |
+| tests, RTL with type-II hybrid ARQ | 9,113 passed, 0 failed, no known failure, on commit `43c7769` (3,547 on the RTL with errors-and-erasures decoding, 2,037 on the release RTL) | every test | `make test` |
+| line and branch coverage, RTL with type-II hybrid ARQ | 98.7% of lines and 98.1% of branches on commit `43c7769`, every unit at least 96.6% of lines and 93.9% of branches (`pen_jobq`), `pen_state` 99.8% and 100%, 119 of 119 cover points hit ([doc/coverage.rst](doc/coverage.rst) section 4.3 gives every unit, and section 1.1 the count of branches) | at least 90% | `make coverage` |
+| formal proofs, RTL with type-II hybrid ARQ | 46 of 46 tasks passed on commit `43c7769`, the three tasks of `pen_state` bounded at 14 cycles ([doc/formal.rst](doc/formal.rst)) | every task | `make formal` |
+| mutants, RTL with type-II hybrid ARQ | 57 live rows of 66 killed or proved equivalent on commit `43c7769`, none survived, none waived, 9 with their lines gone ([doc/verification.rst](doc/verification.rst) section 13); no row drawn over the code of the feature | every row killed or proved, at most two waived | `make mutants` |
 | netlist of `pen_top` for layout, slack at 12.5 ns as written | 0.038 ns on the release RTL, 0.080 ns on the RTL with errors-and-erasures decoding, 0.383 ns on the RTL with the margin work, 0.680 ns on the RTL with type-II hybrid ARQ (commit `b0bdc32`) | no negative slack | `make synth-layout` |
 | netlist of `pen_top` equal to its RTL | equivalent, on each RTL of the row above | proved | `make eq-synth` |
 | netlist of `pen_top` from unknown values, and one top-level test on it | control outputs known after reset, `inactivation` passed, on all three RTLs, `rs_15_11` and `rscheck_one` on the second and `ring_base_carry` and `status_phases` on the third by `make gls-test GLS_TEST=NAME`, control outputs known and `inactivation` passed on the RTL with type-II hybrid ARQ | pass | `make gls` |
