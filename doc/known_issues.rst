@@ -179,7 +179,9 @@ this release.
   ``43c7769``, run with an empty ``HOME`` on the 8-core machine with no other
   work running, took 39.9 minutes and 260.6 CPU-minutes (test 131.4,
   coverage 28.6, formal 14.8, mutants 85.0), where the RTL before the
-  feature took 24.8 minutes and 185 CPU-minutes. On a 2-core machine its
+  feature took 24.8 minutes and 185 CPU-minutes. A second whole run in the
+  same conditions, of commit ``f1641da`` with the same RTL and tests, took
+  38.2 minutes and 251.1 CPU-minutes. On a 2-core machine 250 to
   260 CPU-minutes need more than 120 minutes, the whole CI limit. The wall
   time is that of the coverage stage followed by the mutants stage, in
   which the eqy proof of mutant 63 took 26.4 minutes (2,181 CPU-seconds)
